@@ -1,0 +1,321 @@
+// Herschel-BIB shared definitions
+
+package hsl_pkg;
+
+  // Geometry
+  localparam int unsigned NumLayers = 2;
+  localparam int unsigned BusesPerLayer = 8;
+  localparam int unsigned NumLanes = NumLayers * BusesPerLayer;
+  localparam int unsigned NumRegions = BusesPerLayer;
+  localparam int unsigned ColsPerBus = 64;
+  localparam int unsigned NumCols = 512;
+  localparam int unsigned NumRows = 256;
+
+  localparam int unsigned LayerBottom = 0;
+  localparam int unsigned LayerTop = 1;
+
+  // Field widths
+  localparam int unsigned ColWidth = 9;
+  localparam int unsigned RowWidth = 8;
+  localparam int unsigned ToaWidth = 8;
+  localparam int unsigned TotWidth = 5;
+  localparam int unsigned LocalColWidth = 6;
+  localparam int unsigned LaneWidth = 3;
+  localparam int unsigned RegionWidth = 3;
+  localparam int unsigned TimeWidth = 8;
+  localparam int unsigned ColHalfWidth = 10;
+  localparam int unsigned RowHalfWidth = 9;
+  localparam int unsigned WidthClassWidth = 2;
+  localparam int unsigned TotSumWidth = 8;
+  localparam int unsigned BendWidth = 5;
+  localparam int unsigned DtBinWidth = 3;
+  localparam int unsigned RtBinWidth = 2;
+  localparam int unsigned QualityWidth = 3;
+  localparam int unsigned CountWidth = 16;
+  localparam int unsigned CrossingNumWidth = 16;
+  localparam int unsigned CrossingIdWidth = 4;
+  localparam int unsigned SlotWidth = 2;
+  localparam int unsigned NumSlots = 4;
+  localparam int unsigned WindowLenWidth = 10;
+  localparam int unsigned RegAddrWidth = 16;
+  localparam int unsigned RegDataWidth = 16;
+
+  // Limits
+  localparam int unsigned MaxWindowLength = 512;
+  localparam int unsigned MaxHitCap = 512;
+  localparam int unsigned MaxBendWindow = 15;
+  localparam int unsigned MaxStubLimit = 1024;
+  localparam int unsigned OpenClusterEntries = 64;
+  localparam int unsigned StoreEntriesPerRegion = 256;
+  localparam int unsigned StubBufferStubs = 1024;
+  localparam int unsigned CorrelatorWindow = 32;
+
+  // Memories
+  localparam int unsigned MaskWordPixels = 16;
+  localparam int unsigned MaskWords = 1024;
+  localparam int unsigned MaskAddrWidth = 10;
+  localparam int unsigned StoreAddrWidth = 8;
+  localparam int unsigned TableWordBits = 64;
+  localparam int unsigned TableEntriesPerWord = 16;
+  localparam int unsigned TableWordsPerMacro = 256;
+  localparam int unsigned TableWordsPerBank = 2048;
+  localparam int unsigned TableWordAddrWidth = 11;
+  localparam int unsigned TableMacroAddrWidth = 8;
+  localparam int unsigned TableAddrWidth = 15;
+  localparam int unsigned NumTableCopies = 2;
+
+  // SECDED check bits: Hamming bits plus one overall parity bit
+  function automatic int unsigned secded_check_width(input int unsigned data_width);
+    int unsigned hamming_bits;
+    hamming_bits = 0;
+    while ((1 << hamming_bits) < data_width + hamming_bits + 1) begin
+      hamming_bits++;
+    end
+    return hamming_bits + 1;
+  endfunction
+
+  // Hit word as delivered on a bus; even parity over all 32 bits
+  typedef struct packed {
+    logic [ColWidth-1:0] col;
+    logic [RowWidth-1:0] row;
+    logic [ToaWidth-1:0] toa;
+    logic [TotWidth-1:0] tot;
+    logic                parity;
+    logic                spare;
+  } hit_word_t;
+
+  // Hit inside the chip after intake
+  typedef struct packed {
+    logic [ColWidth-1:0] col;
+    logic [RowWidth-1:0] row;
+    logic [ToaWidth-1:0] toa;
+    logic [TotWidth-1:0] tot;
+  } hit_t;
+
+  // Hit after time correction; time is relative to the crossing
+  typedef struct packed {
+    logic [ColWidth-1:0]  col;
+    logic [RowWidth-1:0]  row;
+    logic [TimeWidth-1:0] time_rel;
+    logic [TotWidth-1:0]  tot;
+  } timed_hit_t;
+
+  // Lane pipeline slot. The end marker closes the crossing after this slot,
+  // and a valid hit in the same slot still belongs to the closing crossing.
+  typedef struct packed {
+    logic valid;
+    logic last;
+  } slot_ctrl_t;
+
+  // Fast commands: {type, payload, parity}, even parity over the byte
+  typedef enum logic [2:0] {
+    FcmdNop    = 3'b000,
+    FcmdStart  = 3'b011,
+    FcmdResync = 3'b101,
+    FcmdCal    = 3'b110,
+    FcmdSwap   = 3'b111
+  } fcmd_type_e;
+
+  typedef struct packed {
+    fcmd_type_e                 cmd_type;
+    logic [CrossingIdWidth-1:0] payload;
+    logic                       parity;
+  } fcmd_word_t;
+
+  // Crossing tag, one per crossing slot, held by crossing control
+  typedef struct packed {
+    logic [CrossingNumWidth-1:0] number;
+    logic                        bank_select;
+    logic                        calibration;
+    logic                        resync;
+    logic                        inserted;
+    logic                        late;
+    logic                        id_mismatch;
+  } crossing_tag_t;
+
+  // Configuration used by the lane pipelines inside a window
+  typedef struct packed {
+    logic [WindowLenWidth-1:0] window_length;
+    logic [7:0]                idle_close;
+    logic [WindowLenWidth-1:0] hit_cap;
+    logic [TimeWidth-1:0]      toa_window;
+  } cfg_front_t;
+
+  // Configuration used after the window, kept per crossing slot
+  typedef struct packed {
+    logic [3:0]                          bend_window;
+    logic [RowHalfWidth-1:0]             row_tolerance;
+    logic signed [TimeWidth:0]           dt_min;
+    logic [1:0]                          dt_shift;
+    logic [4:0][TimeWidth-1:0]           rt_edge;
+    logic [NumRegions-1:0][BendWidth-1:0] region_offset;
+    logic [3:0]                          default_decision;
+    logic [ColHalfWidth:0]               stub_limit;
+  } cfg_back_t;
+
+  // Cluster record from a clusterer or boundary merger
+  typedef struct packed {
+    logic [ColHalfWidth-1:0]    col_half;
+    logic [RowHalfWidth-1:0]    row_half;
+    logic [WidthClassWidth-1:0] width_class;
+    logic [TimeWidth-1:0]       time_min;
+    logic [TotSumWidth-1:0]     tot_sum;
+    logic                       wide;
+    logic                       overflow;
+    logic                       frag_first;
+    logic                       frag_last;
+  } cluster_t;
+
+  // Boundary-column run of a fragment, used by the boundary merger
+  typedef struct packed {
+    logic [RowWidth-1:0]  row_first;
+    logic [RowWidth-1:0]  row_last;
+    logic [TimeWidth-1:0] time_min;
+  } boundary_run_t;
+
+  // Cluster store data word before SECDED
+  typedef struct packed {
+    logic [ColHalfWidth-1:0]    col_half;
+    logic [RowHalfWidth-1:0]    row_half;
+    logic [WidthClassWidth-1:0] width_class;
+    logic [TimeWidth-1:0]       time_min;
+    logic [TotSumWidth-1:0]     tot_sum;
+    logic [3:0]                 spare;
+  } store_data_t;
+
+  localparam int unsigned StoreDataWidth = $bits(store_data_t);
+  localparam int unsigned StoreCheckWidth = secded_check_width(StoreDataWidth);
+  localparam int unsigned StoreWordWidth = StoreDataWidth + StoreCheckWidth;
+
+  // Acceptance table address and entry
+  typedef struct packed {
+    logic [RegionWidth-1:0]     region;
+    logic [BendWidth-1:0]       bend;
+    logic [DtBinWidth-1:0]      dt_bin;
+    logic [RtBinWidth-1:0]      rt_bin;
+    logic [WidthClassWidth-1:0] width_class;
+  } table_addr_t;
+
+  typedef struct packed {
+    logic                    accept;
+    logic [QualityWidth-1:0] quality;
+  } table_entry_t;
+
+  localparam int unsigned TableCheckWidth = secded_check_width(TableWordBits);
+  localparam int unsigned TableRamWidth = TableWordBits + TableCheckWidth;
+
+  // Candidate from the correlator, looked up in the table
+  typedef struct packed {
+    table_addr_t             addr;
+    logic [ColHalfWidth-1:0] col_half;
+    logic [RowHalfWidth-1:0] row_half;
+  } candidate_t;
+
+  // Output stub word
+  typedef struct packed {
+    logic [ColHalfWidth-1:0] col_half;
+    logic [RowHalfWidth-1:0] row_half;
+    logic [BendWidth-1:0]    bend;
+    logic [DtBinWidth-1:0]   dt_bin;
+    logic [RtBinWidth-1:0]   rt_bin;
+    logic [QualityWidth-1:0] quality;
+  } stub_t;
+
+  localparam int unsigned StubWidth = $bits(stub_t);
+  localparam int unsigned StubCheckWidth = secded_check_width(StubWidth);
+
+  // Output frame
+  localparam logic [3:0] WordTypeHeader = 4'h1;
+  localparam logic [3:0] WordTypeTrailer = 4'h2;
+  localparam logic [3:0] WordTypeIdle = 4'hB;
+  localparam logic [31:0] IdleWord = 32'hBCBC_BCBC;
+  localparam logic [3:0] FrameTypeStub = 4'h0;
+  localparam logic [3:0] FrameTypeSpy = 4'h1;
+  localparam logic [15:0] CrcInit = 16'hFFFF;
+  localparam logic [15:0] CrcPoly = 16'h1021;
+
+  typedef struct packed {
+    logic [3:0]                  word_type;
+    logic [3:0]                  frame_type;
+    logic [1:0]                  reserved;
+    logic                        bank_select;
+    logic                        calibration;
+    logic                        resync;
+    logic                        inserted;
+    logic                        late;
+    logic                        id_mismatch;
+    logic [CrossingNumWidth-1:0] number;
+  } frame_header_t;
+
+  // Per-crossing error flags in the trailer
+  typedef struct packed {
+    logic stub_buffer_double;
+    logic mask_double;
+    logic stub_truncated;
+    logic table_double;
+    logic correlation_aborted;
+    logic window_overflow;
+    logic store_double;
+    logic store_region_full;
+    logic cluster_table_full;
+    logic hit_cap_reached;
+    logic [5:0] reserved;
+  } frame_flags_t;
+
+  // Per-layer hit accounting for one crossing
+  typedef struct packed {
+    logic [CountWidth-1:0] received;
+    logic [CountWidth-1:0] clustered;
+    logic [CountWidth-1:0] masked;
+    logic [CountWidth-1:0] rej_parity;
+    logic [CountWidth-1:0] rej_range;
+    logic [CountWidth-1:0] rej_duplicate;
+    logic [CountWidth-1:0] rej_order;
+    logic [CountWidth-1:0] rej_cap;
+  } layer_counts_t;
+
+  // Trailer body, sent as 16-bit pairs after the trailer header word
+  typedef struct packed {
+    layer_counts_t [NumLayers-1:0] layer;
+    logic [NumLayers-1:0][CountWidth-1:0] clusters;
+    logic [CountWidth-1:0] wide_clusters;
+    logic [CountWidth-1:0] table_full_clusters;
+    logic [CountWidth-1:0] store_region_full;
+    logic [CountWidth-1:0] store_double;
+    logic [CountWidth-1:0] window_dropped;
+    logic [CountWidth-1:0] bottoms_unprocessed;
+    logic [CountWidth-1:0] stubs_passed;
+    logic [CountWidth-1:0] stubs_emitted;
+    logic [CountWidth-1:0] stubs_truncated;
+    logic [CountWidth-1:0] table_double;
+    frame_flags_t          flags;
+  } trailer_body_t;
+
+  localparam int unsigned TrailerBodyWords = ($bits(trailer_body_t) + 16) / 32;
+
+  // Intake reject causes
+  typedef enum logic [2:0] {
+    RejNone     = 3'd0,
+    RejParity   = 3'd1,
+    RejRange    = 3'd2,
+    RejDuplicate = 3'd3,
+    RejOrder    = 3'd4,
+    RejCap      = 3'd5,
+    RejWindow   = 3'd6
+  } reject_cause_e;
+
+  // CRC-16 step over one 32-bit word, MSB first, no reflection
+  function automatic logic [15:0] crc16_word(input logic [15:0] crc_in, input logic [31:0] word);
+    logic [15:0] crc;
+    crc = crc_in;
+    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+      if (crc[15] ^ word[bit_index]) begin
+        crc = {crc[14:0], 1'b0} ^ CrcPoly;
+      end else begin
+        crc = {crc[14:0], 1'b0};
+      end
+    end
+    return crc;
+  endfunction
+
+endpackage
