@@ -138,11 +138,11 @@ package hsl_pkg;
     logic [WindowLenWidth-1:0] window_length;
     logic [7:0]                idle_close;
     logic [WindowLenWidth-1:0] hit_cap;
-    logic [TimeWidth-1:0]      toa_window;
   } cfg_front_t;
 
   // Configuration used after the window, kept per crossing slot
   typedef struct packed {
+    logic [TimeWidth-1:0]                toa_window;
     logic [3:0]                          bend_window;
     logic [RowHalfWidth-1:0]             row_tolerance;
     logic signed [TimeWidth:0]           dt_min;
@@ -274,24 +274,142 @@ package hsl_pkg;
     logic [CountWidth-1:0] rej_cap;
   } layer_counts_t;
 
-  // Trailer body, sent as 16-bit pairs after the trailer header word
+  // Trailer body, sent as 16-bit pairs after the trailer header word; the CRC fills the last half word
   typedef struct packed {
-    layer_counts_t [NumLayers-1:0] layer;
+    layer_counts_t [NumLayers-1:0]        layer;
     logic [NumLayers-1:0][CountWidth-1:0] clusters;
-    logic [CountWidth-1:0] wide_clusters;
-    logic [CountWidth-1:0] table_full_clusters;
-    logic [CountWidth-1:0] store_region_full;
-    logic [CountWidth-1:0] store_double;
-    logic [CountWidth-1:0] window_dropped;
-    logic [CountWidth-1:0] bottoms_unprocessed;
-    logic [CountWidth-1:0] stubs_passed;
-    logic [CountWidth-1:0] stubs_emitted;
-    logic [CountWidth-1:0] stubs_truncated;
-    logic [CountWidth-1:0] table_double;
-    frame_flags_t          flags;
+    logic [CountWidth-1:0]                fragments_merged;
+    logic [CountWidth-1:0]                wide_clusters;
+    logic [CountWidth-1:0]                table_full_clusters;
+    logic [CountWidth-1:0]                clusters_discarded;
+    logic [CountWidth-1:0]                store_region_full;
+    logic [CountWidth-1:0]                store_double;
+    logic [CountWidth-1:0]                window_dropped;
+    logic [CountWidth-1:0]                bottoms_unprocessed;
+    logic [CountWidth-1:0]                stubs_passed;
+    logic [CountWidth-1:0]                stubs_emitted;
+    logic [CountWidth-1:0]                stubs_truncated;
+    logic [CountWidth-1:0]                table_double;
+    frame_flags_t                         flags;
   } trailer_body_t;
 
   localparam int unsigned TrailerBodyWords = ($bits(trailer_body_t) + 16) / 32;
+
+  // Per-crossing records collected by the framer
+  typedef struct packed {
+    logic [SlotWidth-1:0]  slot;
+    layer_counts_t         counts;
+    logic                  mask_double;
+    logic                  hit_cap_reached;
+  } front_stats_t;
+
+  typedef struct packed {
+    logic [SlotWidth-1:0]  slot;
+    logic [CountWidth-1:0] clusters;
+    logic [CountWidth-1:0] fragments_merged;
+    logic [CountWidth-1:0] wide_clusters;
+    logic [CountWidth-1:0] table_full_clusters;
+  } cluster_stats_t;
+
+  typedef struct packed {
+    logic [SlotWidth-1:0]  slot;
+    logic [CountWidth-1:0] clusters_discarded;
+    logic [CountWidth-1:0] store_region_full;
+  } store_stats_t;
+
+  // Crossing end record that travels correlator, table, packer, framer in stream order
+  typedef struct packed {
+    logic [SlotWidth-1:0]  slot;
+    logic [CountWidth-1:0] store_double;
+    logic [CountWidth-1:0] window_dropped;
+    logic [CountWidth-1:0] bottoms_unprocessed;
+    logic [CountWidth-1:0] table_double;
+    logic [CountWidth-1:0] stubs_passed;
+    logic [CountWidth-1:0] stubs_truncated;
+    logic                  stub_buffer_double;
+  } back_stats_t;
+
+  // Crossing control view of one lane slot, for bus words FrontAlignDelay cycles old
+  localparam int unsigned FrontAlignDelay = 2;
+
+  typedef struct packed {
+    logic                 open;
+    logic                 first;
+    logic                 last;
+    logic [SlotWidth-1:0] index;
+  } front_slot_t;
+
+  // Cycles without an open window after which the lane pipelines are empty
+  localparam int unsigned FrontDrainCycles = 16;
+
+  // Watchdog settings
+  typedef struct packed {
+    logic        enable;
+    logic [15:0] period;
+    logic [7:0]  tolerance;
+    logic [7:0]  guard;
+  } watchdog_cfg_t;
+
+  // Acceptance table state seen by the register bank
+  typedef struct packed {
+    logic                 init_done;
+    logic                 write_refused;
+    logic                 readback_busy;
+    logic [1:0][15:0]     readback_crc;
+    logic                 readback_single;
+    logic                 readback_double;
+  } table_status_t;
+
+  // Register-bank access to the lane mask SRAMs
+  typedef struct packed {
+    logic                     req;
+    logic                     we;
+    logic                     layer;
+    logic [LaneWidth-1:0]     bus;
+    logic [MaskAddrWidth-1:0] addr;
+    logic [MaskWordPixels-1:0] wdata;
+  } mask_access_t;
+
+  // Register-bank access to the time-correction tables
+  typedef struct packed {
+    logic       we;
+    logic       layer;
+    logic       is_offset;
+    logic [5:0] index;
+    logic [7:0] wdata;
+  } tc_access_t;
+
+  // Register-bank access to the acceptance table shadow banks
+  typedef struct packed {
+    logic                          write;
+    logic [TableWordAddrWidth-1:0] addr;
+    logic [TableWordBits-1:0]      wdata;
+    logic                          readback_start;
+  } table_access_t;
+
+  // Event increments for the register counters, one cycle each
+  typedef struct packed {
+    logic [NumLayers-1:0][5:0][3:0] rejects;
+    logic [4:0]                     mask_single;
+    logic [4:0]                     mask_double;
+    logic                           fcmd_invalid;
+    logic                           watchdog_inserted;
+    logic                           late_start;
+    logic                           id_mismatch;
+    logic                           swap_ignored;
+    logic                           shadow_write_refused;
+    logic                           seu;
+    logic                           frame_sent;
+    logic [4:0]                     store_single;
+    logic [4:0]                     store_double;
+    logic [4:0]                     table_single;
+    logic [4:0]                     table_double;
+    logic [4:0]                     scrub_single;
+    logic [4:0]                     scrub_double;
+    logic [1:0]                     stub_buffer_single;
+    logic [1:0]                     stub_buffer_double;
+    logic [4:0]                     cluster_table_full;
+  } counter_events_t;
 
   // Intake reject causes
   typedef enum logic [2:0] {

@@ -1,0 +1,801 @@
+Herschel-BIB interface specification
+====================================
+
+Herschel-BIB reduces the hit stream of a double-layer pixel module to stubs. Each layer has 512 columns and
+256 rows and delivers its hits on eight 32-bit buses. The block clusters the hits of each layer, pairs bottom
+clusters with top clusters into stubs, asks an acceptance table which stubs to keep, and sends the kept stubs
+in one framed 32-bit word stream. Everything runs on one 96 MHz clock.
+
+This document states what you see at the ports and in the registers. It is written so that a testbench and
+a reference model can be built from it alone. Layer 0 is the bottom layer and layer 1 the top layer.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - Port
+     - Direction
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - 96 MHz detector clock. Every other input is sampled on its rising edge.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset. Release is synchronized inside the block.
+   * - ``hit_valid_i[layer][bus]``
+     - in
+     - 2 x 8
+     - A hit word is present on ``hit_data_i[layer][bus]`` in this cycle. There is no ready signal.
+   * - ``hit_data_i[layer][bus]``
+     - in
+     - 2 x 8 x 32
+     - Hit word (see `Hit word`_). Bus ``b`` covers columns ``64b`` to ``64b+63``.
+   * - ``fast_cmd_i``
+     - in
+     - 8
+     - Fast-command word, one per cycle (see `Fast commands`_).
+   * - ``out_data_o``
+     - out
+     - 32
+     - Output word, one per cycle (see `Output frames`_).
+   * - ``out_ctrl_o``
+     - out
+     - 1
+     - Set on header, trailer header and idle words, clear on stub and trailer body words.
+   * - ``i2c_scl_i``
+     - in
+     - 1
+     - I2C clock, oversampled in ``clk_i``.
+   * - ``i2c_sda_i``
+     - in
+     - 1
+     - I2C data as seen on the pad.
+   * - ``i2c_sda_oe_o``
+     - out
+     - 1
+     - Pulls SDA low when set. The pad is open drain.
+
+Build parameters of ``hsl_top``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Function
+   * - ``SpyEnable``
+     - 1
+     - Raw-hit spy readout present.
+   * - ``TimeWalkEnable``
+     - 1
+     - ToT time-walk correction present.
+   * - ``HistogramEnable``
+     - 1
+     - Occupancy histograms present.
+   * - ``I2cAddress``
+     - ``7'h48``
+     - 7-bit I2C target address.
+
+The default build has all three options and the reduced build none of them.
+
+Hit word
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:23
+     - column
+     - 0 to 511
+   * - 22:15
+     - row
+     - 0 to 255
+   * - 14:7
+     - ToA
+     - time of arrival in front-end time units
+   * - 6:2
+     - ToT
+     - time over threshold
+   * - 1
+     - parity
+     - makes the XOR of all 32 bits zero
+   * - 0
+     - spare
+     - ignored, included in the parity
+
+Fast commands
+-------------
+
+A fast-command word is ``{type[2:0], payload[3:0], parity}``, and a valid word has even parity over all eight
+bits. Because every valid word has even parity, one flipped bit always gives an invalid word, never another
+valid one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Command
+     - Payload
+     - Example word
+   * - ``000``
+     - no operation
+     - ``0000``
+     - ``0x00``
+   * - ``011``
+     - crossing start
+     - low four bits of the crossing number
+     - ``0x60`` for crossing 0
+   * - ``101``
+     - resync
+     - ``0000``
+     - ``0xA0``
+   * - ``110``
+     - calibration pulse
+     - ``0000``
+     - ``0xC0``
+   * - ``111``
+     - table swap
+     - ``0000``
+     - ``0xE1``
+
+A word with odd parity, an undefined type (``001``, ``010``, ``100``) or a non-zero payload on a type other
+than crossing start is ignored and counted in ``CNT_FCMD_INVALID``. Fast commands are ignored while the block
+is not running (see `Reset and start-up`_).
+
+Crossings
+---------
+
+Readout window
+~~~~~~~~~~~~~~
+
+A crossing starts in the cycle in which the crossing-start command is on ``fast_cmd_i``. Hit words that arrive
+in that cycle and later belong to the crossing while its readout window is open. The window closes at the
+first of these events:
+
+* ``WINDOW_LENGTH`` cycles have passed, so the last cycle of the window is the start cycle plus
+  ``WINDOW_LENGTH - 1`` (1 to 512, default 512).
+* ``IDLE_CLOSE`` consecutive cycles with no hit on any of the 16 buses have passed, counted from the first
+  hit of the crossing (0 disables this, default 0). The cycle that completes the count is the last of the
+  window. The count does not start before the first hit, so a crossing whose hits come late is not closed
+  early.
+* A resync command arrives. The resync cycle is outside the window.
+* The next crossing start arrives. Its cycle belongs to the new crossing.
+
+Crossing starts must be at least 640 cycles apart. A hit word that arrives while no window is open is rejected
+as out of window (see `Hit intake`_). It belongs to no crossing and is counted only in the layer's
+``CNT_REJ_WINDOW`` counter.
+
+Crossing number and id check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block keeps a 16-bit crossing counter, which is zero after reset and after resync. At a crossing start the
+crossing takes the counter's value as its number and the counter then increments. If the payload of the start
+command differs from the low four bits of the counter, the crossing number becomes the counter with its low
+four bits replaced by the payload, the header flag ``id_mismatch`` is set and ``CNT_ID_MISMATCH`` increments.
+The counter then continues from that number plus one.
+
+Watchdog
+~~~~~~~~
+
+When ``CONTROL.watchdog_enable`` is set, the watchdog expects each crossing start within ``WD_PERIOD`` plus
+``WD_TOLERANCE`` cycles of the previous one. The watchdog is armed by a real crossing start and disarmed by
+reset and by resync. If no start has arrived ``WD_PERIOD + WD_TOLERANCE`` cycles after the previous start, the
+block inserts a crossing start itself in the next cycle. The inserted crossing takes the next crossing number,
+carries the header flag ``inserted`` and increments ``CNT_WATCHDOG``. A real crossing start that arrives within
+``WD_GUARD`` cycles after an inserted one replaces it. No new crossing is opened. The inserted crossing keeps
+its number, its header flag ``late`` is set, ``CNT_LATE_START`` increments, the id check is made against the
+inserted crossing's number, and its readout window restarts from the real start cycle. Hits received in the
+inserted crossing before the real start stay in that crossing. The idle count of an inserted crossing does not
+run until its guard interval has ended or the real start has arrived.
+
+Resync and calibration
+~~~~~~~~~~~~~~~~~~~~~~
+
+A resync command closes the open window at once. That crossing is finished normally and its header carries the
+flag ``resync``. The crossing counter is cleared, the watchdog is disarmed and hit words are rejected as out of
+window until the next crossing start. A calibration command sets the header flag ``calibration`` of the next
+crossing to start.
+
+Configuration set
+~~~~~~~~~~~~~~~~~
+
+Every register that shapes the data (window, idle close, hit cap, ToA window, time-correction tables, and all
+correlator, table-address and truncation settings) is taken as a set at each crossing start, and the crossing is
+processed with that set to the end, even while the next crossing already arrives. A register write therefore
+takes effect from the next crossing start. Writes to the time-correction tables and the pixel mask are applied
+only while no window is open, which has the same effect.
+
+Hit processing
+--------------
+
+Hit intake
+~~~~~~~~~~
+
+Each of the 16 buses has its own intake lane, which takes one word per cycle and never stalls. A word that
+arrives outside every window is rejected as out of window. Inside a window the checks are made in this order,
+and the first that fails gives the reject cause:
+
+#. Parity. The XOR of all 32 bits must be zero.
+#. Range. The column must lie in the bus's own 64 columns.
+#. Duplicate. A word for the same pixel (column and row) as the previous accepted word of this bus in this
+   crossing is merged into that hit. The merged hit keeps the earlier (smaller) ToA and the larger ToT, and the
+   second word is counted as a duplicate reject.
+#. Order. Otherwise the pixel must come strictly after the previous accepted word of this bus in this
+   crossing, in column-then-row order. A word that fails does not become the previous accepted word.
+#. Hit cap. At most ``HIT_CAP`` words (default 512) of a bus are accepted per crossing. Later words are
+   rejected. A duplicate does not count towards the cap.
+
+Every rejected word is counted by cause. The per-layer 16-bit saturating counters ``CNT_REJ_*`` count every
+cause including out of window, and the trailer carries the per-crossing counts of the five in-window causes.
+
+Pixel masking
+~~~~~~~~~~~~~
+
+Each lane holds a mask of its 64 x 256 pixels in a SECDED-protected SRAM of 1,024 words of 16 pixels. Pixel
+(column, row) of bus ``b`` is bit ``row[3:0]`` of word ``{column - 64b, row[7:4]}``. A hit on a masked pixel is
+counted as masked and goes no further. A single error in a mask word is corrected and counted in
+``CNT_MASK_SINGLE``. A mask word with a double error masks nothing, so the hit passes, and it is counted in
+``CNT_MASK_DOUBLE`` and flagged in the trailer (``mask_double``).
+
+After reset the block writes every mask word as all zeros (nothing masked). You write the mask through
+``MASK_ADDR`` and ``MASK_DATA``. A write is held in a one-word register of the target lane and applied only
+while no window is open, and ``STATUS.mask_busy`` is set until it has been applied. A write to ``MASK_DATA``
+while the target lane's register is still busy is refused, sets ``STATUS.mask_refused`` and leaves the mask
+unchanged. A read works the same way: writing ``MASK_CMD`` fetches the word at ``MASK_ADDR`` while no window is
+open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear.
+
+The auto-mask (64 entries per layer fed by occupancy counters) is not yet built.
+
+Time correction
+~~~~~~~~~~~~~~~
+
+The time of a hit relative to the crossing is
+
+``time = clamp(ToA - TIMEWALK[layer][ToT] - OFFSET[layer][column >> 3], 0, 255)``
+
+where ``TIMEWALK`` entries are unsigned 8-bit values, ``OFFSET`` entries are signed 8-bit values and the result
+is clamped to the range 0 to 255. In the reduced build the time-walk term is zero.
+
+Hit accounting
+~~~~~~~~~~~~~~
+
+Per crossing and per layer, every received word (a word with valid inside the window) is counted exactly once as
+rejected (by cause), masked or clustered:
+
+``received = clustered + masked + rej_parity + rej_range + rej_duplicate + rej_order + rej_cap``
+
+A clustered hit is a hit that reaches the clusterer.
+
+Clustering
+----------
+
+Each bus is clustered on its own, in the order of its hits (column, then row). Two hits of the same bus are
+neighbours when their columns differ by at most one, their rows differ by at most one and their times differ by
+at most ``TOA_WINDOW`` (default 4). A cluster is a set of hits connected through neighbours, subject to the
+table rule below.
+
+A cluster is open from its first hit until the sweep has passed every pixel that could still join it. Let
+``c`` be the cluster's last column and ``R`` the largest row of its hits in column ``c``. The cluster closes
+when a hit of its bus arrives at a position after ``(c + 1, R + 1)`` in column-then-row order, and if ``c`` is
+the last column of the bus, after ``(c, R + 1)``. Every open cluster closes at the end of the crossing.
+
+At most 64 clusters of a bus are open at once. A hit that has no open neighbour, while 64 clusters are open
+after the closes due at its position, leaves at once as a one-pixel cluster with the overflow flag set and is
+counted in the trailer (``table_full_clusters``) and in ``CNT_CLUSTER_TABLE_FULL``. It joins no later cluster.
+A hit with open neighbours joins them, and if these belong to several clusters they merge into one.
+
+A cluster record contains:
+
+* the center in half-pixels, ``col_half = col_min + col_max`` (0 to 1,022) and ``row_half = row_min + row_max``
+  (0 to 510),
+* the width class ``min(col_max - col_min + 1, 4) - 1``,
+* the earliest time of its hits,
+* the sum of its ToT values, saturating at 255,
+* the wide flag, set when the cluster spans more than four columns or more than four rows.
+
+Boundary merge
+~~~~~~~~~~~~~~
+
+A cluster that has a hit in the first or last column of its bus is a fragment. Fragments go through the layer's
+boundary merger, which joins fragments across the seven boundaries between neighbouring buses. The sensor edges
+(column 0 and column 511) have no partner, so their fragments leave alone.
+
+The merge works on boundary runs. A run of a fragment is a maximal set of consecutive rows in which the fragment
+has hits in the boundary column. Its time is the earliest time of those hits. At the boundary between bus
+``b - 1`` and bus ``b``, the left runs are those in column ``64b - 1`` and the right runs those in column
+``64b``. Both lists are taken in order of their first row, and a pointer walks each list:
+
+#. Left run ``L`` and right run ``R`` are a pair when their rows overlap or touch
+   (``L.first <= R.last + 1`` and ``R.first <= L.last + 1``), their times differ by at most ``TOA_WINDOW``,
+   neither fragment is wide and neither has already been merged at this boundary.
+#. A pair merges the two fragments into one cluster.
+#. The pointer of the run with the smaller last row then advances, and both advance when the last rows are
+   equal.
+
+A fragment therefore merges at most once at each boundary, and the result depends only on the hit lists. A
+merged cluster has the union of the two bounding boxes, the earlier time, the saturating sum of ToT and a width
+class and wide flag from its new extent. Each merge is counted in the trailer (``fragments_merged``). A
+cluster's region is the region of its center, ``col_half >> 7``.
+
+Wide clusters are counted per crossing and never form stubs.
+
+Cluster stores
+--------------
+
+Each layer has a store that holds, per crossing and per region, up to 256 clusters. A cluster is not stored
+when it can never form a stub, which is when it is wide, when a bottom cluster's time is outside
+``[RT_EDGE0, RT_EDGE4)``, or when a top cluster's time is outside ``[RT_EDGE0 + DT_MIN, RT_EDGE4 - 1 + DT_MAX]``
+with ``DT_MAX = DT_MIN + (8 << DT_SHIFT) - 1``. Such clusters are counted in ``clusters_discarded``. A cluster
+that finds its region full is dropped and counted in ``store_region_full``. A stored word read back with a
+double error is dropped and counted in ``store_double``. The limit of 256 per region is the store's, and it
+applies even while other regions have room.
+
+The store is double-buffered by crossing. If a crossing's first cluster needs the buffer of a crossing that is
+still being correlated, the correlation of the older crossing stops at once. Its bottom clusters not yet
+processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set.
+
+Stub formation
+--------------
+
+A stub pairs a bottom cluster ``B`` with a top cluster ``T`` of the same crossing. ``r`` is the region of ``B``.
+The pair is a candidate when all of these hold:
+
+* ``bend = T.col_half - B.col_half - REGION_OFFSET[r]`` satisfies ``|bend| <= BEND_WINDOW`` (at most 15).
+  ``REGION_OFFSET`` is a signed 5-bit value in half-pixels.
+* ``|T.row_half - B.row_half| <= ROW_TOLERANCE``.
+* ``dt = T.time - B.time`` satisfies ``DT_MIN <= dt <= DT_MAX``, and its bin is ``(dt - DT_MIN) >> DT_SHIFT``
+  (0 to 7).
+* ``B.time`` lies in relative-time bin ``k`` (0 to 3), the one with ``RT_EDGE[k] <= B.time < RT_EDGE[k+1]``.
+
+``T`` can lie in region ``r``, ``r - 1`` or ``r + 1``. Region 0 has no left neighbour and region 7 no right
+neighbour, and the search never wraps. Each bottom cluster keeps its best two candidates, ranked by smaller
+``|bend|``, then smaller ``|dt|``, then smaller ``bend``, then smaller ``dt``. Candidates that are equal in all
+four give identical stubs, so which one is kept does not matter.
+
+Each bottom cluster's lane compares it against a window of at most 32 top clusters around its reach. If one
+bottom cluster's reach holds more than 32 top clusters, the excess is dropped, counted in ``window_dropped`` and
+flagged (``window_overflow``).
+
+Acceptance table
+----------------
+
+Each candidate is looked up at the 15-bit address ``{r[2:0], bend[4:0], dt_bin[2:0], rt_bin[1:0],
+width_class[1:0]}``, where ``bend`` is two's complement and ``width_class`` is the bottom cluster's. The table
+word is ``address[14:4]`` and the entry is bits ``4e + 3`` to ``4e`` of that word for ``e = address[3:0]``.
+An entry is ``{accept, quality[2:0]}``. A candidate whose entry has ``accept`` set gives a stub that passes.
+
+The table is held in two banks. Lookups use the active bank and you write the shadow bank. Every table word is
+SECDED protected. A single error found at lookup is corrected and counted (``CNT_TABLE_SINGLE``). A double error
+at lookup applies ``DEFAULT_DECISION`` as the entry, is counted (``CNT_TABLE_DOUBLE`` and the trailer's
+``table_double``) and flags the crossing.
+
+After reset the block writes every word of both banks as zeros (reject everything). You write the shadow bank
+through ``TABLE_ADDR`` and ``TABLE_DATA0`` to ``TABLE_DATA3``. The write of ``TABLE_DATA3`` stores the 64-bit
+word ``{TABLE_DATA3, TABLE_DATA2, TABLE_DATA1, TABLE_DATA0}`` at ``TABLE_ADDR`` and increments ``TABLE_ADDR``.
+
+A swap makes the shadow bank active and the active bank shadow. You request it with the table-swap fast command
+or ``CONTROL.swap_request``. While the block is not running the swap takes effect at once, which is how the first
+table is installed. While running, the request is attached to the next crossing start, and that crossing and
+every later one are looked up in the new bank. No crossing is ever looked up in two banks. The header flag
+``bank_select`` gives the bank a crossing used. Between a request and the moment the last crossing of the old
+bank has finished its lookups, a shadow write is refused, sets ``STATUS.shadow_refused`` and increments
+``CNT_SHADOW_REFUSED``. A second request while one is pending is ignored and counted in ``CNT_SWAP_IGNORED``.
+
+A scrubber that corrects single errors in the active bank, and the readback CRC of a shadow bank, are not yet
+built.
+
+Stub packing
+------------
+
+Passed stubs are collected into a 1,024-stub buffer. A passed stub is truncated when the buffer is full or when
+its crossing already has ``STUB_LIMIT`` stubs in the buffer (default 600). The trailer counts passed, emitted
+and truncated stubs, and ``stubs_emitted + stubs_truncated = stubs_passed`` always holds. Which stubs of a
+crossing are truncated is not specified.
+
+Output frames
+-------------
+
+Each crossing gives exactly one frame, in crossing order, even when it has no stub. Between frames the output
+sends idle words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - ``out_ctrl_o``
+     - Content
+   * - idle
+     - 1
+     - ``0xBCBCBCBC``
+   * - header
+     - 1
+     - ``{4'h1, frame_type[3:0], 2'b00, bank_select, calibration, resync, inserted, late, id_mismatch,
+       number[15:0]}``, with frame type 0 for a stub frame
+   * - stub
+     - 0
+     - ``{col_half[9:0], row_half[8:0], bend[4:0], dt_bin[2:0], rt_bin[1:0], quality[2:0]}`` of the bottom
+       cluster and the candidate. The order of stubs within a frame is free.
+   * - trailer header
+     - 1
+     - ``{4'h2, 12'h000, number[15:0]}``
+   * - trailer body
+     - 0
+     - 16 words of two 16-bit fields each, upper field first, in the order below
+
+Trailer body fields, in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fields
+     - Content
+   * - 1 to 8
+     - layer 1 (top): received, clustered, masked, rej_parity, rej_range, rej_duplicate, rej_order, rej_cap
+   * - 9 to 16
+     - layer 0 (bottom): the same
+   * - 17, 18
+     - clusters of layer 1, clusters of layer 0 (after boundary merge)
+   * - 19 to 30
+     - fragments_merged, wide_clusters, table_full_clusters, clusters_discarded, store_region_full,
+       store_double, window_dropped, bottoms_unprocessed, stubs_passed, stubs_emitted, stubs_truncated,
+       table_double
+   * - 31
+     - error flags
+   * - 32
+     - CRC-16
+
+Every count is the crossing's own and saturates at 65,535. The error flags are, from bit 15 down:
+``stub_buffer_double``, ``mask_double``, ``stub_truncated``, ``table_double``, ``correlation_aborted``,
+``window_overflow``, ``store_double``, ``store_region_full``, ``cluster_table_full``, ``hit_cap_reached``, and
+six zero bits. Each flag is set when the matching event happened in the crossing.
+
+The CRC-16 uses the polynomial 0x1021 and the initial value 0xFFFF, with no reflection and no final XOR. It
+covers every word of the frame from the header to the last trailer body word, each taken most significant bit
+first, where the last word contributes only its upper 16 bits. ``out_ctrl_o`` is not covered.
+
+Registers
+---------
+
+Registers have 16-bit addresses and 16 bits of data. Unlisted addresses read as zero and ignore writes. Every
+configuration register is triplicated and corrects itself. Access types: RW read-write, RO read-only, W1
+write one to trigger (reads as zero), W1C write one to clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 12 44
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``CHIP_ID``
+     - RO
+     - 0x4842
+     -
+   * - 0x0001
+     - ``VERSION``
+     - RO
+     - 0x0100
+     -
+   * - 0x0002
+     - ``CONTROL``
+     - RW/W1
+     - 0x0000
+     - [0] run_enable (RW), [1] watchdog_enable (RW), [2] swap_request (W1), [3] clear_counters (W1),
+       [4] readback_start (W1)
+   * - 0x0003
+     - ``STATUS``
+     - RO/W1C
+     - 0x0000
+     - [0] init_done, [1] running, [2] swap_pending, [3] bank_select, [4] mask_busy, [5] readback_busy,
+       [6] shadow_refused (W1C), [7] mask_refused (W1C)
+   * - 0x0004
+     - ``OPTIONS``
+     - RO
+     - build
+     - [0] spy, [1] time walk, [2] histograms
+   * - 0x0010
+     - ``WINDOW_LENGTH``
+     - RW
+     - 512
+     - [9:0], 1 to 512. Zero is taken as 1 and values over 512 as 512.
+   * - 0x0011
+     - ``IDLE_CLOSE``
+     - RW
+     - 0
+     - [7:0], idle cycles that close the window, 0 disables
+   * - 0x0012
+     - ``HIT_CAP``
+     - RW
+     - 512
+     - [9:0], accepted words per bus per crossing, values over 512 as 512
+   * - 0x0013
+     - ``TOA_WINDOW``
+     - RW
+     - 4
+     - [7:0], ToA coincidence window of clustering and boundary merge
+   * - 0x0014
+     - ``WD_PERIOD``
+     - RW
+     - 960
+     - [15:0], expected cycles between crossing starts
+   * - 0x0015
+     - ``WD_TOLERANCE``
+     - RW
+     - 16
+     - [7:0]
+   * - 0x0016
+     - ``WD_GUARD``
+     - RW
+     - 32
+     - [7:0]
+   * - 0x0020
+     - ``BEND_WINDOW``
+     - RW
+     - 8
+     - [3:0], 0 to 15 half-pixels
+   * - 0x0021
+     - ``ROW_TOLERANCE``
+     - RW
+     - 4
+     - [8:0], half-pixels
+   * - 0x0022
+     - ``DT_MIN``
+     - RW
+     - 0x01FC
+     - [8:0], signed, default -4
+   * - 0x0023
+     - ``DT_SHIFT``
+     - RW
+     - 0
+     - [1:0], Δt bin width is ``1 << DT_SHIFT``
+   * - 0x0024 to 0x0028
+     - ``RT_EDGE0`` to ``RT_EDGE4``
+     - RW
+     - 0, 32, 64, 96, 128
+     - [7:0] each
+   * - 0x0030 to 0x0037
+     - ``REGION_OFFSET0`` to ``7``
+     - RW
+     - 0
+     - [4:0], signed half-pixels
+   * - 0x0038
+     - ``DEFAULT_DECISION``
+     - RW
+     - 0
+     - [3:0], ``{accept, quality}`` applied on a double error at lookup
+   * - 0x0039
+     - ``STUB_LIMIT``
+     - RW
+     - 600
+     - [10:0], passed stubs kept per crossing, values over 1,024 as 1,024
+   * - 0x0100 to 0x011F
+     - ``TIMEWALK0[0..31]``
+     - RW
+     - 0
+     - [7:0], layer 0 time-walk table indexed by ToT. Reads zero and ignores writes in the reduced build.
+   * - 0x0120 to 0x013F
+     - ``TIMEWALK1[0..31]``
+     - RW
+     - 0
+     - layer 1, as above
+   * - 0x0200 to 0x023F
+     - ``OFFSET0[0..63]``
+     - RW
+     - 0
+     - [7:0] signed, layer 0 offset per group of eight columns
+   * - 0x0240 to 0x027F
+     - ``OFFSET1[0..63]``
+     - RW
+     - 0
+     - layer 1, as above
+   * - 0x0300
+     - ``MASK_ADDR``
+     - RW
+     - 0
+     - [13] layer, [12:10] bus, [9:0] word. Increments after each ``MASK_DATA`` write.
+   * - 0x0301
+     - ``MASK_DATA``
+     - RW
+     - 0
+     - Write: queue a mask write. Read: the word fetched by ``MASK_CMD``.
+   * - 0x0302
+     - ``MASK_CMD``
+     - W1
+     - 0
+     - [0] fetch the word at ``MASK_ADDR``
+   * - 0x0400
+     - ``TABLE_ADDR``
+     - RW
+     - 0
+     - [10:0] table word address. Increments after each ``TABLE_DATA3`` write.
+   * - 0x0401 to 0x0404
+     - ``TABLE_DATA0`` to ``3``
+     - RW
+     - 0
+     - staged table word bits [15:0] to [63:48]. Writing ``TABLE_DATA3`` stores the word.
+   * - 0x0800 to 0x0805
+     - ``CNT_REJ_*`` layer 0
+     - RO
+     - 0
+     - out of window, parity, range, duplicate, order, hit cap
+   * - 0x0808 to 0x080D
+     - ``CNT_REJ_*`` layer 1
+     - RO
+     - 0
+     - as above
+   * - 0x0810
+     - ``CNT_FCMD_INVALID``
+     - RO
+     - 0
+     -
+   * - 0x0811
+     - ``CNT_WATCHDOG``
+     - RO
+     - 0
+     - inserted crossing starts
+   * - 0x0812
+     - ``CNT_LATE_START``
+     - RO
+     - 0
+     -
+   * - 0x0813
+     - ``CNT_ID_MISMATCH``
+     - RO
+     - 0
+     -
+   * - 0x0814
+     - ``CNT_SWAP_IGNORED``
+     - RO
+     - 0
+     -
+   * - 0x0815
+     - ``CNT_SHADOW_REFUSED``
+     - RO
+     - 0
+     -
+   * - 0x0816
+     - ``CNT_SEU``
+     - RO
+     - 0
+     - cycles in which any triplicated register had a mismatch
+   * - 0x0817
+     - ``CNT_FRAMES``
+     - RO
+     - 0
+     - stub frames sent
+   * - 0x0820
+     - ``CNT_MASK_SINGLE``
+     - RO
+     - 0
+     -
+   * - 0x0821
+     - ``CNT_MASK_DOUBLE``
+     - RO
+     - 0
+     -
+   * - 0x0822
+     - ``CNT_STORE_SINGLE``
+     - RO
+     - 0
+     -
+   * - 0x0823
+     - ``CNT_STORE_DOUBLE``
+     - RO
+     - 0
+     -
+   * - 0x0824
+     - ``CNT_TABLE_SINGLE``
+     - RO
+     - 0
+     -
+   * - 0x0825
+     - ``CNT_TABLE_DOUBLE``
+     - RO
+     - 0
+     -
+   * - 0x0826
+     - ``CNT_SCRUB_SINGLE``
+     - RO
+     - 0
+     -
+   * - 0x0827
+     - ``CNT_SCRUB_DOUBLE``
+     - RO
+     - 0
+     -
+   * - 0x0828
+     - ``CNT_STUB_BUFFER_SINGLE``
+     - RO
+     - 0
+     -
+   * - 0x0829
+     - ``CNT_STUB_BUFFER_DOUBLE``
+     - RO
+     - 0
+     -
+   * - 0x082A
+     - ``CNT_CLUSTER_TABLE_FULL``
+     - RO
+     - 0
+     -
+
+Counters are 16 bits wide and saturate at 65,535. ``CONTROL.clear_counters`` clears them all.
+
+I2C target
+~~~~~~~~~~
+
+The target answers to ``I2cAddress``. A write transfer is START, address with write, register address high
+byte, register address low byte, then data bytes, high byte first. Each complete 16-bit word is written to the
+register and the register address then increments. A read transfer sets the register address with a write
+transfer, then a repeated START, address with read, and reads data bytes, high byte first, with the register
+address incrementing after each word. The controller ends a read with a NACK. A STOP ends any transfer, and a
+half-written word is discarded. SCL and SDA are sampled at 96 MHz through synchronizers and a glitch filter
+that ignores pulses shorter than four clock cycles, which allows standard mode and fast mode.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - I2C read of a counter that increments during the transfer
+     - The 16-bit value is sampled once, when the read of the word begins, so the two bytes belong together.
+   * - Counter clear and an increment in the same cycle
+     - The clear wins and that increment is lost.
+   * - Mask write during traffic
+     - The write waits until no window is open, so it never applies within a crossing.
+   * - Time-correction table write during traffic
+     - The write waits until no window is open.
+   * - Shadow table write while a swap is pending
+     - Refused and flagged. Software must wait for ``STATUS.swap_pending`` to clear.
+   * - Swap request while one is pending
+     - Ignored and counted.
+   * - Swap request in the same cycle as a crossing start
+     - The request applies to the crossing that starts in that cycle.
+   * - Register write in the same cycle as a crossing start
+     - The write takes effect from the next crossing start.
+
+Reset and start-up
+------------------
+
+A reset clears every register and counter and stops the block. While ``rst_ni`` is low and until its release has
+been synchronized, no port accepts anything: hit words and fast commands are ignored, the I2C target does not
+acknowledge and the output sends idle words.
+
+From the release of reset the I2C target works. At the same time the block writes every mask word and every word
+of both table banks, which takes about 2,100 cycles, and then sets ``STATUS.init_done``. The block runs when
+``STATUS.init_done`` and ``CONTROL.run_enable`` are both set, and ``STATUS.running`` shows it. Hit words and fast
+commands are ignored while the block is not running. Software loads the mask and the shadow table bank, swaps
+the table in and then sets ``run_enable``.
+
+Clearing ``run_enable`` while running stops new crossings from starting. A crossing whose window is open is
+closed at once and finishes normally.
+
+Protection
+----------
+
+Every configuration register, control state machine and crossing sequencer is triplicated. Each copy is
+rewritten from the majority every cycle, so one upset is corrected within a cycle and does not change the
+output. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
+triplicated too, so one upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is
+SECDED protected and every corrected or detected error is counted.
+
+Not yet built
+-------------
+
+The auto-mask, the table scrubber, the readback CRC, the spy readout and the occupancy histograms are not yet
+built. The build parameters ``SpyEnable`` and ``HistogramEnable`` are accepted and have no effect yet.
