@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# Run one testbench in the team's simulator.
+# Usage: sim_run.sh TOP SEED LOG -- SIMULATOR_ARGUMENTS...
+# The arguments after -- are file lists (-f), sources, C models, defines and plusargs.
+# Assertions stay on. The exit status is the simulator's, or 124 on a time-out.
+set -euo pipefail
+
+top=$1
+seed=$2
+log=$3
+shift 4
+
+timeout_s=${SIM_TIMEOUT:-600}
+cache_dir=${SIM_CACHE:-}
+
+cache_args=()
+if [[ -n "$cache_dir" ]]; then
+  mkdir -p "$cache_dir"
+  cache_args=(--cache "$cache_dir")
+fi
+
+mkdir -p "$(dirname "$log")"
+set +e
+timeout "$timeout_s" poppy sim "${cache_args[@]}" --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+status=$?
+set -e
+if [[ $status -eq 124 ]]; then
+  echo "sim_run: timed out after ${timeout_s} s" >>"$log"
+fi
+exit $status
