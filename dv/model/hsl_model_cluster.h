@@ -1,0 +1,44 @@
+/* Clustering reference model */
+#ifndef HSL_MODEL_CLUSTER_H
+#define HSL_MODEL_CLUSTER_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define HM_BUSES 8
+#define HM_COLS_PER_BUS 64
+#define HM_ROWS 256
+#define HM_OPEN_LIMIT 64
+
+/* Corrected hit of one bus, in column-then-row order */
+typedef struct {
+  int col, row, time, tot;
+} hm_hit_t;
+
+/* Cluster of one layer after boundary merge */
+typedef struct {
+  int col_min, col_max, row_min, row_max;
+  int col_half, row_half, width_class, time_min, tot_sum;
+  int wide, overflow, edge, region; /* edge: left-edge section of its region */
+} hm_cluster_t;
+
+typedef struct {
+  int clusters, fragments_merged, wide_clusters, table_full_clusters;
+  int open_max;              /* largest open-cluster count of any bus */
+  int open_max_bus[HM_BUSES];
+} hm_cluster_stats_t;
+
+/* Cluster one layer's crossing; returns the number of clusters written to out
+   (at most max_out; stats->clusters holds the full count) */
+int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_window,
+                     hm_cluster_t *out, int max_out, hm_cluster_stats_t *stats);
+
+/* Fill the record fields (centre, width class, wide, region) from the box */
+void hm_cluster_finish(hm_cluster_t *cluster);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
