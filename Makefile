@@ -1,0 +1,137 @@
+# Herschel-BIB build and check targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+include tools/tools.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+export BUILD JOBS SIM_RUN
+
+TOP := hsl_top
+TOP_FILE := $(firstword $(shell find rtl -name '$(TOP).sv'))
+BUILDS := default reduced
+
+PKG_FILES := $(sort $(wildcard rtl/pkg/*.sv))
+MODULE_FILES := $(sort $(shell find rtl -name '*.sv' ! -path 'rtl/pkg/*'))
+MODULES := $(filter-out $(TOP),$(basename $(notdir $(MODULE_FILES))))
+MODULE_SOURCES := +incdir+rtl/common $(PKG_FILES) $(MODULE_FILES)
+
+# SRAM macro views of the PDK, for lint and synthesis lint with macros
+PDK_ROOT ?= /opt/pdk
+SRAM_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_CORE_MODEL := $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+SRAM_MODELS := $(sort $(SRAM_CORE_MODEL) $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_*x*_bm_bist.v))
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/lint_waivers.vlt -DFUNCTIONAL \
+  -y $(SRAM_MODEL_DIR) +libext+.v $(SRAM_CORE_MODEL)
+# Casts that only some parameter values make redundant are kept in parameterized code
+SLANG_LINT := slang -q -Wextra -Wno-useless-cast -Werror -DFUNCTIONAL \
+  -y $(SRAM_MODEL_DIR) --libext .v $(SRAM_CORE_MODEL)
+
+LINT_MODULE_STAMPS := $(addprefix $(BUILD)/lint/module_,$(MODULES))
+ELAB_MODULE_STAMPS := $(addprefix $(BUILD)/elab/module_,$(MODULES))
+ifneq ($(TOP_FILE),)
+LINT_STAMPS := $(addprefix $(BUILD)/lint/build_,$(BUILDS))
+ELAB_STAMPS := $(addprefix $(BUILD)/elab/build_,$(BUILDS))
+else
+LINT_STAMPS := $(LINT_MODULE_STAMPS)
+ELAB_STAMPS := $(ELAB_MODULE_STAMPS)
+endif
+
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
+
+.PHONY: ci lint lint-modules test test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
+
+ci: lint elab test-verilator test
+
+# Lint each shipped build, or each module until the top exists
+lint: tools-check $(if $(TOP_FILE),filelist-check) $(LINT_STAMPS)
+	@echo "lint: $(words $(LINT_STAMPS)) targets clean"
+
+# Lint every module on its own, with its default parameters
+lint-modules: tools-check $(LINT_MODULE_STAMPS)
+	@echo "lint: $(words $(LINT_MODULE_STAMPS)) modules clean"
+
+$(BUILD)/lint/build_%: FORCE
+	@mkdir -p $(@D)
+	@echo "lint: $(TOP) $* build"
+	@$(VERILATOR_LINT) -f rtl/hsl_$*.f --top-module $(TOP) >$@.verilator.log 2>&1 \
+	  || { cat $@.verilator.log; exit 1; }
+	@$(SLANG_LINT) -f rtl/hsl_$*.f --top $(TOP) >$@.slang.log 2>&1 \
+	  || { cat $@.slang.log; exit 1; }
+
+$(BUILD)/lint/module_%: FORCE
+	@mkdir -p $(@D)
+	@echo "lint: $*"
+	@$(VERILATOR_LINT) $(MODULE_SOURCES) --top-module $* >$@.verilator.log 2>&1 \
+	  || { cat $@.verilator.log; exit 1; }
+	@$(SLANG_LINT) $(MODULE_SOURCES) --top $* >$@.slang.log 2>&1 \
+	  || { cat $@.slang.log; exit 1; }
+
+# Every module file must be in the shipped file list
+filelist-check:
+	@missing=0; \
+	for file in $(PKG_FILES) $(MODULE_FILES); do \
+	  if ! grep -qx "$$file" rtl/hsl_files.f; then \
+	    echo "filelist: $$file is not in rtl/hsl_files.f"; missing=1; \
+	  fi; \
+	done; \
+	exit $$missing
+
+# Synthesis lint with the SRAM macros mapped
+elab: tools-check $(ELAB_STAMPS)
+	@echo "elab: $(words $(ELAB_STAMPS)) targets clean"
+
+elab-modules: tools-check $(ELAB_MODULE_STAMPS)
+	@echo "elab: $(words $(ELAB_MODULE_STAMPS)) modules clean"
+
+SYNTH_MODEL_ARGS := $(foreach model,$(SRAM_MODELS),--model $(model))
+
+$(BUILD)/elab/build_%: FORCE
+	@mkdir -p $(@D)
+	@echo "elab: $(TOP) $* build"
+	@$(SYNTH_LINT) $(TOP) $@.log $(SYNTH_MODEL_ARGS) -- +define+HSL_RAM_MACROS -f rtl/hsl_$*.f \
+	  || { cat $@.log; exit 1; }
+
+$(BUILD)/elab/module_%: FORCE
+	@mkdir -p $(@D)
+	@echo "elab: $*"
+	@$(SYNTH_LINT) $* $@.log $(SYNTH_MODEL_ARGS) -- +define+HSL_RAM_MACROS $(MODULE_SOURCES) \
+	  || { cat $@.log; exit 1; }
+
+# Unit and top-level tests in the simulator
+test: tools-check
+	@dv/run_tests.sh
+
+# The same tests built in Verilator, which also measures coverage
+test-verilator: tools-check
+	@dv/run_tests.sh --verilator
+
+# Formal proofs
+formal: $(FORMAL_STAMPS)
+	@echo "formal: $(words $(FORMAL_STAMPS)) proofs passed"
+
+$(BUILD)/formal/%: FORCE
+	@mkdir -p $(@D)
+	@echo "formal: $*"
+	@rm -rf $@
+	@sby -f -d $@ dv/formal/$*.sby >$@.log 2>&1 || true
+	@if grep -q 'DONE (PASS' $@.log; then \
+	  echo "formal: $* passed ($$(grep -o 'summary: engine.*' $@.log | head -1))"; \
+	else \
+	  tail -30 $@.log; echo "formal: $* FAILED"; exit 1; \
+	fi
+
+tools-check:
+	@for tool in $(TEAM_TOOLS) verilator slang; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

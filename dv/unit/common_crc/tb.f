@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_crc16.sv
+dv/unit/common_crc/tb.sv

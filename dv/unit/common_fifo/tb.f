@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_fifo.sv
+dv/unit/common_fifo/fifo_bench.sv
+dv/unit/common_fifo/tb.sv

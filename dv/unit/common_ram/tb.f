@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/common/hsl_ram_sp.sv
+dv/unit/common_ram/ram_bench.sv
+dv/unit/common_ram/tb.sv

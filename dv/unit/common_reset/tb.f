@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/common/hsl_sync.sv
+rtl/common/hsl_reset_sync.sv
+dv/unit/common_reset/tb.sv

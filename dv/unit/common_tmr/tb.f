@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_tmr_reg.sv
+dv/unit/common_tmr/tb.sv

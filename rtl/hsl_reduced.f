@@ -1,0 +1,4 @@
+-GSpyEnable=0
+-GTimeWalkEnable=0
+-GHistogramEnable=0
+-f rtl/hsl_files.f

@@ -1,0 +1,14 @@
+`verilator_config
+
+// Every unit imports the whole package and uses a few of its constants
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hsl_pkg.sv"
+
+// The assertion macros disable on the reset, which Verilator counts as a
+// synchronous use of the asynchronous reset net
+lint_off -rule SYNCASYNCNET
+
+// The record of written words is a simulation-only checker, cleared at declaration
+lint_off -rule PROCASSINIT -file "*rtl/common/hsl_ram_sp.sv" -match "*written_q*"
+
+// The SRAM macro models come from the PDK and are not ours to lint
+lint_off -file "*sg13g2_sram/verilog/*"
