@@ -53,6 +53,11 @@ int hm_correlate(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, in
                  const unsigned char table_double[2048], hm_stub_t *out, int max_out,
                  hm_pair_stats_t *stats);
 
+/* A stored bottom and top pair gives exactly these candidate fields (bend, dt_bin,
+   rt_bin, width_class, col_half, row_half, region), ranked or not */
+int hm_pair_exists(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                   const hm_back_cfg_t *cfg, const hm_cand_t *cand);
+
 /* 32-bit stub word from its fields */
 unsigned hm_stub_word(int col_half, int row_half, int bend, int dt_bin, int rt_bin, int quality);
 

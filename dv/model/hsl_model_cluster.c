@@ -1,0 +1,347 @@
+/* Clustering reference model */
+#include "hsl_model_cluster.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_HITS_PER_BUS 4096
+#define MAX_CLUSTERS (HM_BUSES * MAX_HITS_PER_BUS)
+
+/* Per-bus cluster under construction */
+typedef struct {
+  int parent;      /* union-find over hits of one bus */
+  int overflow;
+} bus_hit_t;
+
+typedef struct {
+  int col_min, col_max, row_min, row_max;
+  int time_min, tot_sum;
+  int last_col, last_row;  /* close point: last column and its largest row */
+  int open;
+  int overflow;
+} bus_cluster_t;
+
+typedef struct {
+  int first, last, time, fragment;
+} run_t;
+
+static int find_root(int *parent, int index) {
+  while (parent[index] != index) {
+    parent[index] = parent[parent[index]];
+    index = parent[index];
+  }
+  return index;
+}
+
+static int saturate_tot(int sum) { return sum > 255 ? 255 : sum; }
+
+static int abs_int(int value) { return value < 0 ? -value : value; }
+
+void hm_cluster_finish(hm_cluster_t *cluster) {
+  int columns = cluster->col_max - cluster->col_min + 1;
+  int rows = cluster->row_max - cluster->row_min + 1;
+  int region_first_col;
+  cluster->col_half = cluster->col_min + cluster->col_max;
+  cluster->row_half = cluster->row_min + cluster->row_max;
+  cluster->width_class = (columns > 4 ? 4 : columns) - 1;
+  cluster->wide = columns > 4 || rows > 4;
+  cluster->region = cluster->col_half >> 7;
+  region_first_col = cluster->region * HM_COLS_PER_BUS;
+  cluster->edge = !cluster->overflow && cluster->col_min <= region_first_col &&
+                  region_first_col <= cluster->col_max;
+}
+
+/* A position is after another in column-then-row order */
+static int position_after(int col, int row, int ref_col, int ref_row) {
+  return col > ref_col || (col == ref_col && row > ref_row);
+}
+
+/* Cluster one bus. Fills the per-hit cluster index (into clusters) and the
+   clusters themselves; returns the number of clusters. */
+static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
+                       int *hit_cluster, bus_cluster_t *clusters, int *open_max) {
+  static int grid[HM_COLS_PER_BUS][HM_ROWS];
+  static int parent[MAX_HITS_PER_BUS];
+  static int hit_overflow[MAX_HITS_PER_BUS];
+  static bus_cluster_t box[MAX_HITS_PER_BUS];  /* indexed by root hit */
+  static int open_roots[MAX_HITS_PER_BUS];
+  int open_count = 0;
+  int bus_first = bus * HM_COLS_PER_BUS;
+  int bus_last = bus_first + HM_COLS_PER_BUS - 1;
+  int count = 0;
+  int i, k;
+
+  memset(grid, 0xff, sizeof grid);
+  *open_max = 0;
+
+  for (i = 0; i < nhits; i++) {
+    const hm_hit_t *hit = &hits[i];
+    int local = hit->col - bus_first;
+    int neighbour_roots[4];
+    int neighbours = 0;
+    int n, root;
+
+    if (local < 0 || local >= HM_COLS_PER_BUS || hit->row < 0 || hit->row >= HM_ROWS) {
+      fprintf(stderr, "hm_cluster_layer: bus %d hit (%d, %d) outside the bus\n", bus, hit->col, hit->row);
+      continue;
+    }
+    if (i > 0 && !position_after(hit->col, hit->row, hits[i - 1].col, hits[i - 1].row)) {
+      fprintf(stderr, "hm_cluster_layer: bus %d hit %d (%d, %d) out of order\n", bus, i, hit->col, hit->row);
+    }
+
+    /* Close clusters the sweep has passed */
+    for (k = 0; k < open_count;) {
+      bus_cluster_t *cluster = &box[open_roots[k]];
+      int close_col = cluster->last_col == bus_last ? cluster->last_col : cluster->last_col + 1;
+      if (position_after(hit->col, hit->row, close_col, cluster->last_row + 1)) {
+        cluster->open = 0;
+        open_roots[k] = open_roots[--open_count];
+      } else {
+        k++;
+      }
+    }
+
+    /* Collect earlier neighbours within the ToA window */
+    {
+      static const int offsets[4][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1}};
+      for (n = 0; n < 4; n++) {
+        int col = local + offsets[n][0];
+        int row = hit->row + offsets[n][1];
+        int other;
+        if (col < 0 || row < 0 || row >= HM_ROWS) continue;
+        other = grid[col][row];
+        if (other < 0 || hit_overflow[other]) continue;
+        if (abs_int(hits[other].time - hit->time) > toa_window) continue;
+        root = find_root(parent, other);
+        if (!box[root].open) {
+          fprintf(stderr, "hm_cluster_layer: bus %d hit (%d, %d) neighbours a closed cluster\n", bus,
+                  hit->col, hit->row);
+          continue;
+        }
+        neighbour_roots[neighbours++] = root;
+      }
+    }
+
+    grid[local][hit->row] = i;
+    parent[i] = i;
+    hit_overflow[i] = 0;
+
+    if (neighbours == 0) {
+      bus_cluster_t *cluster = &box[i];
+      cluster->col_min = cluster->col_max = hit->col;
+      cluster->row_min = cluster->row_max = hit->row;
+      cluster->time_min = hit->time;
+      cluster->tot_sum = saturate_tot(hit->tot);
+      cluster->last_col = hit->col;
+      cluster->last_row = hit->row;
+      cluster->overflow = 0;
+      if (open_count >= HM_OPEN_LIMIT) {
+        /* Table full: leave as a one-pixel overflow cluster */
+        hit_overflow[i] = 1;
+        cluster->overflow = 1;
+        cluster->open = 0;
+      } else {
+        cluster->open = 1;
+        open_roots[open_count++] = i;
+      }
+    } else {
+      /* Join the first neighbour's cluster and merge the others into it */
+      int target = neighbour_roots[0];
+      bus_cluster_t *cluster = &box[target];
+      for (n = 1; n < neighbours; n++) {
+        int other = find_root(parent, neighbour_roots[n]);
+        bus_cluster_t *merged;
+        if (other == target) continue;
+        merged = &box[other];
+        if (merged->col_min < cluster->col_min) cluster->col_min = merged->col_min;
+        if (merged->col_max > cluster->col_max) cluster->col_max = merged->col_max;
+        if (merged->row_min < cluster->row_min) cluster->row_min = merged->row_min;
+        if (merged->row_max > cluster->row_max) cluster->row_max = merged->row_max;
+        if (merged->time_min < cluster->time_min) cluster->time_min = merged->time_min;
+        cluster->tot_sum = saturate_tot(cluster->tot_sum + merged->tot_sum);
+        if (merged->last_col > cluster->last_col ||
+            (merged->last_col == cluster->last_col && merged->last_row > cluster->last_row)) {
+          cluster->last_col = merged->last_col;
+          cluster->last_row = merged->last_row;
+        }
+        merged->open = 0;
+        for (k = 0; k < open_count; k++) {
+          if (open_roots[k] == other) {
+            open_roots[k] = open_roots[--open_count];
+            break;
+          }
+        }
+        parent[other] = target;
+      }
+      parent[i] = target;
+      if (hit->col < cluster->col_min) cluster->col_min = hit->col;
+      if (hit->col > cluster->col_max) cluster->col_max = hit->col;
+      if (hit->row < cluster->row_min) cluster->row_min = hit->row;
+      if (hit->row > cluster->row_max) cluster->row_max = hit->row;
+      if (hit->time < cluster->time_min) cluster->time_min = hit->time;
+      cluster->tot_sum = saturate_tot(cluster->tot_sum + hit->tot);
+      if (position_after(hit->col, hit->row, cluster->last_col, cluster->last_row)) {
+        cluster->last_col = hit->col;
+        cluster->last_row = hit->row;
+      }
+    }
+
+    if (open_count > *open_max) *open_max = open_count;
+  }
+
+  /* Number the clusters of this bus */
+  {
+    static int root_index[MAX_HITS_PER_BUS];
+    for (i = 0; i < nhits; i++) root_index[i] = -1;
+    for (i = 0; i < nhits; i++) {
+      int local = hits[i].col - bus_first;
+      if (local < 0 || local >= HM_COLS_PER_BUS) {
+        hit_cluster[i] = -1;
+        continue;
+      }
+      int root = find_root(parent, i);
+      if (root_index[root] < 0) {
+        root_index[root] = count;
+        clusters[count] = box[root];
+        clusters[count].open = 0;
+        count++;
+      }
+      hit_cluster[i] = root_index[root];
+    }
+  }
+  return count;
+}
+
+/* Runs of one bus's boundary column, in row order */
+static int boundary_runs(const hm_hit_t *hits, int nhits, const int *hit_cluster, const int *cluster_base,
+                         const bus_cluster_t *clusters, int column, run_t *runs) {
+  int count = 0;
+  int i;
+  for (i = 0; i < nhits; i++) {
+    int fragment;
+    if (hits[i].col != column || hit_cluster[i] < 0) continue;
+    if (clusters[hit_cluster[i]].overflow) continue;
+    fragment = *cluster_base + hit_cluster[i];
+    if (count > 0 && runs[count - 1].fragment == fragment && runs[count - 1].last + 1 == hits[i].row) {
+      runs[count - 1].last = hits[i].row;
+      if (hits[i].time < runs[count - 1].time) runs[count - 1].time = hits[i].time;
+    } else {
+      runs[count].first = runs[count].last = hits[i].row;
+      runs[count].time = hits[i].time;
+      runs[count].fragment = fragment;
+      count++;
+    }
+  }
+  return count;
+}
+
+int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_window,
+                     hm_cluster_t *out, int max_out, hm_cluster_stats_t *stats) {
+  static bus_cluster_t bus_clusters[HM_BUSES][MAX_HITS_PER_BUS];
+  static int hit_cluster[HM_BUSES][MAX_HITS_PER_BUS];
+  static int cluster_count[HM_BUSES];
+  static int cluster_base[HM_BUSES];
+  static int parent[MAX_CLUSTERS];
+  static int wide_fragment[MAX_CLUSTERS];
+  static hm_cluster_t merged[MAX_CLUSTERS];
+  static int output_index[MAX_CLUSTERS];
+  static run_t left_runs[HM_ROWS], right_runs[HM_ROWS];
+  static unsigned char merged_here[MAX_CLUSTERS];
+  int total = 0;
+  int written = 0;
+  int bus, i;
+
+  memset(stats, 0, sizeof *stats);
+
+  /* Cluster every bus on its own */
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int open_max = 0;
+    int n = nhits[bus];
+    if (n > MAX_HITS_PER_BUS) n = MAX_HITS_PER_BUS;
+    cluster_count[bus] = cluster_bus(bus, hits[bus], n, toa_window, hit_cluster[bus], bus_clusters[bus],
+                                     &open_max);
+    cluster_base[bus] = total;
+    stats->open_max_bus[bus] = open_max;
+    if (open_max > stats->open_max) stats->open_max = open_max;
+    for (i = 0; i < cluster_count[bus]; i++) {
+      const bus_cluster_t *source = &bus_clusters[bus][i];
+      int columns = source->col_max - source->col_min + 1;
+      int rows = source->row_max - source->row_min + 1;
+      parent[total + i] = total + i;
+      wide_fragment[total + i] = columns > 4 || rows > 4;
+      if (source->overflow) stats->table_full_clusters++;
+    }
+    total += cluster_count[bus];
+  }
+
+  /* Merge fragments across the seven inner boundaries */
+  for (bus = 1; bus < HM_BUSES; bus++) {
+    int boundary_col = bus * HM_COLS_PER_BUS;
+    int nleft = boundary_runs(hits[bus - 1], nhits[bus - 1], hit_cluster[bus - 1], &cluster_base[bus - 1],
+                              bus_clusters[bus - 1], boundary_col - 1, left_runs);
+    int nright = boundary_runs(hits[bus], nhits[bus], hit_cluster[bus], &cluster_base[bus],
+                               bus_clusters[bus], boundary_col, right_runs);
+    int left = 0, right = 0;
+    memset(merged_here, 0, (size_t)total);
+    while (left < nleft && right < nright) {
+      const run_t *l = &left_runs[left];
+      const run_t *r = &right_runs[right];
+      int overlap = l->first <= r->last + 1 && r->first <= l->last + 1;
+      int in_time = abs_int(l->time - r->time) <= toa_window;
+      if (overlap && in_time && !wide_fragment[l->fragment] && !wide_fragment[r->fragment] &&
+          !merged_here[l->fragment] && !merged_here[r->fragment]) {
+        int a = find_root(parent, l->fragment);
+        int b = find_root(parent, r->fragment);
+        merged_here[l->fragment] = 1;
+        merged_here[r->fragment] = 1;
+        if (a != b) parent[b] = a;
+        stats->fragments_merged++;
+      }
+      if (l->last < r->last) {
+        left++;
+      } else if (r->last < l->last) {
+        right++;
+      } else {
+        left++;
+        right++;
+      }
+    }
+  }
+
+  /* Gather the merged clusters */
+  for (i = 0; i < total; i++) output_index[i] = -1;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    for (i = 0; i < cluster_count[bus]; i++) {
+      const bus_cluster_t *source = &bus_clusters[bus][i];
+      int root = find_root(parent, cluster_base[bus] + i);
+      hm_cluster_t *cluster;
+      if (output_index[root] < 0) {
+        output_index[root] = stats->clusters++;
+        cluster = &merged[output_index[root]];
+        cluster->col_min = source->col_min;
+        cluster->col_max = source->col_max;
+        cluster->row_min = source->row_min;
+        cluster->row_max = source->row_max;
+        cluster->time_min = source->time_min;
+        cluster->tot_sum = source->tot_sum;
+        cluster->overflow = source->overflow;
+        continue;
+      }
+      cluster = &merged[output_index[root]];
+      if (source->col_min < cluster->col_min) cluster->col_min = source->col_min;
+      if (source->col_max > cluster->col_max) cluster->col_max = source->col_max;
+      if (source->row_min < cluster->row_min) cluster->row_min = source->row_min;
+      if (source->row_max > cluster->row_max) cluster->row_max = source->row_max;
+      if (source->time_min < cluster->time_min) cluster->time_min = source->time_min;
+      cluster->tot_sum = saturate_tot(cluster->tot_sum + source->tot_sum);
+    }
+  }
+
+  for (i = 0; i < stats->clusters; i++) {
+    hm_cluster_finish(&merged[i]);
+    if (merged[i].wide) stats->wide_clusters++;
+    if (written < max_out) out[written++] = merged[i];
+  }
+  return written;
+}

@@ -1,0 +1,217 @@
+/* Stub formation reference model */
+#include "hsl_model_pair.h"
+
+#include <stdlib.h>
+#include <string.h>
+
+#define REACH_SLACK 4
+
+static int abs_int(int value) { return value < 0 ? -value : value; }
+
+static int dt_max(const hm_back_cfg_t *cfg) { return cfg->dt_min + (8 << cfg->dt_shift) - 1; }
+
+static int bottom_stored(const hm_cluster_t *cluster, const hm_back_cfg_t *cfg) {
+  return !cluster->wide && cluster->time_min >= cfg->rt_edge[0] && cluster->time_min < cfg->rt_edge[4];
+}
+
+static int top_stored(const hm_cluster_t *cluster, const hm_back_cfg_t *cfg) {
+  return !cluster->wide && cluster->time_min >= cfg->rt_edge[0] + cfg->dt_min &&
+         cluster->time_min <= cfg->rt_edge[4] - 1 + dt_max(cfg);
+}
+
+static int rt_bin(int time, const hm_back_cfg_t *cfg) {
+  int k;
+  for (k = 0; k < 4; k++) {
+    if (cfg->rt_edge[k] <= time && time < cfg->rt_edge[k + 1]) return k;
+  }
+  return -1;
+}
+
+/* Ranking key: smaller |bend|, then |dt|, then bend, then dt */
+static int better(int bend, int dt, int other_bend, int other_dt) {
+  if (abs_int(bend) != abs_int(other_bend)) return abs_int(bend) < abs_int(other_bend);
+  if (abs_int(dt) != abs_int(other_dt)) return abs_int(dt) < abs_int(other_dt);
+  if (bend != other_bend) return bend < other_bend;
+  return dt < other_dt;
+}
+
+unsigned hm_stub_word(int col_half, int row_half, int bend, int dt_bin, int rt_bin_value, int quality) {
+  return ((unsigned)(col_half & 0x3ff) << 22) | ((unsigned)(row_half & 0x1ff) << 13) |
+         ((unsigned)(bend & 0x1f) << 8) | ((unsigned)(dt_bin & 0x7) << 5) | ((unsigned)(rt_bin_value & 0x3) << 3) |
+         (unsigned)(quality & 0x7);
+}
+
+int hm_candidates(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                  const hm_back_cfg_t *cfg, hm_cand_t *out, int max_out, hm_pair_stats_t *stats) {
+  unsigned char *top_ok = calloc((size_t)(nt > 0 ? nt : 1), 1);
+  int written = 0;
+  int layer, region, b, t;
+
+  memset(stats, 0, sizeof *stats);
+
+  /* Apply the store discard rules */
+  for (b = 0; b < nb; b++) {
+    if (bottom_stored(&bottom[b], cfg)) {
+      stats->region_stored[0][bottom[b].region]++;
+    } else {
+      stats->discarded[0]++;
+    }
+  }
+  for (t = 0; t < nt; t++) {
+    top_ok[t] = (unsigned char)top_stored(&top[t], cfg);
+    if (top_ok[t]) {
+      stats->region_stored[1][top[t].region]++;
+    } else {
+      stats->discarded[1]++;
+    }
+  }
+  stats->clusters_discarded = stats->discarded[0] + stats->discarded[1];
+
+  /* Region capacity; which clusters are lost depends on arrival order */
+  for (layer = 0; layer < 2; layer++) {
+    for (region = 0; region < HM_REGIONS; region++) {
+      if (stats->region_stored[layer][region] > HM_REGION_CAPACITY) {
+        stats->store_region_full += stats->region_stored[layer][region] - HM_REGION_CAPACITY;
+        stats->region_limited[layer] = 1;
+        stats->capacity_limited = 1;
+      }
+    }
+  }
+
+  /* Best two candidates of every stored bottom cluster */
+  for (b = 0; b < nb; b++) {
+    const hm_cluster_t *bc = &bottom[b];
+    int r = bc->region;
+    int offset = cfg->region_offset[r];
+    int bin = rt_bin(bc->time_min, cfg);
+    int best_top[2] = {-1, -1};
+    int best_bend[2] = {0, 0};
+    int best_dt[2] = {0, 0};
+    int in_window = 0, in_reach = 0;
+    int rank;
+
+    if (!bottom_stored(bc, cfg)) continue;
+
+    for (t = 0; t < nt; t++) {
+      const hm_cluster_t *tc = &top[t];
+      int bend, dt;
+      if (!top_ok[t] || abs_int(tc->region - r) > 1) continue;
+      bend = tc->col_half - bc->col_half - offset;
+      if (abs_int(bend) <= cfg->bend_window) in_window++;
+      if (abs_int(bend) <= cfg->bend_window + REACH_SLACK) in_reach++;
+      if (bin < 0) continue;
+      if (abs_int(bend) > cfg->bend_window) continue;
+      if (abs_int(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
+      dt = tc->time_min - bc->time_min;
+      if (dt < cfg->dt_min || dt > dt_max(cfg)) continue;
+      if (best_top[0] < 0 || better(bend, dt, best_bend[0], best_dt[0])) {
+        best_top[1] = best_top[0];
+        best_bend[1] = best_bend[0];
+        best_dt[1] = best_dt[0];
+        best_top[0] = t;
+        best_bend[0] = bend;
+        best_dt[0] = dt;
+      } else if (best_top[1] < 0 || better(bend, dt, best_bend[1], best_dt[1])) {
+        best_top[1] = t;
+        best_bend[1] = bend;
+        best_dt[1] = dt;
+      }
+    }
+
+    if (in_window > stats->window_max) stats->window_max = in_window;
+    if (in_reach > stats->window_reach_max) stats->window_reach_max = in_reach;
+    if (in_window > HM_CORRELATOR_WINDOW || in_reach > HM_CORRELATOR_WINDOW) stats->capacity_limited = 1;
+
+    for (rank = 0; rank < 2; rank++) {
+      hm_cand_t cand;
+      if (best_top[rank] < 0) continue;
+      cand.region = r;
+      cand.bend = best_bend[rank];
+      cand.dt = best_dt[rank];
+      cand.dt_bin = (cand.dt - cfg->dt_min) >> cfg->dt_shift;
+      cand.rt_bin = bin;
+      cand.width_class = bc->width_class;
+      cand.col_half = bc->col_half;
+      cand.row_half = bc->row_half;
+      cand.bottom = b;
+      cand.top = best_top[rank];
+      cand.rank = rank;
+      cand.address = ((unsigned)r << 12) | ((unsigned)(cand.bend & 0x1f) << 7) | ((unsigned)cand.dt_bin << 4) |
+                     ((unsigned)cand.rt_bin << 2) | (unsigned)cand.width_class;
+      stats->candidates++;
+      if (written < max_out) out[written++] = cand;
+    }
+  }
+
+  free(top_ok);
+  return written;
+}
+
+int hm_correlate(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                 const hm_back_cfg_t *cfg, const unsigned long long table_words[2048],
+                 const unsigned char table_double[2048], hm_stub_t *out, int max_out,
+                 hm_pair_stats_t *stats) {
+  int capacity = 2 * (nb > 0 ? nb : 1);
+  hm_cand_t *cands = malloc(sizeof *cands * (size_t)capacity);
+  int ncand = hm_candidates(bottom, nb, top, nt, cfg, cands, capacity, stats);
+  int written = 0;
+  int i;
+
+  /* Look every candidate up */
+  for (i = 0; i < ncand; i++) {
+    const hm_cand_t *cand = &cands[i];
+    unsigned word = cand->address >> 4;
+    unsigned entry_index = cand->address & 0xf;
+    unsigned entry;
+    if (table_double && table_double[word]) {
+      entry = (unsigned)cfg->default_decision & 0xf;
+      stats->table_double++;
+    } else {
+      entry = (unsigned)(table_words[word] >> (4 * entry_index)) & 0xf;
+    }
+    if (entry & 0x8) {
+      stats->stubs_passed++;
+      if (written < max_out) {
+        hm_stub_t *stub = &out[written++];
+        stub->col_half = cand->col_half;
+        stub->row_half = cand->row_half;
+        stub->bend = cand->bend;
+        stub->dt_bin = cand->dt_bin;
+        stub->rt_bin = cand->rt_bin;
+        stub->quality = (int)(entry & 0x7);
+        stub->word = hm_stub_word(stub->col_half, stub->row_half, stub->bend, stub->dt_bin, stub->rt_bin,
+                                  stub->quality);
+      }
+    }
+  }
+
+  free(cands);
+  return written;
+}
+
+int hm_pair_exists(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                   const hm_back_cfg_t *cfg, const hm_cand_t *cand) {
+  int b, t;
+  for (b = 0; b < nb; b++) {
+    const hm_cluster_t *bc = &bottom[b];
+    int r = bc->region;
+    int bin = rt_bin(bc->time_min, cfg);
+    if (!bottom_stored(bc, cfg) || bin < 0) continue;
+    if (bc->col_half != cand->col_half || bc->row_half != cand->row_half || r != cand->region ||
+        bin != cand->rt_bin || bc->width_class != cand->width_class)
+      continue;
+    for (t = 0; t < nt; t++) {
+      const hm_cluster_t *tc = &top[t];
+      int bend, dt;
+      if (!top_stored(tc, cfg) || abs_int(tc->region - r) > 1) continue;
+      bend = tc->col_half - bc->col_half - cfg->region_offset[r];
+      if (bend != cand->bend || abs_int(bend) > cfg->bend_window) continue;
+      if (abs_int(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
+      dt = tc->time_min - bc->time_min;
+      if (dt < cfg->dt_min || dt > dt_max(cfg)) continue;
+      if (((dt - cfg->dt_min) >> cfg->dt_shift) != cand->dt_bin) continue;
+      return 1;
+    }
+  }
+  return 0;
+}
