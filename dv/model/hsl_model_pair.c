@@ -43,7 +43,7 @@ unsigned hm_stub_word(int col_half, int row_half, int bend, int dt_bin, int rt_b
 
 int hm_candidates(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
                   const hm_back_cfg_t *cfg, hm_cand_t *out, int max_out, hm_pair_stats_t *stats) {
-  unsigned char *top_ok = calloc((size_t)(nt > 0 ? nt : 1), 1);
+  unsigned char *top_ok = (unsigned char *)calloc((size_t)(nt > 0 ? nt : 1), 1);
   int written = 0;
   int layer, region, b, t;
 
@@ -152,7 +152,7 @@ int hm_correlate(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, in
                  const unsigned char table_double[2048], hm_stub_t *out, int max_out,
                  hm_pair_stats_t *stats) {
   int capacity = 2 * (nb > 0 ? nb : 1);
-  hm_cand_t *cands = malloc(sizeof *cands * (size_t)capacity);
+  hm_cand_t *cands = (hm_cand_t *)malloc(sizeof *cands * (size_t)capacity);
   int ncand = hm_candidates(bottom, nb, top, nt, cfg, cands, capacity, stats);
   int written = 0;
   int i;

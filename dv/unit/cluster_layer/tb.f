@@ -1,0 +1,6 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+-y rtl/cluster
+-y rtl/common
++libext+.sv
+dv/unit/cluster_layer/tb.sv

@@ -1,0 +1,398 @@
+// Cluster layer unit test
+
+module tb;
+
+  import hsl_pkg::*;
+
+  import "DPI-C" function int tbc_generate(input int slot, input int kind, input int seed, input int param);
+  import "DPI-C" function int tbc_nhits(input int slot, input int bus);
+  import "DPI-C" function void tbc_hit(input int slot, input int bus, input int index, output int col,
+                                       output int row, output int time_rel, output int tot);
+  import "DPI-C" function int tbc_model(input int slot, input int toa_window);
+  import "DPI-C" function void tbc_model_stats(input int slot, output int clusters, output int merged,
+                                               output int wide, output int table_full, output int open_max);
+  import "DPI-C" function void tbc_dut_add(input int slot, input int region, input int col_half,
+                                           input int row_half, input int width_class, input int time_min,
+                                           input int tot_sum, input int wide, input int overflow,
+                                           input int edge_flag);
+  import "DPI-C" function int tbc_compare(input int slot, input string name);
+  import "DPI-C" function void tbc_dump(input int slot, input string name);
+
+  localparam int unsigned ModelSlots = 8;
+  localparam int unsigned MaxInFlight = 3;
+  localparam int unsigned DoneTimeout = 4000;
+
+  // Crossing kinds, as numbered by the C side
+  localparam int KindRandom = 0;
+  localparam int KindFullLoad = 1;
+  localparam int KindIsolated = 2;
+  localparam int KindColumnIsolated = 3;
+  localparam int KindHotSame = 4;
+  localparam int KindHotAlternate = 5;
+  localparam int KindShapes = 6;
+  localparam int KindToaPairs = 7;
+  localparam int KindFirstLast = 8;
+  localparam int KindBoundary = 9;
+  localparam int KindReviewCase3 = 10;
+  localparam int KindReviewCase3Short = 11;
+  localparam int KindMidColumn = 12;
+  localparam int KindEmpty = 13;
+  localparam int KindBoundaryDense = 14;
+
+  typedef struct {
+    string name;
+    int    kind;
+    int    param;
+    int    toa_window;
+    int    gap_percent;
+    int    tail;
+    int    spacing;
+  } job_t;
+
+  typedef struct {
+    string name;
+    int    index;
+    int    hits;
+    longint last_cycle;
+    longint first_cycle;
+    int    clusters;
+    int    merged;
+    int    wide;
+    int    table_full;
+    int    open_max;
+  } pending_t;
+
+  logic clk = 1'b0;
+  logic [2:0] rst_tmr_n;
+  logic rst_n;
+
+  logic       [BusesPerLayer-1:0] valid;
+  timed_hit_t [BusesPerLayer-1:0] hit;
+  logic                           last;
+  logic       [SlotWidth-1:0]     slot;
+  cfg_back_t  [NumSlots-1:0]      cfg_back;
+
+  logic     [NumRegions-1:0] cluster_valid;
+  cluster_t [NumRegions-1:0] cluster;
+  logic     [NumRegions-1:0] cluster_edge;
+  logic                      done;
+  logic     [SlotWidth-1:0]  done_slot;
+  cluster_stats_t            stats;
+  logic                      stats_valid;
+  logic     [3:0]            table_full;
+  logic                      seu;
+
+  int seed;
+  int errors = 0;
+  longint cycle = 0;
+  int crossings_started = 0;
+  int crossings_done = 0;
+  int stats_seen = 0;
+  pending_t pending[$];
+  pending_t stats_expected[$];
+  longint table_full_seen = 0;
+  longint table_full_expected = 0;
+  int latency_max = 0;
+  string latency_max_name = "";
+  int open_max_full_load = 0;
+  longint full_load_hits = 0;
+  longint full_load_cycles = 0;
+
+  always #5 clk = ~clk;
+
+  function automatic void fail(string message);
+    $display("tb: ERROR: %s", message);
+    errors++;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  hsl_cluster_layer #(
+    .Layer(0)
+  ) dut (
+    .clk_i          (clk),
+    .rst_tmr_ni     (rst_tmr_n),
+    .rst_ni         (rst_n),
+    .valid_i        (valid),
+    .hit_i          (hit),
+    .last_i         (last),
+    .slot_i         (slot),
+    .cfg_back_i     (cfg_back),
+    .cluster_valid_o(cluster_valid),
+    .cluster_o      (cluster),
+    .cluster_edge_o (cluster_edge),
+    .done_o         (done),
+    .done_slot_o    (done_slot),
+    .stats_o        (stats),
+    .stats_valid_o  (stats_valid),
+    .table_full_o   (table_full),
+    .seu_o          (seu)
+  );
+
+  // Collect clusters, stats and done pulses
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ($isunknown({cluster_valid, done, stats_valid})) begin
+        fail($sformatf("unknown control output at cycle %0d", cycle));
+      end
+      table_full_seen += table_full;
+      for (int region = 0; region < NumRegions; region++) begin
+        if (cluster_valid[region]) begin
+          if (pending.size() == 0) begin
+            fail($sformatf("cluster in region %0d with no crossing in flight", region));
+          end else begin
+            tbc_dut_add(pending[0].index % ModelSlots, region, int'(cluster[region].col_half),
+                        int'(cluster[region].row_half), int'(cluster[region].width_class),
+                        int'(cluster[region].time_min), int'(cluster[region].tot_sum),
+                        int'(cluster[region].wide), int'(cluster[region].overflow),
+                        int'(cluster_edge[region]));
+          end
+        end
+      end
+      if (stats_valid) check_stats();
+      if (done) finish_crossing();
+    end
+  end
+
+  function automatic void check_stats();
+    pending_t expected;
+    if (stats_expected.size() == 0) begin
+      fail("stats with no crossing in flight");
+      return;
+    end
+    expected = stats_expected.pop_front();
+    stats_seen++;
+    if (stats.slot != SlotWidth'(expected.index) || stats.clusters != CountWidth'(expected.clusters) ||
+        stats.fragments_merged != CountWidth'(expected.merged) ||
+        stats.wide_clusters != CountWidth'(expected.wide) ||
+        stats.table_full_clusters != CountWidth'(expected.table_full)) begin
+      fail($sformatf("%s stats: expected slot %0d clusters %0d merged %0d wide %0d table_full %0d, seen slot %0d clusters %0d merged %0d wide %0d table_full %0d",
+             expected.name, expected.index % NumSlots, expected.clusters, expected.merged, expected.wide,
+             expected.table_full, stats.slot, stats.clusters, stats.fragments_merged,
+             stats.wide_clusters, stats.table_full_clusters));
+    end
+  endfunction
+
+  function automatic void finish_crossing();
+    pending_t current;
+    int differences;
+    int latency;
+    if (pending.size() == 0) begin
+      fail("done with no crossing in flight");
+      return;
+    end
+    current = pending.pop_front();
+    crossings_done++;
+    if (done_slot != SlotWidth'(current.index)) begin
+      fail($sformatf("%s done for slot %0d, expected %0d", current.name, done_slot, current.index % NumSlots));
+    end
+    latency = int'(cycle - current.last_cycle);
+    if (latency > latency_max) begin
+      latency_max = latency;
+      latency_max_name = current.name;
+    end
+    differences = tbc_compare(current.index % ModelSlots, current.name);
+    if (differences != 0) begin
+      fail($sformatf("%s has %0d cluster differences", current.name, differences));
+      tbc_dump(current.index % ModelSlots, current.name);
+    end
+    $display("tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, done %0d cycles after last",
+             current.name, current.hits, current.clusters, current.merged, current.wide, current.table_full,
+             latency);
+  endfunction
+
+  function automatic cfg_back_t random_cfg(int toa_window);
+    cfg_back_t cfg;
+    logic [127:0] random_bits;
+    random_bits = {$urandom, $urandom, $urandom, $urandom};
+    cfg = cfg_back_t'(random_bits[$bits(cfg_back_t)-1:0]);
+    cfg.toa_window = TimeWidth'(toa_window);
+    return cfg;
+  endfunction
+
+  // Drive one crossing on the eight buses, then last_i
+  task automatic drive(job_t job);
+    int index = crossings_started;
+    int model_slot = index % ModelSlots;
+    int count[BusesPerLayer];
+    int position[BusesPerLayer];
+    int total;
+    int remaining;
+    int clusters, merged, wide, table_full_count, open_max;
+    pending_t entry;
+    string name;
+
+    name = $sformatf("%0d:%s", index, job.name);
+    while (crossings_started - crossings_done >= MaxInFlight) @(posedge clk);
+
+    total = tbc_generate(model_slot, job.kind, seed + index, job.param);
+    void'(tbc_model(model_slot, job.toa_window));
+    tbc_model_stats(model_slot, clusters, merged, wide, table_full_count, open_max);
+    entry = '{name, index, total, 0, cycle, clusters, merged, wide, table_full_count, open_max};
+    table_full_expected += table_full_count;
+    if (job.kind == KindFullLoad && open_max > open_max_full_load) open_max_full_load = open_max;
+
+    cfg_back[index%NumSlots] <= random_cfg(job.toa_window);
+    pending.push_back(entry);
+    stats_expected.push_back(entry);
+    crossings_started++;
+
+    remaining = 0;
+    for (int bus = 0; bus < BusesPerLayer; bus++) begin
+      count[bus] = tbc_nhits(model_slot, bus);
+      position[bus] = 0;
+      remaining += count[bus];
+    end
+
+    // Hits at full rate or with bubbles; last_i may share the final hit's cycle
+    entry.first_cycle = cycle;
+    while (1) begin
+      int tail;
+      for (int bus = 0; bus < BusesPerLayer; bus++) begin
+        int col, row, time_rel, tot;
+        valid[bus] <= 1'b0;
+        hit[bus] <= timed_hit_t'($urandom);
+        if (position[bus] < count[bus] && int'($urandom_range(99)) >= job.gap_percent) begin
+          tbc_hit(model_slot, bus, position[bus], col, row, time_rel, tot);
+          valid[bus] <= 1'b1;
+          hit[bus] <= '{col: ColWidth'(col), row: RowWidth'(row), time_rel: TimeWidth'(time_rel),
+                        tot: TotWidth'(tot)};
+          position[bus]++;
+          remaining--;
+        end
+      end
+      tail = (remaining == 0) ? job.tail : -1;
+      if (remaining == 0 && tail == 0) begin
+        last <= 1'b1;
+        slot <= SlotWidth'(index);
+      end else begin
+        last <= 1'b0;
+        slot <= SlotWidth'($urandom);
+      end
+      @(posedge clk);
+      if (remaining == 0) begin
+        for (int wait_cycle = 0; wait_cycle < job.tail; wait_cycle++) begin
+          valid <= '0;
+          last <= (wait_cycle == job.tail - 1);
+          slot <= SlotWidth'(index);
+          @(posedge clk);
+        end
+        break;
+      end
+    end
+    valid <= '0;
+    last <= 1'b0;
+    foreach (pending[k]) if (pending[k].index == index) pending[k].last_cycle = cycle;
+    if (job.kind == KindFullLoad) begin
+      full_load_hits += total;
+      full_load_cycles += cycle - entry.first_cycle;
+    end
+    for (int gap = 0; gap < job.spacing; gap++) @(posedge clk);
+  endtask
+
+  function automatic job_t make_job(string name, int kind, int param, int toa_window, int gap_percent,
+                                    int tail, int spacing);
+    job_t job;
+    job.name = name;
+    job.kind = kind;
+    job.param = param;
+    job.toa_window = toa_window;
+    job.gap_percent = gap_percent;
+    job.tail = tail;
+    job.spacing = spacing;
+    return job;
+  endfunction
+
+  initial begin
+    job_t jobs[$];
+    int random_crossings;
+    int full_load_crossings;
+    longint wait_start;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
+    if (!$value$plusargs("random=%d", random_crossings)) random_crossings = 24;
+    if (!$value$plusargs("full=%d", full_load_crossings)) full_load_crossings = 3;
+    $display("tb: cluster layer test, seed %0d", seed);
+
+    rst_tmr_n = '0;
+    rst_n = 1'b0;
+    valid = '0;
+    hit = '0;
+    last = 1'b0;
+    slot = '0;
+    for (int index = 0; index < NumSlots; index++) cfg_back[index] = random_cfg(4);
+    repeat (5) @(posedge clk);
+    rst_tmr_n <= '1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Directed crossings
+    jobs.push_back(make_job("empty", KindEmpty, 0, 4, 0, 0, 0));
+    jobs.push_back(make_job("isolated", KindIsolated, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("column_128_isolated", KindColumnIsolated, 130, 4, 0, 0, 20));
+    jobs.push_back(make_job("column_128_isolated_last_col", KindColumnIsolated, 190, 4, 0, 0, 20));
+    jobs.push_back(make_job("hot_column_same_time", KindHotSame, 200, 4, 0, 0, 20));
+    jobs.push_back(make_job("hot_column_alternate", KindHotAlternate, 300, 4, 0, 0, 20));
+    jobs.push_back(make_job("hot_column_alternate_gated_off", KindHotAlternate, 300, 255, 0, 0, 20));
+    jobs.push_back(make_job("merge_shapes", KindShapes, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("merge_shapes_bubbles", KindShapes, 0, 4, 50, 3, 20));
+    jobs.push_back(make_job("toa_window_4", KindToaPairs, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("toa_window_0", KindToaPairs, 0, 0, 0, 0, 20));
+    jobs.push_back(make_job("toa_gating_off", KindToaPairs, 0, 255, 0, 0, 20));
+    jobs.push_back(make_job("first_last_columns", KindFirstLast, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("bus_boundary", KindBoundary, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("bus_boundary_bubbles", KindBoundary, 0, 4, 70, 5, 20));
+    jobs.push_back(make_job("review_case3", KindReviewCase3, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("review_case3_51_rows", KindReviewCase3Short, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("boundary_dense", KindBoundaryDense, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("mid_column_end", KindMidColumn, 0, 4, 0, 0, 0));
+    jobs.push_back(make_job("back_to_back_after_mid_column", KindMidColumn, 0, 4, 0, 0, 0));
+    jobs.push_back(make_job("back_to_back_random", KindRandom, 400, 4, 10, 0, 0));
+    jobs.push_back(make_job("back_to_back_random_2", KindRandom, 400, 4, 0, 0, 0));
+
+    // Random crossings on this seed
+    for (int index = 0; index < random_crossings; index++) begin
+      automatic int toa_choice = int'($urandom_range(9));
+      automatic int toa = (toa_choice == 9) ? 255 : toa_choice;
+      jobs.push_back(make_job($sformatf("random_%0d", index), KindRandom, int'($urandom_range(1200, 50)),
+                              toa, int'($urandom_range(3)) * 20, int'($urandom_range(3)),
+                              int'($urandom_range(1)) * int'($urandom_range(40))));
+    end
+
+    // Full load: 512 hits on every bus at full rate
+    for (int index = 0; index < full_load_crossings; index++) begin
+      jobs.push_back(make_job($sformatf("full_load_%0d", index), KindFullLoad, 0, 4, 0, 0, 0));
+    end
+
+    foreach (jobs[index]) drive(jobs[index]);
+
+    wait_start = cycle;
+    while (crossings_done < crossings_started && cycle - wait_start < DoneTimeout) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    if (crossings_done != crossings_started) begin
+      fail($sformatf("%0d crossings started, %0d done", crossings_started, crossings_done));
+    end
+    if (stats_seen != crossings_started) begin
+      fail($sformatf("%0d crossings started, %0d stats records", crossings_started, stats_seen));
+    end
+    if (table_full_seen != table_full_expected) begin
+      fail($sformatf("table_full_o counted %0d, expected %0d", table_full_seen, table_full_expected));
+    end
+
+    $display("tb: figure: largest done latency %0d cycles after last_i (%s)", latency_max, latency_max_name);
+    if (full_load_cycles > 0) begin
+      $display("tb: figure: full load %0d hits in %0d cycles, %0.2f hits per cycle per layer",
+               full_load_hits, full_load_cycles, real'(full_load_hits) / real'(full_load_cycles));
+    end
+    $display("tb: figure: largest open-cluster count in the model under full load %0d", open_max_full_load);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

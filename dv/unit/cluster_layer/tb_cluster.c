@@ -1,0 +1,458 @@
+/* Cluster layer testbench stimulus and checks */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../model/hsl_model_cluster.c"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SLOTS 8
+#define MAX_BUS_HITS 512
+#define MAX_LAYER_CLUSTERS (HM_BUSES * MAX_BUS_HITS)
+#define MAX_REPORTED 12
+
+enum {
+  KIND_RANDOM = 0,
+  KIND_FULL_LOAD,
+  KIND_ISOLATED,
+  KIND_COLUMN_ISOLATED,
+  KIND_HOT_SAME,
+  KIND_HOT_ALTERNATE,
+  KIND_SHAPES,
+  KIND_TOA_PAIRS,
+  KIND_FIRST_LAST,
+  KIND_BOUNDARY,
+  KIND_REVIEW_CASE3,
+  KIND_REVIEW_CASE3_SHORT,
+  KIND_MID_COLUMN,
+  KIND_EMPTY,
+  KIND_BOUNDARY_DENSE
+};
+
+typedef struct {
+  int region, col_half, row_half, width_class, time_min, tot_sum, wide, overflow, edge;
+  int matched;
+} record_t;
+
+typedef struct {
+  hm_hit_t hits[HM_BUSES][MAX_BUS_HITS];
+  int nhits[HM_BUSES];
+  hm_cluster_t model[MAX_LAYER_CLUSTERS];
+  int nmodel;
+  hm_cluster_stats_t stats;
+  record_t dut[MAX_LAYER_CLUSTERS + 64];
+  int ndut;
+} crossing_t;
+
+static crossing_t crossings[SLOTS];
+static unsigned long long rng_state = 1;
+
+/* Pixel grid of one layer while a crossing is built */
+static int grid_time[512][256];
+static int grid_tot[512][256];
+
+static unsigned rng(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return (unsigned)(rng_state >> 11);
+}
+
+static int rng_range(int low, int high) { return low + (int)(rng() % (unsigned)(high - low + 1)); }
+
+static void grid_clear(void) { memset(grid_time, 0xff, sizeof grid_time); }
+
+static void grid_put(int col, int row, int time, int tot) {
+  if (col < 0 || col > 511 || row < 0 || row > 255) return;
+  if (time < 0) time = 0;
+  if (time > 255) time = 255;
+  grid_time[col][row] = time;
+  grid_tot[col][row] = tot;
+}
+
+static void grid_blob(int col, int row, int cols, int rows, int time, int spread, int fill_percent) {
+  int c, r;
+  for (c = col; c < col + cols; c++) {
+    for (r = row; r < row + rows; r++) {
+      if (rng_range(1, 100) <= fill_percent) grid_put(c, r, time + rng_range(0, spread), rng_range(1, 31));
+    }
+  }
+}
+
+/* Copy the grid into per-bus hit lists in column-then-row order */
+static void grid_to_buses(crossing_t *crossing, int cap) {
+  int bus, c, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    crossing->nhits[bus] = 0;
+    for (c = bus * HM_COLS_PER_BUS; c < (bus + 1) * HM_COLS_PER_BUS; c++) {
+      for (r = 0; r < 256; r++) {
+        if (grid_time[c][r] < 0 || crossing->nhits[bus] >= cap) continue;
+        crossing->hits[bus][crossing->nhits[bus]++] = (hm_hit_t){c, r, grid_time[c][r], grid_tot[c][r]};
+      }
+    }
+  }
+}
+
+static int bus_count(int bus) {
+  int c, r, n = 0;
+  for (c = bus * HM_COLS_PER_BUS; c < (bus + 1) * HM_COLS_PER_BUS; c++)
+    for (r = 0; r < 256; r++) n += grid_time[c][r] >= 0;
+  return n;
+}
+
+/* Signal, background, noise and boundary clusters */
+static void make_random(int budget) {
+  int placed = 0;
+  while (placed < budget) {
+    int choice = rng_range(0, 99);
+    int col = rng_range(0, 511), row = rng_range(0, 255);
+    if (choice < 35) {
+      grid_blob(col, row, rng_range(1, 3), rng_range(1, 3), rng_range(20, 40), 2, 90);
+      placed += 4;
+    } else if (choice < 55) {
+      grid_blob(col, row, rng_range(1, 7), rng_range(1, 9), rng_range(0, 255), 6, 70);
+      placed += 12;
+    } else if (choice < 70) {
+      int boundary = rng_range(0, 8) * HM_COLS_PER_BUS;
+      grid_blob(boundary - rng_range(1, 3), row, rng_range(2, 5), rng_range(1, 5), rng_range(10, 60), 5, 80);
+      placed += 8;
+    } else {
+      grid_put(col, row, rng_range(0, 255), rng_range(1, 31));
+      placed += 1;
+    }
+  }
+}
+
+/* Every bus carries exactly 512 hits */
+static void make_full_load(crossing_t *crossing) {
+  int bus, filled;
+  do {
+    make_random(200);
+    filled = 1;
+    for (bus = 0; bus < HM_BUSES; bus++) filled &= bus_count(bus) >= MAX_BUS_HITS;
+  } while (!filled);
+  grid_to_buses(crossing, MAX_BUS_HITS);
+}
+
+static void make_shapes(void) {
+  int base;
+  for (base = 0; base < 512; base += 64) {
+    int c = base + 8;
+    int t = rng_range(10, 100);
+    /* U: two legs joined at the bottom column */
+    grid_put(c, 10, t, 3); grid_put(c, 13, t, 3);
+    grid_put(c + 1, 10, t, 3); grid_put(c + 1, 13, t, 3);
+    grid_put(c + 2, 11, t, 3); grid_put(c + 2, 12, t, 3);
+    /* V: two arms meeting in a later column */
+    grid_put(c, 30, t, 2); grid_put(c, 34, t, 2);
+    grid_put(c + 1, 31, t, 2); grid_put(c + 1, 33, t, 2);
+    grid_put(c + 2, 32, t, 2);
+    /* N: down, diagonal, down */
+    grid_put(c, 50, t, 4); grid_put(c, 51, t, 4); grid_put(c, 52, t, 4);
+    grid_put(c + 1, 51, t, 4);
+    grid_put(c + 2, 50, t, 4); grid_put(c + 2, 51, t, 4); grid_put(c + 2, 52, t, 4);
+    /* Comb: five teeth joined by one hit row in the next column */
+    {
+      int r;
+      for (r = 70; r < 80; r += 2) grid_put(c, r, t, 1);
+      for (r = 70; r < 79; r++) grid_put(c + 1, r, t, 1);
+    }
+    /* Comb joined late: teeth in one column, then a diagonal bridge */
+    grid_put(c + 10, 100, t, 5); grid_put(c + 10, 102, t, 5); grid_put(c + 10, 104, t, 5);
+    grid_put(c + 11, 101, t, 5); grid_put(c + 11, 103, t, 5);
+    /* Inverted U: merge found by the top of the second column */
+    grid_put(c + 20, 140, t, 2); grid_put(c + 20, 141, t, 2); grid_put(c + 20, 142, t, 2);
+    grid_put(c + 21, 139, t, 2); grid_put(c + 21, 143, t, 2);
+    /* Staircase across four columns */
+    grid_put(c + 30, 200, t, 1); grid_put(c + 31, 201, t, 1); grid_put(c + 32, 202, t, 1);
+    grid_put(c + 33, 203, t, 1);
+    /* Five-column wide line */
+    grid_blob(c + 40, 220, 5, 1, t, 0, 100);
+  }
+}
+
+static void make_toa_pairs(void) {
+  int bus, k;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    for (k = 0; k < 12; k++) {
+      int c = bus * HM_COLS_PER_BUS + 4 + 4 * k;
+      int t = rng_range(20, 200);
+      int delta = k - 2;
+      /* Vertical, horizontal and diagonal pairs at time difference delta */
+      grid_put(c, 10, t, 1); grid_put(c, 11, t + delta, 1);
+      grid_put(c, 40, t, 1); grid_put(c + 1, 40, t + delta, 1);
+      grid_put(c, 70, t + delta, 1); grid_put(c + 1, 71, t, 1);
+      /* Chain where only the middle hit links both ends */
+      grid_put(c, 100, t, 1); grid_put(c + 1, 101, t + delta / 2, 1); grid_put(c + 2, 102, t + delta, 1);
+    }
+  }
+}
+
+static void make_first_last(void) {
+  int bus;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int first = bus * HM_COLS_PER_BUS, last = first + HM_COLS_PER_BUS - 1;
+    int r;
+    for (r = 0; r < 256; r += 9) {
+      grid_put(first, r, 30, 2);
+      grid_put(last, r + 3, 30, 2);
+    }
+    grid_put(first + 1, 20, 31, 2);
+    grid_put(last - 1, 40, 31, 2);
+    grid_put(first, 255, 5, 1);
+    grid_put(last, 255, 5, 1);
+    grid_put(first, 0, 5, 1);
+  }
+}
+
+static void make_boundary(void) {
+  int bus;
+  for (bus = 1; bus < HM_BUSES; bus++) {
+    int left = bus * HM_COLS_PER_BUS - 1, right = left + 1;
+    int t = rng_range(10, 60);
+    /* Simple pair, diagonal touch, no touch */
+    grid_put(left, 5, t, 3); grid_put(right, 5, t, 3);
+    grid_put(left, 20, t, 3); grid_put(right, 21, t, 3);
+    grid_put(left, 30, t, 3); grid_put(right, 32, t, 3);
+    /* Out of time */
+    grid_put(left, 40, t, 3); grid_put(right, 40, t + 9, 3);
+    /* One left run against two right fragments: only the first merges */
+    grid_put(left, 60, t, 2); grid_put(left, 61, t, 2); grid_put(left, 62, t, 2); grid_put(left, 63, t, 2);
+    grid_put(right, 60, t, 2); grid_put(right, 63, t, 2);
+    /* Left fragment with two runs joined one column earlier (U), right fragment under the second run */
+    grid_put(left - 1, 80, t, 1); grid_put(left - 1, 81, t, 1); grid_put(left - 1, 82, t, 1);
+    grid_put(left - 1, 83, t, 1); grid_put(left - 1, 84, t, 1);
+    grid_put(left, 80, t, 1); grid_put(left, 84, t, 1);
+    grid_put(right, 84, t, 1);
+    /* Wide fragment never merges */
+    grid_blob(left, 100, 1, 6, t, 0, 100);
+    grid_put(right, 102, t, 1);
+    /* Two fragments that together would be wide: merge, result wide */
+    grid_blob(left - 2, 130, 3, 1, t, 0, 100);
+    grid_blob(right, 130, 3, 1, t, 0, 100);
+    /* Runs with the earliest time deep in the run */
+    grid_put(left, 160, t + 8, 1); grid_put(left, 161, t + 8, 1); grid_put(left, 162, t, 1);
+    grid_put(right, 160, t + 3, 1);
+    /* Chain across several boundaries on a row, to join buses transitively */
+    grid_put(left, 200, t, 1); grid_put(right, 200, t, 1);
+  }
+  /* Make bus 1 a full-width single-row line so row 200 links buses 0 to 2 */
+  {
+    int c;
+    for (c = 64; c < 128; c++) grid_put(c, 230, 50, 1);
+    grid_put(63, 230, 50, 1);
+    grid_put(128, 230, 50, 1);
+  }
+}
+
+static void make_review_case3(int first_row) {
+  int r;
+  grid_put(63, 200, 40, 4);
+  for (r = first_row; r <= 200; r += 2) grid_put(64, r, 40, 4);
+}
+
+/* Dense boundary columns with alternating rows on both sides */
+static void make_boundary_dense(void) {
+  int bus, r;
+  for (bus = 1; bus < HM_BUSES; bus++) {
+    for (r = 0; r < 256; r += 2) {
+      grid_put(bus * HM_COLS_PER_BUS - 1, r, 30 + (r & 4), 1);
+      grid_put(bus * HM_COLS_PER_BUS, r + 1 < 256 ? r + 1 : r, 30, 1);
+    }
+  }
+}
+
+int tbc_generate(int slot, int kind, int seed, int param) {
+  crossing_t *crossing = &crossings[slot % SLOTS];
+  int bus, total = 0;
+  rng_state = 0x9e3779b97f4a7c15ULL ^ ((unsigned long long)(unsigned)seed << 17) ^ (unsigned long long)kind;
+  if (rng_state == 0) rng_state = 1;
+  memset(crossing, 0, sizeof *crossing);
+  grid_clear();
+
+  switch (kind) {
+    case KIND_RANDOM:
+      make_random(param > 0 ? param : 600);
+      break;
+    case KIND_FULL_LOAD:
+      make_full_load(crossing);
+      break;
+    case KIND_ISOLATED: {
+      int k;
+      for (k = 0; k < 200; k++) grid_put(rng_range(0, 255) * 2, rng_range(0, 127) * 2, rng_range(0, 255), 1);
+      break;
+    }
+    case KIND_COLUMN_ISOLATED: {
+      int r;
+      for (r = 0; r < 256; r += 2) grid_put(param, r, 25, 2);
+      grid_put(param + 1, 7, 25, 2);
+      break;
+    }
+    case KIND_HOT_SAME: {
+      int r;
+      for (r = 0; r < 256; r++) grid_put(param, r, 25, 31);
+      break;
+    }
+    case KIND_HOT_ALTERNATE: {
+      int r;
+      for (r = 0; r < 256; r++) grid_put(param, r, (r & 1) ? 60 : 20, 3);
+      for (r = 0; r < 256; r += 3) grid_put(param + 1, r, 20, 3);
+      break;
+    }
+    case KIND_SHAPES:
+      make_shapes();
+      break;
+    case KIND_TOA_PAIRS:
+      make_toa_pairs();
+      break;
+    case KIND_FIRST_LAST:
+      make_first_last();
+      break;
+    case KIND_BOUNDARY:
+      make_boundary();
+      break;
+    case KIND_REVIEW_CASE3:
+      make_review_case3(0);
+      break;
+    case KIND_REVIEW_CASE3_SHORT:
+      make_review_case3(100);
+      break;
+    case KIND_MID_COLUMN: {
+      int r, bus_index;
+      for (bus_index = 0; bus_index < HM_BUSES; bus_index++) {
+        int c = bus_index * HM_COLS_PER_BUS + 63;
+        grid_blob(c - 1, 0, 2, 3, 50, 0, 100);
+        for (r = 100; r < 104; r++) grid_put(c - 5, r, 50, 1);
+        for (r = 10; r < 15; r++) grid_put(c, r, 50, 1);
+      }
+      break;
+    }
+    case KIND_EMPTY:
+      break;
+    case KIND_BOUNDARY_DENSE:
+      make_boundary_dense();
+      break;
+    default:
+      fprintf(stderr, "tbc_generate: unknown kind %d\n", kind);
+      return -1;
+  }
+
+  if (kind != KIND_FULL_LOAD) grid_to_buses(crossing, MAX_BUS_HITS);
+  for (bus = 0; bus < HM_BUSES; bus++) total += crossing->nhits[bus];
+  return total;
+}
+
+int tbc_nhits(int slot, int bus) { return crossings[slot % SLOTS].nhits[bus]; }
+
+void tbc_hit(int slot, int bus, int index, int *col, int *row, int *time, int *tot) {
+  const hm_hit_t *hit = &crossings[slot % SLOTS].hits[bus][index];
+  *col = hit->col;
+  *row = hit->row;
+  *time = hit->time;
+  *tot = hit->tot;
+}
+
+int tbc_model(int slot, int toa_window) {
+  crossing_t *crossing = &crossings[slot % SLOTS];
+  const hm_hit_t *lists[HM_BUSES];
+  int bus;
+  for (bus = 0; bus < HM_BUSES; bus++) lists[bus] = crossing->hits[bus];
+  crossing->nmodel = hm_cluster_layer(lists, crossing->nhits, toa_window, crossing->model, MAX_LAYER_CLUSTERS,
+                                      &crossing->stats);
+  crossing->ndut = 0;
+  return crossing->nmodel;
+}
+
+void tbc_model_stats(int slot, int *clusters, int *merged, int *wide, int *table_full, int *open_max) {
+  const hm_cluster_stats_t *stats = &crossings[slot % SLOTS].stats;
+  *clusters = stats->clusters;
+  *merged = stats->fragments_merged;
+  *wide = stats->wide_clusters;
+  *table_full = stats->table_full_clusters;
+  *open_max = stats->open_max;
+}
+
+void tbc_dut_add(int slot, int region, int col_half, int row_half, int width_class, int time_min, int tot_sum,
+                 int wide, int overflow, int edge) {
+  crossing_t *crossing = &crossings[slot % SLOTS];
+  record_t *record;
+  if (crossing->ndut >= MAX_LAYER_CLUSTERS + 64) return;
+  record = &crossing->dut[crossing->ndut++];
+  *record = (record_t){region, col_half, row_half, width_class, time_min, tot_sum, wide, overflow, edge, 0};
+}
+
+static void print_model(const hm_cluster_t *c) {
+  printf("region %d col_half %d row_half %d class %d time %d tot %d wide %d overflow %d edge %d"
+         " (columns %d-%d rows %d-%d)",
+         c->region, c->col_half, c->row_half, c->width_class, c->time_min, c->tot_sum, c->wide, c->overflow,
+         c->edge, c->col_min, c->col_max, c->row_min, c->row_max);
+}
+
+static void print_record(const record_t *r) {
+  printf("region %d col_half %d row_half %d class %d time %d tot %d wide %d overflow %d edge %d", r->region,
+         r->col_half, r->row_half, r->width_class, r->time_min, r->tot_sum, r->wide, r->overflow, r->edge);
+}
+
+/* Compare the DUT's clusters with the model's as multisets; returns the error count */
+int tbc_compare(int slot, const char *name) {
+  crossing_t *crossing = &crossings[slot % SLOTS];
+  int errors = 0, reported = 0;
+  int i, k;
+  for (k = 0; k < crossing->ndut; k++) crossing->dut[k].matched = 0;
+  for (i = 0; i < crossing->nmodel; i++) {
+    const hm_cluster_t *c = &crossing->model[i];
+    int found = 0;
+    for (k = 0; k < crossing->ndut && !found; k++) {
+      record_t *r = &crossing->dut[k];
+      if (r->matched) continue;
+      if (r->region == c->region && r->col_half == c->col_half && r->row_half == c->row_half &&
+          r->width_class == c->width_class && r->time_min == c->time_min && r->tot_sum == c->tot_sum &&
+          r->wide == c->wide && r->overflow == c->overflow && r->edge == c->edge) {
+        r->matched = 1;
+        found = 1;
+      }
+    }
+    if (!found) {
+      errors++;
+      if (reported++ < MAX_REPORTED) {
+        printf("%s: missing ", name);
+        print_model(c);
+        printf("\n");
+      }
+    }
+  }
+  for (k = 0; k < crossing->ndut; k++) {
+    if (crossing->dut[k].matched) continue;
+    errors++;
+    if (reported++ < MAX_REPORTED) {
+      printf("%s: unexpected ", name);
+      print_record(&crossing->dut[k]);
+      printf("\n");
+    }
+  }
+  if (errors) printf("%s: %d model clusters, %d seen, %d differences\n", name, crossing->nmodel, crossing->ndut, errors);
+  return errors;
+}
+
+/* Write the crossing's hits, for a failing case */
+void tbc_dump(int slot, const char *name) {
+  crossing_t *crossing = &crossings[slot % SLOTS];
+  int bus, i;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    if (crossing->nhits[bus] > 40) {
+      printf("%s: bus %d has %d hits\n", name, bus, crossing->nhits[bus]);
+      continue;
+    }
+    for (i = 0; i < crossing->nhits[bus]; i++) {
+      const hm_hit_t *h = &crossing->hits[bus][i];
+      printf("%s: bus %d hit %d (%d, %d) time %d tot %d\n", name, bus, i, h->col, h->row, h->time, h->tot);
+    }
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif
