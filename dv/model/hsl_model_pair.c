@@ -6,7 +6,7 @@
 
 #define REACH_SLACK 4
 
-static int abs_int(int value) { return value < 0 ? -value : value; }
+static int pair_abs(int value) { return value < 0 ? -value : value; }
 
 static int dt_max(const hm_back_cfg_t *cfg) { return cfg->dt_min + (8 << cfg->dt_shift) - 1; }
 
@@ -29,8 +29,8 @@ static int rt_bin(int time, const hm_back_cfg_t *cfg) {
 
 /* Ranking key: smaller |bend|, then |dt|, then bend, then dt */
 static int better(int bend, int dt, int other_bend, int other_dt) {
-  if (abs_int(bend) != abs_int(other_bend)) return abs_int(bend) < abs_int(other_bend);
-  if (abs_int(dt) != abs_int(other_dt)) return abs_int(dt) < abs_int(other_dt);
+  if (pair_abs(bend) != pair_abs(other_bend)) return pair_abs(bend) < pair_abs(other_bend);
+  if (pair_abs(dt) != pair_abs(other_dt)) return pair_abs(dt) < pair_abs(other_dt);
   if (bend != other_bend) return bend < other_bend;
   return dt < other_dt;
 }
@@ -95,13 +95,13 @@ int hm_candidates(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, i
     for (t = 0; t < nt; t++) {
       const hm_cluster_t *tc = &top[t];
       int bend, dt;
-      if (!top_ok[t] || abs_int(tc->region - r) > 1) continue;
+      if (!top_ok[t] || pair_abs(tc->region - r) > 1) continue;
       bend = tc->col_half - bc->col_half - offset;
-      if (abs_int(bend) <= cfg->bend_window) in_window++;
-      if (abs_int(bend) <= cfg->bend_window + REACH_SLACK) in_reach++;
+      if (pair_abs(bend) <= cfg->bend_window) in_window++;
+      if (pair_abs(bend) <= cfg->bend_window + REACH_SLACK) in_reach++;
       if (bin < 0) continue;
-      if (abs_int(bend) > cfg->bend_window) continue;
-      if (abs_int(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
+      if (pair_abs(bend) > cfg->bend_window) continue;
+      if (pair_abs(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
       dt = tc->time_min - bc->time_min;
       if (dt < cfg->dt_min || dt > dt_max(cfg)) continue;
       if (best_top[0] < 0 || better(bend, dt, best_bend[0], best_dt[0])) {
@@ -203,10 +203,10 @@ int hm_pair_exists(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, 
     for (t = 0; t < nt; t++) {
       const hm_cluster_t *tc = &top[t];
       int bend, dt;
-      if (!top_stored(tc, cfg) || abs_int(tc->region - r) > 1) continue;
+      if (!top_stored(tc, cfg) || pair_abs(tc->region - r) > 1) continue;
       bend = tc->col_half - bc->col_half - cfg->region_offset[r];
-      if (bend != cand->bend || abs_int(bend) > cfg->bend_window) continue;
-      if (abs_int(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
+      if (bend != cand->bend || pair_abs(bend) > cfg->bend_window) continue;
+      if (pair_abs(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
       dt = tc->time_min - bc->time_min;
       if (dt < cfg->dt_min || dt > dt_max(cfg)) continue;
       if (((dt - cfg->dt_min) >> cfg->dt_shift) != cand->dt_bin) continue;

@@ -1,0 +1,480 @@
+// Correlation unit test
+
+module tb;
+
+  import hsl_pkg::*;
+
+  import "DPI-C" function int tbp_generate(input int slot, input int kind, input int seed, input int param);
+  import "DPI-C" function int tbp_cfg(input int slot, input int field);
+  import "DPI-C" function int tbp_stream_length(input int slot, input int layer, input int region);
+  import "DPI-C" function void tbp_cluster(input int slot, input int layer, input int region, input int index,
+                                           output int col_half, output int row_half, output int width_class,
+                                           output int time_min, output int tot_sum, output int wide,
+                                           output int overflow, output int edge_flag);
+  import "DPI-C" function void tbp_model_stats(input int slot, output int discarded_bottom,
+                                               output int discarded_top, output int full_bottom,
+                                               output int full_top, output int limited,
+                                               output int window_max, output int reach_max,
+                                               output int candidates);
+  import "DPI-C" function void tbp_dut_add(input int slot, input int lane, input int region, input int bend,
+                                           input int dt_bin, input int rt_bin, input int width_class,
+                                           input int col_half, input int row_half);
+  import "DPI-C" function int tbp_compare(input int slot, input string name);
+  import "DPI-C" function void tbp_dump(input int slot, input string name);
+  import "DPI-C" function void tbp_set_limited(input int slot);
+
+  localparam int unsigned ModelSlots = 8;
+  localparam int unsigned EndTimeout = 20000;
+
+  // Crossing kinds, as numbered by the C side
+  localparam int KindRandom = 0;
+  localparam int KindSensorEdge = 1;
+  localparam int KindDenseBottom = 2;
+  localparam int KindTies = 3;
+  localparam int KindRegionOverflow = 4;
+  localparam int KindDenseEdge = 5;
+  localparam int KindRegionEdges = 6;
+  localparam int KindEmpty = 7;
+  localparam int KindWorstLane = 8;
+
+  typedef struct {
+    string name;
+    int    kind;
+    int    param;
+    int    gap_percent;
+    int    ready_percent;
+    int    stall_cycles;
+    bit    hold_until_next;
+    bit    skip_wait;
+  } job_t;
+
+  typedef struct {
+    string  name;
+    int     index;
+    int     discarded[2];
+    int     full[2];
+    int     limited;
+    int     window_max;
+    int     reach_max;
+    int     candidates;
+    bit     abort_expected;
+    longint done_cycle[2];
+    int     ready_percent;
+    int     stall_cycles;
+  } crossing_t;
+
+  logic clk = 1'b0;
+  logic [2:0] rst_tmr_n;
+  logic rst_n;
+
+  logic     [NumLayers-1:0][NumRegions-1:0] cluster_valid;
+  cluster_t [NumLayers-1:0][NumRegions-1:0] cluster;
+  logic     [NumLayers-1:0][NumRegions-1:0] cluster_edge;
+  logic     [NumLayers-1:0]                 cluster_done;
+  logic     [NumLayers-1:0][SlotWidth-1:0]  cluster_done_slot;
+  cfg_back_t [NumSlots-1:0]                 cfg_back;
+
+  logic       [NumRegions-1:0][1:0] cand_valid;
+  candidate_t [NumRegions-1:0][1:0] cand;
+  logic       [NumRegions-1:0]      cand_ready;
+  logic       [SlotWidth-1:0]       cand_slot;
+  logic                             end_valid;
+  back_stats_t                      end_stats;
+  logic                             end_ready;
+  store_stats_t [NumLayers-1:0]     store_stats;
+  logic       [NumLayers-1:0]       store_stats_valid;
+  logic       [4:0]                 store_single;
+  logic       [4:0]                 store_double;
+  logic                             seu;
+
+  int seed;
+  int errors = 0;
+  longint cycle = 0;
+  int prepared = 0;
+  int ended = 0;
+  int layer_done[NumLayers];
+  int store_stats_seen[NumLayers];
+  crossing_t crossings[$];
+  crossing_t by_index[int];
+  int layer_queue[NumLayers][$];
+  job_t jobs[$];
+  int candidates_total = 0;
+  int lane_cycles_max = 0;
+  string lane_cycles_max_name = "";
+  bit hold_ready = 1'b0;
+  int stall_left = 0;
+  int ready_percent = 100;
+  longint store_double_seen = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string message);
+    $display("tb: ERROR: %s", message);
+    errors++;
+  endfunction
+
+  hsl_correlation dut (
+    .clk_i              (clk),
+    .rst_tmr_ni         (rst_tmr_n),
+    .rst_ni             (rst_n),
+    .cluster_valid_i    (cluster_valid),
+    .cluster_i          (cluster),
+    .cluster_edge_i     (cluster_edge),
+    .cluster_done_i     (cluster_done),
+    .cluster_done_slot_i(cluster_done_slot),
+    .cfg_back_i         (cfg_back),
+    .cand_valid_o       (cand_valid),
+    .cand_o             (cand),
+    .cand_ready_i       (cand_ready),
+    .cand_slot_o        (cand_slot),
+    .end_valid_o        (end_valid),
+    .end_o              (end_stats),
+    .end_ready_i        (end_ready),
+    .store_stats_o      (store_stats),
+    .store_stats_valid_o(store_stats_valid),
+    .store_single_o     (store_single),
+    .store_double_o     (store_double),
+    .seu_o              (seu)
+  );
+
+  // Table stand-in: random backpressure, stalls and a held-off lane set
+  always @(posedge clk) begin
+    for (int region = 0; region < NumRegions; region++) begin
+      cand_ready[region] <= !hold_ready && stall_left == 0 &&
+                            (int'($urandom_range(99)) < ready_percent);
+    end
+    if (stall_left > 0) stall_left = stall_left - 1;
+    end_ready <= ($urandom_range(3) != 0);
+  end
+
+  // Index of the oldest crossing in flight with this slot
+  function automatic int crossing_of_slot(logic [SlotWidth-1:0] slot);
+    foreach (crossings[position]) begin
+      if (crossings[position].index % NumSlots == int'(slot)) return crossings[position].index;
+    end
+    return -1;
+  endfunction
+
+  // Collect candidates, ends and store stats
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ($isunknown({cand_valid, end_valid, store_stats_valid})) begin
+        fail($sformatf("unknown control output at cycle %0d", cycle));
+      end
+      store_double_seen += store_double;
+      for (int region = 0; region < NumRegions; region++) begin
+        if (cand_ready[region] && |cand_valid[region]) begin
+          automatic int index = crossing_of_slot(cand_slot);
+          if (index < 0) begin
+            fail($sformatf("candidate on lane %0d for slot %0d with no crossing in flight", region, cand_slot));
+          end else begin
+            for (int choice = 0; choice < 2; choice++) begin
+              if (cand_valid[region][choice]) begin
+                automatic candidate_t seen = cand[region][choice];
+                tbp_dut_add(index % ModelSlots, region, int'(seen.addr.region),
+                            int'($signed(seen.addr.bend)), int'(seen.addr.dt_bin),
+                            int'(seen.addr.rt_bin), int'(seen.addr.width_class), int'(seen.col_half),
+                            int'(seen.row_half));
+                candidates_total++;
+              end
+            end
+            if (&cand_valid[region] && cand[region][0].col_half == cand[region][1].col_half &&
+                cand[region][0].row_half == cand[region][1].row_half) begin
+              automatic int bend_first = int'($signed(cand[region][0].addr.bend));
+              automatic int bend_second = int'($signed(cand[region][1].addr.bend));
+              if ((bend_first < 0 ? -bend_first : bend_first) > (bend_second < 0 ? -bend_second : bend_second)) begin
+                fail($sformatf("lane %0d offers bend %0d before bend %0d for one bottom cluster", region,
+                               bend_first, bend_second));
+              end
+            end
+          end
+        end
+      end
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        if (store_stats_valid[layer]) check_store_stats(layer);
+      end
+      if (end_valid && end_ready) finish_crossing();
+    end
+  end
+
+  function automatic void check_store_stats(int layer);
+    int index = store_stats_seen[layer];
+    crossing_t expected;
+    store_stats_seen[layer]++;
+    if (!by_index.exists(index)) begin
+      fail($sformatf("layer %0d store stats %0d with no such crossing", layer, index));
+      return;
+    end
+    expected = by_index[index];
+    if (store_stats[layer].slot != SlotWidth'(index) ||
+        store_stats[layer].clusters_discarded != CountWidth'(expected.discarded[layer]) ||
+        store_stats[layer].store_region_full != CountWidth'(expected.full[layer])) begin
+      fail($sformatf("%s layer %0d store stats: expected slot %0d discarded %0d region_full %0d, seen slot %0d discarded %0d region_full %0d",
+                     expected.name, layer, index % NumSlots, expected.discarded[layer], expected.full[layer],
+                     store_stats[layer].slot, store_stats[layer].clusters_discarded,
+                     store_stats[layer].store_region_full));
+    end
+  endfunction
+
+  function automatic void finish_crossing();
+    crossing_t current;
+    int differences;
+    int lane_cycles;
+    longint last_done;
+    if (crossings.size() == 0) begin
+      fail("end record with no crossing in flight");
+      return;
+    end
+    current = crossings.pop_front();
+    ended++;
+    last_done = current.done_cycle[0] > current.done_cycle[1] ? current.done_cycle[0] : current.done_cycle[1];
+    lane_cycles = int'(cycle - last_done);
+    if (end_stats.slot != SlotWidth'(current.index)) begin
+      fail($sformatf("%s end record for slot %0d, expected %0d", current.name, end_stats.slot,
+                     current.index % NumSlots));
+    end
+    if (end_stats.store_double != '0) begin
+      fail($sformatf("%s end record store_double %0d, expected 0", current.name, end_stats.store_double));
+    end
+    if (current.abort_expected) begin
+      if (end_stats.bottoms_unprocessed == '0) begin
+        fail($sformatf("%s aborted with no bottom cluster unprocessed", current.name));
+      end
+    end else if (end_stats.bottoms_unprocessed != '0) begin
+      fail($sformatf("%s end record bottoms_unprocessed %0d, expected 0", current.name,
+                     end_stats.bottoms_unprocessed));
+    end
+    if (!current.limited && !current.abort_expected && end_stats.window_dropped != '0) begin
+      fail($sformatf("%s end record window_dropped %0d with at most %0d tops in any bottom's reach",
+                     current.name, end_stats.window_dropped, current.reach_max));
+    end
+    differences = tbp_compare(current.index % ModelSlots, current.name);
+    if (differences != 0) begin
+      fail($sformatf("%s has %0d candidate differences", current.name, differences));
+      tbp_dump(current.index % ModelSlots, current.name);
+    end
+    if (!current.abort_expected && lane_cycles > lane_cycles_max) begin
+      lane_cycles_max = lane_cycles;
+      lane_cycles_max_name = current.name;
+    end
+    $display("tb: %s ended: %0d candidates in the model, window %0d (reach %0d), discarded %0d/%0d, region full %0d/%0d, window_dropped %0d, bottoms_unprocessed %0d, %0d cycles after the last done%s",
+             current.name, current.candidates, current.window_max, current.reach_max, current.discarded[0],
+             current.discarded[1], current.full[0], current.full[1], end_stats.window_dropped,
+             end_stats.bottoms_unprocessed, lane_cycles, current.limited ? " (capacity limited)" : "");
+  endfunction
+
+  function automatic cfg_back_t crossing_cfg(int model_slot);
+    cfg_back_t cfg;
+    logic [127:0] random_bits;
+    random_bits = {$urandom, $urandom, $urandom, $urandom};
+    cfg = cfg_back_t'(random_bits[$bits(cfg_back_t)-1:0]);
+    cfg.bend_window = 4'(tbp_cfg(model_slot, 0));
+    cfg.row_tolerance = RowHalfWidth'(tbp_cfg(model_slot, 1));
+    cfg.dt_min = (TimeWidth + 1)'(tbp_cfg(model_slot, 2));
+    cfg.dt_shift = 2'(tbp_cfg(model_slot, 3));
+    for (int edge_index = 0; edge_index < 5; edge_index++) begin
+      cfg.rt_edge[edge_index] = TimeWidth'(tbp_cfg(model_slot, 4 + edge_index));
+    end
+    for (int region = 0; region < NumRegions; region++) begin
+      cfg.region_offset[region] = BendWidth'(tbp_cfg(model_slot, 9 + region));
+    end
+    cfg.default_decision = 4'(tbp_cfg(model_slot, 17));
+    return cfg;
+  endfunction
+
+  // Make the crossing's clusters and the model's answer, then hand it to both layers
+  task automatic prepare(job_t job);
+    int index = prepared;
+    int model_slot = index % ModelSlots;
+    crossing_t entry;
+    if (job.hold_until_next) begin
+      while (ended < index) @(posedge clk);
+    end else if (!job.skip_wait) begin
+      while (ended < index - 1) @(posedge clk);
+    end
+    void'(tbp_generate(model_slot, job.kind, seed + index, job.param));
+    entry.name = $sformatf("%0d:%s", index, job.name);
+    entry.index = index;
+    tbp_model_stats(model_slot, entry.discarded[0], entry.discarded[1], entry.full[0], entry.full[1],
+                    entry.limited, entry.window_max, entry.reach_max, entry.candidates);
+    entry.abort_expected = job.hold_until_next;
+    entry.done_cycle[0] = 0;
+    entry.done_cycle[1] = 0;
+    entry.ready_percent = job.ready_percent;
+    entry.stall_cycles = job.stall_cycles;
+    if (job.hold_until_next) tbp_set_limited(model_slot);
+    cfg_back[index%NumSlots] <= crossing_cfg(model_slot);
+    @(posedge clk);
+    crossings.push_back(entry);
+    by_index[index] = entry;
+    prepared++;
+    ready_percent = job.ready_percent;
+    if (job.hold_until_next) hold_ready = 1'b1;
+    for (int layer = 0; layer < NumLayers; layer++) layer_queue[layer].push_back(index);
+  endtask
+
+  // Drive one layer's crossings: per region streams, then the done pulse
+  task automatic drive_layer(int layer, int total);
+    for (int count = 0; count < total; count++) begin
+      int index;
+      int model_slot;
+      int length[NumRegions];
+      int position[NumRegions];
+      int remaining = 0;
+      int gap_percent;
+      while (layer_queue[layer].size() == 0) @(posedge clk);
+      index = layer_queue[layer].pop_front();
+      model_slot = index % ModelSlots;
+      gap_percent = jobs[index].gap_percent;
+      for (int region = 0; region < NumRegions; region++) begin
+        length[region] = tbp_stream_length(model_slot, layer, region);
+        position[region] = 0;
+        remaining += length[region];
+      end
+      while (remaining > 0) begin
+        for (int region = 0; region < NumRegions; region++) begin
+          int col_half, row_half, width_class, time_min, tot_sum, wide, overflow, edge_flag;
+          cluster_valid[layer][region] <= 1'b0;
+          cluster_edge[layer][region] <= 1'b0;
+          cluster[layer][region] <= cluster_t'({$urandom, $urandom});
+          if (position[region] < length[region] && int'($urandom_range(99)) >= gap_percent) begin
+            tbp_cluster(model_slot, layer, region, position[region], col_half, row_half, width_class, time_min,
+                        tot_sum, wide, overflow, edge_flag);
+            cluster_valid[layer][region] <= 1'b1;
+            cluster_edge[layer][region] <= edge_flag[0];
+            cluster[layer][region] <= '{
+                col_half: ColHalfWidth'(col_half),
+                row_half: RowHalfWidth'(row_half),
+                width_class: WidthClassWidth'(width_class),
+                time_min: TimeWidth'(time_min),
+                tot_sum: TotSumWidth'(tot_sum),
+                wide: wide[0],
+                overflow: overflow[0],
+                frag_first: 1'b0,
+                frag_last: 1'b0
+            };
+            position[region]++;
+            remaining--;
+          end
+        end
+        @(posedge clk);
+        // The first cluster of this crossing takes the held crossing's buffer
+        if (jobs[index].skip_wait) hold_ready = 1'b0;
+      end
+      cluster_valid[layer] <= '0;
+      repeat (int'($urandom_range(1)) * int'($urandom_range(60))) @(posedge clk);
+      cluster_done[layer] <= 1'b1;
+      cluster_done_slot[layer] <= SlotWidth'(index);
+      @(posedge clk);
+      cluster_done[layer] <= 1'b0;
+      cluster_done_slot[layer] <= SlotWidth'($urandom);
+      foreach (crossings[position]) begin
+        if (crossings[position].index == index) begin
+          crossings[position].done_cycle[layer] = cycle;
+          if (crossings[position].done_cycle[1-layer] != 0 && jobs[index].stall_cycles > 0) begin
+            stall_left = jobs[index].stall_cycles;
+          end
+        end
+      end
+      layer_done[layer]++;
+    end
+  endtask
+
+  function automatic job_t make_job(string name, int kind, int param, int gap_percent, int ready_percent,
+                                    int stall_cycles = 0, bit hold_until_next = 1'b0,
+                                    bit skip_wait = 1'b0);
+    job_t job;
+    job.name = name;
+    job.kind = kind;
+    job.param = param;
+    job.gap_percent = gap_percent;
+    job.ready_percent = ready_percent;
+    job.stall_cycles = stall_cycles;
+    job.hold_until_next = hold_until_next;
+    job.skip_wait = skip_wait;
+    return job;
+  endfunction
+
+  initial begin
+    int random_crossings;
+    longint wait_start;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
+    if (!$value$plusargs("random=%d", random_crossings)) random_crossings = 16;
+    $display("tb: correlation test, seed %0d", seed);
+
+    rst_tmr_n = '0;
+    rst_n = 1'b0;
+    cluster_valid = '0;
+    cluster = '0;
+    cluster_edge = '0;
+    cluster_done = '0;
+    cluster_done_slot = '0;
+    for (int slot = 0; slot < NumSlots; slot++) cfg_back[slot] = '0;
+    layer_done = '{0, 0};
+    store_stats_seen = '{0, 0};
+    repeat (5) @(posedge clk);
+    rst_tmr_n <= '1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Directed crossings
+    jobs.push_back(make_job("empty", KindEmpty, 0, 0, 100));
+    jobs.push_back(make_job("sensor_edges", KindSensorEdge, 0, 0, 100));
+    jobs.push_back(make_job("region_edges", KindRegionEdges, 0, 30, 70));
+    jobs.push_back(make_job("dense_bottom_sparse_top", KindDenseBottom, 0, 0, 100));
+    jobs.push_back(make_job("ties", KindTies, 0, 0, 60));
+    jobs.push_back(make_job("full_fifo_stall", KindRandom, 0, 0, 100, 400));
+    jobs.push_back(make_job("region_overflow", KindRegionOverflow, 0, 0, 100));
+    jobs.push_back(make_job("dense_edge", KindDenseEdge, 0, 0, 100));
+    jobs.push_back(make_job("worst_lane", KindWorstLane, 0, 0, 100));
+    jobs.push_back(make_job("random_default_cfg", KindRandom, 0, 20, 50));
+
+    // Random crossings with random settings
+    for (int index = 0; index < random_crossings; index++) begin
+      jobs.push_back(make_job($sformatf("random_%0d", index), KindRandom, 1, int'($urandom_range(3)) * 25,
+                              int'($urandom_range(100, 30))));
+    end
+
+    // Abort: the held crossing loses its buffer to the crossing two later
+    jobs.push_back(make_job("aborted_by_new_crossing", KindWorstLane, 0, 0, 100, 0, 1'b1));
+    jobs.push_back(make_job("after_abort_1", KindRandom, 1, 0, 100));
+    jobs.push_back(make_job("after_abort_2", KindRandom, 1, 0, 100, 0, 1'b0, 1'b1));
+    jobs.push_back(make_job("after_abort_3", KindRandom, 1, 10, 80));
+
+    fork
+      begin
+        foreach (jobs[index]) prepare(jobs[index]);
+      end
+      drive_layer(0, jobs.size());
+      drive_layer(1, jobs.size());
+    join
+
+    wait_start = cycle;
+    while (ended < jobs.size() && cycle - wait_start < EndTimeout) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    if (ended != jobs.size()) fail($sformatf("%0d crossings sent, %0d ended", jobs.size(), ended));
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (store_stats_seen[layer] != jobs.size()) begin
+        fail($sformatf("layer %0d: %0d crossings sent, %0d store stats records", layer, jobs.size(),
+                       store_stats_seen[layer]));
+      end
+    end
+    if (store_double_seen != 0) fail($sformatf("store_double_o counted %0d", store_double_seen));
+
+    $display("tb: figure: %0d candidates accepted in %0d crossings", candidates_total, ended);
+    $display("tb: figure: largest correlation time %0d cycles after the later done (%s)", lane_cycles_max,
+             lane_cycles_max_name);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
