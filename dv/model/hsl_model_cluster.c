@@ -60,7 +60,7 @@ static int position_after(int col, int row, int ref_col, int ref_row) {
 /* Cluster one bus. Fills the per-hit cluster index (into clusters) and the
    clusters themselves; returns the number of clusters. */
 static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
-                       int *hit_cluster, bus_cluster_t *clusters, int *open_max) {
+                       int *hit_cluster, bus_cluster_t *clusters, int *open_max, int *closed_neighbours) {
   static int grid[HM_COLS_PER_BUS][HM_ROWS];
   static int parent[MAX_HITS_PER_BUS];
   static int hit_overflow[MAX_HITS_PER_BUS];
@@ -114,9 +114,10 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
         if (other < 0 || hit_overflow[other]) continue;
         if (abs_int(hits[other].time - hit->time) > toa_window) continue;
         root = find_root(parent, other);
+        /* In the last column of a bus the close rule can close a cluster that this hit touches
+           through column c - 1; the hit then starts a new cluster */
         if (!box[root].open) {
-          fprintf(stderr, "hm_cluster_layer: bus %d hit (%d, %d) neighbours a closed cluster\n", bus,
-                  hit->col, hit->row);
+          (*closed_neighbours)++;
           continue;
         }
         neighbour_roots[neighbours++] = root;
@@ -260,7 +261,7 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
     int n = nhits[bus];
     if (n > MAX_HITS_PER_BUS) n = MAX_HITS_PER_BUS;
     cluster_count[bus] = cluster_bus(bus, hits[bus], n, toa_window, hit_cluster[bus], bus_clusters[bus],
-                                     &open_max);
+                                     &open_max, &stats->closed_neighbours);
     cluster_base[bus] = total;
     stats->open_max_bus[bus] = open_max;
     if (open_max > stats->open_max) stats->open_max = open_max;

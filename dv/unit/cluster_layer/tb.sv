@@ -11,6 +11,7 @@ module tb;
   import "DPI-C" function int tbc_model(input int slot, input int toa_window);
   import "DPI-C" function void tbc_model_stats(input int slot, output int clusters, output int merged,
                                                output int wide, output int table_full, output int open_max);
+  import "DPI-C" function int tbc_model_closed_neighbours(input int slot);
   import "DPI-C" function void tbc_dut_add(input int slot, input int region, input int col_half,
                                            input int row_half, input int width_class, input int time_min,
                                            input int tot_sum, input int wide, input int overflow,
@@ -196,9 +197,9 @@ module tb;
       fail($sformatf("%s has %0d cluster differences", current.name, differences));
       tbc_dump(current.index % ModelSlots, current.name);
     end
-    $display("tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, done %0d cycles after last",
+    $display("tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, %0d last-column splits, done %0d cycles after last",
              current.name, current.hits, current.clusters, current.merged, current.wide, current.table_full,
-             latency);
+             tbc_model_closed_neighbours(current.index % ModelSlots), latency);
   endfunction
 
   function automatic cfg_back_t random_cfg(int toa_window);
