@@ -1,0 +1,201 @@
+// Front end of one layer
+
+module hsl_front_layer
+  import hsl_pkg::*;
+#(
+    parameter int unsigned Layer = 0,
+    parameter bit TimeWalkEnable = 1'b1
+) (
+    input  logic                                   clk_i,
+    input  logic         [               2:0]      rst_tmr_ni,
+    input  logic                                   rst_ni,
+    input  logic         [ BusesPerLayer-1:0]      hit_valid_i,
+    input  hit_word_t    [ BusesPerLayer-1:0]      hit_data_i,
+    input  front_slot_t                            slot_i,
+    input  cfg_front_t                             cfg_front_i,
+    input  logic                                   window_idle_i,
+    input  mask_access_t                           mask_access_i,
+    output logic                                   mask_busy_o,
+    output logic         [MaskWordPixels-1:0]      mask_rdata_o,
+    input  tc_access_t                             tc_access_i,
+    output logic         [               7:0]      tc_rdata_o,
+    output logic         [ BusesPerLayer-1:0]      valid_o,
+    output timed_hit_t   [ BusesPerLayer-1:0]      hit_o,
+    output logic                                   last_o,
+    output logic         [     SlotWidth-1:0]      slot_o,
+    output front_stats_t                           stats_o,
+    output logic                                   stats_valid_o,
+    output logic         [               5:0][3:0] rejects_o,
+    output logic         [               2:0]      mask_single_o,
+    output logic         [               2:0]      mask_double_o,
+    output logic                                   init_done_o,
+    output logic                                   seu_o
+);
+
+  `include "hsl_assert.svh"
+
+  localparam int unsigned NumRejectCauses = 6;
+  localparam int unsigned MarkerStages = 6;
+  localparam int unsigned FlushStage = 1;
+  localparam int unsigned IntakeStatsStage = 2;
+  localparam int unsigned MaskStatsStage = 5;
+  localparam int unsigned OutputStage = 6;
+
+  typedef struct packed {
+    logic                 last;
+    logic [SlotWidth-1:0] slot;
+  } marker_t;
+
+  // Crossing end marker, shared by the lanes and triplicated
+  marker_t [MarkerStages:1] marker_q;
+  marker_t [MarkerStages:1] marker_d;
+  logic                     marker_mismatch;
+
+  assign marker_d = {
+    marker_q[MarkerStages-1:1], marker_t'{last: slot_i.last, slot: slot_i.index}
+  };
+
+  hsl_tmr_reg #(
+      .Width($bits(marker_d))
+  ) u_marker (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (marker_d),
+      .q_o       (marker_q),
+      .mismatch_o(marker_mismatch)
+  );
+
+  // Lanes: intake, then mask
+  logic [BusesPerLayer-1:0]                      intake_valid;
+  hit_t [BusesPerLayer-1:0]                      intake_hit;
+  logic [BusesPerLayer-1:0]                      received;
+  logic [BusesPerLayer-1:0][NumRejectCauses-1:0] reject;
+  logic [BusesPerLayer-1:0]                      lane_busy;
+  logic [BusesPerLayer-1:0]                      fetch_valid;
+  logic [BusesPerLayer-1:0][ MaskWordPixels-1:0] fetch_data;
+  logic [BusesPerLayer-1:0]                      passed;
+  logic [BusesPerLayer-1:0]                      masked;
+  hit_t [BusesPerLayer-1:0]                      passed_hit;
+  logic [BusesPerLayer-1:0]                      lookup_double;
+  logic [BusesPerLayer-1:0]                      mask_single;
+  logic [BusesPerLayer-1:0]                      mask_double;
+  logic [BusesPerLayer-1:0]                      lane_init_done;
+  logic [BusesPerLayer-1:0]                      lane_seu;
+
+  for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_lane
+    hsl_intake #(
+        .Bus(bus)
+    ) u_intake (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .hit_valid_i (hit_valid_i[bus]),
+        .hit_data_i  (hit_data_i[bus]),
+        .slot_open_i (slot_i.open),
+        .slot_first_i(slot_i.first),
+        .flush_i     (marker_q[FlushStage].last),
+        .hit_cap_i   (cfg_front_i.hit_cap),
+        .valid_o     (intake_valid[bus]),
+        .hit_o       (intake_hit[bus]),
+        .received_o  (received[bus]),
+        .reject_o    (reject[bus])
+    );
+
+    hsl_mask #(
+        .Layer(Layer),
+        .Bus  (bus)
+    ) u_mask (
+        .clk_i          (clk_i),
+        .rst_tmr_ni     (rst_tmr_ni),
+        .rst_ni         (rst_ni),
+        .valid_i        (intake_valid[bus]),
+        .hit_i          (intake_hit[bus]),
+        .window_idle_i  (window_idle_i),
+        .access_i       (mask_access_i),
+        .busy_o         (lane_busy[bus]),
+        .fetch_valid_o  (fetch_valid[bus]),
+        .fetch_data_o   (fetch_data[bus]),
+        .valid_o        (passed[bus]),
+        .masked_o       (masked[bus]),
+        .hit_o          (passed_hit[bus]),
+        .lookup_double_o(lookup_double[bus]),
+        .single_o       (mask_single[bus]),
+        .double_o       (mask_double[bus]),
+        .init_done_o    (lane_init_done[bus]),
+        .seu_o          (lane_seu[bus])
+    );
+  end
+
+  // Fetched mask word of the lane read last
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_rdata_o <= '0;
+    end else begin
+      for (int bus = 0; bus < BusesPerLayer; bus++) begin
+        if (fetch_valid[bus]) begin
+          mask_rdata_o <= fetch_data[bus];
+        end
+      end
+    end
+  end
+
+  assign mask_busy_o = |lane_busy;
+  assign init_done_o = &lane_init_done;
+
+  // Time correction
+  logic time_seu;
+
+  hsl_time_corr #(
+      .Layer         (Layer),
+      .TimeWalkEnable(TimeWalkEnable)
+  ) u_time_corr (
+      .clk_i        (clk_i),
+      .rst_tmr_ni   (rst_tmr_ni),
+      .rst_ni       (rst_ni),
+      .window_idle_i(window_idle_i),
+      .access_i     (tc_access_i),
+      .rdata_o      (tc_rdata_o),
+      .valid_i      (passed),
+      .hit_i        (passed_hit),
+      .valid_o      (valid_o),
+      .hit_o        (hit_o),
+      .seu_o        (time_seu)
+  );
+
+  assign last_o = marker_q[OutputStage].last;
+  assign slot_o = marker_q[OutputStage].slot;
+
+  // Hit accounting
+  hsl_hit_stats u_stats (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .received_i     (received),
+      .reject_i       (reject),
+      .intake_last_i  (marker_q[IntakeStatsStage].last),
+      .intake_slot_i  (marker_q[IntakeStatsStage].slot),
+      .passed_i       (passed),
+      .masked_i       (masked),
+      .lookup_double_i(lookup_double),
+      .single_i       (mask_single),
+      .double_i       (mask_double),
+      .mask_last_i    (marker_q[MaskStatsStage].last),
+      .mask_slot_i    (marker_q[MaskStatsStage].slot),
+      .stats_o        (stats_o),
+      .stats_valid_o  (stats_valid_o),
+      .rejects_o      (rejects_o),
+      .mask_single_o  (mask_single_o),
+      .mask_double_o  (mask_double_o)
+  );
+
+  assign seu_o = marker_mismatch || (|lane_seu) || time_seu;
+
+  // Only the hit cap of the front set is used in the lanes
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_front_i.window_length, cfg_front_i.idle_close};
+
+  `HSL_ASSERT(StatsWithLast, stats_valid_o |-> $past(marker_q[MaskStatsStage].last), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(MaskAccessInWindow, |fetch_valid && slot_i.open, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OutputKnown, {valid_o, last_o, slot_o, stats_valid_o, mask_busy_o, init_done_o
+                    }, clk_i, rst_ni)
+
+endmodule
