@@ -299,6 +299,7 @@ module tb #(
         end else begin
           crossing = expected_stats.pop_front();
           check(stats.slot == SlotWidth'(crossing.slot), "stats slot");
+          check(now == crossing.last_cycle + PinToLast, "stats record with the end marker");
           check(stats.counts == crossing.counts, $sformatf(
                 "slot %0d counts %p, expected %p", crossing.slot, stats.counts, crossing.counts));
           check(stats.mask_double == crossing.mask_double, "mask_double flag");

@@ -1,0 +1,198 @@
+Front end
+=========
+
+The front end turns the raw bus words of each layer into corrected hits for the clusterers. It consists of
+one crossing controller for the whole block and one front layer per layer. A front layer has eight lanes,
+one per bus, each with an intake stage and a pixel mask, followed by a shared time-correction unit and the
+per-crossing hit accounting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``hsl_crossing_ctrl``
+     - Decodes fast commands, opens and closes readout windows, numbers crossings, runs the watchdog and
+       attaches table swaps to crossing starts. Holds the crossing tags and configuration sets per slot.
+   * - ``hsl_front_layer``
+     - Lanes, time correction and accounting of one layer, and the shared end-marker delay line.
+   * - ``hsl_intake``
+     - Parity, range, duplicate, order and hit-cap checks of one bus.
+   * - ``hsl_mask``
+     - SECDED-protected mask SRAM of one bus, its start-up sweep and its slow-control access.
+   * - ``hsl_time_corr``
+     - Time-walk and column-group offset tables of a layer, and the subtraction and clamp of all eight lanes.
+   * - ``hsl_hit_stats``
+     - Per-crossing counts of a layer and the per-cycle counter increments.
+
+Crossing slots
+--------------
+
+The crossing controller looks at the fast command and the 16 hit-valid bits in the cycle they arrive and
+describes that cycle in a slot record two cycles later (``FrontAlignDelay``). The lanes delay their bus words
+by the same two cycles, so a word and its slot meet in the intake decision stage. The look-ahead lets the
+controller mark a cycle as the last of its window when the following cycle starts a new crossing, carries a
+resync, or finds the block stopped. A slot has these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``open``
+     - The words of that cycle lie in a readout window.
+   * - ``first``
+     - First cycle of a crossing's window.
+   * - ``last``
+     - Last cycle of the window. Every window has exactly one first and one last cycle, which may coincide.
+   * - ``index``
+     - Crossing slot, counting 0, 1, 2, 3, 0 from the first crossing after reset. A late start keeps the slot
+       of the inserted crossing it replaces.
+
+The configuration set of a crossing is taken at its start. The front set (``cfg_front_o``) is delayed so that
+it lines up with the slot, and the back set is held per slot until the crossing four slots later starts.
+``window_idle_o`` is set once no window has been open for 16 cycles. By then every lane pipeline is empty, so
+mask and time-table writes are applied only while it is set.
+
+The crossing controller decides the cases below, which the specification leaves open.
+
+* Hit words that arrive while the block is not running are outside every window, so they are rejected and
+  counted as out of window.
+* The watchdog is disarmed while the block is not running. Its timer restarts at every crossing start,
+  inserted or real. A real start in the cycle in which the watchdog would insert one wins, and so does a
+  resync, which also disarms it.
+* An inserted start closes an open window exactly as a real start does.
+* A real start replaces the inserted crossing only while the inserted crossing's window is still open. When
+  ``WINDOW_LENGTH`` has already closed it, the real start opens a new crossing.
+* A late start restarts both the window length and the idle count of the crossing, using the crossing's own
+  configuration set.
+* A calibration command in the same cycle as an inserted start applies to that crossing.
+* A resync while no window is open clears the crossing counter and flags no crossing.
+* A swap request that is pending when the block stops stays pending until the next crossing start. A
+  request while one is pending is ignored, also while stopped and also in the cycle in which the pending
+  request is applied.
+
+Lane pipeline
+-------------
+
+Each lane has a fixed pipeline. The cycle numbers count from the cycle ``P`` in which a word is on the pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - P + 1
+     - Pin register.
+   * - P + 2
+     - Parity and range flags registered, intake decision against the slot of cycle P.
+   * - R + 3
+     - Released hit registered, mask SRAM read.
+   * - R + 4
+     - SECDED decode and mask decision.
+   * - R + 5
+     - Time-walk term subtracted.
+   * - R + 6
+     - Offset subtracted and result clamped.
+   * - R + 7
+     - ``valid_o`` and ``hit_o``.
+
+The intake holds the previous accepted word of its bus, because a following duplicate is merged into it.
+A held hit is released when a new word of its crossing is accepted, or one cycle after the last slot. ``R`` is
+the pin cycle of the word that releases it, or the cycle after the window's last cycle. A hit therefore
+reaches ``valid_o`` at least 8 cycles after its own word was on the pins.
+
+For a window whose last cycle is ``L``, ``last_o`` and ``slot_o`` appear in cycle ``L + 8``, together with the
+crossing's final hit, if any. Every hit of the crossing appears in or before that cycle, and no hit of the next
+crossing appears before the cycle after it. ``stats_valid_o`` appears in the same cycle ``L + 8``.
+``window_idle_o`` rises in cycle ``L + 17`` at the earliest.
+
+The end marker and its slot number do not travel with the lane data. They pass through one triplicated delay
+line shared by the eight lanes, and the intake, the accounting and the outputs each take their tap from it. An
+upset in a lane register can corrupt one hit but never move a lane into another crossing.
+
+Intake
+------
+
+The checks follow the order of the specification. The intake keeps the previous accepted pixel, the count
+of accepted words and the held hit of its bus, and it resets all three at the first slot of each crossing.
+Out-of-window words are only counted. A duplicate keeps the smaller ToA and the larger ToT, and it is merged
+even in the last slot of a window, because the held hit leaves only in the following cycle. ``HIT_CAP`` is
+clamped to 512 when the crossing takes its set, and a value of 0 rejects every checked word as over the cap.
+
+Pixel mask
+----------
+
+A lane's mask SRAM holds 1,024 words of 16 data and 6 check bits. After reset every lane writes all words as
+zero, one per cycle, and ``init_done_o`` rises after 1,024 cycles. Hits are not looked up before then, because
+the block cannot run.
+
+A mask access from the register bank is held in a triplicated one-entry register of the addressed lane, and
+it waits there until ``window_idle_o`` is set and the start-up sweep has finished. A request to a lane whose
+register is busy is dropped, which the register bank reports as refused. ``mask_busy_o`` stays set until the
+write is done, or until a fetched word is in ``mask_rdata_o``. Fetched words are corrected, and a fetch counts
+single and double errors in the same way as a lookup.
+
+A lookup with a double error does not mask the hit, sets the crossing's ``mask_double`` flag and counts one
+double error. A single error is corrected and counted. The error counts leave the layer as per-cycle
+increments of at most seven. Larger bursts are kept in a backlog and passed on in the following cycles, so no
+count is lost.
+
+Time correction
+---------------
+
+Each layer holds 32 time-walk and 64 offset entries in triplicated registers. A write from the register bank
+waits in a one-entry register until ``window_idle_o`` is set, so the tables never change inside a window. A
+second write to the same layer while one is still waiting is an error, which an assertion reports. The register
+bank cannot produce it at I2C speed while crossings leave idle time between windows. ``tc_rdata_o`` reads the
+entry at the index of ``tc_access_i``, and a waiting write is not visible until it has been applied. In the
+reduced build the time-walk table is not built and reads as zero.
+
+The correction subtracts the time-walk entry in one stage and the signed offset in the next, then clamps the
+result to 0 to 255.
+
+Hit accounting
+--------------
+
+The accounting counts received words and the five in-window reject causes at the intake decision, and masked
+and clustered hits after the mask decision. Each group of counters closes at its own tap of the end-marker
+line. The intake counts of a crossing are kept per slot until the mask counts of the same crossing are
+complete, then ``stats_o`` carries both. An assertion checks on every record that the received words equal
+the sum of the clustered, masked and rejected ones. ``hit_cap_reached`` is set when at least one word of the
+crossing was rejected over the cap.
+
+``rejects_o`` gives the number of words rejected per cause in each cycle, with out of window as cause 0.
+
+Protection
+----------
+
+Every control register of the front end is an ``hsl_tmr_reg``: the whole state of the crossing controller, the
+tags and configuration sets, the end-marker line, the mask start-up counters, the pending mask and table
+accesses, and the time-correction tables. The intake registers, the lane data and the accounting counters are
+not triplicated. ``seu_o`` of each unit is set in every cycle in which one of its voters sees a mismatch.
+
+Tests
+-----
+
+Two unit testbenches cover the front end. ``front_crossing`` drives the crossing controller with directed
+fast-command sequences and checks every slot, tag and event against the rules of the specification.
+``front_layer`` drives one front layer through the crossing controller with random crossings and directed
+cases, and compares every hit, end marker and accounting record with a reference model inside the
+testbench. It runs with and without the time-walk table (``front_layer_reduced``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Cases
+   * - ``front_crossing``
+     - Commands while stopped, window length with clamping, close by the next start, idle close with a late
+       first hit, resync, id mismatch, calibration, invalid words, swap while stopped and running, stop in
+       mid-window, watchdog insertion, late start with and without id mismatch, start after the guard, idle
+       count held in the guard, resync disarming the watchdog, reset in mid-window with a start in the first
+       cycle after it.
+   * - ``front_layer``
+     - Every reject cause, duplicate merge in the last slot and across a crossing boundary, hit caps of 5,
+       0 and over 512, mask writes and table writes between windows and during a window, clamping at both
+       ends, single and double errors injected into the mask SRAM, fetches, a mask write in the first cycle
+       after reset, and reset in mid-window.
