@@ -1,0 +1,514 @@
+// Stub packer
+
+module hsl_packer
+  import hsl_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic        [           2:0]      rst_tmr_ni,
+    input  logic                              rst_ni,
+    input  cfg_back_t   [  NumSlots-1:0]      cfg_back_i,
+    input  logic        [NumRegions-1:0][1:0] stub_valid_i,
+    input  stub_t       [NumRegions-1:0][1:0] stub_i,
+    output logic        [NumRegions-1:0]      stub_ready_o,
+    input  logic                              end_valid_i,
+    input  back_stats_t                       end_i,
+    output logic                              end_ready_o,
+    output logic                              out_valid_o,
+    output stub_t                             out_stub_o,
+    input  logic                              out_ready_i,
+    output logic                              out_end_valid_o,
+    output back_stats_t                       out_end_o,
+    input  logic                              out_end_ready_i,
+    output logic        [           1:0]      buffer_single_o,
+    output logic        [           1:0]      buffer_double_o,
+    output logic                              seu_o
+);
+
+  `include "hsl_assert.svh"
+
+  localparam int unsigned StubsPerWord = 4;
+  localparam int unsigned BufferWords = StubBufferStubs / StubsPerWord;
+  localparam int unsigned WordAddrWidth = $clog2(BufferWords);
+  localparam int unsigned PtrWidth = $clog2(StubBufferStubs) + 1;
+  localparam int unsigned LaneIndexWidth = $clog2(StubsPerWord);
+  localparam int unsigned CodeWidth = StubWidth + StubCheckWidth;
+  localparam int unsigned RamWidth = StubsPerWord * CodeWidth;
+  localparam int unsigned StageSlots = 2 * StubsPerWord;
+  localparam int unsigned StageCountWidth = $clog2(StageSlots + 1);
+  localparam int unsigned FillWidth = $clog2(StubsPerWord + 1);
+  localparam int unsigned LimitWidth = ColHalfWidth + 1;
+  localparam int unsigned SpaceWidth = $clog2(StubBufferStubs + 1);
+  localparam int unsigned WordQueueDepth = 2;
+  localparam int unsigned EndQueueDepth = NumSlots;
+
+  // Write side: staging slots in front of the RAM
+  typedef struct packed {
+    logic                       phase;
+    logic [PtrWidth-1:0]        base;
+    logic [StageCountWidth-1:0] count;
+    logic [FillWidth-1:0]       written;
+    logic [PtrWidth-1:0]        committed;
+  } write_state_t;
+
+  // Read side: fetch and emit pointers and free space
+  typedef struct packed {
+    logic [PtrWidth-1:0]   fetch;
+    logic [PtrWidth-1:0]   emit;
+    logic [SpaceWidth-1:0] space;
+    logic                  in_flight;
+    logic [FillWidth-1:0]  fill;
+  } read_state_t;
+
+  // Counts of the crossing being taken in and of the one being emitted
+  typedef struct packed {
+    logic [SlotWidth-1:0]  slot;
+    logic [CountWidth-1:0] passed;
+    logic [LimitWidth-1:0] kept;
+    logic [CountWidth-1:0] truncated;
+    logic [CountWidth-1:0] dropped;
+  } crossing_state_t;
+
+  typedef struct packed {
+    logic [RamWidth-1:0]  word;
+    logic [FillWidth-1:0] fill;
+  } word_entry_t;
+
+  typedef struct packed {
+    back_stats_t         stats;
+    logic [PtrWidth-1:0] boundary;
+  } end_entry_t;
+
+  write_state_t                                                       write_q;
+  write_state_t                                                       write_d;
+  read_state_t                                                        read_q;
+  read_state_t                                                        read_d;
+  crossing_state_t                                                    crossing_q;
+  crossing_state_t                                                    crossing_d;
+  logic            [                         2:0]                     mismatch;
+
+  // Merge
+  logic            [               LaneWidth-1:0]                     next_lane_q;
+  logic                                                               first_found;
+  logic                                                               second_found;
+  logic            [               LaneWidth-1:0]                     first_lane;
+  logic            [               LaneWidth-1:0]                     second_lane;
+  logic                                                               first_pair;
+  logic                                                               take_enable;
+  logic            [                         1:0]                     take_count;
+  stub_t           [                         1:0]                     take_stub;
+  logic            [                         1:0]                     merge_count_q;
+  stub_t           [                         1:0]                     merge_stub_q;
+  logic            [         StageCountWidth-1:0]                     stage_after_write;
+
+  // Admission
+  logic            [              LimitWidth-1:0]                     limit;
+  logic            [              LimitWidth-1:0]                     kept_next;
+  logic                                                               keep_first;
+  logic                                                               keep_second;
+  logic            [                         1:0]                     keep_count;
+  logic            [                         1:0]                     truncate_count;
+  logic            [                         1:0][StubCheckWidth-1:0] merge_check;
+
+  // Staging and RAM
+  logic            [              StageSlots-1:0][     CodeWidth-1:0] stage_q;
+  logic            [               FillWidth-1:0]                     stage_fill;
+  logic                                                               ram_write;
+  logic                                                               ram_read;
+  logic                                                               ram_req;
+  logic            [           WordAddrWidth-1:0]                     ram_addr;
+  logic            [                RamWidth-1:0]                     ram_wdata;
+  logic            [                RamWidth-1:0]                     ram_rdata;
+
+  // Read side
+  logic                                                               want_read;
+  logic                                                               fetch_same_word;
+  logic            [               FillWidth-1:0]                     fetch_fill;
+  logic                                                               word_push;
+  logic                                                               word_pop;
+  logic                                                               word_full;
+  logic                                                               word_empty;
+  logic            [$clog2(WordQueueDepth+1)-1:0]                     word_count;
+  word_entry_t                                                        word_entry;
+  word_entry_t                                                        word_head;
+  logic            [               CodeWidth-1:0]                     emit_code;
+  stub_t                                                              emit_stub;
+  logic                                                               emit_single;
+  logic                                                               emit_double;
+  logic                                                               emit_blocked;
+  logic                                                               emit;
+  logic                                                               release_word;
+  logic                                                               out_valid_q;
+  stub_t                                                              out_stub_q;
+  logic                                                               single_q;
+  logic                                                               double_q;
+
+  // End records
+  logic                                                               end_fire;
+  logic                                                               end_push_full;
+  logic                                                               end_empty;
+  logic            [ $clog2(EndQueueDepth+1)-1:0]                     end_count;
+  end_entry_t                                                         end_entry;
+  end_entry_t                                                         end_head;
+  logic                                                               out_end_fire;
+
+  // Add with saturation at the counter range
+  function automatic logic [CountWidth-1:0] add_sat(input logic [CountWidth-1:0] a,
+                                                    input logic [CountWidth-1:0] b);
+    logic [CountWidth:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
+  endfunction
+
+  // Sequencing registers
+  hsl_tmr_reg #(
+      .Width($bits(write_state_t))
+  ) u_write_reg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (write_d),
+      .q_o       (write_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  hsl_tmr_reg #(
+      .Width($bits(read_state_t)),
+      .ResetValue({PtrWidth'(0), PtrWidth'(0), SpaceWidth'(StubBufferStubs), 1'b0, FillWidth'(0)})
+  ) u_read_reg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (read_d),
+      .q_o       (read_q),
+      .mismatch_o(mismatch[1])
+  );
+
+  hsl_tmr_reg #(
+      .Width($bits(crossing_state_t))
+  ) u_crossing_reg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (crossing_d),
+      .q_o       (crossing_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  assign seu_o = |mismatch;
+
+  // Take lanes round-robin, two stubs at most, only with staging room for two
+  assign stage_after_write = (ram_write && write_q.count >= StageCountWidth'(StubsPerWord))
+      ? write_q.count - StageCountWidth'(StubsPerWord) : write_q.count;
+  assign take_enable = !end_valid_i
+      && ({1'b0, stage_after_write} + (StageCountWidth + 1)'(merge_count_q)
+          <= (StageCountWidth + 1)'(StageSlots - 2));
+
+  always_comb begin
+    logic [LaneWidth-1:0] lane;
+    first_found  = 1'b0;
+    second_found = 1'b0;
+    first_lane   = '0;
+    second_lane  = '0;
+    first_pair   = 1'b0;
+    for (int step = 0; step < NumRegions; step++) begin
+      lane = next_lane_q + LaneWidth'(step);
+      if (!first_found) begin
+        if (|stub_valid_i[lane]) begin
+          first_found = 1'b1;
+          first_lane  = lane;
+          first_pair  = &stub_valid_i[lane];
+        end
+      end else if (!second_found && !first_pair && (^stub_valid_i[lane])) begin
+        second_found = 1'b1;
+        second_lane  = lane;
+      end
+    end
+  end
+
+  always_comb begin
+    stub_ready_o = '0;
+    take_count = '0;
+    take_stub = '0;
+    if (take_enable && first_found) begin
+      stub_ready_o[first_lane] = 1'b1;
+      if (first_pair) begin
+        take_count = 2'd2;
+        take_stub  = stub_i[first_lane];
+      end else begin
+        take_count   = 2'd1;
+        take_stub[0] = stub_valid_i[first_lane][0] ? stub_i[first_lane][0] : stub_i[first_lane][1];
+        if (second_found) begin
+          stub_ready_o[second_lane] = 1'b1;
+          take_count = 2'd2;
+          take_stub[1] = stub_valid_i[second_lane][0] ? stub_i[second_lane][0] : stub_i[second_lane][1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_lane_q   <= '0;
+      merge_count_q <= '0;
+    end else begin
+      merge_count_q <= take_count;
+      if (take_count != '0) begin
+        next_lane_q <= (second_found && !first_pair ? second_lane : first_lane) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_count != '0) begin
+      merge_stub_q <= take_stub;
+    end
+  end
+
+  // Admit stubs under the crossing limit and the free space
+  assign limit = (cfg_back_i[crossing_q.slot].stub_limit > LimitWidth'(StubBufferStubs))
+      ? LimitWidth'(StubBufferStubs) : cfg_back_i[crossing_q.slot].stub_limit;
+  assign kept_next = crossing_q.kept + 1'b1;
+  assign keep_first = (merge_count_q != '0) && (crossing_q.kept < limit) && (read_q.space != '0);
+  assign keep_second = (merge_count_q == 2'd2) && keep_first && (kept_next < limit)
+      && (read_q.space > SpaceWidth'(1));
+  assign keep_count = 2'(keep_first) + 2'(keep_second);
+  assign truncate_count = merge_count_q - keep_count;
+
+  for (genvar index = 0; index < 2; index++) begin : g_enc
+    hsl_secded_enc #(
+        .DataWidth(StubWidth)
+    ) u_enc (
+        .data_i (merge_stub_q[index]),
+        .check_o(merge_check[index])
+    );
+  end
+
+  // Write the first staging word on even cycles, read on odd ones, either when the other is idle
+  assign stage_fill = (write_q.count > StageCountWidth'(StubsPerWord)) ? FillWidth'(StubsPerWord)
+                                                                       : FillWidth'(write_q.count);
+  assign fetch_same_word = read_q.fetch[PtrWidth-1:LaneIndexWidth]
+      == write_q.committed[PtrWidth-1:LaneIndexWidth];
+  assign fetch_fill = fetch_same_word ? {1'b0, write_q.committed[LaneIndexWidth-1:0]}
+                                      : FillWidth'(StubsPerWord);
+  assign want_read = (read_q.fetch != write_q.committed) && (word_count + $bits(
+      word_count
+  )'(read_q.in_flight) < $bits(
+      word_count
+  )'(WordQueueDepth));
+  assign ram_write = (stage_fill != write_q.written) && (!write_q.phase || !want_read);
+  assign ram_read = want_read && !ram_write;
+  assign ram_req = ram_write || ram_read;
+  assign ram_addr = ram_write ? write_q.base[PtrWidth-2:LaneIndexWidth]
+                              : read_q.fetch[PtrWidth-2:LaneIndexWidth];
+
+  always_comb begin
+    for (int index = 0; index < StubsPerWord; index++) begin
+      ram_wdata[index*CodeWidth+:CodeWidth] = stage_q[index];
+    end
+  end
+
+  hsl_ram_sp #(
+      .Depth(BufferWords),
+      .Width(RamWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // Step the write side
+  always_comb begin
+    write_d = write_q;
+    write_d.phase = !write_q.phase;
+    if (ram_write) begin
+      write_d.committed = {write_q.base[PtrWidth-1:LaneIndexWidth], LaneIndexWidth'(0)}
+          + PtrWidth'(stage_fill);
+      if (stage_fill == FillWidth'(StubsPerWord)) begin
+        write_d.base = write_q.base + PtrWidth'(StubsPerWord);
+        write_d.written = '0;
+      end else begin
+        write_d.written = stage_fill;
+      end
+    end
+    write_d.count = stage_after_write + StageCountWidth'(keep_count);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_write && stage_fill == FillWidth'(StubsPerWord)) begin
+      for (int index = 0; index < StubsPerWord; index++) begin
+        stage_q[index] <= stage_q[index+StubsPerWord];
+      end
+    end
+    if (keep_first) begin
+      stage_q[stage_after_write] <= {merge_check[0], merge_stub_q[0]};
+    end
+    if (keep_second) begin
+      stage_q[stage_after_write+1'b1] <= {merge_check[1], merge_stub_q[1]};
+    end
+  end
+
+  // Fetch words into a two-entry queue, then emit one stub per cycle
+  assign word_push = read_q.in_flight;
+  assign word_entry.word = ram_rdata;
+  assign word_entry.fill = read_q.fill;
+
+  hsl_fifo #(
+      .Width($bits(word_entry_t)),
+      .Depth(WordQueueDepth)
+  ) u_word_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (word_push),
+      .data_i (word_entry),
+      .full_o (word_full),
+      .pop_i  (word_pop),
+      .data_o (word_head),
+      .empty_o(word_empty),
+      .count_o(word_count)
+  );
+
+  assign emit_code = word_head.word[read_q.emit[LaneIndexWidth-1:0]*CodeWidth+:CodeWidth];
+
+  hsl_secded_dec #(
+      .DataWidth(StubWidth)
+  ) u_dec (
+      .data_i  (emit_code[StubWidth-1:0]),
+      .check_i (emit_code[CodeWidth-1:StubWidth]),
+      .data_o  (emit_stub),
+      .single_o(emit_single),
+      .double_o(emit_double)
+  );
+
+  assign emit_blocked = !end_empty && (read_q.emit == end_head.boundary);
+  assign emit = !word_empty && !emit_blocked && (!out_valid_q || out_ready_i);
+  assign word_pop = emit && ({1'b0, read_q.emit[LaneIndexWidth-1:0]} + 1'b1 == word_head.fill);
+  assign release_word = emit && (read_q.emit[LaneIndexWidth-1:0] == '1);
+
+  always_comb begin
+    read_d = read_q;
+    read_d.in_flight = ram_read;
+    if (ram_read) begin
+      read_d.fill = fetch_fill;
+      read_d.fetch = fetch_same_word ? write_q.committed
+          : {read_q.fetch[PtrWidth-1:LaneIndexWidth] + 1'b1, LaneIndexWidth'(0)};
+    end
+    if (emit) begin
+      read_d.emit = read_q.emit + 1'b1;
+    end
+    read_d.space = read_q.space - SpaceWidth'(keep_count)
+        + (release_word ? SpaceWidth'(StubsPerWord) : '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      single_q <= 1'b0;
+      double_q <= 1'b0;
+    end else begin
+      if (emit) begin
+        out_valid_q <= !emit_double;
+      end else if (out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      single_q <= emit && emit_single;
+      double_q <= emit && emit_double;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (emit && !emit_double) begin
+      out_stub_q <= emit_stub;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_stub_o = out_stub_q;
+  assign buffer_single_o = {1'b0, single_q};
+  assign buffer_double_o = {1'b0, double_q};
+
+  // Queue end records with the stream position where their crossing ends
+  assign end_ready_o = !end_push_full && (merge_count_q == '0);
+  assign end_fire = end_valid_i && end_ready_o;
+
+  always_comb begin
+    end_entry.stats = end_i;
+    end_entry.stats.stubs_passed = crossing_q.passed;
+    end_entry.stats.stubs_truncated = crossing_q.truncated;
+    end_entry.stats.stub_buffer_double = 1'b0;
+    end_entry.boundary = write_q.base + PtrWidth'(write_q.count);
+  end
+
+  hsl_fifo #(
+      .Width($bits(end_entry_t)),
+      .Depth(EndQueueDepth)
+  ) u_end_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (end_fire),
+      .data_i (end_entry),
+      .full_o (end_push_full),
+      .pop_i  (out_end_fire),
+      .data_o (end_head),
+      .empty_o(end_empty),
+      .count_o(end_count)
+  );
+
+  // Stubs lost to a double error count as truncated, so the trailer still balances
+  assign out_end_valid_o = emit_blocked && !out_valid_q;
+  assign out_end_fire = out_end_valid_o && out_end_ready_i;
+
+  always_comb begin
+    out_end_o = end_head.stats;
+    out_end_o.stubs_truncated = add_sat(end_head.stats.stubs_truncated, crossing_q.dropped);
+    out_end_o.stub_buffer_double = crossing_q.dropped != '0;
+  end
+
+  // Step the per-crossing counts
+  always_comb begin
+    crossing_d = crossing_q;
+    if (end_fire) begin
+      crossing_d.slot = crossing_q.slot + 1'b1;
+      crossing_d.passed = '0;
+      crossing_d.kept = '0;
+      crossing_d.truncated = '0;
+    end else begin
+      crossing_d.passed = add_sat(crossing_q.passed, CountWidth'(merge_count_q));
+      crossing_d.kept = crossing_q.kept + LimitWidth'(keep_count);
+      crossing_d.truncated = add_sat(crossing_q.truncated, CountWidth'(truncate_count));
+    end
+    if (out_end_fire) begin
+      crossing_d.dropped = '0;
+    end else if (emit && emit_double) begin
+      crossing_d.dropped = add_sat(crossing_q.dropped, CountWidth'(1));
+    end
+  end
+
+  `HSL_ASSERT_NEVER(EndWithStubs, end_fire && (merge_count_q != '0), clk_i, rst_ni)
+  `HSL_ASSERT(EndSlotInOrder, end_fire |-> end_i.slot == crossing_q.slot, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(StageOverflow, write_d.count > StageCountWidth'(StageSlots), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(WordQueueOverflow, word_push && word_full, clk_i, rst_ni)
+  `HSL_ASSERT(SpaceInRange, read_q.space <= SpaceWidth'(StubBufferStubs), clk_i, rst_ni)
+  `HSL_ASSERT(FetchBehindCommit, (write_q.committed - read_q.fetch) <= PtrWidth'(StubBufferStubs),
+              clk_i, rst_ni)
+  `HSL_ASSERT(EmitBehindFetch, (read_q.fetch - read_q.emit) <= PtrWidth'(StubBufferStubs), clk_i,
+              rst_ni)
+  `HSL_ASSERT(KeptInLimit, crossing_q.kept <= LimitWidth'(StubBufferStubs), clk_i, rst_ni)
+  `HSL_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_stub_o), clk_i,
+              rst_ni)
+  `HSL_ASSERT(EndHeld, out_end_valid_o && !out_end_ready_i |=> out_end_valid_o && $stable(out_end_o
+                                                                                             ),
+              clk_i, rst_ni)
+  `HSL_ASSERT(EndQueueBound, end_count <= $bits(end_count)'(EndQueueDepth), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(StubAndEnd, out_valid_o && out_end_valid_o, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OutValidKnown, {out_valid_o, out_end_valid_o}, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(ReadyKnown, {stub_ready_o, end_ready_o}, clk_i, rst_ni)
+  `HSL_COVER(TruncatedByLimit, (merge_count_q != '0) && !keep_first && read_q.space != '0, clk_i,
+             rst_ni)
+  `HSL_COVER(TruncatedBySpace, (merge_count_q != '0) && read_q.space == '0, clk_i, rst_ni)
+
+endmodule
