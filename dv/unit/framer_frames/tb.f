@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_tmr_reg.sv
+rtl/back/hsl_framer.sv
+dv/unit/framer_frames/tb.sv
