@@ -290,7 +290,8 @@ the last column of the bus, after ``(c, R + 1)``. Every open cluster closes at t
 
 At most 64 clusters of a bus are open at once. A hit that has no open neighbour, while 64 clusters are open
 after the closes due at its position, leaves at once as a one-pixel cluster with the overflow flag set and is
-counted in the trailer (``table_full_clusters``) and in ``CNT_CLUSTER_TABLE_FULL``. It joins no later cluster.
+counted in the trailer (``table_full_clusters``) and in ``CNT_CLUSTER_TABLE_FULL``. It joins no later cluster
+and is never treated as a fragment, even in the first or last column of its bus.
 A hit with open neighbours joins them, and if these belong to several clusters they merge into one.
 
 A cluster record contains:
@@ -790,7 +791,9 @@ Protection
 
 Every configuration register, control state machine and crossing sequencer is triplicated. Each copy is
 rewritten from the majority every cycle, so one upset is corrected within a cycle and does not change the
-output. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
+output. The crossing boundary markers and crossing slot numbers that follow the hits down the lanes travel in
+triplicated delay lines shared by the lanes of a layer, so one upset can neither hang a lane nor move it into
+another crossing. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
 triplicated too, so one upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 
