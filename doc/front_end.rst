@@ -89,22 +89,24 @@ Each lane has a fixed pipeline. The cycle numbers count from the cycle ``P`` in 
    * - R + 3
      - Released hit registered, mask SRAM read.
    * - R + 4
-     - SECDED decode and mask decision.
+     - Mask word registered as it leaves the SRAM.
    * - R + 5
-     - Time-walk term subtracted.
+     - SECDED decode and mask decision.
    * - R + 6
-     - Offset subtracted and result clamped.
+     - Time-walk term subtracted.
    * - R + 7
+     - Offset subtracted and result clamped.
+   * - R + 8
      - ``valid_o`` and ``hit_o``.
 
 The intake holds the previous accepted word of its bus, because a following duplicate is merged into it.
 A held hit is released when a new word of its crossing is accepted, or one cycle after the last slot. ``R`` is
 the pin cycle of the word that releases it, or the cycle after the window's last cycle. A hit therefore
-reaches ``valid_o`` at least 8 cycles after its own word was on the pins.
+reaches ``valid_o`` at least 9 cycles after its own word was on the pins.
 
-For a window whose last cycle is ``L``, ``last_o`` and ``slot_o`` appear in cycle ``L + 8``, together with the
+For a window whose last cycle is ``L``, ``last_o`` and ``slot_o`` appear in cycle ``L + 9``, together with the
 crossing's final hit, if any. Every hit of the crossing appears in or before that cycle, and no hit of the next
-crossing appears before the cycle after it. ``stats_valid_o`` appears in the same cycle ``L + 8``.
+crossing appears before the cycle after it. ``stats_valid_o`` appears in the same cycle ``L + 9``.
 ``window_idle_o`` rises in cycle ``L + 17`` at the earliest.
 
 The end marker and its slot number do not travel with the lane data. They pass through one triplicated delay
@@ -131,7 +133,8 @@ A mask access from the register bank is held in a triplicated one-entry register
 it waits there until ``window_idle_o`` is set and the start-up sweep has finished. A request to a lane whose
 register is busy is dropped, which the register bank reports as refused. ``mask_busy_o`` stays set until the
 write is done, or until a fetched word is in ``mask_rdata_o``. Fetched words are corrected, and a fetch counts
-single and double errors in the same way as a lookup.
+single and double errors in the same way as a lookup. The word read from the SRAM is registered before it is decoded, so the
+macro's access time and the decoder fall in separate cycles.
 
 A lookup with a double error does not mask the hit, sets the crossing's ``mask_double`` flag and counts one
 double error. A single error is corrected and counted. The error counts leave the layer as per-cycle

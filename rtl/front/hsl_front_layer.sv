@@ -35,11 +35,11 @@ module hsl_front_layer
   `include "hsl_assert.svh"
 
   localparam int unsigned NumRejectCauses = 6;
-  localparam int unsigned MarkerStages = 6;
+  localparam int unsigned MarkerStages = 7;
   localparam int unsigned FlushStage = 1;
   localparam int unsigned IntakeStatsStage = 2;
-  localparam int unsigned MaskStatsStage = 5;
-  localparam int unsigned OutputStage = 6;
+  localparam int unsigned MaskStatsStage = 6;
+  localparam int unsigned OutputStage = 7;
 
   typedef struct packed {
     logic                 last;

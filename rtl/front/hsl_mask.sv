@@ -35,6 +35,7 @@ module hsl_mask
   typedef struct packed {
     logic                      pending;
     logic                      issued;
+    logic                      returning;
     logic                      we;
     logic [MaskAddrWidth-1:0]  addr;
     logic [MaskWordPixels-1:0] wdata;
@@ -67,13 +68,17 @@ module hsl_mask
 
   assign address_match = access_i.req && (access_i.layer == 1'(Layer)) &&
                          (access_i.bus == LaneWidth'(Bus));
-  assign apply = access_q.pending && !access_q.issued && window_idle_i && init_done;
+  assign apply = access_q.pending && !access_q.issued && !access_q.returning && window_idle_i &&
+                 init_done;
 
   always_comb begin
     access_d = access_q;
-    if (access_q.issued) begin
-      access_d.pending = 1'b0;
-      access_d.issued  = 1'b0;
+    if (access_q.returning) begin
+      access_d.pending   = 1'b0;
+      access_d.returning = 1'b0;
+    end else if (access_q.issued) begin
+      access_d.issued    = 1'b0;
+      access_d.returning = 1'b1;
     end else if (apply) begin
       access_d.pending = !access_q.we;
       access_d.issued  = !access_q.we;
@@ -81,6 +86,7 @@ module hsl_mask
       access_d = '{
           pending: 1'b1,
           issued: 1'b0,
+          returning: 1'b0,
           we: access_i.we,
           addr: access_i.addr,
           wdata: access_i.wdata
@@ -145,9 +151,12 @@ module hsl_mask
       .rdata_o(ram_rdata)
   );
 
-  // Decode the word read in the previous cycle
+  // Register the read word, then decode it
   logic                      lookup_q;
   hit_t                      lookup_hit_q;
+  logic                      read_q;
+  hit_t                      read_hit_q;
+  logic [      RamWidth-1:0] read_word_q;
   logic [MaskWordPixels-1:0] word;
   logic                      word_single;
   logic                      word_double;
@@ -157,24 +166,32 @@ module hsl_mask
     if (!rst_ni) begin
       lookup_q <= 1'b0;
       lookup_hit_q <= '0;
+      read_q <= 1'b0;
+      read_hit_q <= '0;
+      read_word_q <= '0;
     end else begin
       lookup_q <= valid_i;
       lookup_hit_q <= hit_i;
+      read_q <= lookup_q;
+      read_hit_q <= lookup_hit_q;
+      if (lookup_q || access_q.issued) begin
+        read_word_q <= ram_rdata;
+      end
     end
   end
 
   hsl_secded_dec #(
       .DataWidth(MaskWordPixels)
   ) u_dec (
-      .data_i  (ram_rdata[MaskWordPixels-1:0]),
-      .check_i (ram_rdata[RamWidth-1:MaskWordPixels]),
+      .data_i  (read_word_q[MaskWordPixels-1:0]),
+      .check_i (read_word_q[RamWidth-1:MaskWordPixels]),
       .data_o  (word),
       .single_o(word_single),
       .double_o(word_double)
   );
 
   // A word with a double error masks nothing
-  assign pixel_masked = !word_double && word[lookup_hit_q.row[3:0]];
+  assign pixel_masked = !word_double && word[read_hit_q.row[3:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,17 +202,17 @@ module hsl_mask
       single_o <= 1'b0;
       double_o <= 1'b0;
     end else begin
-      valid_o <= lookup_q && !pixel_masked;
-      masked_o <= lookup_q && pixel_masked;
-      hit_o <= lookup_hit_q;
-      lookup_double_o <= lookup_q && word_double;
-      single_o <= (lookup_q || access_q.issued) && word_single;
-      double_o <= (lookup_q || access_q.issued) && word_double;
+      valid_o <= read_q && !pixel_masked;
+      masked_o <= read_q && pixel_masked;
+      hit_o <= read_hit_q;
+      lookup_double_o <= read_q && word_double;
+      single_o <= (read_q || access_q.returning) && word_single;
+      double_o <= (read_q || access_q.returning) && word_double;
     end
   end
 
   // The fetched word is taken straight from the decoder, so it is ready as busy falls
-  assign fetch_valid_o = access_q.issued;
+  assign fetch_valid_o = access_q.returning;
   assign fetch_data_o = word;
   assign busy_o = access_q.pending;
   assign init_done_o = init_done;
@@ -203,7 +220,8 @@ module hsl_mask
 
   `HSL_ASSERT_NEVER(LookupDuringInit, valid_i && !init_done, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LookupDuringAccess, valid_i && apply, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(FetchWithLookup, access_q.issued && lookup_q, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(FetchWithLookup,
+                    (access_q.issued || access_q.returning) && (lookup_q || read_q), clk_i, rst_ni)
   `HSL_ASSERT(IssuedIsPendingRead, access_q.issued |-> access_q.pending && !access_q.we, clk_i,
               rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {valid_o, masked_o, single_o, double_o, busy_o}, clk_i, rst_ni)

@@ -9,7 +9,7 @@ module tb #(
   localparam int unsigned Layer = 0;
   localparam int unsigned Spacing = 640;
   localparam int unsigned NumCauses = 6;
-  localparam int unsigned PinToLast = 8;
+  localparam int unsigned PinToLast = 9;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
