@@ -20,7 +20,6 @@ MODULES := $(filter-out $(TOP),$(basename $(notdir $(MODULE_FILES))))
 MODULE_SOURCES := +incdir+rtl/common $(PKG_FILES) $(MODULE_FILES)
 
 # SRAM macro views of the PDK, for lint and synthesis lint with macros
-PDK_ROOT ?= /opt/pdk
 SRAM_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 SRAM_CORE_MODEL := $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 SRAM_MODELS := $(sort $(SRAM_CORE_MODEL) $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_*x*_bm_bist.v))
@@ -46,7 +45,12 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 
 .PHONY: ci lint lint-modules test test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
 
-ci: lint elab test-verilator test
+# Steps run one after another, so that the test summary closes the output
+ci:
+	@$(MAKE) --no-print-directory lint
+	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory test-verilator
+	@$(MAKE) --no-print-directory test
 
 # Lint each shipped build, or each module until the top exists
 lint: tools-check $(if $(TOP_FILE),filelist-check) $(LINT_STAMPS)
@@ -112,7 +116,7 @@ test-verilator: tools-check
 	@dv/run_tests.sh --verilator
 
 # Formal proofs
-formal: $(FORMAL_STAMPS)
+formal: tools-check $(FORMAL_STAMPS)
 	@echo "formal: $(words $(FORMAL_STAMPS)) proofs passed"
 
 $(BUILD)/formal/%: FORCE
@@ -127,9 +131,12 @@ $(BUILD)/formal/%: FORCE
 	fi
 
 tools-check:
-	@for tool in $(TEAM_TOOLS) verilator slang; do \
-	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	@for tool in $(TEAM_TOOLS) verilator slang sby yosys; do \
+	  command -v $$tool >/dev/null \
+	    || { echo "$$tool is not on PATH; it comes with the machine image"; exit 1; }; \
 	done
+	@test -d "$(PDK_ROOT)/ihp-sg13g2" \
+	  || { echo "PDK_ROOT must name the folder that holds the ihp-sg13g2 kit"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -35,6 +35,9 @@ if [[ $use_verilator -eq 0 && -z "${SIM_RUN:-}" ]]; then
 fi
 
 out_dir=$BUILD/tests
+if [[ $use_verilator -eq 1 ]]; then
+  out_dir=$BUILD/tests-verilator
+fi
 rm -rf "$out_dir"
 mkdir -p "$out_dir"
 
@@ -147,6 +150,7 @@ verilator_build() {
   fi
   rm -rf "$obj"
   mkdir -p "$obj"
+  # Testbench code is not held to the RTL lint rules; make lint covers the RTL
   if bench_args "$bench" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique "${extra[@]}" \
       --top-module tb -Mdir "$obj" -j 2 -f "$out_dir/$bench.args" \
