@@ -14,8 +14,10 @@ TOP := hsl_top
 TOP_FILE := $(firstword $(shell find rtl -name '$(TOP).sv'))
 BUILDS := default reduced
 
-PKG_FILES := $(sort $(wildcard rtl/pkg/*.sv))
-MODULE_FILES := $(sort $(shell find rtl -name '*.sv' ! -path 'rtl/pkg/*'))
+# Packages are read before the modules that import them
+PKG_FILES := $(sort $(wildcard rtl/pkg/*.sv)) \
+  $(sort $(shell find rtl -name '*_pkg.sv' ! -path 'rtl/pkg/*'))
+MODULE_FILES := $(sort $(filter-out $(PKG_FILES),$(shell find rtl -name '*.sv')))
 MODULES := $(filter-out $(TOP),$(basename $(notdir $(MODULE_FILES))))
 MODULE_SOURCES := +incdir+rtl/common $(PKG_FILES) $(MODULE_FILES)
 
@@ -26,8 +28,9 @@ SRAM_MODELS := $(sort $(SRAM_CORE_MODEL) $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13
 
 VERILATOR_LINT := verilator --lint-only -Wall rtl/lint_waivers.vlt -DFUNCTIONAL \
   -y $(SRAM_MODEL_DIR) +libext+.v $(SRAM_CORE_MODEL)
-# Casts that only some parameter values make redundant are kept in parameterized code
-SLANG_LINT := slang -q -Wextra -Wno-useless-cast -Werror -DFUNCTIONAL \
+# Casts that only some parameter values make redundant are kept in parameterized
+# code, and a unique case keeps its default so that no X leaves it
+SLANG_LINT := slang -q -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror -DFUNCTIONAL \
   -y $(SRAM_MODEL_DIR) --libext .v $(SRAM_CORE_MODEL)
 
 LINT_MODULE_STAMPS := $(addprefix $(BUILD)/lint/module_,$(MODULES))

@@ -1,7 +1,10 @@
 `verilator_config
 
-// Every unit imports the whole package and uses a few of its constants
-lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hsl_pkg.sv"
+// Every unit imports a whole package and uses a few of its constants
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// An output connected by name to nothing, as in .full_o(), is left open on purpose
+lint_off -rule PINCONNECTEMPTY
 
 // The assertion macros disable on the reset, which Verilator counts as a
 // synchronous use of the asynchronous reset net
