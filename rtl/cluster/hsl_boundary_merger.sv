@@ -1,0 +1,554 @@
+// Boundary merger between two buses
+
+module hsl_boundary_merger
+  import hsl_pkg::*;
+#(
+    parameter int unsigned Boundary = 1,
+    localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
+                                     1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
+    localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
+) (
+    input  logic                                    clk_i,
+    input  logic     [          2:0]                rst_tmr_ni,
+    input  logic                                    rst_ni,
+    input  logic     [ NumSlots-1:0][TimeWidth-1:0] toa_window_i,
+    input  logic                                    left_valid_i,
+    input  logic     [ RawWidth-1:0]                left_record_i,
+    input  logic                                    left_wide_i,
+    input  logic                                    left_silent_i,
+    input  logic     [SlotWidth-1:0]                left_tag_i,
+    input  logic                                    left_done_i,
+    input  logic     [SlotWidth-1:0]                left_done_tag_i,
+    input  logic     [   RowWidth:0]                left_done_count_i,
+    input  logic                                    right_valid_i,
+    input  logic     [ RawWidth-1:0]                right_record_i,
+    input  logic                                    right_wide_i,
+    input  logic     [SlotWidth-1:0]                right_tag_i,
+    input  logic     [ RowWidth-1:0]                right_frag_i,
+    input  logic                                    run_valid_i,
+    input  logic     [ RunWidth-1:0]                run_i,
+    input  logic     [SlotWidth-1:0]                run_tag_i,
+    output logic                                    run_ready_o,
+    output logic                                    out_valid_o,
+    output cluster_t                                out_cluster_o,
+    output logic                                    out_upper_o,
+    output logic     [SlotWidth-1:0]                out_tag_o,
+    input  logic                                    out_pop_i,
+    output logic                                    merged_o,
+    output logic     [SlotWidth-1:0]                merged_tag_o,
+    output logic                                    done_o,
+    output logic     [SlotWidth-1:0]                done_tag_o,
+    output logic                                    seu_o
+);
+
+  `include "hsl_assert.svh"
+
+  localparam int unsigned StoreDepth = NumSlots * NumRows;
+  localparam int unsigned StoreIndexWidth = $clog2(StoreDepth);
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned OutDepth = 8;
+  localparam int unsigned OutWidth = $bits(cluster_t) + 1 + SlotWidth;
+
+  typedef struct packed {
+    logic [ColWidth-1:0]    col_min;
+    logic [ColWidth-1:0]    col_max;
+    logic [RowWidth-1:0]    row_min;
+    logic [RowWidth-1:0]    row_max;
+    logic [TimeWidth-1:0]   time_min;
+    logic [TotSumWidth-1:0] tot_sum;
+    logic                   overflow;
+    logic                   in_first;
+    logic [RowWidth-1:0]    first_row_max;
+    logic                   in_last;
+    logic [RowWidth-1:0]    run_first;
+    logic [RowWidth-1:0]    run_last;
+    logic [TimeWidth-1:0]   run_time;
+    logic [RowWidth-1:0]    run_index;
+  } raw_t;
+
+  typedef struct packed {
+    logic [RowWidth-1:0]  first;
+    logic [RowWidth-1:0]  last;
+    logic [TimeWidth-1:0] time_min;
+    logic                 eoc;
+    logic [RowWidth-1:0]  frag;
+  } run_t;
+
+  typedef struct packed {
+    raw_t record;
+    logic wide;
+    logic silent;
+  } left_word_t;
+
+  typedef struct packed {
+    raw_t record;
+    logic wide;
+  } right_word_t;
+
+  // Walk entries: runs with their bounds prepared for one-compare tests
+  typedef struct packed {
+    raw_t                 record;
+    logic                 wide;
+    logic                 silent;
+    logic [RowWidth:0]    first;
+    logic [RowWidth:0]    last;
+    logic [RowWidth:0]    last_plus;
+    logic [TimeWidth-1:0] low;
+    logic [TimeWidth-1:0] high;
+  } left_item_t;
+
+  typedef struct packed {
+    raw_t                 record;
+    logic                 wide;
+    logic                 eoc;
+    logic                 last_run;
+    logic [RowWidth-1:0]  frag;
+    logic [RowWidth:0]    first;
+    logic [RowWidth:0]    last;
+    logic [RowWidth:0]    last_plus;
+    logic [TimeWidth-1:0] time_min;
+  } right_item_t;
+
+  typedef struct packed {
+    logic valid;
+    logic pair;
+    raw_t first;
+    raw_t second;
+    logic [SlotWidth-1:0] tag;
+  } event_t;
+
+  // Control state, triplicated
+  typedef struct packed {
+    logic [SlotWidth-1:0]            walk_tag;
+    logic [NumSlots-1:0]             left_done;
+    logic [NumSlots-1:0][RowWidth:0] left_count;
+    logic [RowWidth:0]               left_pointer;
+    logic                            left_merged;
+  } ctrl_t;
+
+  ctrl_t ctrl_q;
+  ctrl_t ctrl_d;
+
+  hsl_tmr_reg #(
+      .Width($bits(ctrl_t))
+  ) u_ctrl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (ctrl_d),
+      .q_o       (ctrl_q),
+      .mismatch_o(seu_o)
+  );
+
+  logic [TimeWidth-1:0] window;
+  assign window = toa_window_i[ctrl_q.walk_tag];
+
+  // Left fragment store, written as fragments leave the left clusterer
+  logic                             left_read;
+  logic                             left_inflight_q;
+  logic       [StoreIndexWidth-1:0] left_addr;
+  left_word_t                       left_wdata;
+  left_word_t                       left_rdata;
+  raw_t                             left_in_record;
+
+  assign left_in_record = raw_t'(left_record_i);
+  assign left_wdata = '{record: left_in_record, wide: left_wide_i, silent: left_silent_i};
+  assign left_addr = left_valid_i ? {left_tag_i, left_in_record.run_index} :
+                                    {ctrl_q.walk_tag, ctrl_q.left_pointer[RowWidth-1:0]};
+
+  hsl_ram_sp #(
+      .Depth(StoreDepth),
+      .Width($bits(left_word_t))
+  ) u_left_store (
+      .clk_i  (clk_i),
+      .req_i  (left_valid_i || left_read),
+      .we_i   (left_valid_i),
+      .addr_i (left_addr),
+      .wdata_i(left_wdata),
+      .rdata_o(left_rdata)
+  );
+
+  // Right fragment store, written as fragments leave the right clusterer
+  logic                              right_read;
+  logic                              right_inflight_q;
+  run_t                              right_run_q;
+  logic        [StoreIndexWidth-1:0] right_addr;
+  right_word_t                       right_wdata;
+  right_word_t                       right_rdata;
+  run_t                              run_in;
+
+  assign run_in = run_t'(run_i);
+  assign right_wdata = '{record: raw_t'(right_record_i), wide: right_wide_i};
+  assign right_addr = right_valid_i ? {right_tag_i, right_frag_i} : {run_tag_i, run_in.frag};
+
+  hsl_ram_sp #(
+      .Depth(StoreDepth),
+      .Width($bits(right_word_t))
+  ) u_right_store (
+      .clk_i  (clk_i),
+      .req_i  (right_valid_i || right_read),
+      .we_i   (right_valid_i),
+      .addr_i (right_addr),
+      .wdata_i(right_wdata),
+      .rdata_o(right_rdata)
+  );
+
+  // Walk queues
+  logic                                  left_push;
+  left_item_t                            left_item;
+  left_item_t                            left_head;
+  logic                                  left_empty;
+  logic                                  left_pop;
+  logic        [$clog2(FifoDepth+1)-1:0] left_count;
+  logic                                  right_push;
+  right_item_t                           right_item;
+  right_item_t                           right_head;
+  logic                                  right_empty;
+  logic                                  right_pop;
+  logic        [$clog2(FifoDepth+1)-1:0] right_count;
+  logic                                  right_eoc_q;
+
+  always_comb begin
+    logic [TimeWidth:0] low_diff;
+    logic [TimeWidth:0] high_sum;
+    low_diff = {1'b0, left_rdata.record.run_time} - {1'b0, window};
+    high_sum = {1'b0, left_rdata.record.run_time} + {1'b0, window};
+    left_item.record = left_rdata.record;
+    left_item.wide = left_rdata.wide;
+    left_item.silent = left_rdata.silent;
+    left_item.first = {1'b0, left_rdata.record.run_first};
+    left_item.last = {1'b0, left_rdata.record.run_last};
+    left_item.last_plus = {1'b0, left_rdata.record.run_last} + 1'b1;
+    left_item.low = low_diff[TimeWidth] ? '0 : low_diff[TimeWidth-1:0];
+    left_item.high = high_sum[TimeWidth] ? '1 : high_sum[TimeWidth-1:0];
+  end
+
+  always_comb begin
+    right_item.record = right_rdata.record;
+    right_item.wide = right_rdata.wide;
+    right_item.eoc = right_eoc_q;
+    right_item.last_run = (right_run_q.last == right_rdata.record.first_row_max);
+    right_item.frag = right_run_q.frag;
+    right_item.first = {1'b0, right_run_q.first};
+    right_item.last = {1'b0, right_run_q.last};
+    right_item.last_plus = {1'b0, right_run_q.last} + 1'b1;
+    right_item.time_min = right_run_q.time_min;
+    if (right_eoc_q) begin
+      right_item.record = '0;
+      right_item.wide = 1'b0;
+      right_item.last_run = 1'b0;
+    end
+  end
+
+  assign left_push  = left_inflight_q;
+  assign right_push = right_inflight_q;
+
+  hsl_fifo #(
+      .Width($bits(left_item_t)),
+      .Depth(FifoDepth)
+  ) u_left_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (left_push),
+      .data_i (left_item),
+      .full_o (),
+      .pop_i  (left_pop),
+      .data_o (left_head),
+      .empty_o(left_empty),
+      .count_o(left_count)
+  );
+
+  hsl_fifo #(
+      .Width($bits(right_item_t)),
+      .Depth(FifoDepth)
+  ) u_right_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (right_push),
+      .data_i (right_item),
+      .full_o (),
+      .pop_i  (right_pop),
+      .data_o (right_head),
+      .empty_o(right_empty),
+      .count_o(right_count)
+  );
+
+  // Fetch left runs in row order
+  logic left_remaining;
+
+  assign left_remaining = ctrl_q.left_done[ctrl_q.walk_tag] &&
+                          (ctrl_q.left_pointer != ctrl_q.left_count[ctrl_q.walk_tag]);
+  assign left_read = !left_valid_i && left_remaining &&
+                     (32'(left_count) + 32'(left_inflight_q) < FifoDepth - 1);
+
+  // Fetch right runs as the right clusterer scans them
+  logic run_is_eoc;
+
+  assign run_is_eoc = run_in.eoc;
+  assign run_ready_o = run_valid_i && (32'(right_count) + 32'(right_inflight_q) < FifoDepth - 1) &&
+                       (run_is_eoc || !right_valid_i);
+  assign right_read = run_ready_o && !run_is_eoc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_inflight_q <= 1'b0;
+      right_inflight_q <= 1'b0;
+      right_run_q <= '0;
+      right_eoc_q <= 1'b0;
+    end else begin
+      left_inflight_q  <= left_read;
+      right_inflight_q <= run_ready_o;
+      if (run_ready_o) begin
+        right_run_q <= run_in;
+        right_eoc_q <= run_is_eoc;
+      end
+    end
+  end
+
+  // Walk
+  logic   [           NumRows-1:0] right_merged_q;
+  event_t                          second_q;
+  event_t                          event_now;
+  event_t                          event_extra;
+  logic                            step;
+  logic                            out_room;
+  logic                            left_exhausted;
+  logic                            left_ready;
+  logic                            right_ready;
+  logic                            right_at_end;
+  logic                            pair;
+  logic                            advance_left;
+  logic                            advance_right;
+  logic                            walk_done;
+  logic                            time_match;
+  logic                            rows_match;
+  logic                            pipe_busy;
+  logic   [$clog2(OutDepth+1)-1:0] out_count;
+
+  assign left_ready = !left_empty;
+  assign left_exhausted = left_empty && !left_inflight_q && ctrl_q.left_done[ctrl_q.walk_tag] &&
+                          !left_remaining;
+  assign right_ready = !right_empty && !right_head.eoc;
+  assign right_at_end = !right_empty && right_head.eoc;
+
+  assign rows_match = (left_head.first <= right_head.last_plus) &&
+                      (right_head.first <= left_head.last_plus);
+  assign time_match = (right_head.time_min >= left_head.low) &&
+                      (right_head.time_min <= left_head.high);
+  assign pair = left_ready && right_ready && rows_match && time_match && !left_head.wide &&
+                !right_head.wide && !ctrl_q.left_merged && !right_merged_q[right_head.frag];
+
+  always_comb begin
+    advance_left  = 1'b0;
+    advance_right = 1'b0;
+    if (left_ready && right_ready) begin
+      advance_left  = (left_head.last <= right_head.last);
+      advance_right = (right_head.last <= left_head.last);
+    end else if (left_ready && right_at_end) begin
+      advance_left = 1'b1;
+    end else if (left_exhausted && right_ready) begin
+      advance_right = 1'b1;
+    end
+  end
+
+  assign step = out_room && !second_q.valid;
+  assign walk_done = step && left_exhausted && right_at_end && !pipe_busy;
+  assign left_pop = step && advance_left;
+  assign right_pop = (step && advance_right) || walk_done;
+
+  always_comb begin
+    logic lone_left;
+    logic lone_right;
+    event_now = '0;
+    event_extra = '0;
+    event_now.tag = ctrl_q.walk_tag;
+    event_extra.tag = ctrl_q.walk_tag;
+    lone_left = advance_left && !pair && !ctrl_q.left_merged && !left_head.silent;
+    lone_right = advance_right && right_head.last_run && !pair && !right_merged_q[right_head.frag];
+    if (pair) begin
+      event_now.valid  = 1'b1;
+      event_now.pair   = 1'b1;
+      event_now.first  = left_head.record;
+      event_now.second = right_head.record;
+    end else if (lone_left) begin
+      event_now.valid = 1'b1;
+      event_now.first = left_head.record;
+      if (lone_right) begin
+        event_extra.valid = 1'b1;
+        event_extra.first = right_head.record;
+      end
+    end else if (lone_right) begin
+      event_now.valid = 1'b1;
+      event_now.first = right_head.record;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      right_merged_q <= '0;
+      second_q <= '0;
+    end else begin
+      if (second_q.valid && out_room) begin
+        second_q.valid <= 1'b0;
+      end
+      if (step) begin
+        second_q <= event_extra;
+        if (pair) right_merged_q[right_head.frag] <= 1'b1;
+      end
+      if (walk_done) right_merged_q <= '0;
+    end
+  end
+
+  assign merged_o = step && pair;
+  assign merged_tag_o = ctrl_q.walk_tag;
+
+  // Next control state
+  always_comb begin
+    ctrl_d = ctrl_q;
+    if (left_done_i) begin
+      ctrl_d.left_done[left_done_tag_i]  = 1'b1;
+      ctrl_d.left_count[left_done_tag_i] = left_done_count_i;
+    end
+    if (left_read) ctrl_d.left_pointer = ctrl_q.left_pointer + 1'b1;
+    if (step) begin
+      if (advance_left) begin
+        ctrl_d.left_merged = 1'b0;
+      end else if (pair) begin
+        ctrl_d.left_merged = 1'b1;
+      end
+    end
+    if (walk_done) begin
+      ctrl_d.left_done[ctrl_q.walk_tag] = 1'b0;
+      ctrl_d.left_pointer = '0;
+      ctrl_d.left_merged = 1'b0;
+      ctrl_d.walk_tag = ctrl_q.walk_tag + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+      done_tag_o <= '0;
+    end else begin
+      done_o <= walk_done;
+      done_tag_o <= ctrl_q.walk_tag;
+    end
+  end
+
+  // Emission: union, then sums and differences, then the record
+  event_t m1_in;
+  assign m1_in = (second_q.valid && out_room) ? second_q : (step ? event_now : '0);
+
+  typedef struct packed {
+    logic                 valid;
+    raw_t                 record;
+    logic [SlotWidth-1:0] tag;
+  } m1_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [ColHalfWidth-1:0] col_half;
+    logic [RowHalfWidth-1:0] row_half;
+    logic [ColWidth-1:0]     col_span;
+    logic [RowWidth-1:0]     row_span;
+    logic [TimeWidth-1:0]    time_min;
+    logic [TotSumWidth-1:0]  tot_sum;
+    logic [SlotWidth-1:0]    tag;
+  } m2_t;
+
+  m1_t m1_q;
+  m2_t m2_q;
+  logic m3_valid_q;
+  logic [OutWidth-1:0] m3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_q <= '0;
+      m2_q <= '0;
+      m3_valid_q <= 1'b0;
+      m3_q <= '0;
+    end else begin
+      raw_t union_record;
+      logic [TotSumWidth:0] tot_total;
+      cluster_t finished;
+      union_record = m1_in.first;
+      if (m1_in.pair) begin
+        if (m1_in.second.col_min < union_record.col_min)
+          union_record.col_min = m1_in.second.col_min;
+        if (m1_in.second.col_max > union_record.col_max)
+          union_record.col_max = m1_in.second.col_max;
+        if (m1_in.second.row_min < union_record.row_min)
+          union_record.row_min = m1_in.second.row_min;
+        if (m1_in.second.row_max > union_record.row_max)
+          union_record.row_max = m1_in.second.row_max;
+        if (m1_in.second.time_min < union_record.time_min) begin
+          union_record.time_min = m1_in.second.time_min;
+        end
+        tot_total = {1'b0, m1_in.first.tot_sum} + {1'b0, m1_in.second.tot_sum};
+        union_record.tot_sum = tot_total[TotSumWidth] ? '1 : tot_total[TotSumWidth-1:0];
+      end
+      m1_q.valid <= m1_in.valid;
+      m1_q.record <= union_record;
+      m1_q.tag <= m1_in.tag;
+
+      m2_q.valid <= m1_q.valid;
+      m2_q.col_half <= ColHalfWidth'(m1_q.record.col_min) + ColHalfWidth'(m1_q.record.col_max);
+      m2_q.row_half <= RowHalfWidth'(m1_q.record.row_min) + RowHalfWidth'(m1_q.record.row_max);
+      m2_q.col_span <= m1_q.record.col_max - m1_q.record.col_min;
+      m2_q.row_span <= m1_q.record.row_max - m1_q.record.row_min;
+      m2_q.time_min <= m1_q.record.time_min;
+      m2_q.tot_sum <= m1_q.record.tot_sum;
+      m2_q.tag <= m1_q.tag;
+
+      finished = '0;
+      finished.col_half = m2_q.col_half;
+      finished.row_half = m2_q.row_half;
+      finished.width_class = (m2_q.col_span > ColWidth'(3)) ? 2'd3 : m2_q.col_span[1:0];
+      finished.time_min = m2_q.time_min;
+      finished.tot_sum = m2_q.tot_sum;
+      finished.wide = (m2_q.col_span > ColWidth'(3)) || (m2_q.row_span > RowWidth'(3));
+      m3_valid_q <= m2_q.valid;
+      m3_q <= {finished, m2_q.col_half[ColHalfWidth-1:7] == 3'(Boundary), m2_q.tag};
+    end
+  end
+
+  assign pipe_busy = m1_q.valid || m2_q.valid || m3_valid_q || second_q.valid;
+
+  // Output queue
+  logic [OutWidth-1:0] out_word;
+  logic                out_empty;
+
+  hsl_fifo #(
+      .Width(OutWidth),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (m3_valid_q),
+      .data_i (m3_q),
+      .full_o (),
+      .pop_i  (out_pop_i),
+      .data_o (out_word),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  assign out_room = (32'(out_count) + 32'(m1_q.valid) + 32'(m2_q.valid) + 32'(m3_valid_q) <
+                     OutDepth - 1);
+  assign out_valid_o = !out_empty;
+  assign {out_cluster_o, out_upper_o, out_tag_o} = out_word;
+
+  logic unused;
+  assign unused = ^{right_run_q.eoc};
+
+  `HSL_ASSERT_NEVER(LeftDoneTwice, left_done_i && ctrl_q.left_done[left_done_tag_i], clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(
+      OutputOutsideBoundary,
+      m3_valid_q && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary) && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary - 1),
+      clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o}, clk_i, rst_ni)
+
+endmodule

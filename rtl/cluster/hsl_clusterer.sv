@@ -1,0 +1,924 @@
+// Column-streaming clusterer
+
+module hsl_clusterer
+  import hsl_pkg::*;
+#(
+    parameter int unsigned Bus = 0,
+    localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
+                                     1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
+    localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
+) (
+    input  logic                       clk_i,
+    input  logic       [          2:0] rst_tmr_ni,
+    input  logic                       rst_ni,
+    input  logic                       valid_i,
+    input  timed_hit_t                 hit_i,
+    input  logic                       last_i,
+    input  logic       [TimeWidth-1:0] toa_window_i,
+    input  logic                       emit_ready_i,
+    output logic                       emit_valid_o,
+    output logic       [ RawWidth-1:0] emit_o,
+    output logic                       emit_wide_o,
+    output logic       [SlotWidth-1:0] emit_tag_o,
+    output logic       [ RowWidth-1:0] emit_frag_o,
+    output logic                       done_o,
+    output logic       [SlotWidth-1:0] done_tag_o,
+    output logic       [   RowWidth:0] done_last_count_o,
+    output logic                       overflow_o,
+    output logic       [SlotWidth-1:0] overflow_tag_o,
+    output logic                       run_valid_o,
+    output logic       [ RunWidth-1:0] run_o,
+    output logic       [SlotWidth-1:0] run_tag_o,
+    input  logic                       run_ready_i,
+    output logic                       seu_o
+);
+
+  `include "hsl_assert.svh"
+
+  localparam int unsigned NumEntries = OpenClusterEntries + 2;
+  localparam int unsigned LabelWidth = $clog2(NumEntries);
+  localparam int unsigned LastLocalCol = ColsPerBus - 1;
+  localparam int unsigned KeyWidth = LocalColWidth + 1 + RowWidth + 1;
+  localparam int unsigned NumNeighbours = 4;
+  localparam int unsigned FragWidth = RowWidth;
+  localparam bit HasFirst = (Bus != 0);
+  localparam bit HasLast = (Bus != BusesPerLayer - 1);
+  localparam logic [ColWidth-1:0] BusFirstCol = ColWidth'(Bus * ColsPerBus);
+
+  typedef logic [LabelWidth-1:0] label_t;
+  typedef logic [KeyWidth-1:0] key_t;
+
+  // Raw cluster record; the first and last column fields feed the boundary merger
+  typedef struct packed {
+    logic [ColWidth-1:0]    col_min;
+    logic [ColWidth-1:0]    col_max;
+    logic [RowWidth-1:0]    row_min;
+    logic [RowWidth-1:0]    row_max;
+    logic [TimeWidth-1:0]   time_min;
+    logic [TotSumWidth-1:0] tot_sum;
+    logic                   overflow;
+    logic                   in_first;
+    logic [RowWidth-1:0]    first_row_max;
+    logic                   in_last;
+    logic [RowWidth-1:0]    run_first;
+    logic [RowWidth-1:0]    run_last;
+    logic [TimeWidth-1:0]   run_time;
+    logic [RowWidth-1:0]    run_index;
+  } raw_t;
+
+  typedef struct packed {
+    logic [RowWidth-1:0]  first;
+    logic [RowWidth-1:0]  last;
+    logic [TimeWidth-1:0] time_min;
+    logic                 eoc;
+    logic [FragWidth-1:0] frag;
+  } run_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [LocalColWidth-1:0] col;
+    logic [TimeWidth-1:0]     time_rel;
+    label_t                   label;
+  } line_entry_t;
+
+  typedef struct packed {
+    logic                 present;
+    logic                 final_label;
+    logic [TimeWidth-1:0] time_rel;
+    logic [FragWidth-1:0] label;
+  } first_entry_t;
+
+  // Count of ones, saturated at three
+  function automatic logic [1:0] ones_sat3(input logic [NumEntries-1:0] bits);
+    logic [1:0] count;
+    count = '0;
+    for (int index = 0; index < NumEntries; index++) begin
+      if (bits[index] && count != 2'd3) count = count + 2'd1;
+    end
+    return count;
+  endfunction
+
+  function automatic label_t first_set(input logic [NumEntries-1:0] bits);
+    label_t index_out;
+    index_out = '0;
+    for (int index = NumEntries - 1; index >= 0; index--) begin
+      if (bits[index]) index_out = label_t'(index);
+    end
+    return index_out;
+  endfunction
+
+  function automatic label_t last_set(input logic [NumEntries-1:0] bits);
+    label_t index_out;
+    index_out = '0;
+    for (int index = 0; index < NumEntries; index++) begin
+      if (bits[index]) index_out = label_t'(index);
+    end
+    return index_out;
+  endfunction
+
+  function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
+                                                    input logic [TimeWidth-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Control state, triplicated
+  typedef struct packed {
+    logic [SlotWidth-1:0]            in_tag;
+    logic [SlotWidth-1:0]            emit_tag;
+    logic [NumSlots-1:0]             ended;
+    logic [NumSlots-1:0][RowWidth:0] last_count;
+    logic [RowWidth:0]               run_counter;
+    logic [SlotWidth-1:0]            scan_tag;
+    logic [NumSlots-1:0]             scan_pending;
+    logic                            scan_started;
+    logic                            scan_ending;
+  } ctrl_t;
+
+  ctrl_t ctrl_q;
+  ctrl_t ctrl_d;
+
+  hsl_tmr_reg #(
+      .Width($bits(ctrl_t))
+  ) u_ctrl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (ctrl_d),
+      .q_o       (ctrl_q),
+      .mismatch_o(seu_o)
+  );
+
+  // Input stage
+  logic                       p0_valid_q;
+  logic                       p0_last_q;
+  timed_hit_t                 p0_hit_q;
+  logic       [TimeWidth-1:0] p0_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q  <= 1'b0;
+      p0_last_q   <= 1'b0;
+      p0_hit_q    <= '0;
+      p0_window_q <= '0;
+    end else begin
+      p0_valid_q  <= valid_i;
+      p0_last_q   <= last_i;
+      p0_hit_q    <= hit_i;
+      p0_window_q <= toa_window_i;
+    end
+  end
+
+  // Window bounds and position keys
+  typedef struct packed {
+    logic                     valid;
+    logic                     last;
+    logic [LocalColWidth-1:0] x;
+    logic [RowWidth-1:0]      y;
+    logic [RowWidth-1:0]      y_minus;
+    logic [RowWidth-1:0]      y_plus;
+    logic                     has_minus;
+    logic                     has_plus;
+    logic [TimeWidth-1:0]     time_rel;
+    logic [TotWidth-1:0]      tot;
+    logic [TimeWidth-1:0]     low;
+    logic [TimeWidth-1:0]     high;
+    key_t                     pos_key;
+    key_t                     close_key;
+  } p1_t;
+
+  p1_t p1_q;
+  p1_t p1_d;
+  logic [TimeWidth:0] low_diff;
+  logic [TimeWidth:0] high_sum;
+
+  assign low_diff = {1'b0, p0_hit_q.time_rel} - {1'b0, p0_window_q};
+  assign high_sum = {1'b0, p0_hit_q.time_rel} + {1'b0, p0_window_q};
+
+  always_comb begin
+    logic [LocalColWidth-1:0] local_col;
+    local_col = p0_hit_q.col[LocalColWidth-1:0];
+    p1_d.valid = p0_valid_q;
+    p1_d.last = p0_last_q;
+    p1_d.x = local_col;
+    p1_d.y = p0_hit_q.row;
+    p1_d.y_minus = p0_hit_q.row - 1'b1;
+    p1_d.y_plus = p0_hit_q.row + 1'b1;
+    p1_d.has_minus = (p0_hit_q.row != '0);
+    p1_d.has_plus = (p0_hit_q.row != '1);
+    p1_d.time_rel = p0_hit_q.time_rel;
+    p1_d.tot = p0_hit_q.tot;
+    p1_d.low = low_diff[TimeWidth] ? '0 : low_diff[TimeWidth-1:0];
+    p1_d.high = high_sum[TimeWidth] ? '1 : high_sum[TimeWidth-1:0];
+    p1_d.pos_key = {1'b0, local_col, 1'b0, p0_hit_q.row};
+    if (local_col == LocalColWidth'(LastLocalCol)) begin
+      p1_d.close_key = {1'b0, local_col, {1'b0, p0_hit_q.row} + 1'b1};
+    end else begin
+      p1_d.close_key = {{1'b0, local_col} + 1'b1, {1'b0, p0_hit_q.row} + 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_q <= '0;
+    end else begin
+      p1_q <= p1_d;
+    end
+  end
+
+  // Storage
+  line_entry_t  [   NumRows-1:0]                line_q;
+  line_entry_t                                  over_q;
+  logic         [  RowWidth-1:0]                over_row_q;
+  first_entry_t [  NumSlots-1:0][  NumRows-1:0] first_q;
+
+  logic         [NumEntries-1:0]                open_q;
+  logic         [NumEntries-1:0]                wait_q;
+  logic         [NumEntries-1:0]                in_last_q;
+  logic         [NumEntries-1:0][SlotWidth-1:0] tag_q;
+  key_t         [NumEntries-1:0]                key_q;
+  raw_t         [NumEntries-1:0]                rec_q;
+
+  // Record-update stage registers, also the forwarding source for the next hit
+  typedef struct packed {
+    logic                                     valid;
+    logic                                     overflow;
+    label_t                                   label;
+    logic [NumNeighbours-1:0]                 absorbed;
+    logic [NumNeighbours-1:0][LabelWidth-1:0] labels;
+    logic [NumNeighbours-1:0]                 member;
+    logic [1:0]                               inval;
+    logic [1:0][LabelWidth-1:0]               inval_label;
+    logic [LocalColWidth-1:0]                 x;
+    logic [RowWidth-1:0]                      y;
+    logic [TimeWidth-1:0]                     time_rel;
+    logic [TotWidth-1:0]                      tot;
+    logic                                     new_run;
+    logic [RowWidth-1:0]                      run_index;
+  } p3_t;
+
+  p3_t p3_q;
+  p3_t p3_d;
+
+  // Neighbour read
+  typedef struct packed {
+    logic                                     valid;
+    logic                                     last;
+    logic [LocalColWidth-1:0]                 x;
+    logic [RowWidth-1:0]                      y;
+    logic [TimeWidth-1:0]                     time_rel;
+    logic [TotWidth-1:0]                      tot;
+    key_t                                     pos_key;
+    key_t                                     close_key;
+    logic [NumNeighbours-1:0]                 nb_valid;
+    logic [NumNeighbours-1:0]                 nb_forward;
+    logic [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
+  } p2_t;
+
+  p2_t p2_q;
+  p2_t p2_d;
+
+  always_comb begin
+    line_entry_t row_minus;
+    line_entry_t row_same;
+    line_entry_t row_plus;
+    logic [LocalColWidth-1:0] x_minus;
+    logic in_window;
+    logic fwd_ok;
+    logic [NumNeighbours-1:0] cand_valid;
+    logic [NumNeighbours-1:0][TimeWidth-1:0] cand_time;
+    logic [NumNeighbours-1:0][LabelWidth-1:0] cand_label;
+    logic [NumNeighbours-1:0] fwd_at;
+
+    row_minus = line_q[p1_q.y_minus];
+    row_same = line_q[p1_q.y];
+    row_plus = line_q[p1_q.y_plus];
+    x_minus = p1_q.x - 1'b1;
+
+    // Neighbours 0 to 2 in the previous column, 3 just above in this column
+    cand_valid = '0;
+    cand_time = '0;
+    cand_label = '0;
+    if (p1_q.x != '0 && p1_q.has_minus) begin
+      if (row_minus.valid && row_minus.col == x_minus) begin
+        cand_valid[0] = 1'b1;
+        cand_time[0]  = row_minus.time_rel;
+        cand_label[0] = row_minus.label;
+      end else if (over_q.valid && over_row_q == p1_q.y_minus && over_q.col == x_minus) begin
+        cand_valid[0] = 1'b1;
+        cand_time[0]  = over_q.time_rel;
+        cand_label[0] = over_q.label;
+      end
+    end
+    if (p1_q.x != '0 && row_same.valid && row_same.col == x_minus) begin
+      cand_valid[1] = 1'b1;
+      cand_time[1]  = row_same.time_rel;
+      cand_label[1] = row_same.label;
+    end
+    if (p1_q.x != '0 && p1_q.has_plus && row_plus.valid && row_plus.col == x_minus) begin
+      cand_valid[2] = 1'b1;
+      cand_time[2]  = row_plus.time_rel;
+      cand_label[2] = row_plus.label;
+    end
+    if (p1_q.has_minus && row_minus.valid && row_minus.col == p1_q.x) begin
+      cand_valid[3] = 1'b1;
+      cand_time[3]  = row_minus.time_rel;
+      cand_label[3] = row_minus.label;
+    end
+
+    // Forward the hit now being labelled
+    fwd_ok = p2_q.valid && !p2_q.last;
+    fwd_at[0] = fwd_ok && p1_q.x != '0 && p1_q.has_minus && p2_q.x == x_minus && p2_q.y == p1_q.y_minus;
+    fwd_at[1] = fwd_ok && p1_q.x != '0 && p2_q.x == x_minus && p2_q.y == p1_q.y;
+    fwd_at[2] = fwd_ok && p1_q.x != '0 && p1_q.has_plus && p2_q.x == x_minus && p2_q.y == p1_q.y_plus;
+    fwd_at[3] = fwd_ok && p1_q.has_minus && p2_q.x == p1_q.x && p2_q.y == p1_q.y_minus;
+
+    p2_d.valid = p1_q.valid;
+    p2_d.last = p1_q.last;
+    p2_d.x = p1_q.x;
+    p2_d.y = p1_q.y;
+    p2_d.time_rel = p1_q.time_rel;
+    p2_d.tot = p1_q.tot;
+    p2_d.pos_key = p1_q.pos_key;
+    p2_d.close_key = p1_q.close_key;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      if (fwd_at[k]) begin
+        in_window = (p2_q.time_rel >= p1_q.low) && (p2_q.time_rel <= p1_q.high);
+        p2_d.nb_valid[k] = in_window;
+        p2_d.nb_forward[k] = in_window;
+        p2_d.nb_label[k] = '0;
+      end else begin
+        in_window = (cand_time[k] >= p1_q.low) && (cand_time[k] <= p1_q.high);
+        p2_d.nb_valid[k] = cand_valid[k] && in_window;
+        p2_d.nb_forward[k] = 1'b0;
+        p2_d.nb_label[k] = cand_label[k];
+      end
+      // A crossing end in the labelling stage clears the line buffer behind this read
+      if (p2_q.last) begin
+        p2_d.nb_valid[k]   = 1'b0;
+        p2_d.nb_forward[k] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_q <= '0;
+    end else begin
+      p2_q <= p2_d;
+    end
+  end
+
+  // Labelling
+  logic   [NumNeighbours-1:0]                 nb_valid;
+  logic   [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
+  logic                                       hit;
+  logic                                       any_neighbour;
+  label_t                                     survivor;
+  logic   [NumNeighbours-1:0]                 absorbed;
+  logic   [NumNeighbours-1:0]                 member;
+  logic   [   NumEntries-1:0]                 close_vec;
+  logic   [   NumEntries-1:0]                 free_vec;
+  logic                                       table_full;
+  logic                                       overflow;
+  label_t                                     alloc_label;
+  label_t                                     new_label;
+  logic                                       member_in_last;
+  logic   [   NumEntries-1:0]                 inval_vec;
+  label_t                                     inval_first;
+  label_t                                     inval_last;
+  logic                                       new_run;
+  logic                                       in_last_col;
+  logic                                       at_last_col;
+  logic                                       in_first_col;
+
+  assign hit = p2_q.valid;
+  assign at_last_col = (p2_q.x == LocalColWidth'(LastLocalCol));
+  assign in_last_col = HasLast && at_last_col;
+  assign in_first_col = HasFirst && (p2_q.x == '0);
+
+  always_comb begin
+    for (int k = 0; k < NumNeighbours; k++) begin
+      logic was_absorbed;
+      logic was_closed;
+      was_absorbed = 1'b0;
+      was_closed   = 1'b0;
+      for (int j = 0; j < NumNeighbours; j++) begin
+        if (p3_q.absorbed[j] && p3_q.labels[j] == p2_q.nb_label[k]) was_absorbed = 1'b1;
+      end
+      for (int j = 0; j < 2; j++) begin
+        if (p3_q.inval[j] && p3_q.inval_label[j] == p2_q.nb_label[k]) was_closed = 1'b1;
+      end
+      if (p2_q.nb_forward[k]) begin
+        nb_valid[k] = p3_q.valid && !p3_q.overflow;
+        nb_label[k] = p3_q.label;
+      end else begin
+        nb_valid[k] = p2_q.nb_valid[k] && !was_closed;
+        nb_label[k] = was_absorbed ? p3_q.label : p2_q.nb_label[k];
+      end
+      // A last-column cluster that closes at this position can no longer be joined
+      if (inval_vec[nb_label[k]]) nb_valid[k] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    any_neighbour = |nb_valid;
+    survivor = '0;
+    for (int k = NumNeighbours - 1; k >= 0; k--) begin
+      if (nb_valid[k]) survivor = nb_label[k];
+    end
+    member_in_last = 1'b0;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      absorbed[k] = nb_valid[k] && nb_label[k] != survivor;
+      member[k]   = nb_valid[k];
+      for (int j = 0; j < k; j++) begin
+        if (nb_valid[j] && nb_label[j] == nb_label[k]) member[k] = 1'b0;
+      end
+      if (nb_valid[k] && in_last_q[nb_label[k]]) member_in_last = 1'b1;
+    end
+  end
+
+  // Closes due at this position
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      close_vec[entry] = hit && open_q[entry] && (key_q[entry] < p2_q.pos_key);
+    end
+  end
+
+  assign free_vec = ~(open_q | wait_q);
+  assign table_full = (ones_sat3(~(open_q & ~close_vec)) < 2'd3);
+  assign overflow = hit && !any_neighbour && table_full;
+  assign alloc_label = first_set(free_vec);
+  assign new_label = any_neighbour ? survivor : alloc_label;
+  assign new_run = hit && in_last_col && !overflow && !member_in_last;
+  assign inval_vec = close_vec & in_last_q;
+  assign inval_first = first_set(inval_vec);
+  assign inval_last = last_set(inval_vec);
+
+  always_comb begin
+    p3_d = '0;
+    p3_d.valid = hit;
+    p3_d.overflow = overflow;
+    p3_d.label = new_label;
+    p3_d.absorbed = hit ? absorbed : '0;
+    p3_d.labels = nb_label;
+    p3_d.member = hit ? member : '0;
+    p3_d.inval[0] = |inval_vec;
+    p3_d.inval[1] = |inval_vec;
+    p3_d.inval_label[0] = inval_first;
+    p3_d.inval_label[1] = inval_last;
+    p3_d.x = p2_q.x;
+    p3_d.y = p2_q.y;
+    p3_d.time_rel = p2_q.time_rel;
+    p3_d.tot = p2_q.tot;
+    p3_d.new_run = new_run;
+    p3_d.run_index = ctrl_q.run_counter[RowWidth-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_q <= '0;
+    end else begin
+      p3_q <= p3_d;
+    end
+  end
+
+  // Emission select
+  logic   [NumEntries-1:0] emit_candidates;
+  logic                    select;
+  label_t                  select_label;
+
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      emit_candidates[entry] = wait_q[entry] && tag_q[entry] == ctrl_q.emit_tag;
+    end
+  end
+
+  assign select = (|emit_candidates) && emit_ready_i;
+  assign select_label = first_set(emit_candidates);
+
+  // Table state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      wait_q <= '0;
+      in_last_q <= '0;
+      tag_q <= '0;
+      key_q <= '0;
+    end else begin
+      logic [NumEntries-1:0] open_next;
+      logic [NumEntries-1:0] wait_next;
+      open_next = open_q;
+      wait_next = wait_q;
+      if (select) wait_next[select_label] = 1'b0;
+      if (hit) begin
+        open_next = open_next & ~close_vec;
+        wait_next = wait_next | close_vec;
+        for (int k = 0; k < NumNeighbours; k++) begin
+          if (absorbed[k]) open_next[nb_label[k]] = 1'b0;
+        end
+        if (overflow) begin
+          wait_next[alloc_label] = 1'b1;
+          tag_q[alloc_label] <= ctrl_q.in_tag;
+          in_last_q[alloc_label] <= 1'b0;
+        end else begin
+          open_next[new_label] = 1'b1;
+          tag_q[new_label] <= ctrl_q.in_tag;
+          key_q[new_label] <= p2_q.close_key;
+          in_last_q[new_label] <= member_in_last || at_last_col;
+        end
+      end
+      if (p2_q.last) begin
+        wait_next = wait_next | open_next;
+        open_next = '0;
+      end
+      open_q <= open_next;
+      wait_q <= wait_next;
+    end
+  end
+
+  // Line buffer with relabel on merge and invalidation of closed last-column clusters
+  function automatic line_entry_t relabel(
+      input line_entry_t entry, input logic [NumNeighbours-1:0] merged_away,
+      input logic [NumNeighbours-1:0][LabelWidth-1:0] old_labels, input label_t new_label_in,
+      input logic [1:0] closed, input logic [1:0][LabelWidth-1:0] closed_labels);
+    line_entry_t result;
+    result = entry;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      if (merged_away[k] && entry.label == old_labels[k]) result.label = new_label_in;
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (closed[j] && entry.label == closed_labels[j]) result.valid = 1'b0;
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '0;
+      over_q <= '0;
+      over_row_q <= '0;
+    end else if (p2_q.last) begin
+      for (int row = 0; row < NumRows; row++) line_q[row].valid <= 1'b0;
+      over_q.valid <= 1'b0;
+    end else begin
+      for (int row = 0; row < NumRows; row++) begin
+        line_q[row] <= relabel(line_q[row], p3_d.absorbed, p3_d.labels, p3_d.label, p3_d.inval,
+                               p3_d.inval_label);
+      end
+      over_q <= relabel(
+          over_q, p3_d.absorbed, p3_d.labels, p3_d.label, p3_d.inval, p3_d.inval_label
+      );
+      if (hit) begin
+        line_q[p2_q.y] <= '{
+            valid: !overflow,
+            col: p2_q.x,
+            time_rel: p2_q.time_rel,
+            label: new_label
+        };
+        over_q <= relabel(
+            line_q[p2_q.y], p3_d.absorbed, p3_d.labels, p3_d.label, p3_d.inval, p3_d.inval_label
+        );
+        over_row_q <= p2_q.y;
+      end
+    end
+  end
+
+  // Record update
+  raw_t merged_record;
+  logic rec_unused;
+
+  always_comb begin
+    raw_t hit_record;
+    raw_t other;
+    logic [TotSumWidth+2:0] tot_total;
+    logic [ColWidth-1:0] hit_col;
+    hit_col = BusFirstCol | ColWidth'(p3_q.x);
+    hit_record = '0;
+    hit_record.col_min = hit_col;
+    hit_record.col_max = hit_col;
+    hit_record.row_min = p3_q.y;
+    hit_record.row_max = p3_q.y;
+    hit_record.time_min = p3_q.time_rel;
+    hit_record.overflow = p3_q.overflow;
+    merged_record = hit_record;
+    rec_unused = 1'b0;
+    tot_total = (TotSumWidth + 3)'(p3_q.tot);
+    for (int k = 0; k < NumNeighbours; k++) begin
+      other = rec_q[p3_q.labels[k]];
+      rec_unused = rec_unused ^ (^other);
+      if (p3_q.member[k]) begin
+        if (other.col_min < merged_record.col_min) merged_record.col_min = other.col_min;
+        if (other.row_min < merged_record.row_min) merged_record.row_min = other.row_min;
+        if (other.row_max > merged_record.row_max) merged_record.row_max = other.row_max;
+        merged_record.time_min = min_time(merged_record.time_min, other.time_min);
+        tot_total = tot_total + (TotSumWidth + 3)'(other.tot_sum);
+        if (other.in_first) begin
+          if (!merged_record.in_first || other.first_row_max > merged_record.first_row_max) begin
+            merged_record.first_row_max = other.first_row_max;
+          end
+          merged_record.in_first = 1'b1;
+        end
+        if (other.in_last) begin
+          merged_record.in_last   = 1'b1;
+          merged_record.run_first = other.run_first;
+          merged_record.run_last  = other.run_last;
+          merged_record.run_time  = other.run_time;
+          merged_record.run_index = other.run_index;
+        end
+      end
+    end
+    merged_record.tot_sum = (tot_total > (TotSumWidth + 3)'({TotSumWidth{1'b1}})) ? '1 :
+                            tot_total[TotSumWidth-1:0];
+    if (!p3_q.overflow && p3_q.x == '0) begin
+      merged_record.in_first = 1'b1;
+      merged_record.first_row_max = p3_q.y;
+    end
+    if (!p3_q.overflow && HasLast && p3_q.x == LocalColWidth'(LastLocalCol)) begin
+      if (p3_q.new_run) begin
+        merged_record.in_last   = 1'b1;
+        merged_record.run_first = p3_q.y;
+        merged_record.run_time  = p3_q.time_rel;
+        merged_record.run_index = p3_q.run_index;
+      end else begin
+        merged_record.run_time = min_time(merged_record.run_time, p3_q.time_rel);
+      end
+      merged_record.run_last = p3_q.y;
+    end
+    if (p3_q.overflow) begin
+      merged_record = hit_record;
+      merged_record.tot_sum = TotSumWidth'(p3_q.tot);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_q.valid) begin
+      rec_q[p3_q.label] <= merged_record;
+    end
+  end
+
+  // Emission pipeline
+  logic                   e1_valid_q;
+  label_t                 e1_label_q;
+  logic   [SlotWidth-1:0] e1_tag_q;
+  raw_t                   e1_record;
+  logic   [  FragWidth:0] frag_counter_q;
+
+  typedef struct packed {
+    logic                 valid;
+    raw_t                 record;
+    logic [SlotWidth-1:0] tag;
+    logic [FragWidth-1:0] frag;
+    logic [ColWidth:0]    col_limit;
+    logic [RowWidth:0]    row_limit;
+  } e2_t;
+
+  e2_t e2_q;
+
+  assign e1_record = rec_q[e1_label_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= 1'b0;
+      e1_label_q <= '0;
+      e1_tag_q <= '0;
+      e2_q <= '0;
+      frag_counter_q <= '0;
+    end else begin
+      e1_valid_q <= select;
+      e1_label_q <= select_label;
+      e1_tag_q <= ctrl_q.emit_tag;
+      e2_q.valid <= e1_valid_q;
+      e2_q.record <= e1_record;
+      e2_q.tag <= e1_tag_q;
+      e2_q.frag <= frag_counter_q[FragWidth-1:0];
+      e2_q.col_limit <= {1'b0, e1_record.col_min} + (ColWidth + 1)'(4);
+      e2_q.row_limit <= {1'b0, e1_record.row_min} + (RowWidth + 1)'(4);
+      if (done_o) begin
+        frag_counter_q <= '0;
+      end else if (e1_valid_q && e1_record.in_first && !e1_record.overflow) begin
+        frag_counter_q <= frag_counter_q + 1'b1;
+      end
+    end
+  end
+
+  assign emit_valid_o = e2_q.valid;
+  assign emit_o = e2_q.record;
+  assign emit_tag_o = e2_q.tag;
+  assign emit_frag_o = e2_q.frag;
+  assign emit_wide_o = ({1'b0, e2_q.record.col_max} >= e2_q.col_limit) ||
+                       ({1'b0, e2_q.record.row_max} >= e2_q.row_limit);
+
+  // First-column rows of each crossing, relabelled until their fragment leaves
+  logic scan_active;
+  logic scan_clear;
+  logic [SlotWidth-1:0] scan_bank;
+
+  if (HasFirst) begin : g_first
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int bank = 0; bank < NumSlots; bank++) begin
+          for (int row = 0; row < NumRows; row++) first_q[bank][row] <= '0;
+        end
+      end else begin
+        for (int bank = 0; bank < NumSlots; bank++) begin
+          for (int row = 0; row < NumRows; row++) begin
+            first_entry_t entry;
+            entry = first_q[bank][row];
+            if (!entry.final_label && hit && bank == int'(ctrl_q.in_tag)) begin
+              for (int k = 0; k < NumNeighbours; k++) begin
+                if (absorbed[k] && entry.label == FragWidth'(nb_label[k])) begin
+                  entry.label = FragWidth'(survivor);
+                end
+              end
+            end
+            if (!entry.final_label && e1_valid_q && bank == int'(e1_tag_q) &&
+                entry.label == FragWidth'(e1_label_q)) begin
+              entry.label = frag_counter_q[FragWidth-1:0];
+              entry.final_label = 1'b1;
+            end
+            if (scan_clear && bank == int'(scan_bank)) begin
+              entry.present = 1'b0;
+            end
+            first_q[bank][row] <= entry;
+          end
+        end
+        if (hit && in_first_col && !overflow) begin
+          first_q[ctrl_q.in_tag][p2_q.y] <= '{
+              present: 1'b1,
+              final_label: 1'b0,
+              time_rel: p2_q.time_rel,
+              label: FragWidth'(new_label)
+          };
+        end
+      end
+    end
+  end else begin : g_no_first
+    always_comb begin
+      for (int bank = 0; bank < NumSlots; bank++) begin
+        for (int row = 0; row < NumRows; row++) first_q[bank][row] = '0;
+      end
+    end
+  end
+
+  // Crossing sequencing
+  logic emit_done;
+
+  assign emit_done = ctrl_q.ended[ctrl_q.emit_tag] && !(|emit_candidates) && !e1_valid_q &&
+                     !e2_q.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+      done_tag_o <= '0;
+      done_last_count_o <= '0;
+    end else begin
+      done_o <= emit_done;
+      done_tag_o <= ctrl_q.emit_tag;
+      done_last_count_o <= ctrl_q.last_count[ctrl_q.emit_tag];
+    end
+  end
+
+  assign overflow_o = overflow;
+  assign overflow_tag_o = ctrl_q.in_tag;
+
+  // First-column run scan
+  typedef struct packed {
+    logic                 valid;
+    run_t                 run;
+    logic [SlotWidth-1:0] tag;
+  } run_out_t;
+
+  run_out_t                     run_q;
+  logic         [ RowWidth-1:0] scan_row_q;
+  logic         [ RowWidth-1:0] scan_first_q;
+  logic         [TimeWidth-1:0] scan_time_q;
+  logic                         scan_step;
+  logic         [  NumRows-1:0] bank_present;
+  logic                         next_found;
+  logic         [ RowWidth-1:0] next_row;
+  logic                         continues;
+  first_entry_t                 entry_here;
+  first_entry_t                 entry_next;
+  first_entry_t                 entry_found;
+
+  assign scan_bank   = ctrl_q.scan_tag;
+  assign scan_active = HasFirst && ctrl_q.scan_pending[ctrl_q.scan_tag];
+  assign scan_step   = scan_active && (!run_q.valid || run_ready_i);
+
+  always_comb begin
+    for (int row = 0; row < NumRows; row++) begin
+      bank_present[row] = first_q[scan_bank][row].present;
+    end
+    next_found = 1'b0;
+    next_row   = '0;
+    for (int row = NumRows - 1; row >= 0; row--) begin
+      if (bank_present[row] && (!ctrl_q.scan_started || RowWidth'(row) > scan_row_q)) begin
+        next_found = 1'b1;
+        next_row   = RowWidth'(row);
+      end
+    end
+    entry_here  = first_q[scan_bank][scan_row_q];
+    entry_next  = first_q[scan_bank][scan_row_q+1'b1];
+    entry_found = first_q[scan_bank][next_row];
+    continues   = (scan_row_q != '1) && entry_next.present && entry_next.label == entry_here.label;
+  end
+
+  assign scan_clear = scan_step && ctrl_q.scan_ending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      scan_row_q <= '0;
+      scan_first_q <= '0;
+      scan_time_q <= '0;
+    end else begin
+      if (run_q.valid && run_ready_i) run_q.valid <= 1'b0;
+      if (scan_step) begin
+        if (ctrl_q.scan_ending) begin
+          run_q.valid <= 1'b1;
+          run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
+          run_q.tag   <= scan_bank;
+        end else if (!ctrl_q.scan_started) begin
+          scan_row_q   <= next_row;
+          scan_first_q <= next_row;
+          scan_time_q  <= entry_found.time_rel;
+        end else if (continues) begin
+          scan_row_q  <= scan_row_q + 1'b1;
+          scan_time_q <= min_time(scan_time_q, entry_next.time_rel);
+        end else begin
+          run_q.valid <= 1'b1;
+          run_q.run <= '{
+              first: scan_first_q,
+              last: scan_row_q,
+              time_min: scan_time_q,
+              eoc: 1'b0,
+              frag: entry_here.label
+          };
+          run_q.tag <= scan_bank;
+          scan_row_q <= next_row;
+          scan_first_q <= next_row;
+          scan_time_q <= entry_found.time_rel;
+        end
+      end
+    end
+  end
+
+  assign run_valid_o = run_q.valid;
+  assign run_o = run_q.run;
+  assign run_tag_o = run_q.tag;
+
+  // Next control state
+  always_comb begin
+    ctrl_d = ctrl_q;
+    if (new_run) ctrl_d.run_counter = ctrl_q.run_counter + 1'b1;
+    if (p2_q.last) begin
+      ctrl_d.ended[ctrl_q.in_tag] = 1'b1;
+      ctrl_d.last_count[ctrl_q.in_tag] = ctrl_q.run_counter + (RowWidth + 1)'(new_run);
+      ctrl_d.run_counter = '0;
+      ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
+    end
+    if (emit_done) begin
+      ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
+      ctrl_d.emit_tag = ctrl_q.emit_tag + 1'b1;
+      if (HasFirst) ctrl_d.scan_pending[ctrl_q.emit_tag] = 1'b1;
+    end
+    if (scan_step) begin
+      if (ctrl_q.scan_ending) begin
+        ctrl_d.scan_pending[ctrl_q.scan_tag] = 1'b0;
+        ctrl_d.scan_tag = ctrl_q.scan_tag + 1'b1;
+        ctrl_d.scan_started = 1'b0;
+        ctrl_d.scan_ending = 1'b0;
+      end else if (!ctrl_q.scan_started) begin
+        ctrl_d.scan_started = next_found;
+        ctrl_d.scan_ending  = !next_found;
+      end else if (!continues) begin
+        ctrl_d.scan_ending  = !next_found;
+        ctrl_d.scan_started = next_found;
+      end
+    end
+    if (!HasFirst) begin
+      ctrl_d.scan_pending = '0;
+      ctrl_d.scan_tag = '0;
+      ctrl_d.scan_started = 1'b0;
+      ctrl_d.scan_ending = 1'b0;
+    end
+  end
+
+  // Fields read only by other units
+  logic unused;
+  assign unused = ^{rec_unused, entry_here, entry_next, entry_found, scan_clear};
+
+  // Assertions
+  `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(
+      ThreeLastColumnCloses,
+      hit && ((inval_vec & ~(NumEntries'(1) << inval_first) & ~(NumEntries'(1) << inval_last)) != '0),
+      clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(WriteIntoScannedBank,
+                    hit && in_first_col && scan_active && ctrl_q.in_tag == scan_bank, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
+  `HSL_ASSERT(OpenWithinLimit, ones_sat3(~open_q) >= 2'd2, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(EmitKnown, {emit_valid_o, done_o, run_valid_o, overflow_o}, clk_i, rst_ni)
+
+endmodule
