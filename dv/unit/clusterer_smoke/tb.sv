@@ -1,0 +1,242 @@
+// Cluster layer smoke test
+
+module tb;
+
+  import hsl_pkg::*;
+
+  typedef struct {
+    int region;
+    int col_half;
+    int row_half;
+    int width_class;
+    int time_min;
+    int tot_sum;
+    int wide;
+    int overflow;
+    int edge_flag;
+  } expect_t;
+
+  typedef struct {
+    int col;
+    int row;
+    int time_rel;
+    int tot;
+  } pixel_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [2:0] rst_tmr_n;
+  logic [BusesPerLayer-1:0] valid;
+  timed_hit_t [BusesPerLayer-1:0] hit;
+  logic last;
+  logic [SlotWidth-1:0] slot;
+  cfg_back_t [NumSlots-1:0] cfg_back;
+  logic [NumRegions-1:0] cluster_valid;
+  cluster_t [NumRegions-1:0] cluster;
+  logic [NumRegions-1:0] cluster_edge;
+  logic done;
+  logic [SlotWidth-1:0] done_slot;
+  cluster_stats_t stats;
+  logic stats_valid;
+  logic [3:0] table_full;
+  logic seu;
+
+  pixel_t bus_hits[BusesPerLayer][$];
+  expect_t expected[$];
+  expect_t seen[$];
+  cluster_stats_t last_stats;
+  int crossing_index;
+  int errors;
+  int cycle;
+
+  always #5 clk = ~clk;
+  assign rst_tmr_n = {3{rst_n}};
+
+  hsl_cluster_layer #(
+    .Layer(0)
+  ) dut (
+    .clk_i          (clk),
+    .rst_tmr_ni     (rst_tmr_n),
+    .rst_ni         (rst_n),
+    .valid_i        (valid),
+    .hit_i          (hit),
+    .last_i         (last),
+    .slot_i         (slot),
+    .cfg_back_i     (cfg_back),
+    .cluster_valid_o(cluster_valid),
+    .cluster_o      (cluster),
+    .cluster_edge_o (cluster_edge),
+    .done_o         (done),
+    .done_slot_o    (done_slot),
+    .stats_o        (stats),
+    .stats_valid_o  (stats_valid),
+    .table_full_o   (table_full),
+    .seu_o          (seu)
+  );
+
+  // Collect every cluster that leaves
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      for (int region = 0; region < NumRegions; region++) begin
+        if (cluster_valid[region]) begin
+          seen.push_back('{region, int'(cluster[region].col_half), int'(cluster[region].row_half),
+                           int'(cluster[region].width_class), int'(cluster[region].time_min),
+                           int'(cluster[region].tot_sum), int'(cluster[region].wide),
+                           int'(cluster[region].overflow), int'(cluster_edge[region])});
+        end
+      end
+      if (stats_valid) last_stats = stats;
+      if (seu) begin
+        $error("tb: voter mismatch without an upset");
+        errors++;
+      end
+    end
+  end
+
+  function automatic void add_hit(int col, int row, int time_rel, int tot);
+    bus_hits[col/ColsPerBus].push_back('{col, row, time_rel, tot});
+  endfunction
+
+  function automatic void expect_cluster(int region, int col_half, int row_half, int width_class,
+                                         int time_min, int tot_sum, int wide, int overflow,
+                                         int edge_flag);
+    expected.push_back('{region, col_half, row_half, width_class, time_min, tot_sum, wide,
+                         overflow, edge_flag});
+  endfunction
+
+  // Drive the queued hits, one per bus per cycle, then wait for the crossing to leave
+  task automatic run_crossing(string name, int merged, int table_full_count);
+    int busy;
+    int wide_count;
+    int timeout;
+    seen.delete();
+    do begin
+      busy = 0;
+      for (int bus = 0; bus < BusesPerLayer; bus++) begin
+        if (bus_hits[bus].size() > 0) begin
+          pixel_t pixel = bus_hits[bus].pop_front();
+          valid[bus] <= 1'b1;
+          hit[bus] <= '{col: ColWidth'(pixel.col), row: RowWidth'(pixel.row),
+                        time_rel: TimeWidth'(pixel.time_rel), tot: TotWidth'(pixel.tot)};
+          busy = 1;
+        end else begin
+          valid[bus] <= 1'b0;
+        end
+      end
+      if (!busy) begin
+        last <= 1'b1;
+        slot <= SlotWidth'(crossing_index);
+      end
+      @(posedge clk);
+    end while (busy);
+    valid <= '0;
+    last <= 1'b0;
+    timeout = 0;
+    while (!done && timeout < 2000) begin
+      @(posedge clk);
+      timeout++;
+    end
+    if (!done) begin
+      $error("tb: %s did not finish", name);
+      errors++;
+    end else if (done_slot != SlotWidth'(crossing_index)) begin
+      $error("tb: %s done for slot %0d", name, done_slot);
+      errors++;
+    end
+    @(posedge clk);
+    @(posedge clk);
+
+    // Compare as multisets
+    wide_count = 0;
+    foreach (expected[index]) wide_count += expected[index].wide;
+    foreach (expected[index]) begin
+      int found = -1;
+      foreach (seen[other]) if (found < 0 && seen[other] == expected[index]) found = other;
+      if (found < 0) begin
+        $error("tb: %s missing cluster region %0d col_half %0d row_half %0d", name,
+               expected[index].region, expected[index].col_half, expected[index].row_half);
+        errors++;
+      end else begin
+        seen.delete(found);
+      end
+    end
+    foreach (seen[index]) begin
+      $error("tb: %s unexpected cluster region %0d col_half %0d row_half %0d tot %0d", name,
+             seen[index].region, seen[index].col_half, seen[index].row_half,
+             seen[index].tot_sum);
+      errors++;
+    end
+    if (int'(last_stats.clusters) != expected.size() ||
+        int'(last_stats.fragments_merged) != merged || int'(last_stats.wide_clusters) != wide_count ||
+        int'(last_stats.table_full_clusters) != table_full_count) begin
+      $error("tb: %s stats clusters %0d merged %0d wide %0d table full %0d", name,
+             last_stats.clusters, last_stats.fragments_merged, last_stats.wide_clusters,
+             last_stats.table_full_clusters);
+      errors++;
+    end
+    $display("tb: %s finished with %0d clusters", name, expected.size());
+    expected.delete();
+    crossing_index++;
+  endtask
+
+  initial begin
+    valid = '0;
+    hit = '0;
+    last = 1'b0;
+    slot = '0;
+    #1 rst_n = 1'b0;
+    for (int index = 0; index < NumSlots; index++) begin
+      cfg_back[index] = '0;
+      cfg_back[index].toa_window = TimeWidth'(4);
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Isolated hits
+    add_hit(140, 50, 10, 5);
+    add_hit(300, 0, 200, 31);
+    expect_cluster(2, 280, 100, 0, 10, 5, 0, 0, 0);
+    expect_cluster(4, 600, 0, 0, 200, 31, 0, 0, 0);
+    run_crossing("isolated", 0, 0);
+
+    // A 2x2 cluster
+    add_hit(200, 10, 20, 3);
+    add_hit(200, 11, 21, 4);
+    add_hit(201, 10, 22, 5);
+    add_hit(201, 11, 20, 6);
+    expect_cluster(3, 401, 21, 1, 20, 18, 0, 0, 0);
+    run_crossing("two_by_two", 0, 0);
+
+    // Clusters across the boundary between bus 1 and bus 2
+    add_hit(127, 30, 5, 7);
+    add_hit(127, 40, 9, 1);
+    add_hit(128, 30, 6, 8);
+    add_hit(128, 40, 9, 2);
+    add_hit(129, 40, 9, 3);
+    expect_cluster(1, 255, 60, 1, 5, 15, 0, 0, 0);
+    expect_cluster(2, 256, 80, 2, 9, 6, 0, 0, 1);
+    run_crossing("bus_boundary", 2, 0);
+
+    // 128 isolated hits in one column: 64 open, the rest overflow
+    for (int row = 0; row < NumRows; row += 2) begin
+      add_hit(260, row, 7, 1);
+      expect_cluster(4, 520, 2 * row, 0, 7, 1, 0, row >= 128, 0);
+    end
+    run_crossing("column_128_isolated", 0, 64);
+
+    // A fully hot column
+    for (int row = 0; row < NumRows; row++) add_hit(330, row, 40, 1);
+    expect_cluster(5, 660, 255, 0, 40, 255, 1, 0, 0);
+    run_crossing("hot_column", 0, 0);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
