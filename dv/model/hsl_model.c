@@ -1,0 +1,854 @@
+/* Crossing-level reference model */
+#include "hsl_model.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_XINGS 32
+#define EXPECT_QUEUE 64
+#define TRAILER_FIELDS 32
+
+typedef struct {
+  int offset;
+  uint32_t word;
+} sched_t;
+
+/* Crossing under construction or in flight */
+typedef struct {
+  int used, started;
+  sched_t *lane[HM_LANES];
+  int n[HM_LANES], cap[HM_LANES];
+  hm_config_t cfg;
+  int bank, number, calibration, inserted, late, id_mismatch;
+  int restart_offset;
+  long long start_cycle;
+} xing_t;
+
+/* Expected frame */
+typedef struct {
+  int number;
+  uint32_t header;
+  int field[TRAILER_FIELDS];
+  int nstubs;
+  uint32_t *stubs;
+  int tolerant;
+  long long last_hit_cycle;
+} expect_t;
+
+/* Register mirror and carried state */
+static hm_config_t live;
+static int time_walk_enable = 1;
+static int run_enable, watchdog_enable;
+static int wd_period, wd_tolerance, wd_guard;
+static unsigned long long bank_word[2][HM_TABLE_WORDS];
+static unsigned char bank_double[2][HM_TABLE_WORDS];
+static int active_bank, swap_pending_flag;
+static int crossing_counter;
+static int calibration_pending;
+static int mask_addr, table_addr;
+static int table_staged[4];
+static int counters[0x30];
+
+static xing_t xings[MAX_XINGS];
+static expect_t queue[EXPECT_QUEUE];
+static int queue_head, queue_count;
+
+/* Output parser */
+static int parse_state; /* 0 idle, 1 stubs, 2 trailer body */
+static uint32_t frame_words[2 + HM_MAX_STUBS + HM_TRAILER_WORDS];
+static int frame_len, body_count;
+static int errors, frames_checked, latency_max, passed_max, tolerant_all;
+
+/* Scratch for one crossing */
+static hm_hit_t hit_buf[HM_LAYERS][HM_BUSES][2048];
+static hm_cluster_t cluster_buf[HM_LAYERS][HM_MAX_CLUSTERS];
+static hm_stub_t stub_buf[HM_MAX_STUBS];
+
+static int clampi(int value, int low, int high) {
+  return value < low ? low : (value > high ? high : value);
+}
+
+static int sext(int value, int bits) {
+  int sign = 1 << (bits - 1);
+  value &= (1 << bits) - 1;
+  return (value ^ sign) - sign;
+}
+
+static int sat16(int value) { return value > 65535 ? 65535 : value; }
+
+static void fail(const char *text) {
+  errors++;
+  printf("model: ERROR %s\n", text);
+  fflush(stdout);
+}
+
+unsigned int hm_hit_word(int col, int row, int toa, int tot) {
+  uint32_t word = ((uint32_t)(col & 0x1FF) << 23) | ((uint32_t)(row & 0xFF) << 15) |
+                  ((uint32_t)(toa & 0xFF) << 7) | ((uint32_t)(tot & 0x1F) << 2);
+  if (__builtin_popcount(word) & 1) word |= 2u;
+  return word;
+}
+
+uint16_t hm_crc16_bits(uint16_t crc, uint32_t value, int bits) {
+  for (int index = bits - 1; index >= 0; index--) {
+    int feedback = ((crc >> 15) ^ (value >> index)) & 1;
+    crc = (uint16_t)(crc << 1);
+    if (feedback) crc ^= 0x1021;
+  }
+  return crc;
+}
+
+/* Configuration */
+
+static void config_defaults(hm_config_t *cfg) {
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->window_length = 512;
+  cfg->idle_close = 0;
+  cfg->hit_cap = 512;
+  cfg->toa_window = 4;
+  cfg->back.bend_window = 8;
+  cfg->back.row_tolerance = 4;
+  cfg->back.dt_min = -4;
+  cfg->back.dt_shift = 0;
+  for (int edge = 0; edge < 5; edge++) cfg->back.rt_edge[edge] = 32 * edge;
+  cfg->back.default_decision = 0;
+  cfg->stub_limit = 600;
+}
+
+void hm_model_reset(int twe) {
+  for (int index = 0; index < EXPECT_QUEUE; index++) free(queue[index].stubs);
+  memset(queue, 0, sizeof(queue));
+  queue_head = queue_count = 0;
+  config_defaults(&live);
+  time_walk_enable = twe;
+  run_enable = watchdog_enable = 0;
+  wd_period = 960;
+  wd_tolerance = 16;
+  wd_guard = 32;
+  memset(bank_word, 0, sizeof(bank_word));
+  memset(bank_double, 0, sizeof(bank_double));
+  active_bank = swap_pending_flag = 0;
+  crossing_counter = 0;
+  calibration_pending = 0;
+  mask_addr = table_addr = 0;
+  memset(table_staged, 0, sizeof(table_staged));
+  memset(counters, 0, sizeof(counters));
+  parse_state = 0;
+  frame_len = body_count = 0;
+}
+
+static void counter_inc(int index) {
+  if (counters[index] < 65535) counters[index]++;
+}
+
+void hm_reg_write(int addr, int data) {
+  data &= 0xFFFF;
+  if (addr == 0x0002) {
+    run_enable = data & 1;
+    watchdog_enable = (data >> 1) & 1;
+    if (data & 4) hm_swap_request(run_enable);
+    if (data & 8) memset(counters, 0, sizeof(counters));
+  } else if (addr == 0x0010) {
+    int value = data & 0x3FF;
+    live.window_length = value == 0 ? 1 : (value > 512 ? 512 : value);
+  } else if (addr == 0x0011) {
+    live.idle_close = data & 0xFF;
+  } else if (addr == 0x0012) {
+    int value = data & 0x3FF;
+    live.hit_cap = value > 512 ? 512 : value;
+  } else if (addr == 0x0013) {
+    live.toa_window = data & 0xFF;
+  } else if (addr == 0x0014) {
+    wd_period = data;
+  } else if (addr == 0x0015) {
+    wd_tolerance = data & 0xFF;
+  } else if (addr == 0x0016) {
+    wd_guard = data & 0xFF;
+  } else if (addr == 0x0020) {
+    live.back.bend_window = data & 0xF;
+  } else if (addr == 0x0021) {
+    live.back.row_tolerance = data & 0x1FF;
+  } else if (addr == 0x0022) {
+    live.back.dt_min = sext(data, 9);
+  } else if (addr == 0x0023) {
+    live.back.dt_shift = data & 3;
+  } else if (addr >= 0x0024 && addr <= 0x0028) {
+    live.back.rt_edge[addr - 0x0024] = data & 0xFF;
+  } else if (addr >= 0x0030 && addr <= 0x0037) {
+    live.back.region_offset[addr - 0x0030] = sext(data, 5);
+  } else if (addr == 0x0038) {
+    live.back.default_decision = data & 0xF;
+  } else if (addr == 0x0039) {
+    int value = data & 0x7FF;
+    live.stub_limit = value > 1024 ? 1024 : value;
+  } else if (addr >= 0x0100 && addr <= 0x013F) {
+    if (time_walk_enable) live.timewalk[(addr >> 5) & 1][addr & 31] = data & 0xFF;
+  } else if (addr >= 0x0200 && addr <= 0x027F) {
+    live.offset[(addr >> 6) & 1][addr & 63] = sext(data, 8);
+  } else if (addr == 0x0300) {
+    mask_addr = data & 0x3FFF;
+  } else if (addr == 0x0301) {
+    live.mask[(mask_addr >> 13) & 1][(mask_addr >> 10) & 7][mask_addr & 0x3FF] = (uint16_t)data;
+    mask_addr = (mask_addr + 1) & 0x3FFF;
+  } else if (addr == 0x0400) {
+    table_addr = data & 0x7FF;
+  } else if (addr >= 0x0401 && addr <= 0x0404) {
+    table_staged[addr - 0x0401] = data;
+    if (addr == 0x0404) {
+      unsigned long long word = 0;
+      for (int half = 3; half >= 0; half--) word = (word << 16) | (unsigned)table_staged[half];
+      if (!swap_pending_flag) {
+        bank_word[active_bank ^ 1][table_addr] = word;
+        bank_double[active_bank ^ 1][table_addr] = 0;
+      } else {
+        counter_inc(0x15);
+      }
+      table_addr = (table_addr + 1) & 0x7FF;
+    }
+  }
+}
+
+/* Register value the design must read back; -1 when the model does not know it */
+int hm_reg_expect(int addr) {
+  switch (addr) {
+    case 0x0000: return 0x4842;
+    case 0x0001: return 0x0100;
+    case 0x0010: return live.window_length;
+    case 0x0011: return live.idle_close;
+    case 0x0012: return live.hit_cap;
+    case 0x0013: return live.toa_window;
+    case 0x0014: return wd_period;
+    case 0x0015: return wd_tolerance;
+    case 0x0016: return wd_guard;
+    case 0x0020: return live.back.bend_window;
+    case 0x0021: return live.back.row_tolerance;
+    case 0x0022: return live.back.dt_min & 0x1FF;
+    case 0x0023: return live.back.dt_shift;
+    case 0x0038: return live.back.default_decision;
+    case 0x0039: return live.stub_limit;
+    case 0x0400: return table_addr;
+    default: break;
+  }
+  if (addr >= 0x0024 && addr <= 0x0028) return live.back.rt_edge[addr - 0x0024];
+  if (addr >= 0x0030 && addr <= 0x0037) return live.back.region_offset[addr - 0x0030] & 0x1F;
+  if (addr >= 0x0100 && addr <= 0x013F) return live.timewalk[(addr >> 5) & 1][addr & 31];
+  if (addr >= 0x0200 && addr <= 0x027F) return live.offset[(addr >> 6) & 1][addr & 63] & 0xFF;
+  if (addr >= 0x0800 && addr < 0x0830) return counters[addr - 0x0800];
+  return -1;
+}
+
+void hm_swap_request(int running) {
+  if (!running) {
+    active_bank ^= 1;
+  } else if (swap_pending_flag) {
+    counter_inc(0x14);
+  } else {
+    swap_pending_flag = 1;
+  }
+}
+
+void hm_fcmd_calibration(void) { calibration_pending = 1; }
+
+void hm_fcmd_resync(void) { crossing_counter = 0; }
+
+void hm_fcmd_invalid(void) { counter_inc(0x10); }
+
+void hm_rej_window(int layer) { counter_inc((layer & 1) * 8); }
+
+int hm_bank_select(void) { return active_bank; }
+
+int hm_swap_pending(void) { return swap_pending_flag; }
+
+int hm_counter(void) { return crossing_counter; }
+
+void hm_table_set_double(int bank, int word, int value) {
+  bank_double[bank & 1][word & 0x7FF] = (unsigned char)value;
+}
+
+unsigned long long hm_table_word(int bank, int word) { return bank_word[bank & 1][word & 0x7FF]; }
+
+/* Crossings */
+
+int hm_xing_new(void) {
+  for (int index = 0; index < MAX_XINGS; index++) {
+    if (!xings[index].used) {
+      xing_t *xing = &xings[index];
+      for (int lane = 0; lane < HM_LANES; lane++) {
+        if (!xing->lane[lane]) {
+          xing->cap[lane] = 1024;
+          xing->lane[lane] = (sched_t *)malloc(sizeof(sched_t) * (size_t)xing->cap[lane]);
+        }
+        xing->n[lane] = 0;
+      }
+      xing->used = 1;
+      xing->started = 0;
+      xing->restart_offset = 0;
+      return index;
+    }
+  }
+  fail("no free crossing handle");
+  return 0;
+}
+
+void hm_xing_push(int handle, int lane, int offset, unsigned int word) {
+  xing_t *xing = &xings[handle];
+  if (xing->n[lane] == xing->cap[lane]) {
+    xing->cap[lane] *= 2;
+    xing->lane[lane] = (sched_t *)realloc(xing->lane[lane], sizeof(sched_t) * (size_t)xing->cap[lane]);
+  }
+  xing->lane[lane][xing->n[lane]].offset = offset;
+  xing->lane[lane][xing->n[lane]].word = word;
+  xing->n[lane]++;
+}
+
+int hm_xing_lane_count(int handle, int lane) { return xings[handle].n[lane]; }
+
+unsigned int hm_xing_lane_word(int handle, int lane, int index) {
+  return xings[handle].lane[lane][index].word;
+}
+
+int hm_xing_lane_offset(int handle, int lane, int index) {
+  return xings[handle].lane[lane][index].offset;
+}
+
+int hm_xing_total(int handle) {
+  int total = 0;
+  for (int lane = 0; lane < HM_LANES; lane++) total += xings[handle].n[lane];
+  return total;
+}
+
+/* Take the configuration set, number the crossing and attach a pending swap */
+int hm_xing_start(int handle, long long cycle, int payload, int inserted) {
+  xing_t *xing = &xings[handle];
+  int number = crossing_counter;
+  xing->id_mismatch = 0;
+  if (!inserted && (payload & 0xF) != (number & 0xF)) {
+    number = (number & 0xFFF0) | (payload & 0xF);
+    xing->id_mismatch = 1;
+    counter_inc(0x13);
+  }
+  xing->number = number;
+  crossing_counter = (number + 1) & 0xFFFF;
+  if (swap_pending_flag) {
+    active_bank ^= 1;
+    swap_pending_flag = 0;
+  }
+  xing->bank = active_bank;
+  xing->calibration = calibration_pending;
+  calibration_pending = 0;
+  xing->inserted = inserted;
+  xing->late = 0;
+  xing->cfg = live;
+  xing->start_cycle = cycle;
+  xing->started = 1;
+  if (inserted) counter_inc(0x11);
+  return number;
+}
+
+/* A real start replaced an inserted one within the guard interval */
+void hm_xing_late(int handle, int payload, int restart_offset) {
+  xing_t *xing = &xings[handle];
+  xing->late = 1;
+  xing->restart_offset = restart_offset;
+  counter_inc(0x12);
+  if ((payload & 0xF) != (xing->number & 0xF)) {
+    xing->number = (xing->number & 0xFFF0) | (payload & 0xF);
+    xing->id_mismatch = 1;
+    crossing_counter = (xing->number + 1) & 0xFFFF;
+    counter_inc(0x13);
+  }
+}
+
+/* End of the readout window, as an offset from the start */
+static int window_end(const xing_t *xing, int close_offset) {
+  const hm_config_t *cfg = &xing->cfg;
+  int end = xing->restart_offset + cfg->window_length;
+  if (close_offset >= 0 && close_offset < end) end = close_offset;
+  if (cfg->idle_close > 0) {
+    static unsigned char busy[1 << 16];
+    int first = -1, last = -1;
+    memset(busy, 0, sizeof(busy));
+    for (int lane = 0; lane < HM_LANES; lane++) {
+      for (int index = 0; index < xing->n[lane]; index++) {
+        int offset = xing->lane[lane][index].offset;
+        if (offset < 0 || offset >= (1 << 16)) continue;
+        busy[offset] = 1;
+        if (first < 0 || offset < first) first = offset;
+        if (offset > last) last = offset;
+      }
+    }
+    if (first >= 0 && first < end) {
+      int idle = 0;
+      for (int offset = first + 1; offset < end; offset++) {
+        if (offset < (1 << 16) && busy[offset]) {
+          idle = 0;
+        } else if (++idle == cfg->idle_close) {
+          end = offset + 1;
+          break;
+        }
+      }
+    }
+  }
+  return end;
+}
+
+static int compare_pixels(int col_a, int row_a, int col_b, int row_b) {
+  if (col_a != col_b) return col_a < col_b ? -1 : 1;
+  if (row_a != row_b) return row_a < row_b ? -1 : 1;
+  return 0;
+}
+
+/* Intake, masking and time correction of one lane */
+static void lane_front(const xing_t *xing, int layer, int bus, int end, hm_layer_counts_t *counts,
+                       int *nhits, int *cap_reached) {
+  const hm_config_t *cfg = &xing->cfg;
+  const sched_t *words = xing->lane[layer * HM_BUSES + bus];
+  int count = xing->n[layer * HM_BUSES + bus];
+  static int acc_col[2048], acc_row[2048], acc_toa[2048], acc_tot[2048];
+  int accepted = 0;
+
+  for (int index = 0; index < count; index++) {
+    uint32_t word = words[index].word;
+    int col = (int)(word >> 23) & 0x1FF;
+    int row = (int)(word >> 15) & 0xFF;
+    int toa = (int)(word >> 7) & 0xFF;
+    int tot = (int)(word >> 2) & 0x1F;
+    if (words[index].offset >= end) {
+      counter_inc(layer * 8 + 0);
+      continue;
+    }
+    counts->received++;
+    if (__builtin_popcount(word) & 1) {
+      counts->rej[HM_REJ_PARITY]++;
+      counter_inc(layer * 8 + 1);
+    } else if ((col >> 6) != bus) {
+      counts->rej[HM_REJ_RANGE]++;
+      counter_inc(layer * 8 + 2);
+    } else if (accepted > 0 &&
+               compare_pixels(col, row, acc_col[accepted - 1], acc_row[accepted - 1]) == 0) {
+      if (toa < acc_toa[accepted - 1]) acc_toa[accepted - 1] = toa;
+      if (tot > acc_tot[accepted - 1]) acc_tot[accepted - 1] = tot;
+      counts->rej[HM_REJ_DUPLICATE]++;
+      counter_inc(layer * 8 + 3);
+    } else if (accepted > 0 &&
+               compare_pixels(col, row, acc_col[accepted - 1], acc_row[accepted - 1]) < 0) {
+      counts->rej[HM_REJ_ORDER]++;
+      counter_inc(layer * 8 + 4);
+    } else if (accepted >= cfg->hit_cap) {
+      counts->rej[HM_REJ_CAP]++;
+      counter_inc(layer * 8 + 5);
+      *cap_reached = 1;
+    } else {
+      acc_col[accepted] = col;
+      acc_row[accepted] = row;
+      acc_toa[accepted] = toa;
+      acc_tot[accepted] = tot;
+      accepted++;
+    }
+  }
+
+  *nhits = 0;
+  for (int index = 0; index < accepted; index++) {
+    int local = acc_col[index] - HM_COLS_PER_BUS * bus;
+    int mask_word = cfg->mask[layer][bus][(local << 4) | (acc_row[index] >> 4)];
+    if ((mask_word >> (acc_row[index] & 15)) & 1) {
+      counts->masked++;
+      continue;
+    }
+    int walk = time_walk_enable ? cfg->timewalk[layer][acc_tot[index]] : 0;
+    int time = acc_toa[index] - walk - cfg->offset[layer][acc_col[index] >> 3];
+    hm_hit_t *hit = &hit_buf[layer][bus][(*nhits)++];
+    hit->col = acc_col[index];
+    hit->row = acc_row[index];
+    hit->time = clampi(time, 0, 255);
+    hit->tot = acc_tot[index];
+    counts->clustered++;
+  }
+}
+
+static void expect_push(const expect_t *expect) {
+  if (queue_count == EXPECT_QUEUE) {
+    fail("expected-frame queue overflow");
+    return;
+  }
+  expect_t *slot = &queue[(queue_head + queue_count) % EXPECT_QUEUE];
+  free(slot->stubs);
+  *slot = *expect;
+  queue_count++;
+}
+
+/* Run the crossing through the chain and queue its expected frame */
+void hm_xing_close(int handle, int close_offset, int resync) {
+  xing_t *xing = &xings[handle];
+  expect_t expect;
+  hm_layer_counts_t counts[HM_LAYERS];
+  int nclusters[HM_LAYERS];
+  hm_cluster_stats_t cstats[HM_LAYERS];
+  hm_pair_stats_t pstats;
+  int cap_reached = 0;
+  int end;
+  long long last_hit = -1;
+
+  if (!xing->started) {
+    fail("crossing closed before it started");
+    return;
+  }
+  memset(&expect, 0, sizeof(expect));
+  memset(counts, 0, sizeof(counts));
+  end = window_end(xing, close_offset);
+
+  for (int lane = 0; lane < HM_LANES; lane++) {
+    for (int index = 0; index < xing->n[lane]; index++) {
+      if (xing->lane[lane][index].offset < end && xing->lane[lane][index].offset > last_hit) {
+        last_hit = xing->lane[lane][index].offset;
+      }
+    }
+  }
+
+  for (int layer = 0; layer < HM_LAYERS; layer++) {
+    const hm_hit_t *hits[HM_BUSES];
+    int nhits[HM_BUSES];
+    for (int bus = 0; bus < HM_BUSES; bus++) {
+      lane_front(xing, layer, bus, end, &counts[layer], &nhits[bus], &cap_reached);
+      hits[bus] = hit_buf[layer][bus];
+    }
+    memset(&cstats[layer], 0, sizeof(cstats[layer]));
+    nclusters[layer] = hm_cluster_layer(hits, nhits, xing->cfg.toa_window, cluster_buf[layer],
+                                        HM_MAX_CLUSTERS, &cstats[layer]);
+  }
+
+  memset(&pstats, 0, sizeof(pstats));
+  int passed = hm_correlate(cluster_buf[0], nclusters[0], cluster_buf[1], nclusters[1],
+                            &xing->cfg.back, bank_word[xing->bank], bank_double[xing->bank],
+                            stub_buf, HM_MAX_STUBS, &pstats);
+  if (pstats.stubs_passed != passed) passed = pstats.stubs_passed;
+  int kept_limit = xing->cfg.stub_limit < HM_BUFFER_STUBS ? xing->cfg.stub_limit : HM_BUFFER_STUBS;
+  int emitted = passed < kept_limit ? passed : kept_limit;
+  int truncated = passed - emitted;
+  int stored = passed < HM_MAX_STUBS ? passed : HM_MAX_STUBS;
+
+  expect.number = xing->number;
+  expect.header = (1u << 28) | ((uint32_t)xing->bank << 21) | ((uint32_t)xing->calibration << 20) |
+                  ((uint32_t)(resync != 0) << 19) | ((uint32_t)xing->inserted << 18) |
+                  ((uint32_t)xing->late << 17) | ((uint32_t)xing->id_mismatch << 16) |
+                  (uint32_t)(xing->number & 0xFFFF);
+  for (int layer = 0; layer < HM_LAYERS; layer++) {
+    int base = (1 - layer) * 8;
+    expect.field[base + 0] = counts[layer].received;
+    expect.field[base + 1] = counts[layer].clustered;
+    expect.field[base + 2] = counts[layer].masked;
+    for (int cause = 0; cause < HM_REJ_CAUSES; cause++) {
+      expect.field[base + 3 + cause] = counts[layer].rej[cause];
+    }
+  }
+  expect.field[16] = cstats[1].clusters;
+  expect.field[17] = cstats[0].clusters;
+  expect.field[18] = cstats[0].fragments_merged + cstats[1].fragments_merged;
+  expect.field[19] = cstats[0].wide_clusters + cstats[1].wide_clusters;
+  expect.field[20] = cstats[0].table_full_clusters + cstats[1].table_full_clusters;
+  expect.field[21] = pstats.clusters_discarded;
+  expect.field[22] = pstats.store_region_full;
+  expect.field[23] = 0;
+  expect.field[24] = pstats.window_dropped;
+  expect.field[25] = 0;
+  expect.field[26] = passed;
+  expect.field[27] = emitted;
+  expect.field[28] = truncated;
+  expect.field[29] = pstats.table_double;
+  int flags = 0;
+  if (truncated) flags |= HM_FLAG_STUB_TRUNCATED;
+  if (pstats.table_double) flags |= HM_FLAG_TABLE_DOUBLE;
+  if (pstats.window_dropped) flags |= HM_FLAG_WINDOW_OVERFLOW;
+  if (pstats.store_region_full) flags |= HM_FLAG_STORE_REGION_FULL;
+  if (expect.field[20]) flags |= HM_FLAG_CLUSTER_TABLE_FULL;
+  if (cap_reached) flags |= HM_FLAG_HIT_CAP_REACHED;
+  expect.field[30] = flags;
+  for (int index = 0; index < 31; index++) expect.field[index] = sat16(expect.field[index]);
+  expect.nstubs = stored;
+  expect.stubs = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(stored + 1));
+  for (int index = 0; index < stored; index++) expect.stubs[index] = stub_buf[index].word;
+  expect.tolerant = pstats.capacity_limited || tolerant_all;
+  expect.last_hit_cycle = last_hit >= 0 ? xing->start_cycle + last_hit : xing->start_cycle;
+  if (passed > passed_max) passed_max = passed;
+  expect_push(&expect);
+
+  printf("model: crossing %d closed at offset %d: received %d/%d clustered %d/%d clusters %d/%d "
+         "passed %d%s\n",
+         xing->number, end, counts[0].received, counts[1].received, counts[0].clustered,
+         counts[1].clustered, cstats[0].clusters, cstats[1].clusters, passed,
+         expect.tolerant ? " (capacity limited)" : "");
+  fflush(stdout);
+  xing->used = 0;
+  xing->started = 0;
+}
+
+/* Drop a crossing that never started; its words count as out of window while running */
+void hm_xing_discard(int handle, int running) {
+  xing_t *xing = &xings[handle];
+  if (running) {
+    for (int lane = 0; lane < HM_LANES; lane++) {
+      for (int index = 0; index < xing->n[lane]; index++) counter_inc((lane / HM_BUSES) * 8);
+    }
+  }
+  xing->used = 0;
+  xing->started = 0;
+}
+
+/* Output checking */
+
+static const char *field_names[TRAILER_FIELDS] = {
+    "L1 received", "L1 clustered", "L1 masked", "L1 rej_parity", "L1 rej_range",
+    "L1 rej_duplicate", "L1 rej_order", "L1 rej_cap", "L0 received", "L0 clustered",
+    "L0 masked", "L0 rej_parity", "L0 rej_range", "L0 rej_duplicate", "L0 rej_order",
+    "L0 rej_cap", "L1 clusters", "L0 clusters", "fragments_merged", "wide_clusters",
+    "table_full_clusters", "clusters_discarded", "store_region_full", "store_double",
+    "window_dropped", "bottoms_unprocessed", "stubs_passed", "stubs_emitted",
+    "stubs_truncated", "table_double", "flags", "crc"};
+
+static int cmp_u32(const void *a, const void *b) {
+  uint32_t x = *(const uint32_t *)a, y = *(const uint32_t *)b;
+  return x < y ? -1 : (x > y ? 1 : 0);
+}
+
+/* Every received stub must be in the expected multiset */
+static int stubs_subset(const uint32_t *seen, int nseen, const uint32_t *expected, int nexpected) {
+  uint32_t *a = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(nseen + 1));
+  uint32_t *b = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(nexpected + 1));
+  int missing = 0;
+  memcpy(a, seen, sizeof(uint32_t) * (size_t)nseen);
+  memcpy(b, expected, sizeof(uint32_t) * (size_t)nexpected);
+  qsort(a, (size_t)nseen, sizeof(uint32_t), cmp_u32);
+  qsort(b, (size_t)nexpected, sizeof(uint32_t), cmp_u32);
+  int j = 0;
+  for (int i = 0; i < nseen; i++) {
+    while (j < nexpected && b[j] < a[i]) j++;
+    if (j < nexpected && b[j] == a[i]) {
+      j++;
+    } else {
+      if (missing < 8) printf("model:   unexpected stub 0x%08x\n", a[i]);
+      missing++;
+    }
+  }
+  free(a);
+  free(b);
+  return missing;
+}
+
+static void check_frame(long long cycle) {
+  int nstubs = frame_len - 1 - 1 - HM_TRAILER_WORDS;
+  const uint32_t *stubs = &frame_words[1];
+  const uint32_t *body = &frame_words[frame_len - HM_TRAILER_WORDS];
+  uint32_t trailer_header = frame_words[frame_len - HM_TRAILER_WORDS - 1];
+  int field[TRAILER_FIELDS];
+  int before = errors;
+  char text[256];
+
+  for (int index = 0; index < HM_TRAILER_WORDS; index++) {
+    field[2 * index] = (int)(body[index] >> 16);
+    field[2 * index + 1] = (int)(body[index] & 0xFFFF);
+  }
+
+  /* Check the frame on its own */
+  uint16_t crc = 0xFFFF;
+  for (int index = 0; index < frame_len - 1; index++) crc = hm_crc16_bits(crc, frame_words[index], 32);
+  crc = hm_crc16_bits(crc, frame_words[frame_len - 1] >> 16, 16);
+  if (crc != field[31]) {
+    snprintf(text, sizeof(text), "frame %u: CRC 0x%04x, computed 0x%04x", frame_words[0] & 0xFFFF,
+             field[31], crc);
+    fail(text);
+  }
+  if ((trailer_header & 0xFFFF) != (frame_words[0] & 0xFFFF) || (trailer_header >> 16) != 0x2000) {
+    snprintf(text, sizeof(text), "trailer header 0x%08x does not match header 0x%08x",
+             trailer_header, frame_words[0]);
+    fail(text);
+  }
+  for (int layer = 0; layer < 2; layer++) {
+    int sum = 0;
+    for (int index = 1; index < 8; index++) sum += field[layer * 8 + index];
+    if (sum != field[layer * 8]) {
+      snprintf(text, sizeof(text), "frame %u: layer field group %d received %d, accounted %d",
+               frame_words[0] & 0xFFFF, layer, field[layer * 8], sum);
+      fail(text);
+    }
+  }
+  if (field[27] + field[28] != field[26]) {
+    snprintf(text, sizeof(text), "frame %u: emitted %d + truncated %d != passed %d",
+             frame_words[0] & 0xFFFF, field[27], field[28], field[26]);
+    fail(text);
+  }
+  if (field[27] != nstubs) {
+    snprintf(text, sizeof(text), "frame %u: emitted %d but %d stub words",
+             frame_words[0] & 0xFFFF, field[27], nstubs);
+    fail(text);
+  }
+
+  /* Compare with the model */
+  if (queue_count == 0) {
+    snprintf(text, sizeof(text), "unexpected frame 0x%08x", frame_words[0]);
+    fail(text);
+    return;
+  }
+  expect_t *expect = &queue[queue_head];
+  queue_head = (queue_head + 1) % EXPECT_QUEUE;
+  queue_count--;
+  frames_checked++;
+
+  if (frame_words[0] != expect->header) {
+    snprintf(text, sizeof(text), "frame header 0x%08x, expected 0x%08x", frame_words[0],
+             expect->header);
+    fail(text);
+  }
+  int tolerant = expect->tolerant;
+  int truncating = expect->field[28] > 0;
+  for (int index = 0; index < 31; index++) {
+    int got = field[index], want = expect->field[index];
+    int loose = 0;
+    if (tolerant && (index == 22 || index == 24 || index == 26 || index == 27 || index == 28 ||
+                     index == 29)) {
+      loose = 1;
+    }
+    if (index == 30) {
+      int free_bits = tolerant ? (HM_FLAG_WINDOW_OVERFLOW | HM_FLAG_STORE_REGION_FULL |
+                                  HM_FLAG_STUB_TRUNCATED | HM_FLAG_TABLE_DOUBLE)
+                               : 0;
+      got &= ~free_bits;
+      want &= ~free_bits;
+    }
+    if (!loose && got != want) {
+      snprintf(text, sizeof(text), "frame %d: trailer %s = %d, expected %d", expect->number,
+               field_names[index], got, want);
+      fail(text);
+    }
+  }
+  if (tolerant || truncating) {
+    int missing = stubs_subset(stubs, nstubs, expect->stubs, expect->nstubs);
+    if (missing) {
+      snprintf(text, sizeof(text), "frame %d: %d stubs not in the model's passed set",
+               expect->number, missing);
+      fail(text);
+    }
+  } else {
+    int missing = stubs_subset(stubs, nstubs, expect->stubs, expect->nstubs);
+    int lost = stubs_subset(expect->stubs, expect->nstubs, stubs, nstubs);
+    if (missing || lost || nstubs != expect->nstubs) {
+      snprintf(text, sizeof(text), "frame %d: %d stubs, expected %d (%d unexpected, %d missing)",
+               expect->number, nstubs, expect->nstubs, missing, lost);
+      fail(text);
+    }
+  }
+  int latency = (int)(cycle - expect->last_hit_cycle);
+  if (field[26] <= 512 && latency > latency_max) latency_max = latency;
+  printf("model: frame %d checked: %d stubs, latency %d cycles%s\n", expect->number, nstubs,
+         latency, errors == before ? "" : ", MISMATCH");
+  fflush(stdout);
+  counter_inc(0x17);
+  free(expect->stubs);
+  expect->stubs = NULL;
+}
+
+/* Feed one output word; returns the errors found with it */
+int hm_out_word(long long cycle, unsigned int data, int ctrl) {
+  int before = errors;
+  char text[160];
+  switch (parse_state) {
+    case 0:
+      if (ctrl && data == HM_IDLE_WORD) break;
+      if (ctrl && (data >> 28) == 1) {
+        if (((data >> 24) & 0xF) != 0) {
+          snprintf(text, sizeof(text), "header 0x%08x has frame type %u", data, (data >> 24) & 0xF);
+          fail(text);
+        }
+        frame_len = 0;
+        frame_words[frame_len++] = data;
+        parse_state = 1;
+      } else {
+        snprintf(text, sizeof(text), "cycle %lld: word 0x%08x ctrl %d outside a frame", cycle,
+                 data, ctrl);
+        fail(text);
+      }
+      break;
+    case 1:
+      if (!ctrl) {
+        if (frame_len < 1 + HM_MAX_STUBS) {
+          frame_words[frame_len++] = data;
+        } else {
+          fail("frame longer than the model can hold");
+          parse_state = 0;
+        }
+      } else if ((data >> 28) == 2) {
+        frame_words[frame_len++] = data;
+        body_count = 0;
+        parse_state = 2;
+      } else {
+        snprintf(text, sizeof(text), "cycle %lld: control word 0x%08x inside a frame", cycle, data);
+        fail(text);
+        parse_state = (data >> 28) == 1 ? 1 : 0;
+        frame_len = 0;
+        if (parse_state) frame_words[frame_len++] = data;
+      }
+      break;
+    default:
+      if (ctrl) {
+        snprintf(text, sizeof(text), "cycle %lld: control word 0x%08x in a trailer body", cycle,
+                 data);
+        fail(text);
+        parse_state = 0;
+        break;
+      }
+      frame_words[frame_len++] = data;
+      if (++body_count == HM_TRAILER_WORDS) {
+        check_frame(cycle);
+        parse_state = 0;
+      }
+      break;
+  }
+  return errors - before;
+}
+
+int hm_frames_pending(void) { return queue_count; }
+
+int hm_frames_checked(void) { return frames_checked; }
+
+int hm_errors(void) { return errors; }
+
+int hm_latency_max(void) { return latency_max; }
+
+int hm_passed_max(void) { return passed_max; }
+
+int hm_expected_rej_total(int layer, int cause) { return counters[layer * 8 + cause]; }
+
+void hm_set_tolerant(int on) { tolerant_all = on; }
+
+void hm_note(const char *text) {
+  printf("model: %s\n", text);
+  fflush(stdout);
+}
+
+/* Frame the model expects next, stubs in model order; returns its length */
+int hm_expected_frame(unsigned int *words, int max_words) {
+  if (queue_count == 0) return 0;
+  const expect_t *expect = &queue[queue_head];
+  int emitted = expect->field[27];
+  int length = 0;
+  if (max_words < emitted + 2 + HM_TRAILER_WORDS) return -1;
+  words[length++] = expect->header;
+  for (int index = 0; index < emitted && index < expect->nstubs; index++) {
+    words[length++] = expect->stubs[index];
+  }
+  words[length++] = (2u << 28) | (uint32_t)(expect->number & 0xFFFF);
+  uint16_t crc = 0xFFFF;
+  for (int index = 0; index < length; index++) crc = hm_crc16_bits(crc, words[index], 32);
+  for (int index = 0; index < HM_TRAILER_WORDS; index++) {
+    uint32_t word = ((uint32_t)expect->field[2 * index] << 16);
+    if (index < HM_TRAILER_WORDS - 1) {
+      word |= (uint32_t)expect->field[2 * index + 1];
+      crc = hm_crc16_bits(crc, word, 32);
+    } else {
+      crc = hm_crc16_bits(crc, word >> 16, 16);
+      word |= crc;
+    }
+    words[length++] = word;
+  }
+  return length;
+}

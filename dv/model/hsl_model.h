@@ -1,0 +1,120 @@
+/* Crossing-level reference model */
+#ifndef HSL_MODEL_H
+#define HSL_MODEL_H
+
+#include <stdint.h>
+
+#include "hsl_model_cluster.h"
+#include "hsl_model_pair.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define HM_LAYERS 2
+#define HM_LANES 16
+#define HM_MASK_WORDS 1024
+#define HM_BUFFER_STUBS 1024
+#define HM_TRAILER_WORDS 16
+#define HM_MAX_STUBS 8192
+#define HM_MAX_CLUSTERS 16384
+#define HM_IDLE_WORD 0xBCBCBCBCu
+
+/* Reject causes inside the window, in trailer order */
+enum { HM_REJ_PARITY, HM_REJ_RANGE, HM_REJ_DUPLICATE, HM_REJ_ORDER, HM_REJ_CAP, HM_REJ_CAUSES };
+
+/* Trailer flag bits */
+#define HM_FLAG_STUB_BUFFER_DOUBLE (1 << 15)
+#define HM_FLAG_MASK_DOUBLE (1 << 14)
+#define HM_FLAG_STUB_TRUNCATED (1 << 13)
+#define HM_FLAG_TABLE_DOUBLE (1 << 12)
+#define HM_FLAG_CORRELATION_ABORTED (1 << 11)
+#define HM_FLAG_WINDOW_OVERFLOW (1 << 10)
+#define HM_FLAG_STORE_DOUBLE (1 << 9)
+#define HM_FLAG_STORE_REGION_FULL (1 << 8)
+#define HM_FLAG_CLUSTER_TABLE_FULL (1 << 7)
+#define HM_FLAG_HIT_CAP_REACHED (1 << 6)
+
+/* Register-visible configuration, taken as a set at each crossing start */
+typedef struct {
+  int window_length, idle_close, hit_cap, toa_window;
+  hm_back_cfg_t back;
+  int stub_limit;
+  int timewalk[HM_LAYERS][32];
+  int offset[HM_LAYERS][64];
+  uint16_t mask[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
+} hm_config_t;
+
+/* Per-layer accounting of one crossing */
+typedef struct {
+  int received, clustered, masked, rej[HM_REJ_CAUSES];
+} hm_layer_counts_t;
+
+/* Configuration and carried state */
+void hm_model_reset(int time_walk_enable);
+void hm_reg_write(int addr, int data);
+int hm_reg_expect(int addr);
+void hm_swap_request(int running);
+void hm_fcmd_calibration(void);
+void hm_fcmd_resync(void);
+void hm_fcmd_invalid(void);
+void hm_rej_window(int layer);
+int hm_bank_select(void);
+int hm_swap_pending(void);
+void hm_table_set_double(int bank, int word, int value);
+unsigned long long hm_table_word(int bank, int word);
+int hm_counter(void);
+
+/* Crossings: build, start, close */
+int hm_xing_new(void);
+void hm_xing_push(int handle, int lane, int offset, unsigned int word);
+int hm_xing_lane_count(int handle, int lane);
+unsigned int hm_xing_lane_word(int handle, int lane, int index);
+int hm_xing_lane_offset(int handle, int lane, int index);
+int hm_xing_total(int handle);
+int hm_xing_start(int handle, long long cycle, int payload, int inserted);
+void hm_xing_late(int handle, int payload, int restart_offset);
+void hm_xing_close(int handle, int close_offset, int resync);
+void hm_xing_discard(int handle, int running);
+
+/* Output checking */
+int hm_out_word(long long cycle, unsigned int data, int ctrl);
+int hm_expected_frame(unsigned int *words, int max_words);
+int hm_frames_pending(void);
+int hm_frames_checked(void);
+int hm_errors(void);
+int hm_latency_max(void);
+int hm_passed_max(void);
+int hm_expected_rej_total(int layer, int cause);
+void hm_set_tolerant(int on);
+void hm_note(const char *text);
+
+/* Frame helpers */
+uint16_t hm_crc16_bits(uint16_t crc, uint32_t value, int bits);
+unsigned int hm_hit_word(int col, int row, int toa, int tot);
+
+/* SECDED of the model, written from the general Hamming construction */
+int hm_secded_check_bits(int data_bits);
+unsigned int hm_secded_encode(unsigned long long data, int data_bits);
+int hm_secded_decode(unsigned long long data, unsigned int check, int data_bits,
+                     unsigned long long *corrected);
+int hm_secded_selftest(int data_bits, int seed);
+
+/* Generator */
+void hm_gen_seed(int seed);
+void hm_gen_clear(void);
+void hm_gen_pixel(int layer, int col, int row, int toa, int tot);
+void hm_gen_pairs(int count, int col_low, int col_high, int second);
+int hm_gen_crossing(int handle, int signals, int out_of_time, int steep, int wide, int noise,
+                    int fill_per_bus, int spread);
+int hm_gen_table(int bend_max);
+int hm_gen_table_count(void);
+int hm_gen_table_address(int index);
+unsigned int hm_gen_table_half(int index, int half);
+int hm_gen_random(int range);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

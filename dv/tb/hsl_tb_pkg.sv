@@ -1,0 +1,153 @@
+// Top-level testbench support
+
+`timescale 1ns / 1ps
+
+package hsl_tb_pkg;
+
+  // Reference model
+  import "DPI-C" function void hm_model_reset(input int time_walk_enable);
+  import "DPI-C" function void hm_reg_write(input int addr, input int data);
+  import "DPI-C" function int hm_reg_expect(input int addr);
+  import "DPI-C" function void hm_swap_request(input int running);
+  import "DPI-C" function void hm_fcmd_calibration();
+  import "DPI-C" function void hm_fcmd_resync();
+  import "DPI-C" function void hm_fcmd_invalid();
+  import "DPI-C" function void hm_rej_window(input int layer);
+  import "DPI-C" function int hm_bank_select();
+  import "DPI-C" function int hm_swap_pending();
+  import "DPI-C" function void hm_table_set_double(input int bank, input int word, input int value);
+  import "DPI-C" function longint unsigned hm_table_word(input int bank, input int word);
+  import "DPI-C" function int hm_counter();
+
+  import "DPI-C" function int hm_xing_new();
+  import "DPI-C" function void hm_xing_push(input int handle, input int lane, input int offset,
+                                            input int unsigned word);
+  import "DPI-C" function int hm_xing_lane_count(input int handle, input int lane);
+  import "DPI-C" function int unsigned hm_xing_lane_word(input int handle, input int lane,
+                                                         input int index);
+  import "DPI-C" function int hm_xing_lane_offset(input int handle, input int lane,
+                                                  input int index);
+  import "DPI-C" function int hm_xing_total(input int handle);
+  import "DPI-C" function int hm_xing_start(input int handle, input longint cycle,
+                                            input int payload, input int inserted);
+  import "DPI-C" function void hm_xing_late(input int handle, input int payload,
+                                            input int restart_offset);
+  import "DPI-C" function void hm_xing_close(input int handle, input int close_offset,
+                                             input int resync);
+  import "DPI-C" function void hm_xing_discard(input int handle, input int running);
+
+  import "DPI-C" function int hm_out_word(input longint cycle, input int unsigned data,
+                                          input int ctrl);
+  import "DPI-C" function int hm_frames_pending();
+  import "DPI-C" function int hm_frames_checked();
+  import "DPI-C" function int hm_errors();
+  import "DPI-C" function int hm_latency_max();
+  import "DPI-C" function int hm_passed_max();
+  import "DPI-C" function int hm_expected_rej_total(input int layer, input int cause);
+  import "DPI-C" function void hm_set_tolerant(input int on);
+  import "DPI-C" function void hm_note(input string text);
+
+  import "DPI-C" function int unsigned hm_hit_word(input int col, input int row, input int toa,
+                                                   input int tot);
+  import "DPI-C" function int hm_secded_check_bits(input int data_bits);
+  import "DPI-C" function int hm_secded_selftest(input int data_bits, input int seed);
+
+  // Generator
+  import "DPI-C" function void hm_gen_seed(input int seed);
+  import "DPI-C" function void hm_gen_clear();
+  import "DPI-C" function void hm_gen_pixel(input int layer, input int col, input int row,
+                                            input int toa, input int tot);
+  import "DPI-C" function void hm_gen_pairs(input int count, input int col_low, input int col_high,
+                                            input int second);
+  import "DPI-C" function int hm_gen_crossing(input int handle, input int signals,
+                                              input int out_of_time, input int steep,
+                                              input int wide, input int noise,
+                                              input int fill_per_bus, input int spread);
+  import "DPI-C" function int hm_gen_table(input int bend_max);
+  import "DPI-C" function int hm_gen_table_count();
+  import "DPI-C" function int hm_gen_table_address(input int index);
+  import "DPI-C" function int unsigned hm_gen_table_half(input int index, input int half);
+  import "DPI-C" function int hm_gen_random(input int range);
+
+  // Fast-command words
+  localparam logic [2:0] FcmdNop = 3'b000;
+  localparam logic [2:0] FcmdStart = 3'b011;
+  localparam logic [2:0] FcmdResync = 3'b101;
+  localparam logic [2:0] FcmdCal = 3'b110;
+  localparam logic [2:0] FcmdSwap = 3'b111;
+
+  function automatic logic [7:0] fcmd_word(input logic [2:0] cmd_type, input logic [3:0] payload);
+    logic [6:0] body;
+    body = {cmd_type, payload};
+    return {body, ^body};
+  endfunction
+
+  // Register addresses
+  localparam int RegChipId = 'h0000;
+  localparam int RegVersion = 'h0001;
+  localparam int RegControl = 'h0002;
+  localparam int RegStatus = 'h0003;
+  localparam int RegOptions = 'h0004;
+  localparam int RegWindowLength = 'h0010;
+  localparam int RegIdleClose = 'h0011;
+  localparam int RegHitCap = 'h0012;
+  localparam int RegToaWindow = 'h0013;
+  localparam int RegWdPeriod = 'h0014;
+  localparam int RegWdTolerance = 'h0015;
+  localparam int RegWdGuard = 'h0016;
+  localparam int RegBendWindow = 'h0020;
+  localparam int RegRowTolerance = 'h0021;
+  localparam int RegDtMin = 'h0022;
+  localparam int RegDtShift = 'h0023;
+  localparam int RegRtEdge0 = 'h0024;
+  localparam int RegRegionOffset0 = 'h0030;
+  localparam int RegDefaultDecision = 'h0038;
+  localparam int RegStubLimit = 'h0039;
+  localparam int RegTimewalk0 = 'h0100;
+  localparam int RegOffset0 = 'h0200;
+  localparam int RegMaskAddr = 'h0300;
+  localparam int RegMaskData = 'h0301;
+  localparam int RegMaskCmd = 'h0302;
+  localparam int RegTableAddr = 'h0400;
+  localparam int RegTableData0 = 'h0401;
+  localparam int RegCntRej0 = 'h0800;
+  localparam int RegCntRej1 = 'h0808;
+  localparam int RegCntFcmdInvalid = 'h0810;
+  localparam int RegCntWatchdog = 'h0811;
+  localparam int RegCntLateStart = 'h0812;
+  localparam int RegCntIdMismatch = 'h0813;
+  localparam int RegCntSwapIgnored = 'h0814;
+  localparam int RegCntShadowRefused = 'h0815;
+  localparam int RegCntSeu = 'h0816;
+  localparam int RegCntFrames = 'h0817;
+  localparam int RegCntTableSingle = 'h0824;
+  localparam int RegCntTableDouble = 'h0825;
+
+  // Control and status bits
+  localparam int ControlRunEnable = 0;
+  localparam int ControlWatchdogEnable = 1;
+  localparam int ControlSwapRequest = 2;
+  localparam int ControlClearCounters = 3;
+  localparam int StatusInitDone = 0;
+  localparam int StatusRunning = 1;
+  localparam int StatusSwapPending = 2;
+  localparam int StatusBankSelect = 3;
+  localparam int StatusMaskBusy = 4;
+  localparam int StatusShadowRefused = 6;
+  localparam int StatusMaskRefused = 7;
+
+  // Upset injection: every bound injector registers here at time zero
+  int seu_registered = 0;
+  int seu_target = -1;
+  int seu_copy = 0;
+  int seu_bit = 0;
+  int seu_done = 0;
+  string seu_last_path;
+  event seu_fire;
+
+  function automatic int seu_register();
+    seu_register = seu_registered;
+    seu_registered++;
+  endfunction
+
+endpackage

@@ -1,0 +1,9 @@
++incdir+dv/tb
+dv/tb/hsl_tb_pkg.sv
+dv/tb/hsl_seu_injector.sv
+dv/tb/tb.sv
+dv/model/hsl_model.c
+dv/model/hsl_model_secded.c
+dv/model/hsl_gen.c
+dv/model/hsl_model_cluster.c
+dv/model/hsl_model_pair.c

@@ -1,0 +1,712 @@
+// Top-level test cases, included in module tb
+
+  // Crafted words
+
+  function automatic int lane_of(input int layer, input int col);
+    return layer * BusesPerLayer + (col / 64) % BusesPerLayer;
+  endfunction
+
+  function automatic void push_hit(input int handle, input int layer, input int offset,
+                                   input int col, input int row, input int toa, input int tot);
+    hm_xing_push(handle, lane_of(layer, col), offset, hm_hit_word(col, row, toa, tot));
+  endfunction
+
+  function automatic int gen_keep(input int handle, input int signals, input int out_of_time,
+                                  input int steep, input int wide, input int noise,
+                                  input int fill = 0, input int spread = 500);
+    return hm_gen_crossing(handle, signals, out_of_time, steep, wide, noise, fill, spread);
+  endfunction
+
+  task automatic send_fcmds(input logic [7:0] words[$], input bit counted);
+    foreach (words[index]) begin
+      @(posedge clk);
+      fast_cmd <= words[index];
+      if (counted && model_running) hm_fcmd_invalid();
+    end
+    @(posedge clk);
+    fast_cmd <= fcmd_word(FcmdNop, 4'd0);
+  endtask
+
+  task automatic burst_write(input int addr, input int data[$]);
+    bit acked;
+    i2c_write(addr, data, acked);
+    if (!acked) fail($sformatf("I2C write to 0x%04h not acknowledged", addr));
+  endtask
+
+  task automatic mask_write(input int layer, input int bus, input int word, input int data);
+    reg_write(RegMaskAddr, (layer << 13) | (bus << 10) | word);
+    reg_write(RegMaskData, data);
+  endtask
+
+  task automatic mask_check(input int layer, input int bus, input int word, input int data);
+    reg_write(RegMaskAddr, (layer << 13) | (bus << 10) | word);
+    reg_write(RegMaskCmd, 1);
+    wait_status_bit(StatusMaskBusy, 1'b0);
+    reg_check(RegMaskData, data, $sformatf("mask word %0d of layer %0d bus %0d", word, layer, bus));
+  endtask
+
+  task automatic check_latency(input int limit);
+    $display("tb: latency from last hit to the end of the trailer: %0d cycles (limit %0d)",
+             hm_latency_max(), limit);
+    if (hm_latency_max() > limit) fail($sformatf("latency %0d over %0d", hm_latency_max(), limit));
+  endtask
+
+  // Reset, start-up and traffic seen_before run enable
+  task automatic test_startup();
+    int handle;
+    int saved_half;
+    xing_opts_t opts;
+    logic [7:0] invalid[$];
+
+    saved_half = i2c_half;
+    i2c_half = 120;
+    apply_reset();
+    $display("tb: I2C read in the first cycle after reset release, 400 kHz");
+    i2c_start_now = 1'b1;
+    reg_check(RegChipId, 'h4842, "CHIP_ID");
+    reg_check(RegVersion, 'h0100, "VERSION");
+    i2c_half = saved_half;
+    reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    reg_check_model(RegWindowLength, "WINDOW_LENGTH");
+    reg_check_model(RegIdleClose, "IDLE_CLOSE");
+    reg_check_model(RegHitCap, "HIT_CAP");
+    reg_check_model(RegToaWindow, "TOA_WINDOW");
+    reg_check_model(RegWdPeriod, "WD_PERIOD");
+    reg_check_model(RegWdTolerance, "WD_TOLERANCE");
+    reg_check_model(RegWdGuard, "WD_GUARD");
+    reg_check_model(RegBendWindow, "BEND_WINDOW");
+    reg_check_model(RegRowTolerance, "ROW_TOLERANCE");
+    reg_check_model(RegDtMin, "DT_MIN");
+    reg_check_model(RegDtShift, "DT_SHIFT");
+    for (int index = 0; index < 5; index++) reg_check_model(RegRtEdge0 + index, "RT_EDGE");
+    reg_check_model(RegStubLimit, "STUB_LIMIT");
+
+    wait_status_bit(StatusInitDone, 1'b1);
+    $display("tb: init done %0d cycles after reset release", cycle - reset_release_cycle);
+    reg_check(RegStatus, 1, "STATUS after init");
+
+    $display("tb: register write and readback");
+    reg_write(RegToaWindow, 5);
+    reg_check_model(RegToaWindow, "TOA_WINDOW");
+    reg_write(RegToaWindow, 4);
+    reg_write(RegTimewalk0 + 3, 7);
+    reg_check_model(RegTimewalk0 + 3, "TIMEWALK0[3]");
+    reg_write(RegTimewalk0 + 3, 0);
+    reg_write(RegOffset0 + 64 + 5, 'hFE);
+    reg_check_model(RegOffset0 + 64 + 5, "OFFSET1[5]");
+    reg_write(RegOffset0 + 64 + 5, 0);
+
+    $display("tb: traffic and fast commands seen_before run enable are ignored");
+    handle = gen_crossing(40, 10, 10, 4, 100);
+    opts = xing_defaults(640);
+    opts.model = 1'b0;
+    opts.invalid_at = 300;
+    opts.invalid_word = 8'h01;
+    opts.cal_at = 200;
+    run_crossing(handle, opts);
+    hm_xing_discard(handle, 0);
+    invalid = {8'h01, 8'h80, 8'hA1};
+    send_fcmds(invalid, 1'b1);
+    idle_cycles(100, 2);
+    check_reject_counters();
+    reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+
+    $display("tb: load the table, swap while stopped, run");
+    load_table(table_bends);
+    set_control(1'b0, 1'b0, 1'b1);
+    reg_check(RegStatus, 1 | (1 << StatusBankSelect), "STATUS after swap");
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+    run_random(3);
+    drain();
+    check_reject_counters();
+    reg_check_model(RegCntFrames, "CNT_FRAMES");
+  endtask
+
+  // Each intake reject cause, with trailer and register counts
+  task automatic test_rejects();
+    int handle;
+    int offset;
+
+    bring_up();
+    reg_write(RegHitCap, 10);
+
+    handle = hm_xing_new();
+    // layer 0 bus 0: parity, range, duplicate, order
+    push_hit(handle, 0, 0, 5, 10, 30, 4);
+    push_hit(handle, 0, 1, 5, 11, 31, 4);
+    hm_xing_push(handle, 0, 2, hm_hit_word(6, 0, 30, 4) ^ 32'h1);
+    hm_xing_push(handle, 0, 3, hm_hit_word(70, 0, 30, 4));
+    push_hit(handle, 0, 4, 5, 11, 29, 9);
+    push_hit(handle, 0, 5, 4, 3, 30, 4);
+    push_hit(handle, 0, 6, 5, 11, 33, 2);
+    push_hit(handle, 0, 7, 7, 0, 30, 4);
+    hm_xing_push(handle, 0, 9, hm_hit_word(7, 1, 30, 4) ^ 32'h8000_0000);
+    push_hit(handle, 0, 10, 7, 1, 30, 4);
+    // layer 1 bus 3: fifteen words against a cap of ten, a duplicate after the cap
+    offset = 0;
+    for (int col = 192; col < 202; col++) begin
+      push_hit(handle, 1, offset, col, 5, 40, 6);
+      offset++;
+    end
+    push_hit(handle, 1, offset, 201, 5, 38, 7);
+    offset++;
+    for (int col = 202; col < 207; col++) begin
+      push_hit(handle, 1, offset, col, 5, 40, 6);
+      offset++;
+    end
+    // layer 1 bus 7: range errors at both ends of the column range
+    hm_xing_push(handle, 15, 0, hm_hit_word(447, 0, 30, 4));
+    hm_xing_push(handle, 15, 1, hm_hit_word(448, 0, 30, 4));
+    hm_xing_push(handle, 15, 2, hm_hit_word(511, 255, 30, 4));
+    hm_xing_push(handle, 15, 3, hm_hit_word(0, 0, 30, 4));
+    run_crossing(handle, xing_defaults(640));
+
+    $display("tb: random crossing against a hit cap of 10");
+    run_random(1, 640, 100);
+    reg_write(RegHitCap, 512);
+    run_random(1);
+    drain();
+    check_reject_counters();
+  endtask
+
+  // Repeated pixels merge with the earlier ToA and the larger ToT
+  task automatic test_duplicate();
+    int handle;
+
+    bring_up();
+    handle = hm_xing_new();
+    push_hit(handle, 0, 0, 100, 50, 50, 3);
+    push_hit(handle, 0, 1, 100, 50, 46, 20);
+    push_hit(handle, 1, 0, 100, 50, 47, 5);
+    push_hit(handle, 0, 0, 200, 10, 30, 4);
+    push_hit(handle, 0, 1, 200, 10, 35, 9);
+    push_hit(handle, 0, 2, 200, 10, 28, 2);
+    push_hit(handle, 1, 0, 200, 10, 28, 5);
+    push_hit(handle, 0, 0, 300, 5, 60, 4);
+    push_hit(handle, 0, 1, 299, 5, 60, 4);
+    push_hit(handle, 0, 2, 300, 5, 57, 4);
+    push_hit(handle, 1, 0, 300, 5, 58, 4);
+    push_hit(handle, 0, 0, 400, 1, 20, 4);
+    push_hit(handle, 0, 1, 400, 2, 20, 4);
+    push_hit(handle, 0, 2, 400, 1, 10, 4);
+    push_hit(handle, 1, 0, 400, 1, 20, 4);
+    run_crossing(handle, xing_defaults(640));
+
+    $display("tb: the merged ToT selects the time-walk entry");
+    reg_write(RegTimewalk0 + 20, 1);
+    reg_write(RegTimewalk0 + 3, 9);
+    handle = hm_xing_new();
+    push_hit(handle, 0, 0, 100, 50, 50, 3);
+    push_hit(handle, 0, 1, 100, 50, 46, 20);
+    push_hit(handle, 1, 0, 100, 50, 46, 5);
+    run_crossing(handle, xing_defaults(640));
+
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int index = 0; index < 40; index++) begin
+      hm_gen_pixel(0, 64 + index * 3, 100 + index, 40, 5);
+    end
+    void'(gen_keep(handle, 30, 5, 5, 2, 50));
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      int count;
+      count = hm_xing_lane_count(handle, lane);
+      if (count > 0) begin
+        hm_xing_push(handle, lane, hm_xing_lane_offset(handle, lane, count - 1) + 1,
+                     hm_xing_lane_word(handle, lane, count - 1));
+      end
+    end
+    run_crossing(handle, xing_defaults(640));
+    drain();
+    check_reject_counters();
+  endtask
+
+  // Mask writes during traffic apply from the next crossing
+  task automatic test_mask_traffic();
+    int done;
+
+    bring_up(1'b0);
+    mask_write(1, 5, 77, 'h00FF);
+    mask_check(1, 5, 77, 'h00FF);
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+    done = 0;
+    fork
+      begin
+        for (int index = 0; index < 8; index++) begin
+          int handle;
+          handle = hm_xing_new();
+          hm_gen_clear();
+          for (int row = 32; row < 48; row++) hm_gen_pixel(0, 130, row, 40 + row % 3, 5);
+          for (int row = 0; row < 16; row++) hm_gen_pixel(1, 5 * 64 + 4, 208 + row, 50, 5);
+          for (int row = 0; row < 30; row++) hm_gen_pixel(1, 130, row * 8, 50, 5);
+          void'(gen_keep(handle, 30, 10, 10, 2, 60));
+          run_crossing(handle, xing_defaults(640));
+        end
+        done = 1;
+      end
+      begin
+        repeat (700) @(posedge clk);
+        mask_write(0, 2, 34, 'hFFFF);
+        wait_status_bit(StatusMaskBusy, 1'b0);
+        mask_write(1, 2, 2 << 4, 'h5555);
+        mask_write(1, 5, 77, 'h0000);
+      end
+    join
+    drain();
+    mask_check(0, 2, 34, 'hFFFF);
+    mask_check(1, 2, 2 << 4, 'h5555);
+  endtask
+
+  // Out-of-window hits: window length, idle close and hits between windows
+  task automatic test_window();
+    int handle;
+
+    bring_up();
+    reg_write(RegWindowLength, 200);
+    handle = gen_crossing(40, 10, 10, 3, 150, 0, 450);
+    run_crossing(handle, xing_defaults(640));
+
+    reg_write(RegWindowLength, 512);
+    reg_write(RegIdleClose, 16);
+    handle = hm_xing_new();
+    for (int offset = 10; offset < 40; offset++) push_hit(handle, 0, offset, offset, 7, 20, 5);
+    for (int offset = 10; offset < 40; offset++) push_hit(handle, 1, offset, offset, 7, 20, 5);
+    push_hit(handle, 1, 55, 300, 9, 20, 5);
+    push_hit(handle, 0, 56, 301, 9, 20, 5);
+    for (int offset = 80; offset < 100; offset++) push_hit(handle, 0, offset, 400 + offset - 80, 3, 20, 5);
+    run_crossing(handle, xing_defaults(640));
+
+    $display("tb: late first hit does not close early");
+    handle = hm_xing_new();
+    for (int offset = 300; offset < 320; offset++) push_hit(handle, 1, offset, offset - 100, 9, 20, 5);
+    for (int offset = 300; offset < 320; offset++) push_hit(handle, 0, offset, offset - 100, 9, 20, 5);
+    run_crossing(handle, xing_defaults(640));
+
+    reg_write(RegIdleClose, 0);
+    $display("tb: stray hits while no window is open");
+    idle_cycles(300, 3);
+    reg_write(RegWindowLength, 0);
+    handle = hm_xing_new();
+    push_hit(handle, 0, 0, 10, 10, 20, 5);
+    push_hit(handle, 0, 1, 11, 10, 20, 5);
+    push_hit(handle, 1, 0, 10, 10, 20, 5);
+    run_crossing(handle, xing_defaults(640));
+    reg_write(RegWindowLength, 512);
+    run_random(1);
+    drain();
+    check_reject_counters();
+  endtask
+
+  // Resync in the middle of a fully hot column
+  task automatic test_resync_hot();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    run_random(1);
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int row = 0; row < 256; row++) hm_gen_pixel(0, 200, row, 40, 10);
+    for (int row = 0; row < 256; row++) hm_gen_pixel(1, 201, row, 41, 10);
+    void'(gen_keep(handle, 20, 5, 5, 2, 40, 0, 400));
+    opts = xing_defaults(640);
+    opts.resync_at = 150;
+    run_crossing(handle, opts);
+    idle_cycles(200, 1);
+    run_random(2);
+
+    $display("tb: hot column with alternating times");
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int row = 0; row < 256; row++) hm_gen_pixel(0, 63, row, row % 2 ? 40 : 60, 10);
+    for (int row = 0; row < 256; row++) hm_gen_pixel(1, 64, row, row % 2 ? 40 : 60, 10);
+    for (int row = 0; row < 128; row++) hm_gen_pixel(0, 300, row * 2, 30, 10);
+    void'(gen_keep(handle, 20, 5, 5, 2, 40, 0, 400));
+    run_crossing(handle, xing_defaults(640));
+    drain();
+    check_reject_counters();
+  endtask
+
+  // Crossing id mismatch and a corrupted start
+  task automatic test_id_mismatch();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    run_random(2);
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(640);
+    opts.payload = (hm_counter() + 5) & 15;
+    run_crossing(handle, opts);
+    run_random(2);
+
+    $display("tb: a start with one flipped bit starts nothing");
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(640);
+    opts.send_start = 1'b0;
+    opts.model = 1'b0;
+    opts.invalid_at = 0;
+    opts.invalid_word = fcmd_word(FcmdStart, 4'(hm_counter())) ^ 8'h10;
+    hm_fcmd_invalid();
+    run_crossing(handle, opts);
+    hm_xing_discard(handle, 1);
+    run_random(2);
+    drain();
+    reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
+    reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+    check_reject_counters();
+  endtask
+
+  // Invalid and single-bit corrupted fast commands
+  task automatic test_fcmd_invalid();
+    logic [7:0] words[$];
+    logic [7:0] valid[5];
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    run_random(1);
+    valid = '{fcmd_word(FcmdNop, 0), fcmd_word(FcmdStart, 4'(hm_counter())),
+              fcmd_word(FcmdResync, 0), fcmd_word(FcmdCal, 0), fcmd_word(FcmdSwap, 0)};
+    foreach (valid[command]) begin
+      for (int bit_index = 0; bit_index < 8; bit_index++) words.push_back(valid[command] ^ (8'd1 << bit_index));
+    end
+    words.push_back(fcmd_word(3'b001, 0));
+    words.push_back(fcmd_word(3'b010, 0));
+    words.push_back(fcmd_word(3'b100, 0));
+    words.push_back(fcmd_word(FcmdResync, 4'd3));
+    words.push_back(fcmd_word(FcmdCal, 4'd1));
+    words.push_back(fcmd_word(FcmdSwap, 4'd8));
+    words.push_back(fcmd_word(FcmdNop, 4'd2));
+    $display("tb: %0d invalid fast commands while running", words.size());
+    send_fcmds(words, 1'b1);
+    idle_cycles(50);
+
+    $display("tb: corrupted resync inside a window, then a calibration pulse");
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(640);
+    opts.invalid_at = 120;
+    opts.invalid_word = fcmd_word(FcmdResync, 0) ^ 8'h02;
+    opts.cal_at = 400;
+    run_crossing(handle, opts);
+    run_random(2);
+    drain();
+    reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+  endtask
+
+  // Watchdog: inserted start, late start within the guard, resync then silence
+  task automatic test_watchdog();
+    int handle;
+    int period;
+    xing_opts_t opts;
+
+    period = 960 + 16;
+    bring_up();
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+
+    $display("tb: a missing start is inserted after period plus tolerance");
+    run_random(1, period + 1);
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    run_crossing(handle, opts);
+    run_random(2, 960);
+
+    $display("tb: a real start five cycles after the inserted one is late");
+    run_random(1, period + 1);
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.late_at = 5;
+    opts.late_payload = hm_counter() & 15;
+    run_crossing(handle, opts);
+
+    $display("tb: a real start one cycle after the inserted one is late");
+    run_random(1, period + 1);
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.late_at = 1;
+    opts.late_payload = hm_counter() & 15;
+    run_crossing(handle, opts);
+    run_random(1, 960);
+    drain();
+    reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    reg_check_model(RegCntLateStart, "CNT_LATE_START");
+    reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
+  endtask
+
+  // A real start exactly at period plus tolerance plus one
+  task automatic test_watchdog_edge();
+    int period;
+
+    period = 960 + 16;
+    bring_up();
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    $display("tb: real start at period plus tolerance");
+    run_random(1, period);
+    $display("tb: real start at period plus tolerance plus one");
+    run_random(1, period + 1);
+    run_random(2, 960);
+    drain();
+    reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    reg_check_model(RegCntLateStart, "CNT_LATE_START");
+  endtask
+
+  // Resync followed by a long silence: no inserted crossings, hits rejected
+  task automatic test_resync_silence();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.resync_at = 300;
+    opts.follows = 1'b0;
+    run_crossing(handle, opts);
+    $display("tb: silence for 5000 cycles after resync");
+    idle_cycles(5000, 1);
+    run_random(3, 960);
+    drain();
+    reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    check_reject_counters();
+  endtask
+
+  // Register changes during traffic take effect from the next crossing start
+  task automatic test_config_change();
+    int done;
+
+    bring_up();
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          int handle;
+          handle = gen_crossing(60, 15, 15, 4, 120);
+          run_crossing(handle, xing_defaults(640));
+        end
+      end
+      begin
+        repeat (300) @(posedge clk);
+        burst_write(RegBendWindow, '{3, 1, 'h1FE, 1});
+        burst_write(RegRegionOffset0 + 3, '{2, 0, 0, 'h1E});
+        burst_write(RegWindowLength, '{300, 0, 40, 1});
+        burst_write(RegStubLimit, '{5});
+        burst_write(RegOffset0 + 20, '{3});
+        burst_write(RegTimewalk0 + 32 + 8, '{2});
+        burst_write(RegRtEdge0 + 2, '{50});
+        burst_write(RegWindowLength, '{512, 0, 512, 4});
+        burst_write(RegBendWindow, '{15, 4, 'h1FC, 0});
+        burst_write(RegStubLimit, '{600});
+        done = 1;
+      end
+    join
+    drain();
+    check_reject_counters();
+  endtask
+
+  // Random crossings
+  task automatic test_random();
+    int crossings;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 8;
+    bring_up();
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = gen_crossing(20 + hm_gen_random(120), hm_gen_random(40), hm_gen_random(40),
+                            hm_gen_random(10), hm_gen_random(300), 0, 300 + hm_gen_random(200));
+      run_crossing(handle, xing_defaults(640 + hm_gen_random(400)));
+    end
+    drain();
+    check_reject_counters();
+  endtask
+
+  // Full load: 512 hits on every bus at full rate, minimum spacing
+  task automatic test_full_load();
+    int crossings;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 4;
+    bring_up();
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = gen_crossing(60, 20, 20, 6, 0, 512, 512);
+      $display("tb: full-load crossing %0d with %0d words", index, hm_xing_total(handle));
+      run_crossing(handle, xing_defaults(640));
+    end
+    drain();
+    check_reject_counters();
+    check_latency(700);
+  endtask
+
+  // Latency with up to 512 passing stubs, idle close after a few cycles
+  task automatic test_latency();
+    bring_up();
+    reg_write(RegIdleClose, 8);
+    for (int index = 0; index < 3; index++) begin
+      int handle;
+      handle = hm_xing_new();
+      hm_gen_clear();
+      hm_gen_pairs(480, 0, 255, 1);
+      void'(gen_keep(handle, 0, 0, 0, 0, 100, 0, 300));
+      run_crossing(handle, xing_defaults(640));
+    end
+    for (int index = 0; index < 3; index++) begin
+      int handle;
+      handle = gen_crossing(400, 30, 30, 5, 200, 0, 400);
+      run_crossing(handle, xing_defaults(640));
+    end
+    drain();
+    check_latency(700);
+  endtask
+
+  // Swap requested mid-crossing takes effect at the next start
+  task automatic test_swap_mid();
+    int handle;
+    xing_opts_t opts;
+    logic [7:0] swap_command[$];
+
+    bring_up();
+    $display("tb: load a narrower table into the shadow bank");
+    load_table(0);
+    run_random(1);
+    handle = gen_crossing(80, 10, 10, 2, 50);
+    opts = xing_defaults(640);
+    opts.swap_at = 100;
+    opts.swap2_at = 300;
+    run_crossing(handle, opts);
+    run_random(2);
+    drain();
+    reg_check(RegStatus, 3, "STATUS after swap");
+    reg_check_model(RegCntSwapIgnored, "CNT_SWAP_IGNORED");
+
+    $display("tb: a shadow write while a swap is pending is refused");
+    swap_command = {fcmd_word(FcmdSwap, 0)};
+    send_fcmds(swap_command, 1'b0);
+    hm_swap_request(1);
+    reg_check(RegStatus, 3 | (1 << StatusSwapPending), "STATUS with a swap pending");
+    begin
+      int words[$];
+      bit acked;
+      words = {5, 'h1111, 'h2222, 'h3333, 'h4444};
+      i2c_write(RegTableAddr, words, acked);
+    end
+    reg_check(RegStatus, 3 | (1 << StatusSwapPending) | (1 << StatusShadowRefused),
+              "STATUS after a refused write");
+    reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED");
+    reg_write(RegStatus, 1 << StatusShadowRefused);
+    run_random(3);
+    drain();
+    reg_check(RegStatus, 3 | (1 << StatusBankSelect), "STATUS after the second swap");
+  endtask
+
+  // Reset alone in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset_mid();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    run_random(2);
+    drain();
+    handle = gen_crossing(60, 10, 10, 3, 100);
+    opts = xing_defaults(640);
+    opts.model = 1'b0;
+    fork
+      run_crossing(handle, opts);
+      begin
+        repeat (250) @(posedge clk);
+        #(2.1ns) rst_n = 1'b0;
+        $display("tb: reset asserted at cycle %0d in mid-crossing", cycle);
+        model_running = 1'b0;
+        hm_model_reset(int'(TimeWalkEnable));
+        repeat (12) @(posedge clk);
+        #(3.3ns) rst_n = 1'b1;
+        @(posedge clk);
+        reset_release_cycle = cycle;
+        i2c_start_now = 1'b1;
+        reg_check(RegChipId, 'h4842, "CHIP_ID in the first cycle after reset");
+      end
+    join
+    hm_xing_discard(handle, 0);
+    wait_status_bit(StatusInitDone, 1'b1);
+    reg_check(RegStatus, 1, "STATUS after the mid-traffic reset");
+    reg_check_model(RegCntFrames, "CNT_FRAMES");
+    load_table(table_bends);
+    set_control(1'b0, 1'b0, 1'b1);
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+    run_random(3);
+    drain();
+    check_reject_counters();
+  endtask
+
+  // Upsets in triplicated registers under traffic
+  task automatic test_seu();
+    int flips;
+    int done;
+    int seu_count;
+
+    if (!$value$plusargs("seu_count=%d", flips)) flips = 300;
+    bring_up();
+    $display("tb: %0d triplicated registers registered for injection", seu_registered);
+    if (seu_registered == 0) fail("no injector registered");
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          int handle;
+          handle = gen_crossing(60, 15, 15, 4, 120);
+          run_crossing(handle, xing_defaults(640 + hm_gen_random(100)));
+        end
+      end
+      begin
+        for (int index = 0; index < flips && seu_registered > 0; index++) begin
+          int seen_before;
+          repeat ($urandom_range(3, 12)) @(posedge clk);
+          seen_before = seu_done;
+          seu_target = $urandom_range(0, seu_registered - 1);
+          seu_copy = $urandom_range(0, 2);
+          seu_bit = $urandom_range(0, 1023);
+          ->seu_fire;
+          while (seu_done == seen_before) @(posedge clk);
+          if (index % 1000 == 999) $display("tb: %0d upsets injected, last %s", index + 1, seu_last_path);
+        end
+        $display("tb: %0d upsets injected", flips);
+        done = 1;
+      end
+    join
+    drain();
+    reg_read(RegCntSeu, seu_count);
+    $display("tb: CNT_SEU = %0d after %0d upsets", seu_count, flips);
+    if (seu_count == 0 && flips > 0) fail("CNT_SEU did not count any upset");
+    check_reject_counters();
+  endtask
+
+  task automatic run_test(input string name);
+    case (name)
+      "startup": test_startup();
+      "rejects": test_rejects();
+      "duplicate": test_duplicate();
+      "mask_traffic": test_mask_traffic();
+      "window": test_window();
+      "resync_hot": test_resync_hot();
+      "id_mismatch": test_id_mismatch();
+      "fcmd_invalid": test_fcmd_invalid();
+      "watchdog": test_watchdog();
+      "watchdog_edge": test_watchdog_edge();
+      "resync_silence": test_resync_silence();
+      "config_change": test_config_change();
+      "random": test_random();
+      "full_load": test_full_load();
+      "latency": test_latency();
+      "swap_mid": test_swap_mid();
+      "reset_mid": test_reset_mid();
+      "seu": test_seu();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
