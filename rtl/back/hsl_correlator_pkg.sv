@@ -1,0 +1,185 @@
+// Cluster store and correlator definitions
+
+package hsl_correlator_pkg;
+
+  import hsl_pkg::*;
+
+  // Reach of a bottom cluster
+  localparam int unsigned MaxRegionOffset = 16;
+  localparam int unsigned ReachMax = MaxBendWindow + MaxRegionOffset;
+
+  // A cluster of one store section never lies more than this many half-pixels left of an
+  // earlier one. Closing order gives up to five, so six leaves one in hand.
+  localparam int unsigned OrderSlack = 6;
+
+  // Widths
+  localparam int unsigned StoreCountWidth = StoreAddrWidth + 1;
+  localparam int unsigned StoreTotalWidth = 12;
+  localparam int unsigned ColBoundWidth = 12;
+  localparam int unsigned RowBoundWidth = 11;
+  localparam int unsigned TimeBoundWidth = 11;
+  localparam int unsigned CrossingCountWidth = 3;
+  localparam int unsigned BendAbsWidth = 4;
+
+  // Pipeline depths
+  localparam int unsigned StoreReadLatency = 3;
+  localparam int unsigned RankLevels = 5;
+  localparam int unsigned RankPairs = CorrelatorWindow - 1;
+
+  // Section counts and band marks of one region buffer
+  typedef struct packed {
+    logic [StoreCountWidth-1:0] total;
+    logic [StoreCountWidth-1:0] edge_count;
+    logic [StoreCountWidth-1:0] body_count;
+    logic [StoreCountWidth-1:0] head_end;
+    logic                       head_closed;
+    logic [StoreCountWidth-1:0] tail_start;
+  } store_marks_t;
+
+  // Per-crossing settings of one lane
+  typedef struct packed {
+    logic signed [BendWidth-1:0] offset;
+    logic [3:0]                  bend_window;
+    logic [4:0]                  bend_reach;
+    logic [RowHalfWidth-1:0]     row_tolerance;
+    logic signed [TimeWidth:0]   dt_min;
+    logic signed [TimeWidth+1:0] dt_max;
+    logic [1:0]                  dt_shift;
+    logic [2:0][TimeWidth-1:0]   rt_edge;
+  } lane_cfg_t;
+
+  // Top cluster as held in the window
+  typedef struct packed {
+    logic [ColHalfWidth-1:0] col_half;
+    logic [RowHalfWidth-1:0] row_half;
+    logic [TimeWidth-1:0]    time_min;
+  } top_t;
+
+  // Bottom cluster with its candidate bounds
+  typedef struct packed {
+    logic [ColHalfWidth-1:0]          col_half;
+    logic [RowHalfWidth-1:0]          row_half;
+    logic [TimeWidth-1:0]             time_min;
+    logic [WidthClassWidth-1:0]       width_class;
+    logic [RtBinWidth-1:0]            rt_bin;
+    logic signed [ColBoundWidth-1:0]  col_key;
+    logic signed [ColBoundWidth-1:0]  col_low;
+    logic signed [ColBoundWidth-1:0]  col_high;
+    logic signed [ColBoundWidth-1:0]  reach_low;
+    logic signed [ColBoundWidth-1:0]  reach_high;
+    logic signed [RowBoundWidth-1:0]  row_low;
+    logic signed [RowBoundWidth-1:0]  row_high;
+    logic signed [TimeBoundWidth-1:0] time_low;
+    logic signed [TimeBoundWidth-1:0] time_high;
+  } bottom_t;
+
+  // Bottom fields that ride along the ranking tree
+  typedef struct packed {
+    logic [ColHalfWidth-1:0]    col_half;
+    logic [RowHalfWidth-1:0]    row_half;
+    logic [WidthClassWidth-1:0] width_class;
+    logic [RtBinWidth-1:0]      rt_bin;
+  } bottom_tag_t;
+
+  // Ranking key: smaller is better, an invalid entry sorts last
+  typedef struct packed {
+    logic                    invalid;
+    logic [BendAbsWidth-1:0] bend_abs;
+    logic [TimeWidth-1:0]    dt_abs;
+    logic                    bend_positive;
+    logic                    dt_positive;
+  } rank_key_t;
+
+  typedef struct packed {
+    rank_key_t             key;
+    logic [BendWidth-1:0]  bend;
+    logic [DtBinWidth-1:0] dt_bin;
+  } rank_entry_t;
+
+  typedef struct packed {
+    rank_entry_t first;
+    rank_entry_t second;
+  } rank_pair_t;
+
+  // Both candidates of one bottom cluster
+  typedef struct packed {
+    logic             second_valid;
+    candidate_t [1:0] cand;
+  } cand_pair_t;
+
+  // Sources of the top stream, in stream order
+  typedef enum logic [2:0] {
+    TopTail      = 3'd0,
+    TopOwnEdge   = 3'd1,
+    TopOwnBody   = 3'd2,
+    TopRightEdge = 3'd3,
+    TopRightHead = 3'd4,
+    TopDone      = 3'd5
+  } top_phase_e;
+
+  typedef enum logic [1:0] {
+    SourceLeft  = 2'd0,
+    SourceOwn   = 2'd1,
+    SourceRight = 2'd2
+  } top_source_e;
+
+  // Lane control state
+  typedef struct packed {
+    logic                       run;
+    logic                       aborted;
+    logic                       bottom_body;
+    logic [StoreCountWidth-1:0] bottom_index;
+    top_phase_e                 top_phase;
+    logic [StoreCountWidth-1:0] top_index;
+    logic [StoreCountWidth-1:0] remaining;
+  } lane_ctrl_t;
+
+  // Crossing sequencer
+  typedef enum logic [2:0] {
+    SeqIdle  = 3'd0,
+    SeqSetup = 3'd1,
+    SeqRun   = 3'd2,
+    SeqDrain = 3'd3,
+    SeqEnd   = 3'd4
+  } seq_state_e;
+
+  typedef struct packed {
+    seq_state_e                    state;
+    logic [3:0]                    timer;
+    logic [CrossingCountWidth-1:0] crossing;
+    logic [SlotWidth-1:0]          slot;
+    logic [1:0]                    aborted;
+  } seq_ctrl_t;
+
+  // Store write sequencing of one layer
+  typedef struct packed {
+    logic [CrossingCountWidth-1:0]      done_count;
+    logic                               claimed;
+    logic [SlotWidth-1:0]               write_slot;
+    logic [NumSlots-1:0][SlotWidth-1:0] done_slot;
+  } store_ctrl_t;
+
+  typedef struct packed {
+    logic                 done;
+    logic [SlotWidth-1:0] slot;
+  } done_mark_t;
+
+  // Count the set bits of a 16-bit vector
+  function automatic logic [4:0] count_ones(input logic [15:0] bits);
+    logic [4:0] total;
+    total = '0;
+    for (int unsigned index = 0; index < 16; index++) begin
+      total = total + 5'(bits[index]);
+    end
+    return total;
+  endfunction
+
+  // Add with saturation at the counter width
+  function automatic logic [CountWidth-1:0] add_saturate(input logic [CountWidth-1:0] base,
+                                                         input logic [4:0] increment);
+    logic [CountWidth:0] sum;
+    sum = {1'b0, base} + (CountWidth + 1)'(increment);
+    return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
+  endfunction
+
+endpackage
