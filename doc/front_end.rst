@@ -192,10 +192,11 @@ testbench. It runs with and without the time-walk table (``front_layer_reduced``
      - Commands while stopped, window length with clamping, close by the next start, idle close with a late
        first hit, resync, id mismatch, calibration, invalid words, swap while stopped and running, stop in
        mid-window, watchdog insertion, late start with and without id mismatch, start after the guard, idle
-       count held in the guard, resync disarming the watchdog, reset in mid-window with a start in the first
-       cycle after it.
+       count held in the guard, resync disarming the watchdog, insertion inside an open window, reset in
+       mid-window with a start in the first cycle after it.
    * - ``front_layer``
      - Every reject cause, duplicate merge in the last slot and across a crossing boundary, hit caps of 5,
        0 and over 512, mask writes and table writes between windows and during a window, clamping at both
-       ends, single and double errors injected into the mask SRAM, fetches, a mask write in the first cycle
+       ends, single and double errors injected into the mask SRAM, fetches, 60 bit flips in copies of
+       triplicated registers under traffic with no output difference, a mask write in the first cycle
        after reset, and reset in mid-window.

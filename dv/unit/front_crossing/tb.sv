@@ -408,8 +408,20 @@ module tb;
     check(!slot_log[cycle].open, "window after resync");
     watchdog_cfg.enable = 1'b0;
 
-    $display("tb: reset in mid-window and a start in the first cycle after it");
+    $display("tb: an inserted start closes an open window");
+    watchdog_cfg = '{enable: 1'b1, period: 16'd20, tolerance: 8'd0, guard: 8'd0};
     start(4'd0, s0);
+    idle(30);
+    watchdog_cfg.enable = 1'b0;
+    idle(60);
+    expected_events[1]++;
+    check(event_log[s0+21].inserted, "insertion inside the window");
+    expect_window(s0, s0 + 20, 3, "closed by insertion");
+    expect_window(s0 + 21, s0 + 70, 0, "inserted inside the window");
+    check(tag_is(3, 0, 0, 0, 0, 0, 0) && tag_is(0, 1, 1, 0, 0, 0, 0), "tags around the insertion");
+
+    $display("tb: reset in mid-window and a start in the first cycle after it");
+    start(4'd2, s0);
     idle(5);
     rst_n = 1'b0;
     rst_tmr_n = '0;

@@ -134,6 +134,8 @@ module tb #(
   timed_hit_t collected       [BusesPerLayer] [$];
   int         last_seen_cycle;
   int         frames_checked;
+  int         seu_cycles;
+  int         upsets;
   longint     clustered_total;
   longint     masked_total;
 
@@ -252,6 +254,7 @@ module tb #(
   always @(posedge clk) begin
     if (rst_n) begin
       for (int cause = 0; cause < NumCauses; cause++) reject_seen[cause] += rejects[cause];
+      if (seu || ctrl_seu) seu_cycles++;
       single_seen += mask_single;
       double_seen += mask_double;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
@@ -505,6 +508,46 @@ module tb #(
     ram_error[bus][address] = flips;
   endtask
 
+  // Flip one bit of one copy of a triplicated register, between clock edges
+  task automatic upset();
+    int which;
+    which = $urandom_range(0, 6);
+    case (which)
+      0: begin
+        int bit_index = $urandom_range(0, $bits(dut.u_marker.copy0_q) - 1);
+        dut.u_marker.copy0_q[bit_index] = ~dut.u_marker.copy0_q[bit_index];
+      end
+      1: begin
+        int bit_index = $urandom_range(0, $bits(u_ctrl.u_state.copy1_q) - 1);
+        u_ctrl.u_state.copy1_q[bit_index] = ~u_ctrl.u_state.copy1_q[bit_index];
+      end
+      2: begin
+        int bit_index = $urandom_range(0, 7);
+        dut.u_time_corr.g_offset[5].u_entry.copy2_q[bit_index] =
+            ~dut.u_time_corr.g_offset[5].u_entry.copy2_q[bit_index];
+      end
+      3: begin
+        int bit_index = $urandom_range(0, $bits(dut.g_lane[2].u_mask.u_access.copy0_q) - 1);
+        dut.g_lane[2].u_mask.u_access.copy0_q[bit_index] =
+            ~dut.g_lane[2].u_mask.u_access.copy0_q[bit_index];
+      end
+      4: begin
+        int bit_index = $urandom_range(0, $bits(dut.g_lane[6].u_mask.u_init_count.copy1_q) - 1);
+        dut.g_lane[6].u_mask.u_init_count.copy1_q[bit_index] =
+            ~dut.g_lane[6].u_mask.u_init_count.copy1_q[bit_index];
+      end
+      5: begin
+        int bit_index = $urandom_range(0, $bits(u_ctrl.g_slot[1].u_tag.copy0_q) - 1);
+        u_ctrl.g_slot[1].u_tag.copy0_q[bit_index] = ~u_ctrl.g_slot[1].u_tag.copy0_q[bit_index];
+      end
+      default: begin
+        int bit_index = $urandom_range(0, $bits(u_ctrl.u_cfg_front_delay.copy2_q) - 1);
+        u_ctrl.u_cfg_front_delay.copy2_q[bit_index] = ~u_ctrl.u_cfg_front_delay.copy2_q[bit_index];
+      end
+    endcase
+    upsets++;
+  endtask
+
   logic [15:0] fetched;
   int          words;
 
@@ -512,6 +555,8 @@ module tb #(
     now = 0;
     errors = 0;
     frames_checked = 0;
+    seu_cycles = 0;
+    upsets = 0;
     clustered_total = 0;
     masked_total = 0;
     fast_cmd = '0;
@@ -698,6 +743,20 @@ module tb #(
     check(fetched == 16'hFFFF, "fetch corrects a single error");
     mask_fetch(1, 0, fetched);
     double_expected++;
+
+    $display("tb: upsets in triplicated registers under traffic");
+    seu_cycles = 0;
+    fork
+      for (int index = 0; index < 4; index++) crossing(300, 80, Spacing - 300);
+      begin
+        for (int index = 0; index < 60; index++) begin
+          repeat ($urandom_range(20, 40)) @(posedge clk);
+          #3;
+          upset();
+        end
+      end
+    join
+    check(seu_cycles == upsets, $sformatf("%0d upsets seen in %0d cycles", upsets, seu_cycles));
 
     $display("tb: reset in mid-window");
     fast_cmd = command(3'b011, 4'(crossings));
