@@ -256,6 +256,10 @@ module tb;
     cfg_back[0].region_offset[7] = 5'd8;
     cfg_back[1] = make_cfg(2, 511, -4, 0);
 
+    // Give the reset a falling edge before the first clock edge, whatever the start state
+    rst_n = 1'b1;
+    rst_tmr_n = 3'b111;
+    #1;
     rst_n = 1'b0;
     rst_tmr_n = 3'b000;
     repeat (4) @(posedge clk);

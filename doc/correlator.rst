@@ -1,0 +1,186 @@
+Cluster stores and stub correlator
+==================================
+
+The correlation block (``hsl_correlation``) holds the clusters of each crossing in two cluster stores, one
+per layer, and runs eight correlator lanes, one per column region, that pair bottom clusters with top
+clusters and hand the best two candidates of every bottom cluster to the acceptance table. This note
+describes how the block meets the rules of the interface specification (sections Cluster stores, Stub
+formation and Acceptance table) and what you can expect from it in cycles.
+
+Cluster stores
+--------------
+
+Each store has one SRAM of 256 words per region and per crossing buffer, so a layer uses 16 SRAMs. A word
+holds the 41 bits of ``store_data_t`` and 7 SECDED check bits. Crossing ``k`` is written to buffer
+``k mod 2`` of both layers, so one crossing can be written while the previous one is correlated.
+
+A cluster on region port ``r`` is written two cycles after it arrives. It is registered, then checked
+against the discard rules, encoded and placed relative to the bands, and in the next cycle it gets its
+address and is written. Body clusters are placed from address 0
+upwards and left-edge clusters from address 255 downwards, so both sections share the region's 256 words.
+A cluster that finds 256 words in use is dropped and counted as region full.
+
+A cluster that arrives in the same cycle as its layer's done pulse belongs to the crossing that the pulse
+closes. Clusters that arrive before a layer's first done pulse after reset are taken as slot 0, and every
+later crossing as the slot after the previous done pulse, which is how the discard rules find the
+crossing's own configuration set.
+
+Each region buffer keeps these counts, triplicated:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``total``
+     - words in use, body and left-edge section together
+   * - ``edge_count``
+     - left-edge clusters, at addresses 255 down to ``256 - edge_count``
+   * - ``body_count``
+     - body clusters, at addresses 0 to ``body_count - 1``
+   * - ``head_end``
+     - body clusters before the first one whose ``col_half`` exceeds ``128r + 36``
+   * - ``tail_start``
+     - one past the last body cluster whose ``col_half`` is below ``128r + 91``
+
+A bottom cluster reaches at most 31 half-pixels from its own center (a bend window of 15 plus a region
+offset of 16). The bands are marked for that largest reach whatever the settings, widened by the order
+slack described below, so a neighbour lane reads exactly ``[0, head_end)`` of the region to its right and
+``[tail_start, body_count)`` of the region to its left.
+
+Input order
+~~~~~~~~~~~
+
+The bands and the correlator window rely on the order in which the clusters of one section arrive. A
+cluster's ``col_half`` must never be more than 6 below that of any earlier cluster of the same section and
+crossing. Closing order in column-then-row sweeps gives at most 5, because a cluster is closed no more than
+one column after one that closed before it and its center lies up to three half-pixels left of its last
+column. The store asserts this order in simulation (``OrderSlackHeld``).
+
+Buffers and abort
+~~~~~~~~~~~~~~~~~
+
+A layer claims buffer ``k mod 2`` for crossing ``k`` when the crossing's first cluster is stored, or at its
+done pulse if nothing is stored. If crossing ``k - 2`` still holds that buffer, it is stopped:
+
+* If its correlation is running, every lane stops reading at once, the candidates already in the lanes'
+  pipelines are still delivered, and the bottom clusters not yet compared are counted in
+  ``bottoms_unprocessed``.
+* If its correlation has not started, it never starts and all its stored bottom clusters are counted.
+* If its lanes have already finished reading, nothing is lost and nothing is counted.
+
+A crossing whose end record reports ``bottoms_unprocessed`` above zero has lost bottom clusters, and the
+downstream ``correlation_aborted`` flag should follow from that count. The write takes the SRAM port from a
+read in the cycle of the claim, and no lane reads the buffer after that cycle.
+
+Correlator lanes
+----------------
+
+Lane ``r`` reads its bottom clusters from the bottom store, left-edge section first, then the body. It
+reads its top stream from the top store in this order:
+
+#. region ``r - 1`` tail band,
+#. region ``r`` left-edge section and body,
+#. region ``r + 1`` left-edge section and head band.
+
+Lane 0 has no left source and lane 7 no right source. The search never wraps. The bottom store region is
+read only by its own lane. Each top store region is read by up to three lanes through a round-robin arbiter
+that grants one word per cycle, and a lane requests one word at a time, so a lane never waits on one SRAM
+while holding another. A word read with a double error is dropped. Every bottom read and every top read by
+the region's own lane counts its single and double errors, so each stored word is counted at most once per
+crossing in ``store_double`` and in the register counters.
+
+Window
+~~~~~~
+
+Each bottom cluster ``B`` gets its bounds when it is read: the key ``c = B.col_half + REGION_OFFSET[r]``, the
+bend range ``[c - BEND_WINDOW, c + BEND_WINDOW]``, the row and time ranges of the candidate test, and the
+widened reach ``[c - BEND_WINDOW - 6, c + BEND_WINDOW + 6]``. The window holds 32 top clusters in flops.
+
+* A top enters once some bottom already read reaches it (its ``col_half`` is at most the largest widened
+  upper bound so far).
+* A top leaves, or is skipped without entering, once its ``col_half`` is below the largest widened lower
+  bound of the bottoms that have reached the head, because no later bottom can reach it.
+* The bottom at the head is compared with all 32 entries in one cycle once the next top in the stream lies
+  beyond its widened upper bound, or the top stream has ended. Every top that it can pair with has then
+  entered.
+* A top is dropped only when the bottom at the head needs it and every entry holds a top that cannot yet
+  leave. It is counted in ``window_dropped``.
+
+Because tops enter in stream order, the window then holds only tops within the widened reach of the head or
+of bottoms before it. A drop therefore needs more than 32 tops within a bottom's reach widened by 6
+half-pixels on each side. This is a wider condition than the specification's, and you should treat any
+crossing with ``window_dropped`` above zero as capacity limited when you check its candidates.
+
+Candidates
+~~~~~~~~~~
+
+The comparison stage computes, for each entry, the three range checks against the bounds prepared for the
+bottom, ``|bend|`` and ``|dt|`` from a pair of subtractions and a compare, and the Δt bin
+``(dt - DT_MIN) >> DT_SHIFT``. The ranking key is ``{invalid, |bend|, |dt|, bend >= 0, dt >= 0}``, smaller
+is better, which gives the specification's order of smaller ``|bend|``, then ``|dt|``, then ``bend``, then
+``dt``. A five-level tree keeps the best two, and entries that are equal in all four fields give identical
+stubs. The relative-time bin is the highest ``k`` with ``RT_EDGE[k] <= B.time`` for ``k`` from 1 to 3,
+which matches the specification when the edges increase.
+
+A bottom with at least one candidate gives one entry of the lane's 16-entry output queue, offered as
+``cand_valid_o[r] = 2'b01`` or ``2'b11`` with the better candidate in position 0. A bottom is compared only
+while the queue has room for every bottom already in the pipeline, so a stalled table stalls the lane and
+loses nothing.
+
+End of a crossing
+~~~~~~~~~~~~~~~~~
+
+All lanes start together. When every lane has compared or dropped all its bottom clusters and its queue is
+empty, the block waits eight cycles for its counters to settle and then offers the end record, holding it
+until ``end_ready_i``. No lane starts the next crossing before that handshake.
+
+Pipeline and cycle budget
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - store write after arrival
+     - 2
+   * - crossing start to first read (settings are registered and derived)
+     - 4
+   * - SRAM read, output register, SECDED decode
+     - 3
+   * - bottom bounds
+     - 2
+   * - comparison with the window
+     - 1
+   * - ranking tree
+     - 5
+   * - candidate offered
+     - 1 after ranking
+
+Every stage holds at most one add or compare of up to 16 bits, with its muxes. A lane takes in one top and compares one
+bottom per cycle when both are ready.
+
+The tail band of the left neighbour is read before the first comparison, so its length adds directly to a
+lane's time. The smoke test measures the worst lane with 256 tail-band tops in region 0, then 192 tops and
+256 bottom clusters in region 1, each bottom with two candidates and the table always ready:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Cycles after the crossing starts
+   * - first candidate offered
+     - 290
+   * - end record offered
+     - 574
+
+With a full tail band a lane needs about the tail length plus the larger of its bottom and top counts.
+
+Testing
+-------
+
+``dv/unit/corr_smoke`` drives a few crossings with values worked out by hand: a stub inside a region, stubs
+across region edges in both directions, the two sensor edges with region offsets, a region that overflows,
+discarded clusters, and the worst lane above. The unit testbench in ``dv/unit/correlation`` checks the block
+against the reference model.
