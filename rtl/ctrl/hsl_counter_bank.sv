@@ -47,11 +47,12 @@ module hsl_counter_bank
   localparam int unsigned ControlCounters = SlotMaskSingle - SlotFcmdInvalid;
   localparam int unsigned MemoryCounters = NumCounters - SlotMaskSingle;
 
-  counter_events_t                                       events_q;
-  logic            [NumCounters-1:0][IncrementWidth-1:0] increment;
-  logic            [NumCounters-1:0][    CountWidth-1:0] count_q;
-  logic                                                  read_hit;
-  logic            [ IndexWidth-1:0]                     read_slot;
+  counter_events_t                                           events_q;
+  logic            [    NumCounters-1:0][IncrementWidth-1:0] increment;
+  logic            [    NumCounters-1:0][    CountWidth-1:0] count_q;
+  logic            [(1<<IndexWidth)-1:0][    CountWidth-1:0] read_table;
+  logic                                                      read_hit;
+  logic            [     IndexWidth-1:0]                     read_slot;
 
   // Register the events; a clear drops the events of its own cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,7 +141,13 @@ module hsl_counter_bank
     end
   end
 
-  assign rdata_o = read_hit ? count_q[read_slot] : '0;
+  // Pad the counters to a power of two so that every slot index reads a defined value
+  always_comb begin
+    read_table = '0;
+    read_table[NumCounters-1:0] = count_q;
+  end
+
+  assign rdata_o = read_hit ? read_table[read_slot] : '0;
 
   `HSL_ASSERT(ClearEmpties, clear_i |=> (count_q == '0), clk_i, rst_ni)
   `HSL_ASSERT_INIT(PagesFit, (ControlCounters == 8) && (MemoryCounters <= 16))
