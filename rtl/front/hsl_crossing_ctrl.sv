@@ -81,7 +81,7 @@ module hsl_crossing_ctrl
   cfg_front_t                    cfg_front_delay_q;
   logic          [NumTmrSeu-1:0] tmr_mismatch;
 
-  // Fast-command decode
+  // Decode the fast command
   fcmd_word_t                    command;
   logic                          command_valid;
   logic                          command_active;
@@ -120,7 +120,7 @@ module hsl_crossing_ctrl
     end
   end
 
-  // Starts: real, late and inserted
+  // Sort starts into real, late and inserted
   logic guard_active;
   logic late_start;
   logic new_real_start;
@@ -138,7 +138,7 @@ module hsl_crossing_ctrl
   assign new_start = new_real_start || insert_start;
   assign restart = new_start || late_start;
 
-  // Window of the cycle on the pins
+  // Place the cycle on the pins in a window
   logic                      any_hit;
   logic                      continuing;
   logic                      in_window;
@@ -173,7 +173,7 @@ module hsl_crossing_ctrl
   assign idle_done = idle_running && (state_q.idle_left == IdleWidth'(1));
   assign close_now = in_window && (length_done || idle_done);
 
-  // Crossing number and id check
+  // Number the crossing and check its id
   logic [CrossingNumWidth-1:0] number_base;
   logic                        id_mismatch;
   logic [CrossingNumWidth-1:0] number;
@@ -183,7 +183,7 @@ module hsl_crossing_ctrl
   assign number = id_mismatch ? {number_base[CrossingNumWidth-1:CrossingIdWidth], command.payload}
                               : number_base;
 
-  // Table swap requests
+  // Attach swap requests
   logic swap_request;
   logic swap_ignored;
   logic swap_accepted;
@@ -197,7 +197,7 @@ module hsl_crossing_ctrl
                     (new_start && (state_q.swap_pending || swap_accepted));
   assign bank_now = state_q.bank_select ^ swap_now;
 
-  // Next state
+  // Update the state
   always_comb begin
     state_d = state_q;
 
@@ -220,7 +220,7 @@ module hsl_crossing_ctrl
       state_d.counter = number + 1'b1;
     end
 
-    // Watchdog
+    // Run the watchdog
     state_d.wd_limit = WdTimerWidth'(watchdog_cfg_i.period) + WdTimerWidth'(watchdog_cfg_i.tolerance);
     if (resync || !run_i) begin
       state_d.wd_armed = 1'b0;
@@ -242,7 +242,7 @@ module hsl_crossing_ctrl
       state_d.guard = '0;
     end
 
-    // Calibration and swap
+    // Hold calibration and swap requests
     if (new_start) begin
       state_d.cal_pending = 1'b0;
     end else if (calibration) begin
@@ -255,7 +255,7 @@ module hsl_crossing_ctrl
       state_d.swap_pending = 1'b1;
     end
 
-    // Drain count towards idle pipelines
+    // Count cycles towards drained lanes
     if (in_window) begin
       state_d.drain = '0;
     end else if (state_q.drain != DrainWidth'(FrontDrainCycles)) begin
@@ -267,7 +267,7 @@ module hsl_crossing_ctrl
     state_d.stage2 = state_q.stage1;
     state_d.stage2.last = state_q.stage1.open && (!in_window || new_start);
 
-    // Events
+    // Register event pulses
     state_d.fcmd_invalid = run_i && !command_valid;
     state_d.wd_inserted = insert_start;
     state_d.late_start = late_start;
@@ -287,7 +287,7 @@ module hsl_crossing_ctrl
       .mismatch_o(tmr_mismatch[0])
   );
 
-  // Crossing tags and back sets, one per slot
+  // Write tags and back sets per slot
   always_comb begin
     for (int slot = 0; slot < NumSlots; slot++) begin
       tags_d[slot] = tags_q[slot];
@@ -340,7 +340,7 @@ module hsl_crossing_ctrl
     );
   end
 
-  // Front set of the crossing, then delayed to line up with the slot
+  // Take the front set, then delay it to line up with the slot
   hsl_tmr_reg #(
       .Width($bits(cfg_front_t))
   ) u_cfg_front (
@@ -363,7 +363,7 @@ module hsl_crossing_ctrl
       .mismatch_o(tmr_mismatch[2+2*NumSlots])
   );
 
-  // Outputs
+  // Drive outputs
   assign slot_o = state_q.stage2;
   assign tags_o = tags_q;
   assign cfg_front_o = cfg_front_delay_q;
@@ -378,7 +378,7 @@ module hsl_crossing_ctrl
   assign swap_ignored_o = state_q.swap_ignored;
   assign seu_o = |tmr_mismatch;
 
-  // Slot sequence rules
+  // Check the slot sequence
   `HSL_ASSERT(FirstIsOpen, slot_o.first |-> slot_o.open, clk_i, rst_ni)
   `HSL_ASSERT(LastIsOpen, slot_o.last |-> slot_o.open, clk_i, rst_ni)
   `HSL_ASSERT(OpenContinuesOrEnds, slot_o.open && !slot_o.last |=> slot_o.open && !slot_o.first,

@@ -46,7 +46,7 @@ module hsl_front_layer
     logic [SlotWidth-1:0] slot;
   } marker_t;
 
-  // Crossing end marker, shared by the lanes and triplicated
+  // Delay the end marker once for all lanes
   marker_t [MarkerStages:1] marker_q;
   marker_t [MarkerStages:1] marker_d;
   logic                     marker_mismatch;
@@ -66,7 +66,7 @@ module hsl_front_layer
       .mismatch_o(marker_mismatch)
   );
 
-  // Lanes: intake, then mask
+  // Build the lanes
   logic [BusesPerLayer-1:0]                      intake_valid;
   hit_t [BusesPerLayer-1:0]                      intake_hit;
   logic [BusesPerLayer-1:0]                      received;
@@ -126,7 +126,7 @@ module hsl_front_layer
     );
   end
 
-  // Fetched mask word of the lane read last
+  // Keep the last fetched mask word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_rdata_o <= '0;
@@ -142,7 +142,7 @@ module hsl_front_layer
   assign mask_busy_o = |lane_busy;
   assign init_done_o = &lane_init_done;
 
-  // Time correction
+  // Correct hit times
   logic time_seu;
 
   hsl_time_corr #(
@@ -165,7 +165,7 @@ module hsl_front_layer
   assign last_o = marker_q[OutputStage].last;
   assign slot_o = marker_q[OutputStage].slot;
 
-  // Hit accounting
+  // Count hits per crossing
   hsl_hit_stats u_stats (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

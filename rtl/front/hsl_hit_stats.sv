@@ -95,7 +95,7 @@ module hsl_hit_stats
     logic [CountWidth-1:0] rej_cap;
   } intake_counts_t;
 
-  // Intake counts per crossing, kept per slot until the mask counts catch up
+  // Keep intake counts per slot until the mask counts catch up
   intake_counts_t                intake_acc_q;
   intake_counts_t                intake_total;
   intake_counts_t [NumSlots-1:0] intake_done_q;
@@ -121,7 +121,7 @@ module hsl_hit_stats
     end
   end
 
-  // Mask counts per crossing, then the record
+  // Add mask counts, then send the record
   logic          [CountWidth-1:0] passed_acc_q;
   logic          [CountWidth-1:0] masked_acc_q;
   logic                           double_seen_q;
@@ -199,7 +199,7 @@ module hsl_hit_stats
   assign mask_single_o = single_emit;
   assign mask_double_o = double_emit;
 
-  // Every received word is clustered, masked or rejected
+  // Check that every received word is clustered, masked or rejected
   logic [CountWidth+2:0] outcome_sum;
 
   assign outcome_sum = (CountWidth + 3)'(stats_o.counts.clustered) + (CountWidth + 3)'(stats_o.counts.masked) +

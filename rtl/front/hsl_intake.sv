@@ -64,7 +64,7 @@ module hsl_intake
     end
   end
 
-  // Checks against the previous accepted word, which is the held word
+  // Check against the previous accepted word, which is the held word
   hit_t                       held_q;
   logic                       held_valid_q;
   logic [ WindowLenWidth-1:0] accepted_count_q;
@@ -130,7 +130,7 @@ module hsl_intake
     end
   end
 
-  // Emitted hit and reject flags
+  // Register the released hit and reject flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;

@@ -41,7 +41,7 @@ module hsl_mask
     logic [MaskWordPixels-1:0] wdata;
   } access_state_t;
 
-  // Initialisation sweep and pending access, both triplicated
+  // Sweep after reset and hold one access
   logic          [InitWidth-1:0] init_count_q;
   logic          [InitWidth-1:0] init_count_d;
   logic                          init_done;
@@ -105,7 +105,7 @@ module hsl_mask
       .mismatch_o(tmr_mismatch[1])
   );
 
-  // One port: sweep, then queued access between windows, then lookups
+  // Share the port: sweep, then queued access between windows, then lookups
   logic [   CheckWidth-1:0] write_check;
   logic                     ram_req;
   logic                     ram_we;

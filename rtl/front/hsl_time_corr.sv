@@ -37,7 +37,7 @@ module hsl_time_corr
     logic [EntryWidth-1:0]       wdata;
   } write_state_t;
 
-  // Queued table write, applied between windows
+  // Queue a table write until no window is open
   write_state_t       write_q;
   write_state_t       write_d;
   logic               write_match;
@@ -73,7 +73,7 @@ module hsl_time_corr
       .mismatch_o(tmr_mismatch[0])
   );
 
-  // Offset table
+  // Hold the offset table
   logic [OffsetEntries-1:0][EntryWidth-1:0] offset_q;
   logic [OffsetEntries-1:0]                 offset_mismatch;
 
@@ -92,7 +92,7 @@ module hsl_time_corr
 
   assign tmr_mismatch[1] = |offset_mismatch;
 
-  // Time-walk table, absent and read as zero in the reduced build
+  // Hold the time-walk table, which reads as zero when absent
   logic [TimeWalkEntries-1:0][EntryWidth-1:0] time_walk_q;
 
   if (TimeWalkEnable) begin : g_time_walk
