@@ -1,0 +1,172 @@
+/* Herschel-BIB register map */
+
+#ifndef HSL_REGS_H
+#define HSL_REGS_H
+
+/* I2C target address of the default build */
+#define HSL_I2C_ADDRESS 0x48u
+
+/* Identification */
+#define HSL_CHIP_ID 0x0000u
+#define HSL_CHIP_ID_VALUE 0x4842u
+#define HSL_VERSION 0x0001u
+#define HSL_VERSION_VALUE 0x0100u
+
+/* CONTROL: run_enable and watchdog_enable are RW, the other bits are write-one triggers */
+#define HSL_CONTROL 0x0002u
+#define HSL_CONTROL_RESET 0x0000u
+#define HSL_CONTROL_RUN_ENABLE_SHIFT 0u
+#define HSL_CONTROL_RUN_ENABLE_MASK 0x0001u
+#define HSL_CONTROL_WATCHDOG_ENABLE_SHIFT 1u
+#define HSL_CONTROL_WATCHDOG_ENABLE_MASK 0x0002u
+#define HSL_CONTROL_SWAP_REQUEST_SHIFT 2u
+#define HSL_CONTROL_SWAP_REQUEST_MASK 0x0004u
+#define HSL_CONTROL_CLEAR_COUNTERS_SHIFT 3u
+#define HSL_CONTROL_CLEAR_COUNTERS_MASK 0x0008u
+#define HSL_CONTROL_READBACK_START_SHIFT 4u
+#define HSL_CONTROL_READBACK_START_MASK 0x0010u
+
+/* STATUS: read-only except the two sticky flags, which you clear by writing one */
+#define HSL_STATUS 0x0003u
+#define HSL_STATUS_RESET 0x0000u
+#define HSL_STATUS_INIT_DONE_SHIFT 0u
+#define HSL_STATUS_INIT_DONE_MASK 0x0001u
+#define HSL_STATUS_RUNNING_SHIFT 1u
+#define HSL_STATUS_RUNNING_MASK 0x0002u
+#define HSL_STATUS_SWAP_PENDING_SHIFT 2u
+#define HSL_STATUS_SWAP_PENDING_MASK 0x0004u
+#define HSL_STATUS_BANK_SELECT_SHIFT 3u
+#define HSL_STATUS_BANK_SELECT_MASK 0x0008u
+#define HSL_STATUS_MASK_BUSY_SHIFT 4u
+#define HSL_STATUS_MASK_BUSY_MASK 0x0010u
+#define HSL_STATUS_READBACK_BUSY_SHIFT 5u
+#define HSL_STATUS_READBACK_BUSY_MASK 0x0020u
+#define HSL_STATUS_SHADOW_REFUSED_SHIFT 6u
+#define HSL_STATUS_SHADOW_REFUSED_MASK 0x0040u
+#define HSL_STATUS_MASK_REFUSED_SHIFT 7u
+#define HSL_STATUS_MASK_REFUSED_MASK 0x0080u
+
+/* OPTIONS: build options present */
+#define HSL_OPTIONS 0x0004u
+#define HSL_OPTIONS_SPY_MASK 0x0001u
+#define HSL_OPTIONS_TIME_WALK_MASK 0x0002u
+#define HSL_OPTIONS_HISTOGRAMS_MASK 0x0004u
+
+/* Readout window and intake */
+#define HSL_WINDOW_LENGTH 0x0010u
+#define HSL_WINDOW_LENGTH_MASK 0x03FFu
+#define HSL_WINDOW_LENGTH_RESET 512u
+#define HSL_WINDOW_LENGTH_MAX 512u
+#define HSL_IDLE_CLOSE 0x0011u
+#define HSL_IDLE_CLOSE_MASK 0x00FFu
+#define HSL_IDLE_CLOSE_RESET 0u
+#define HSL_HIT_CAP 0x0012u
+#define HSL_HIT_CAP_MASK 0x03FFu
+#define HSL_HIT_CAP_RESET 512u
+#define HSL_HIT_CAP_MAX 512u
+#define HSL_TOA_WINDOW 0x0013u
+#define HSL_TOA_WINDOW_MASK 0x00FFu
+#define HSL_TOA_WINDOW_RESET 4u
+
+/* Crossing watchdog */
+#define HSL_WD_PERIOD 0x0014u
+#define HSL_WD_PERIOD_MASK 0xFFFFu
+#define HSL_WD_PERIOD_RESET 960u
+#define HSL_WD_TOLERANCE 0x0015u
+#define HSL_WD_TOLERANCE_MASK 0x00FFu
+#define HSL_WD_TOLERANCE_RESET 16u
+#define HSL_WD_GUARD 0x0016u
+#define HSL_WD_GUARD_MASK 0x00FFu
+#define HSL_WD_GUARD_RESET 32u
+
+/* Stub correlator */
+#define HSL_BEND_WINDOW 0x0020u
+#define HSL_BEND_WINDOW_MASK 0x000Fu
+#define HSL_BEND_WINDOW_RESET 8u
+#define HSL_ROW_TOLERANCE 0x0021u
+#define HSL_ROW_TOLERANCE_MASK 0x01FFu
+#define HSL_ROW_TOLERANCE_RESET 4u
+#define HSL_DT_MIN 0x0022u
+#define HSL_DT_MIN_MASK 0x01FFu
+#define HSL_DT_MIN_RESET 0x01FCu
+#define HSL_DT_SHIFT 0x0023u
+#define HSL_DT_SHIFT_MASK 0x0003u
+#define HSL_DT_SHIFT_RESET 0u
+#define HSL_RT_EDGE(n) (0x0024u + (n))
+#define HSL_RT_EDGE_COUNT 5u
+#define HSL_RT_EDGE_MASK 0x00FFu
+#define HSL_RT_EDGE_RESET(n) (32u * (n))
+#define HSL_REGION_OFFSET(n) (0x0030u + (n))
+#define HSL_REGION_OFFSET_COUNT 8u
+#define HSL_REGION_OFFSET_MASK 0x001Fu
+#define HSL_REGION_OFFSET_RESET 0u
+
+/* Acceptance table decisions and stub buffer */
+#define HSL_DEFAULT_DECISION 0x0038u
+#define HSL_DEFAULT_DECISION_MASK 0x000Fu
+#define HSL_DEFAULT_DECISION_RESET 0u
+#define HSL_DEFAULT_DECISION_ACCEPT_MASK 0x0008u
+#define HSL_DEFAULT_DECISION_QUALITY_MASK 0x0007u
+#define HSL_STUB_LIMIT 0x0039u
+#define HSL_STUB_LIMIT_MASK 0x07FFu
+#define HSL_STUB_LIMIT_RESET 600u
+#define HSL_STUB_LIMIT_MAX 1024u
+
+/* Time-correction tables, one register per entry in bits 7:0 */
+#define HSL_TIMEWALK(layer, tot) (0x0100u + 0x0020u * (layer) + (tot))
+#define HSL_TIMEWALK_ENTRIES 32u
+#define HSL_OFFSET(layer, group) (0x0200u + 0x0040u * (layer) + (group))
+#define HSL_OFFSET_ENTRIES 64u
+#define HSL_TC_ENTRY_MASK 0x00FFu
+
+/* Pixel mask access */
+#define HSL_MASK_ADDR 0x0300u
+#define HSL_MASK_ADDR_MASK 0x3FFFu
+#define HSL_MASK_ADDR_LAYER_SHIFT 13u
+#define HSL_MASK_ADDR_LAYER_MASK 0x2000u
+#define HSL_MASK_ADDR_BUS_SHIFT 10u
+#define HSL_MASK_ADDR_BUS_MASK 0x1C00u
+#define HSL_MASK_ADDR_WORD_SHIFT 0u
+#define HSL_MASK_ADDR_WORD_MASK 0x03FFu
+#define HSL_MASK_ADDR_VALUE(layer, bus, word) \
+  ((((layer) << 13) | ((bus) << 10) | (word)) & HSL_MASK_ADDR_MASK)
+#define HSL_MASK_DATA 0x0301u
+#define HSL_MASK_CMD 0x0302u
+#define HSL_MASK_CMD_FETCH_MASK 0x0001u
+
+/* Acceptance table shadow bank access */
+#define HSL_TABLE_ADDR 0x0400u
+#define HSL_TABLE_ADDR_MASK 0x07FFu
+#define HSL_TABLE_DATA(n) (0x0401u + (n))
+#define HSL_TABLE_DATA_COUNT 4u
+
+/* Counters: 16 bits, saturating, read-only */
+#define HSL_COUNTER_MAX 0xFFFFu
+#define HSL_CNT_REJ(layer, cause) (0x0800u + 0x0008u * (layer) + (cause))
+#define HSL_REJ_WINDOW 0u
+#define HSL_REJ_PARITY 1u
+#define HSL_REJ_RANGE 2u
+#define HSL_REJ_DUPLICATE 3u
+#define HSL_REJ_ORDER 4u
+#define HSL_REJ_CAP 5u
+#define HSL_CNT_FCMD_INVALID 0x0810u
+#define HSL_CNT_WATCHDOG 0x0811u
+#define HSL_CNT_LATE_START 0x0812u
+#define HSL_CNT_ID_MISMATCH 0x0813u
+#define HSL_CNT_SWAP_IGNORED 0x0814u
+#define HSL_CNT_SHADOW_REFUSED 0x0815u
+#define HSL_CNT_SEU 0x0816u
+#define HSL_CNT_FRAMES 0x0817u
+#define HSL_CNT_MASK_SINGLE 0x0820u
+#define HSL_CNT_MASK_DOUBLE 0x0821u
+#define HSL_CNT_STORE_SINGLE 0x0822u
+#define HSL_CNT_STORE_DOUBLE 0x0823u
+#define HSL_CNT_TABLE_SINGLE 0x0824u
+#define HSL_CNT_TABLE_DOUBLE 0x0825u
+#define HSL_CNT_SCRUB_SINGLE 0x0826u
+#define HSL_CNT_SCRUB_DOUBLE 0x0827u
+#define HSL_CNT_STUB_BUFFER_SINGLE 0x0828u
+#define HSL_CNT_STUB_BUFFER_DOUBLE 0x0829u
+#define HSL_CNT_CLUSTER_TABLE_FULL 0x082Au
+
+#endif /* HSL_REGS_H */
