@@ -452,8 +452,10 @@ module tb #(
     rst_tmr_n = '0;
     #1;
     rst_n = 1'b1;
+    rst_tmr_n = '1;
     #1;
     rst_n = 1'b0;
+    rst_tmr_n = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
