@@ -73,6 +73,12 @@ module tb;
   logic       [SlotWidth-1:0]     slot;
   cfg_back_t  [NumSlots-1:0]      cfg_back;
 
+  // Driver side of the inputs, applied on the falling edge
+  logic       [BusesPerLayer-1:0] drive_valid = '0;
+  timed_hit_t [BusesPerLayer-1:0] drive_hit = '0;
+  logic                           drive_last = 1'b0;
+  logic       [SlotWidth-1:0]     drive_slot = '0;
+
   logic     [NumRegions-1:0] cluster_valid;
   cluster_t [NumRegions-1:0] cluster;
   logic     [NumRegions-1:0] cluster_edge;
@@ -107,6 +113,13 @@ module tb;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    valid = drive_valid;
+    hit = drive_hit;
+    last = drive_last;
+    slot = drive_slot;
+  end
 
   hsl_cluster_layer #(
     .Layer(0)
@@ -233,7 +246,7 @@ module tb;
     table_full_expected += table_full_count;
     if (job.kind == KindFullLoad && open_max > open_max_full_load) open_max_full_load = open_max;
 
-    cfg_back[index%NumSlots] <= random_cfg(job.toa_window);
+    cfg_back[index%NumSlots] = random_cfg(job.toa_window);
     pending.push_back(entry);
     stats_expected.push_back(entry);
     crossings_started++;
@@ -251,12 +264,12 @@ module tb;
       int tail;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
         int col, row, time_rel, tot;
-        valid[bus] <= 1'b0;
-        hit[bus] <= timed_hit_t'($urandom);
+        drive_valid[bus] = 1'b0;
+        drive_hit[bus] = timed_hit_t'($urandom);
         if (position[bus] < count[bus] && int'($urandom_range(99)) >= job.gap_percent) begin
           tbc_hit(model_slot, bus, position[bus], col, row, time_rel, tot);
-          valid[bus] <= 1'b1;
-          hit[bus] <= '{col: ColWidth'(col), row: RowWidth'(row), time_rel: TimeWidth'(time_rel),
+          drive_valid[bus] = 1'b1;
+          drive_hit[bus] = '{col: ColWidth'(col), row: RowWidth'(row), time_rel: TimeWidth'(time_rel),
                         tot: TotWidth'(tot)};
           position[bus]++;
           remaining--;
@@ -264,25 +277,25 @@ module tb;
       end
       tail = (remaining == 0) ? job.tail : -1;
       if (remaining == 0 && tail == 0) begin
-        last <= 1'b1;
-        slot <= SlotWidth'(index);
+        drive_last = 1'b1;
+        drive_slot = SlotWidth'(index);
       end else begin
-        last <= 1'b0;
-        slot <= SlotWidth'($urandom);
+        drive_last = 1'b0;
+        drive_slot = SlotWidth'($urandom);
       end
       @(posedge clk);
       if (remaining == 0) begin
         for (int wait_cycle = 0; wait_cycle < job.tail; wait_cycle++) begin
-          valid <= '0;
-          last <= (wait_cycle == job.tail - 1);
-          slot <= SlotWidth'(index);
+          drive_valid = '0;
+          drive_last = (wait_cycle == job.tail - 1);
+          drive_slot = SlotWidth'(index);
           @(posedge clk);
         end
         break;
       end
     end
-    valid <= '0;
-    last <= 1'b0;
+    drive_valid = '0;
+    drive_last = 1'b0;
     foreach (pending[k]) if (pending[k].index == index) pending[k].last_cycle = cycle;
     if (job.kind == KindFullLoad) begin
       full_load_hits += total;
@@ -315,6 +328,10 @@ module tb;
     if (!$value$plusargs("full=%d", full_load_crossings)) full_load_crossings = 3;
     $display("tb: cluster layer test, seed %0d", seed);
 
+    // Give the asynchronous reset a falling edge, so flops leave their random start at once
+    rst_tmr_n = '1;
+    rst_n = 1'b1;
+    #1;
     rst_tmr_n = '0;
     rst_n = 1'b0;
     valid = '0;
