@@ -582,7 +582,7 @@ module hsl_correlator_lane
 
   assign out_pop = cand_ready_i && !out_empty;
   assign cand_valid_o = out_empty ? 2'b00 : {out_head.second_valid, 1'b1};
-  assign cand_o = out_head.cand;
+  assign cand_o = out_empty ? '0 : out_head.cand;
 
   // Lane is done once its last candidates are accepted
   assign done_o = ctrl_q.run && (ctrl_q.aborted || (ctrl_q.remaining == '0)) &&

@@ -237,6 +237,62 @@ module tb;
     end
   endtask
 
+  // Check the directed crossing, held in slot 0
+  task automatic check_directed();
+    $display("tb: checking crossing 0");
+    check_one(0, expect_cand(0, 6, 4, 0, 0, 2, 10), 1'b0, '0);
+    check_one(2, expect_cand(2, -3, 4, 0, 1, 300, 100), 1'b1, expect_cand(2, 3, 5, 0, 1, 300, 100));
+    check_one(3, expect_cand(3, 7, 4, 2, 0, 505, 150), 1'b0, '0);
+    check_one(4, expect_cand(4, -6, 2, 1, 2, 514, 50), 1'b0, '0);
+    check_one(7, expect_cand(7, -3, 5, 3, 0, 1016, 300), 1'b0, '0);
+    for (int lane = 0; lane < NumRegions; lane++) begin
+      if ((lane == 1 || lane == 5 || lane == 6) && seen[0][lane].size() != 0) begin
+        fail($sformatf("lane %0d: %0d unexpected candidate pairs", lane, seen[0][lane].size()));
+      end
+    end
+    if (stats_seen[0].size() == 0 || stats_seen[1].size() == 0) begin
+      fail("missing store statistics of the directed crossing");
+    end else begin
+      if (stats_seen[0][0].clusters_discarded != 2 || stats_seen[0][0].store_region_full != 4) begin
+        fail("bottom store statistics of crossing 0");
+      end
+      if (stats_seen[1][0].clusters_discarded != 1 || stats_seen[1][0].store_region_full != 0) begin
+        fail("top store statistics of crossing 0");
+      end
+    end
+    if (end_seen[0][0].window_dropped != 0 || end_seen[0][0].bottoms_unprocessed != 0 ||
+        end_seen[0][0].store_double != 0) begin
+      fail("end record of crossing 0");
+    end
+
+  endtask
+
+  // Directed crossing: stubs inside and across regions, sensor edges, a full region, discards
+  task automatic build_directed();
+    add(0, 2, 10, 5, 0);
+    add(1, 0, 12, 5, 0, 1'b1);
+    add(1, 4, 301, 100, 0);
+    add(0, 300, 100, 10, 1);
+    add(1, 297, 100, 10, 0);
+    add(1, 303, 102, 11, 0);
+    add(1, 330, 100, 10, 0);
+    add(1, 350, 100, 131, 0);
+    add(1, 360, 400, 130, 0);
+    add(1, 390, 200, 10, 0);
+    add(1, 400, 200, 10, 0);
+    add(0, 505, 150, 70, 0);
+    add(1, 508, 52, 38, 0);
+    add(1, 512, 151, 70, 0, 1'b1);
+    add(0, 514, 50, 40, 2);
+    for (int index = 0; index < 260; index++) begin
+      add(0, 650 + (index >> 2), (index & 3) * 100 + 20, 20, 0);
+    end
+    add(0, 800, 20, 20, 3, 1'b0, 1'b1);
+    add(0, 810, 20, 200, 0);
+    add(0, 1016, 300, 100, 0);
+    add(1, 1021, 301, 101, 1);
+  endtask
+
   initial begin
     int budget_cycles;
     int pairs;
@@ -269,28 +325,7 @@ module tb;
 
     // Crossing 0: directed stubs
     $display("tb: crossing 0, directed stubs");
-    add(0, 2, 10, 5, 0);
-    add(1, 0, 12, 5, 0, 1'b1);
-    add(1, 4, 301, 100, 0);
-    add(0, 300, 100, 10, 1);
-    add(1, 297, 100, 10, 0);
-    add(1, 303, 102, 11, 0);
-    add(1, 330, 100, 10, 0);
-    add(1, 350, 100, 131, 0);
-    add(1, 360, 400, 130, 0);
-    add(1, 390, 200, 10, 0);
-    add(1, 400, 200, 10, 0);
-    add(0, 505, 150, 70, 0);
-    add(1, 508, 52, 38, 0);
-    add(1, 512, 151, 70, 0, 1'b1);
-    add(0, 514, 50, 40, 2);
-    for (int index = 0; index < 260; index++) begin
-      add(0, 650 + (index >> 2), (index & 3) * 100 + 20, 20, 0);
-    end
-    add(0, 800, 20, 20, 3, 1'b0, 1'b1);
-    add(0, 810, 20, 200, 0);
-    add(0, 1016, 300, 100, 0);
-    add(1, 1021, 301, 101, 1);
+    build_directed();
     send_crossing(0);
 
     // Crossing 1: the worst lane, with a full neighbour tail band
@@ -320,32 +355,7 @@ module tb;
     disable fork;
     repeat (4) @(posedge clk);
 
-    // Crossing 0 results
-    $display("tb: checking crossing 0");
-    check_one(0, expect_cand(0, 6, 4, 0, 0, 2, 10), 1'b0, '0);
-    check_one(2, expect_cand(2, -3, 4, 0, 1, 300, 100), 1'b1, expect_cand(2, 3, 5, 0, 1, 300, 100));
-    check_one(3, expect_cand(3, 7, 4, 2, 0, 505, 150), 1'b0, '0);
-    check_one(4, expect_cand(4, -6, 2, 1, 2, 514, 50), 1'b0, '0);
-    check_one(7, expect_cand(7, -3, 5, 3, 0, 1016, 300), 1'b0, '0);
-    for (int lane = 0; lane < NumRegions; lane++) begin
-      if ((lane == 1 || lane == 5 || lane == 6) && seen[0][lane].size() != 0) begin
-        fail($sformatf("lane %0d: %0d unexpected candidate pairs", lane, seen[0][lane].size()));
-      end
-    end
-    if (stats_seen[0].size() != 2 || stats_seen[1].size() != 2) begin
-      fail("expected two store statistics records per layer");
-    end else begin
-      if (stats_seen[0][0].clusters_discarded != 2 || stats_seen[0][0].store_region_full != 4) begin
-        fail("bottom store statistics of crossing 0");
-      end
-      if (stats_seen[1][0].clusters_discarded != 1 || stats_seen[1][0].store_region_full != 0) begin
-        fail("top store statistics of crossing 0");
-      end
-    end
-    if (end_seen[0][0].window_dropped != 0 || end_seen[0][0].bottoms_unprocessed != 0 ||
-        end_seen[0][0].store_double != 0) begin
-      fail("end record of crossing 0");
-    end
+    check_directed();
 
     // Crossing 1 results
     $display("tb: checking crossing 1");
@@ -367,6 +377,50 @@ module tb;
         "tb: crossing 1 lane cycles: first candidate %0d, end %0d cycles after its start",
         int'(first_cand_cycle[1] - (done_cycle[1] > end_cycle[0] ? done_cycle[1] : end_cycle[0])),
         budget_cycles);
+
+    // Reset in the middle of a crossing, then repeat the directed crossing at once
+    $display("tb: reset while a crossing is written");
+    build_directed();
+    fork
+      send_crossing(2);
+      begin
+        repeat (60) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    rst_n <= 1'b0;
+    rst_tmr_n <= 3'b000;
+    cluster_valid <= '0;
+    cluster_done <= '0;
+    repeat (3) @(posedge clk);
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      for (int region = 0; region < NumRegions; region++) begin
+        streams[layer][region].delete();
+      end
+      stats_seen[layer].delete();
+    end
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      end_seen[slot].delete();
+      first_cand_cycle[slot] = 0;
+      for (int lane = 0; lane < NumRegions; lane++) seen[slot][lane].delete();
+    end
+    rst_n <= 1'b1;
+    rst_tmr_n <= 3'b111;
+    $display("tb: directed crossing again from the first cycle after reset");
+    build_directed();
+    send_crossing(0);
+    fork
+      begin
+        wait (end_seen[0].size() == 1);
+      end
+      begin
+        repeat (3000) @(posedge clk);
+        fail("time-out waiting for the end record after reset");
+      end
+    join_any
+    disable fork;
+    repeat (4) @(posedge clk);
+    check_directed();
 
     if (errors == 0) begin
       $display("tb: PASS");
