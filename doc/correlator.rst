@@ -180,7 +180,8 @@ With a full tail band a lane needs about the tail length plus the larger of its 
 Testing
 -------
 
-``dv/unit/corr_smoke`` drives a few crossings with values worked out by hand: a stub inside a region, stubs
-across region edges in both directions, the two sensor edges with region offsets, a region that overflows,
-discarded clusters, and the worst lane above. The unit testbench in ``dv/unit/correlation`` checks the block
-against the reference model.
+``dv/unit/corr_smoke`` drives a few crossings with values worked out by hand: a stub inside a region,
+stubs across region edges in both directions, the two sensor edges with region offsets, a region that
+overflows, discarded clusters and the worst lane above. It then resets the block while a crossing is being
+written and sends the directed crossing again from the first cycle after reset. The unit testbench in
+``dv/unit/correlation`` checks the block against the reference model.
