@@ -170,7 +170,8 @@ first of these events:
 * A resync command arrives. The resync cycle is outside the window.
 * The next crossing start arrives. Its cycle belongs to the new crossing.
 
-Crossing starts must be at least 640 cycles apart. A hit word that arrives while no window is open is rejected
+Crossing starts must be at least 640 cycles apart. Inside the block each crossing occupies one of four
+crossing slots, used in turn from slot 0 after reset. A hit word that arrives while no window is open is rejected
 as out of window (see `Hit intake`_). It belongs to no crossing and is counted only in the layer's
 ``CNT_REJ_WINDOW`` counter.
 
@@ -342,7 +343,12 @@ applies even while other regions have room.
 
 The store is double-buffered by crossing. If a crossing's first cluster needs the buffer of a crossing that is
 still being correlated, the correlation of the older crossing stops at once. Its bottom clusters not yet
-processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set.
+processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set exactly when
+that count is not zero. Bottom clusters already compared still give their stubs.
+
+A double error is counted once per stored word that is read: every bottom cluster is read once, and a top
+cluster is counted by the lane of its own region. A top cluster whose own lane has no bottom cluster to process
+is not read by that lane, so its double error can go uncounted.
 
 Stub formation
 --------------
@@ -356,15 +362,19 @@ The pair is a candidate when all of these hold:
 * ``dt = T.time - B.time`` satisfies ``DT_MIN <= dt <= DT_MAX``, and its bin is ``(dt - DT_MIN) >> DT_SHIFT``
   (0 to 7).
 * ``B.time`` lies in relative-time bin ``k`` (0 to 3), the one with ``RT_EDGE[k] <= B.time < RT_EDGE[k+1]``.
+  The edges must be programmed in increasing order. Otherwise the bin is the highest ``k`` with
+  ``RT_EDGE[k] <= B.time``.
 
 ``T`` can lie in region ``r``, ``r - 1`` or ``r + 1``. Region 0 has no left neighbour and region 7 no right
 neighbour, and the search never wraps. Each bottom cluster keeps its best two candidates, ranked by smaller
 ``|bend|``, then smaller ``|dt|``, then smaller ``bend``, then smaller ``dt``. Candidates that are equal in all
 four give identical stubs, so which one is kept does not matter.
 
-Each bottom cluster's lane compares it against a window of at most 32 top clusters around its reach. If one
-bottom cluster's reach holds more than 32 top clusters, the excess is dropped, counted in ``window_dropped`` and
-flagged (``window_overflow``).
+Each bottom cluster's lane compares it against a window of at most 32 top clusters around its reach. The
+clusters of a region arrive in closing order, which can trail center order by up to six half-pixels, so the
+window holds the tops within the reach widened by six half-pixels on each side. A top is dropped only when more
+than 32 tops lie in that widened reach of one bottom cluster. Drops are counted in ``window_dropped`` and flagged
+(``window_overflow``), and which tops are dropped is not specified.
 
 Acceptance table
 ----------------
