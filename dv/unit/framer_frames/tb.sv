@@ -31,18 +31,35 @@ module tb;
   logic                           seu;
 
   // What each crossing sent into the framer
-  crossing_tag_t                  tag_of        [Crossings];
-  front_stats_t                   front_of      [Crossings] [NumLayers];
-  cluster_stats_t                 cluster_of    [Crossings] [NumLayers];
-  store_stats_t                   store_of      [Crossings] [NumLayers];
-  back_stats_t                    end_of        [Crossings];
-  stub_t                          stubs_of      [Crossings] [        $];
+  crossing_tag_t                  tag_of            [Crossings];
+  front_stats_t                   front_of          [Crossings] [NumLayers];
+  cluster_stats_t                 cluster_of        [Crossings] [NumLayers];
+  store_stats_t                   store_of          [Crossings] [NumLayers];
+  back_stats_t                    end_of            [Crossings];
+  stub_t                          stubs_of          [Crossings] [        $];
 
   int                             errors;
   int                             frames_seen;
   int                             frames_sent;
   int                             stubs_seen;
   int                             idle_in_frame;
+
+  // Per-layer drivers, so that no two processes write one vector
+  front_stats_t                   front_stats_lane  [NumLayers];
+  logic                           front_valid_lane  [NumLayers];
+  cluster_stats_t                 cluster_stats_lane[NumLayers];
+  logic                           cluster_valid_lane[NumLayers];
+  store_stats_t                   store_stats_lane  [NumLayers];
+  logic                           store_valid_lane  [NumLayers];
+
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer
+    assign front_stats[layer]   = front_stats_lane[layer];
+    assign front_valid[layer]   = front_valid_lane[layer];
+    assign cluster_stats[layer] = cluster_stats_lane[layer];
+    assign cluster_valid[layer] = cluster_valid_lane[layer];
+    assign store_stats[layer]   = store_stats_lane[layer];
+    assign store_valid[layer]   = store_valid_lane[layer];
+  end
 
   always #5 clk = ~clk;
 
@@ -273,22 +290,22 @@ module tb;
             repeat (delay) @(posedge clk);
             case (k)
               0: begin
-                front_stats[l] <= front_of[crossing][l];
-                front_valid[l] <= 1'b1;
+                front_stats_lane[l] <= front_of[crossing][l];
+                front_valid_lane[l] <= 1'b1;
                 @(posedge clk);
-                front_valid[l] <= 1'b0;
+                front_valid_lane[l] <= 1'b0;
               end
               1: begin
-                cluster_stats[l] <= cluster_of[crossing][l];
-                cluster_valid[l] <= 1'b1;
+                cluster_stats_lane[l] <= cluster_of[crossing][l];
+                cluster_valid_lane[l] <= 1'b1;
                 @(posedge clk);
-                cluster_valid[l] <= 1'b0;
+                cluster_valid_lane[l] <= 1'b0;
               end
               default: begin
-                store_stats[l] <= store_of[crossing][l];
-                store_valid[l] <= 1'b1;
+                store_stats_lane[l] <= store_of[crossing][l];
+                store_valid_lane[l] <= 1'b1;
                 @(posedge clk);
-                store_valid[l] <= 1'b0;
+                store_valid_lane[l] <= 1'b0;
               end
             endcase
           end
@@ -302,18 +319,25 @@ module tb;
   task automatic send_stream(input int crossing, input int count);
     int unsigned slot;
     int truncated;
+    int gap;
     slot = crossing % NumSlots;
+    @(posedge clk);
     for (int index = 0; index < count; index++) begin
       stub_t value;
-      while ($urandom_range(2) == 0) @(posedge clk);
+      gap = ($urandom_range(2) == 0) ? $urandom_range(4, 1) : 0;
+      if (gap != 0) begin
+        stub_valid <= 1'b0;
+        repeat (gap) @(posedge clk);
+      end
       value = stub_t'($urandom());
       stubs_of[crossing].push_back(value);
       stub <= value;
       stub_valid <= 1'b1;
+      @(negedge clk);
+      while (!stub_ready) @(negedge clk);
       @(posedge clk);
-      while (!stub_ready) @(posedge clk);
-      stub_valid <= 1'b0;
     end
+    stub_valid <= 1'b0;
     truncated = ($urandom_range(3) == 0) ? $urandom_range(50) : 0;
     end_of[crossing] = back_stats_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     end_of[crossing].slot = SlotWidth'(slot);
@@ -326,20 +350,25 @@ module tb;
     end_of[crossing].stub_buffer_double = ($urandom_range(4) == 0);
     end_in <= end_of[crossing];
     end_valid <= 1'b1;
+    @(negedge clk);
+    while (!end_ready) @(negedge clk);
     @(posedge clk);
-    while (!end_ready) @(posedge clk);
     end_valid <= 1'b0;
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    // Drop reset after time zero so that the asynchronous reset sees an edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     tags = '0;
-    front_stats = '0;
-    front_valid = '0;
-    cluster_stats = '0;
-    cluster_valid = '0;
-    store_stats = '0;
-    store_valid = '0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      front_stats_lane[layer]   = '0;
+      front_valid_lane[layer]   = 1'b0;
+      cluster_stats_lane[layer] = '0;
+      cluster_valid_lane[layer] = 1'b0;
+      store_stats_lane[layer]   = '0;
+      store_valid_lane[layer]   = 1'b0;
+    end
     stub_valid = 1'b0;
     stub = '0;
     end_valid = 1'b0;

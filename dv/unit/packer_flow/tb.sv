@@ -52,6 +52,15 @@ module tb;
   logic        [StubsPerWord*CodeWidth-1:0]      inject_mask;
   int unsigned                                   next_index;
 
+  // Per-lane drivers, so that no two processes write one vector
+  logic        [                       1:0]      stub_valid_lane   [  NumRegions];
+  stub_t       [                       1:0]      stub_lane         [  NumRegions];
+
+  for (genvar lane = 0; lane < NumRegions; lane++) begin : g_lane
+    assign stub_valid[lane] = stub_valid_lane[lane];
+    assign stub[lane] = stub_lane[lane];
+  end
+
   always #5 clk = ~clk;
 
   hsl_packer u_dut (
@@ -91,10 +100,15 @@ module tb;
 
   task automatic drive_lane(input int unsigned crossing, input int unsigned lane,
                             input int unsigned pairs, input bit gaps);
+    int gap;
     for (int index = 0; index < pairs; index++) begin
       logic  [1:0] valid;
       stub_t [1:0] pair;
-      if (gaps) while ($urandom_range(3) == 0) @(posedge clk);
+      gap = (gaps && $urandom_range(3) == 0) ? $urandom_range(3, 1) : 0;
+      if (gap != 0) begin
+        stub_valid_lane[lane] <= '0;
+        repeat (gap) @(posedge clk);
+      end
       valid = 2'($urandom_range(3, 1));
       for (int which = 0; which < 2; which++) begin
         pair[which] = make_stub(crossing, next_index);
@@ -104,12 +118,13 @@ module tb;
         end
         next_index++;
       end
-      stub_valid[lane] <= valid;
-      stub[lane] <= pair;
+      stub_valid_lane[lane] <= valid;
+      stub_lane[lane] <= pair;
+      @(negedge clk);
+      while (!stub_ready[lane]) @(negedge clk);
       @(posedge clk);
-      while (!stub_ready[lane]) @(posedge clk);
-      stub_valid[lane] <= '0;
     end
+    stub_valid_lane[lane] <= '0;
   endtask
 
   task automatic run_crossing(input int unsigned crossing, input int unsigned pairs,
@@ -133,8 +148,9 @@ module tb;
     sent_end[crossing] = record;
     end_in <= record;
     end_valid <= 1'b1;
+    @(negedge clk);
+    while (!end_ready) @(negedge clk);
     @(posedge clk);
-    while (!end_ready) @(posedge clk);
     end_valid <= 1'b0;
   endtask
 
@@ -192,10 +208,14 @@ module tb;
 
   initial begin
     int crossing;
-    rst_n = 1'b0;
+    // Drop reset after time zero so that the asynchronous reset sees an edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     cfg_back = '0;
-    stub_valid = '0;
-    stub = '0;
+    for (int lane = 0; lane < NumRegions; lane++) begin
+      stub_valid_lane[lane] = '0;
+      stub_lane[lane] = '0;
+    end
     end_valid = 1'b0;
     end_in = '0;
     inject_valid = 1'b0;
@@ -292,18 +312,19 @@ module tb;
           fork
             begin
               for (int pair = 0; pair < 30; pair++) begin
-                stub_valid[lane_index] <= 2'b11;
-                stub[lane_index] <= {
+                stub_valid_lane[lane_index] <= 2'b11;
+                stub_lane[lane_index] <= {
                   make_stub(crossing, 2 * (lane_index * 30 + pair) + 1),
                   make_stub(crossing, 2 * (lane_index * 30 + pair))
                 };
-                @(posedge clk);
-                pending[crossing][stub[lane_index][0]] = 1;
-                pending[crossing][stub[lane_index][1]] = 1;
+                @(negedge clk);
+                pending[crossing][stub_lane[lane_index][0]] = 1;
+                pending[crossing][stub_lane[lane_index][1]] = 1;
                 offered[crossing] += 2;
-                while (!stub_ready[lane_index]) @(posedge clk);
-                stub_valid[lane_index] <= '0;
+                while (!stub_ready[lane_index]) @(negedge clk);
+                @(posedge clk);
               end
+              stub_valid_lane[lane_index] <= '0;
             end
           join_none
         end
@@ -323,8 +344,9 @@ module tb;
       sent_end[crossing] = record;
       end_in <= record;
       end_valid <= 1'b1;
+      @(negedge clk);
+      while (!end_ready) @(negedge clk);
       @(posedge clk);
-      while (!end_ready) @(posedge clk);
       end_valid <= 1'b0;
     end
     crossing++;

@@ -74,6 +74,15 @@ module tb;
   logic [TableRamWidth-1:0] peek_value[NumRegions][NumTableCopies][NumBanks];
   int unsigned peek_word;
 
+  // Per-lane drivers, so that no two processes write one vector
+  logic [1:0] cand_valid_lane[NumRegions];
+  candidate_t [1:0] cand_lane[NumRegions];
+
+  for (genvar region = 0; region < NumRegions; region++) begin : g_drive
+    assign cand_valid[region] = cand_valid_lane[region];
+    assign cand[region] = cand_lane[region];
+  end
+
   always #5 clk = ~clk;
 
   hsl_table u_dut (
@@ -223,19 +232,25 @@ module tb;
   task automatic drive_lane(input int unsigned region, input int unsigned pairs,
                             input int unsigned slot);
     int unsigned bank;
+    int gap;
     bank = tags[slot].bank_select;
     for (int index = 0; index < pairs; index++) begin
       logic [1:0] valid;
       candidate_t [1:0] pair;
       pair_t expected;
-      while ($urandom_range(3) == 0) @(posedge clk);
+      gap = ($urandom_range(3) == 0) ? $urandom_range(3, 1) : 0;
+      if (gap != 0) begin
+        cand_valid_lane[region] <= '0;
+        repeat (gap) @(posedge clk);
+      end
       valid   = 2'($urandom_range(3, 1));
       pair[0] = random_candidate(region);
       pair[1] = random_candidate(region);
-      cand_valid[region] <= valid;
-      cand[region] <= pair;
+      cand_valid_lane[region] <= valid;
+      cand_lane[region] <= pair;
+      @(negedge clk);
+      while (!cand_ready[region]) @(negedge clk);
       @(posedge clk);
-      while (!cand_ready[region]) @(posedge clk);
       expected = '0;
       for (int which = 0; which < 2; which++) begin
         int unsigned copy;
@@ -250,8 +265,8 @@ module tb;
         end
       end
       if (expected.valid != '0) expected_pairs[region].push_back(expected);
-      cand_valid[region] <= '0;
     end
+    cand_valid_lane[region] <= '0;
   endtask
 
   // One crossing through every lane, then its end record
@@ -279,8 +294,9 @@ module tb;
     expected_ends[$].table_double = record.table_double + 16'(model_doubles);
     end_in <= record;
     end_in_valid <= 1'b1;
+    @(negedge clk);
+    while (!end_in_ready) @(negedge clk);
     @(posedge clk);
-    while (!end_in_ready) @(posedge clk);
     end_in_valid <= 1'b0;
   endtask
 
@@ -387,10 +403,14 @@ module tb;
     logic [TableRamWidth-1:0] repair_value[4];
     int unsigned active;
 
-    rst_n = 1'b0;
+    // Drop reset after time zero so that the asynchronous reset sees an edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     run = 1'b0;
-    cand_valid = '0;
-    cand = '0;
+    for (int region = 0; region < NumRegions; region++) begin
+      cand_valid_lane[region] = '0;
+      cand_lane[region] = '0;
+    end
     cand_slot = '0;
     end_in_valid = 1'b0;
     end_in = '0;
