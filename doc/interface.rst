@@ -194,17 +194,24 @@ block inserts a crossing start itself in the next cycle. The inserted crossing t
 carries the header flag ``inserted`` and increments ``CNT_WATCHDOG``. A real crossing start that arrives within
 ``WD_GUARD`` cycles after an inserted one replaces it. No new crossing is opened. The inserted crossing keeps
 its number, its header flag ``late`` is set, ``CNT_LATE_START`` increments, the id check is made against the
-inserted crossing's number, and its readout window restarts from the real start cycle. Hits received in the
-inserted crossing before the real start stay in that crossing. The idle count of an inserted crossing does not
-run until its guard interval has ended or the real start has arrived.
+inserted crossing's number, and its readout window and idle count restart from the real start cycle. Hits
+received in the inserted crossing before the real start stay in that crossing. The idle count of an inserted
+crossing does not run until its guard interval has ended or the real start has arrived. A real start replaces
+the inserted one only while the inserted crossing's window is still open. Otherwise it opens a new crossing.
+
+The watchdog timer restarts at every crossing start, inserted or real, so a start is inserted in cycle
+``S + WD_PERIOD + WD_TOLERANCE + 1`` after the previous start in cycle ``S``. A real start or a resync in that
+cycle wins and nothing is inserted. An inserted start closes an open window just as a real start does, and a
+calibration command in the same cycle applies to the inserted crossing. The watchdog is disarmed while the block
+is not running.
 
 Resync and calibration
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A resync command closes the open window at once. That crossing is finished normally and its header carries the
 flag ``resync``. The crossing counter is cleared, the watchdog is disarmed and hit words are rejected as out of
-window until the next crossing start. A calibration command sets the header flag ``calibration`` of the next
-crossing to start.
+window until the next crossing start. A resync while no window is open only clears the counter and disarms the
+watchdog. A calibration command sets the header flag ``calibration`` of the next crossing to start.
 
 Configuration set
 ~~~~~~~~~~~~~~~~~
@@ -233,7 +240,8 @@ and the first that fails gives the reject cause:
 #. Order. Otherwise the pixel must come strictly after the previous accepted word of this bus in this
    crossing, in column-then-row order. A word that fails does not become the previous accepted word.
 #. Hit cap. At most ``HIT_CAP`` words (default 512) of a bus are accepted per crossing. Later words are
-   rejected. A duplicate does not count towards the cap.
+   rejected, and the trailer flag ``hit_cap_reached`` is set. A duplicate does not count towards the cap. A
+   ``HIT_CAP`` of 0 rejects every word that reaches this check.
 
 Every rejected word is counted by cause. The per-layer 16-bit saturating counters ``CNT_REJ_*`` count every
 cause including out of window, and the trailer carries the per-crossing counts of the five in-window causes.
@@ -252,7 +260,8 @@ After reset the block writes every mask word as all zeros (nothing masked). You 
 while no window is open, and ``STATUS.mask_busy`` is set until it has been applied. A write to ``MASK_DATA``
 while the target lane's register is still busy is refused, sets ``STATUS.mask_refused`` and leaves the mask
 unchanged. A read works the same way: writing ``MASK_CMD`` fetches the word at ``MASK_ADDR`` while no window is
-open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear.
+open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A fetch returns the corrected word and
+counts single and double errors as a hit's read does.
 
 The auto-mask (64 entries per layer fed by occupancy counters) is not yet built.
 
@@ -264,7 +273,8 @@ The time of a hit relative to the crossing is
 ``time = clamp(ToA - TIMEWALK[layer][ToT] - OFFSET[layer][column >> 3], 0, 255)``
 
 where ``TIMEWALK`` entries are unsigned 8-bit values, ``OFFSET`` entries are signed 8-bit values and the result
-is clamped to the range 0 to 255. In the reduced build the time-walk term is zero.
+is clamped to the range 0 to 255. In the reduced build the time-walk term is zero. A table write waits until
+no window is open, and a read returns the entry as applied, so a write still waiting is not yet visible.
 
 Hit accounting
 ~~~~~~~~~~~~~~
@@ -790,8 +800,10 @@ acknowledge and the output sends idle words.
 From the release of reset the I2C target works. At the same time the block writes every mask word and every word
 of both table banks, which takes about 2,100 cycles, and then sets ``STATUS.init_done``. The block runs when
 ``STATUS.init_done`` and ``CONTROL.run_enable`` are both set, and ``STATUS.running`` shows it. Hit words and fast
-commands are ignored while the block is not running. Software loads the mask and the shadow table bank, swaps
-the table in and then sets ``run_enable``.
+commands are ignored while the block is not running, except that hit words are counted in ``CNT_REJ_WINDOW``.
+Software loads the mask and the shadow table bank, swaps the table in and then sets ``run_enable``.
+A swap that is pending when the block stops stays pending until the next crossing start after the block runs
+again.
 
 Clearing ``run_enable`` while running stops new crossings from starting. A crossing whose window is open is
 closed at once and finishes normally.
