@@ -74,6 +74,13 @@ module tb;
   logic     [NumLayers-1:0][SlotWidth-1:0]  cluster_done_slot;
   cfg_back_t [NumSlots-1:0]                 cfg_back;
 
+  // Driver side of the cluster inputs, applied on the falling edge
+  logic     [NumLayers-1:0][NumRegions-1:0] drive_valid = '0;
+  cluster_t [NumLayers-1:0][NumRegions-1:0] drive_cluster = '0;
+  logic     [NumLayers-1:0][NumRegions-1:0] drive_edge = '0;
+  logic     [NumLayers-1:0]                 drive_done = '0;
+  logic     [NumLayers-1:0][SlotWidth-1:0]  drive_done_slot = '0;
+
   logic       [NumRegions-1:0][1:0] cand_valid;
   candidate_t [NumRegions-1:0][1:0] cand;
   logic       [NumRegions-1:0]      cand_ready;
@@ -103,12 +110,19 @@ module tb;
   string lane_cycles_max_name = "";
   bit hold_ready = 1'b0;
   int stall_left = 0;
-  int ready_percent = 100;
   longint store_double_seen = 0;
 
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    cluster_valid = drive_valid;
+    cluster = drive_cluster;
+    cluster_edge = drive_edge;
+    cluster_done = drive_done;
+    cluster_done_slot = drive_done_slot;
+  end
 
   function automatic void fail(string message);
     $display("tb: ERROR: %s", message);
@@ -141,9 +155,9 @@ module tb;
 
   // Table stand-in: random backpressure, stalls and a held-off lane set
   always @(posedge clk) begin
+    automatic int percent = crossings.size() > 0 ? crossings[0].ready_percent : 100;
     for (int region = 0; region < NumRegions; region++) begin
-      cand_ready[region] <= !hold_ready && stall_left == 0 &&
-                            (int'($urandom_range(99)) < ready_percent);
+      cand_ready[region] <= !hold_ready && stall_left == 0 && (int'($urandom_range(99)) < percent);
     end
     if (stall_left > 0) stall_left = stall_left - 1;
     end_ready <= ($urandom_range(3) != 0);
@@ -305,12 +319,11 @@ module tb;
     entry.ready_percent = job.ready_percent;
     entry.stall_cycles = job.stall_cycles;
     if (job.hold_until_next) tbp_set_limited(model_slot);
-    cfg_back[index%NumSlots] <= crossing_cfg(model_slot);
+    cfg_back[index%NumSlots] = crossing_cfg(model_slot);
     @(posedge clk);
     crossings.push_back(entry);
     by_index[index] = entry;
     prepared++;
-    ready_percent = job.ready_percent;
     if (job.hold_until_next) hold_ready = 1'b1;
     for (int layer = 0; layer < NumLayers; layer++) layer_queue[layer].push_back(index);
   endtask
@@ -336,15 +349,15 @@ module tb;
       while (remaining > 0) begin
         for (int region = 0; region < NumRegions; region++) begin
           int col_half, row_half, width_class, time_min, tot_sum, wide, overflow, edge_flag;
-          cluster_valid[layer][region] <= 1'b0;
-          cluster_edge[layer][region] <= 1'b0;
-          cluster[layer][region] <= cluster_t'({$urandom, $urandom});
+          drive_valid[layer][region] = 1'b0;
+          drive_edge[layer][region] = 1'b0;
+          drive_cluster[layer][region] = cluster_t'({$urandom, $urandom});
           if (position[region] < length[region] && int'($urandom_range(99)) >= gap_percent) begin
             tbp_cluster(model_slot, layer, region, position[region], col_half, row_half, width_class, time_min,
                         tot_sum, wide, overflow, edge_flag);
-            cluster_valid[layer][region] <= 1'b1;
-            cluster_edge[layer][region] <= edge_flag[0];
-            cluster[layer][region] <= '{
+            drive_valid[layer][region] = 1'b1;
+            drive_edge[layer][region] = edge_flag[0];
+            drive_cluster[layer][region] = '{
                 col_half: ColHalfWidth'(col_half),
                 row_half: RowHalfWidth'(row_half),
                 width_class: WidthClassWidth'(width_class),
@@ -363,13 +376,13 @@ module tb;
         // The first cluster of this crossing takes the held crossing's buffer
         if (jobs[index].skip_wait) hold_ready = 1'b0;
       end
-      cluster_valid[layer] <= '0;
+      drive_valid[layer] = '0;
       repeat (int'($urandom_range(1)) * int'($urandom_range(60))) @(posedge clk);
-      cluster_done[layer] <= 1'b1;
-      cluster_done_slot[layer] <= SlotWidth'(index);
+      drive_done[layer] = 1'b1;
+      drive_done_slot[layer] = SlotWidth'(index);
       @(posedge clk);
-      cluster_done[layer] <= 1'b0;
-      cluster_done_slot[layer] <= SlotWidth'($urandom);
+      drive_done[layer] = 1'b0;
+      drive_done_slot[layer] = SlotWidth'($urandom);
       foreach (crossings[position]) begin
         if (crossings[position].index == index) begin
           crossings[position].done_cycle[layer] = cycle;
@@ -405,6 +418,10 @@ module tb;
     if (!$value$plusargs("random=%d", random_crossings)) random_crossings = 16;
     $display("tb: correlation test, seed %0d", seed);
 
+    // Give the asynchronous reset a falling edge, so flops leave their random start at once
+    rst_tmr_n = '1;
+    rst_n = 1'b1;
+    #1;
     rst_tmr_n = '0;
     rst_n = 1'b0;
     cluster_valid = '0;

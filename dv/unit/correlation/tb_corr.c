@@ -169,6 +169,43 @@ static void make_ties(crossing_t *crossing) {
       add_cluster(crossing, 1, col, row, 1, 1, 48);
     }
   }
+  /* Three candidates where |dt|, bend or dt alone decides which two are kept */
+  for (k = 0; k < 6; k++) {
+    int col = 40 + 70 * k, row = 230;
+    add_cluster(crossing, 0, col, row, 1, 1, 50);
+    switch (k) {
+      case 0: /* bend -2 dt 3, bend 2 dt 0, bend -2 dt -4 */
+        add_cluster(crossing, 1, col - 1, row, 1, 1, 53);
+        add_cluster(crossing, 1, col + 1, row, 1, 1, 50);
+        add_cluster(crossing, 1, col - 1, row, 1, 1, 46);
+        break;
+      case 1: /* bend 2 dt -3, bend 2 dt 2, bend -2 dt 2 */
+        add_cluster(crossing, 1, col + 1, row, 1, 1, 47);
+        add_cluster(crossing, 1, col + 1, row, 1, 1, 52);
+        add_cluster(crossing, 1, col - 1, row, 1, 1, 52);
+        break;
+      case 2: /* bend 4 dt 1, bend -4 dt 1, bend 4 dt -1 */
+        add_cluster(crossing, 1, col + 2, row, 1, 1, 51);
+        add_cluster(crossing, 1, col - 2, row, 1, 1, 51);
+        add_cluster(crossing, 1, col + 2, row, 1, 1, 49);
+        break;
+      case 3: /* bend 0 dt 3, bend 0 dt -3, bend 0 dt 2 with a wider bottom row */
+        add_cluster(crossing, 1, col, row, 1, 1, 53);
+        add_cluster(crossing, 1, col, row, 1, 1, 47);
+        add_cluster(crossing, 1, col, row + 1, 1, 1, 52);
+        break;
+      case 4: /* bend 1 dt 0 from a two-column top, bend -1 dt 0, bend 1 dt -1 */
+        add_cluster(crossing, 1, col, row, 2, 1, 50);
+        add_cluster(crossing, 1, col - 1, row, 2, 1, 50);
+        add_cluster(crossing, 1, col, row, 2, 1, 49);
+        break;
+      default: /* bend 6 dt 0, bend -6 dt -2, bend -6 dt 2 */
+        add_cluster(crossing, 1, col + 3, row, 1, 1, 50);
+        add_cluster(crossing, 1, col - 3, row, 1, 1, 48);
+        add_cluster(crossing, 1, col - 3, row, 1, 1, 52);
+        break;
+    }
+  }
 }
 
 /* 512 isolated in-time clusters on each of buses 0 and 1, in both layers */
