@@ -72,6 +72,7 @@ module hsl_framer
   frame_header_t                                  header;
   logic           [          31:0]                trailer_header;
   logic           [          31:0]                body_word;
+  logic           [BodyWidth+15:0]                body_words;
   logic           [          15:0]                final_crc;
   logic                                           records_complete;
   logic                                           last_word;
@@ -230,9 +231,11 @@ module hsl_framer
     header.number = tag.number;
   end
 
+  // Pad the body to whole words; the last word's lower half is the CRC
+  assign body_words = {body_q, 16'h0000};
   assign trailer_header = {WordTypeTrailer, 12'h000, tag.number};
   assign final_crc = crc16_half(crc_q, body_q.flags);
-  assign body_word = last_word ? {body_q.flags, final_crc} : body_q[BodyWidth-1-32*seq_q.word-:32];
+  assign body_word = last_word ? {body_q.flags, final_crc} : body_words[BodyWidth+15-32*seq_q.word-:32];
 
   // Step the frame sequencer
   always_comb begin
