@@ -1,0 +1,187 @@
+Acceptance table, stub packer and framer
+========================================
+
+This note describes how the back end of the chain is built: the acceptance table (``hsl_table`` with eight
+``hsl_table_lane`` instances), the stub packer (``hsl_packer``) and the framer (``hsl_framer``). What you see
+at the chip ports is specified in the interface specification. This note adds the internal behaviour that you
+need when you integrate, debug or extend these units.
+
+Acceptance table
+----------------
+
+Each region lane owns macro ``r`` of both copies and both banks, which is four 256 x 72 single-port RAMs
+(64 data bits and 8 SECDED check bits). A lane accepts one candidate pair per cycle. Candidate 0 is looked up in
+copy 0 for lanes 0 to 3 and in copy 1 for lanes 4 to 7, and candidate 1 in the other copy, so a bottom cluster
+with two candidates costs one cycle. The macro word is ``address[11:4]`` and the entry is the nibble selected
+by ``address[3:0]``.
+
+A lookup takes four cycles: the RAM read, a register on the read data, the SECDED decode with entry select and
+the default decision, and the lane's stub queue. The queue holds four pairs, and ``cand_ready_o`` is low
+whenever the queue could not take every lookup in flight, so a lane whose stubs are not taken stalls its own
+lookups and no other lane. Only accepted candidates leave, as ``stub_valid_o[r][1:0]``, and both stubs of a
+pair are taken together by ``stub_ready_i[r]``.
+
+.. list-table:: Lane stalls
+   :header-rows: 1
+
+   * - Condition
+     - Effect on ``cand_ready_o[r]``
+   * - Start-up writes not finished
+     - low on every lane
+   * - ``end_valid_i`` high, or an end record waiting at ``end_valid_o``
+     - low on every lane
+   * - Scrub read of region ``r`` (one cycle in 16)
+     - low on lane ``r``
+   * - Scrub repair write in region ``r``
+     - low on lane ``r``
+   * - Stub queue cannot hold every lookup in flight
+     - low on lane ``r``
+
+Lookups are served whether or not ``run_i`` is set, so that a crossing still in the pipeline when you clear
+``run_enable`` finishes normally.
+
+Banks and swaps
+~~~~~~~~~~~~~~~
+
+Every lookup reads the bank given by the tag of its crossing (``tags_i[cand_slot_i].bank_select``). The unit
+keeps the active bank, which is the bank of the crossing it last began to look up, together with the number
+of bank changes made by crossing starts that no lookup has reached yet. A crossing begins at its first
+accepted candidate, or at its end record if it has none. When a beginning crossing carries the other bank, the
+active bank follows it and the count drops by one. While ``run_i`` is low, a change of ``bank_select_i`` makes
+that bank active at once.
+
+A shadow write (``table_access_i.write``) stores the word, SECDED encoded, into the shadow bank of both copies.
+It is refused, with a one-cycle pulse on ``shadow_write_refused_o`` and ``table_status_o.write_refused``, in
+any of these cases:
+
+* the start-up writes are not finished,
+* ``swap_pending_i`` is set,
+* a bank change of a started crossing has not been reached by the lookups yet, or ``bank_select_i`` differs
+  from the active bank,
+* a readback is running.
+
+The refusal therefore lasts from the request until the first crossing with the new bank has begun its
+lookups. This is longer than strictly needed when the last crossing of the old bank ends well before the
+next one begins, but it never lets a write reach a bank that a started crossing will still read.
+
+If you request a swap while the block is stopped, wait until the last frame has left. A crossing still in
+flight keeps the bank of its tag, and the table would then make that bank active again when the crossing
+begins.
+
+Scrubber
+~~~~~~~~
+
+The scrubber reads region ``r`` of both copies of the active bank in cycle ``2r`` of every 16, at a word
+cursor that advances once per round, so a full sweep takes 4,096 cycles whatever the lookup load. A single
+error is corrected and written back three cycles after the read, in a slot taken from that lane. A double
+error is counted and not written back. A pending repair is dropped when the active bank changes. Events are
+reported per cycle on ``scrub_single_o`` and ``scrub_double_o`` (0 to 2 each).
+
+Readback
+~~~~~~~~
+
+``table_access_i.readback_start`` reads all 2,048 words of the shadow bank of both copies, one word per cycle,
+and forms a CRC-16 per copy over the corrected 64-bit words, each taken as its upper 32 bits and then its
+lower 32 bits, from the initial value 0xFFFF. The result is in ``table_status_o.readback_crc[copy]`` when
+``readback_busy`` clears, with ``readback_single`` and ``readback_double`` set if any word of either copy had
+that error. The readback restarts from word 0 whenever a shadow write or a bank change could touch the shadow
+bank (the same conditions that refuse a write), and ``readback_busy`` stays set until one pass completes
+without interruption. A start while a readback runs is ignored.
+
+End records
+~~~~~~~~~~~
+
+The end record from the correlator is taken only when every lane is empty, which means every earlier
+candidate has left as a stub or was rejected. The crossing's lookup double errors are added to
+``table_double`` (saturating), and the record is held at ``end_valid_o`` until ``end_ready_i``.
+
+Stub packer
+-----------
+
+The packer takes at most two stubs per cycle from the lanes, round robin. The first lane from the pointer with
+any stub is taken; when it offers a single stub, the next lane that also offers a single stub is taken with
+it. Each admitted stub is SECDED encoded (32 + 7 bits) into a staging area of eight stubs. The buffer is one
+single-port RAM of 256 words of four stubs. Even cycles give the port to writes and odd cycles to reads, and
+either side may use a cycle the other leaves idle. A partly filled word is written as soon as a write cycle
+is free and rewritten as it fills, so stubs flow out before the crossing ends.
+
+A stub is admitted when its crossing has fewer than ``min(STUB_LIMIT, 1024)`` admitted stubs and the buffer
+has room. Otherwise it is truncated. Room is kept per word, so a stub can only be written into a word whose
+previous contents have all been read. When the output is blocked the buffer therefore holds between 1,021 and
+1,024 stubs.
+
+The reader fetches up to two words ahead into a small queue and sends one stub per cycle. A stub whose word
+shows a double error is dropped and counted as truncated, and the crossing's end record gets
+``stub_buffer_double``. Counting it as truncated keeps ``stubs_emitted + stubs_truncated = stubs_passed`` true
+in every trailer. The end record of a crossing is queued (up to four) with the stream position where its
+stubs end, and it is passed to the framer only after the last stub of the crossing has been taken, so the
+framer sees the stubs of one crossing followed by its end record. Crossing slots are taken in turn from 0
+after reset, and the packer checks that each end record carries the slot it expects.
+
+Framer
+------
+
+The framer sends one frame per crossing slot in turn, starting at slot 0 after reset. It starts the header as
+soon as the first stub or the end record of the next crossing is available, then sends each stub as it
+arrives. When the end record has arrived it waits for the six records of the slot (front, cluster and store
+statistics of both layers), registers the trailer body in one cycle, then sends the trailer header and the 16
+body words. Idle words (control bit set) fill every cycle in which no frame word is ready, including gaps
+inside a frame. Idle words are not covered by the CRC.
+
+.. list-table:: Trailer fields formed by the framer
+   :header-rows: 1
+
+   * - Field
+     - Source
+   * - ``fragments_merged``, ``wide_clusters``, ``table_full_clusters``
+     - sum of both layers' cluster records, saturating
+   * - ``clusters_discarded``, ``store_region_full``
+     - sum of both layers' store records, saturating
+   * - ``stubs_emitted``
+     - stub words sent in this frame
+   * - ``correlation_aborted`` flag
+     - ``bottoms_unprocessed`` is not zero
+   * - ``mask_double``, ``hit_cap_reached`` flags
+     - either layer's front record
+   * - Other flags
+     - the matching count is not zero, or the end record's ``stub_buffer_double``
+
+Triplicated state
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Triplicated registers
+   * - Table
+     - active bank, seen bank select, pending bank changes, open crossing and its slot, start-up writer, scrub
+       phase and cursor, readback busy and cursor, end record held
+   * - Packer
+     - write phase, staging base and count, committed, fetch and emit pointers, free space, fetch in flight,
+       crossing slot, passed, admitted, truncated and dropped counts
+   * - Framer
+     - frame state, slot and body word index, record-arrived bits of every slot
+
+The stub and end-record queues inside the lanes and the packer (``hsl_fifo``) are not triplicated.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``unit/table_lookup``
+     - Lookups on all lanes against a table image loaded through shadow writes, single and double errors
+       forced into the RAM arrays, the default decision, per-crossing ``table_double``, refusal before
+       start-up, during a pending swap and until the new bank is reached, readback CRC and flags, and repair
+       of single errors within 4,200 cycles under lookup load
+   * - ``unit/packer_flow``
+     - Conservation and crossing order of stubs from all lanes, truncation by limit (exact count) and by a
+       full buffer, a double and a single error in a buffered word, and an intake of 480 stubs in 241 cycles
+   * - ``unit/framer_frames``
+     - Frame layout, header and trailer fields, and the CRC against a bit-serial CRC written from the
+       specification, over 40 crossings with records arriving before and after the stubs, empty crossings
+       and idle gaps
