@@ -129,7 +129,7 @@ module hsl_correlation
 
   function automatic logic [2:0] pick_next(input logic [2:0] req, input logic [1:0] last);
     logic [2:0] grant;
-    unique case (last)
+    case (last)
       2'd0: begin
         grant = req[1] ? 3'b010 : (req[2] ? 3'b100 : (req[0] ? 3'b001 : 3'b000));
       end
@@ -163,7 +163,7 @@ module hsl_correlation
 
     assign read_req[LayerTop][region] = |region_req[region];
     always_comb begin
-      unique case (owner)
+      case (owner)
         2'd0: read_addr[LayerTop][region] = top_addr[(region+NumRegions-1)%NumRegions];
         2'd1: read_addr[LayerTop][region] = top_addr[region];
         default: read_addr[LayerTop][region] = top_addr[(region+1)%NumRegions];
@@ -216,7 +216,7 @@ module hsl_correlation
     end
 
     always_comb begin
-      unique case (top_source[region])
+      case (top_source[region])
         SourceLeft: begin
           top_grant[region] = region_grant[(region+NumRegions-1)%NumRegions][2] && (region > 0);
         end
@@ -325,7 +325,7 @@ module hsl_correlation
       seq_d.aborted[!buffer] = 1'b1;
     end
 
-    unique case (seq_q.state)
+    case (seq_q.state)
       SeqIdle: begin
         if (conflict_q.current) begin
           seq_d.aborted[buffer] = 1'b1;

@@ -93,7 +93,7 @@ module hsl_correlator_lane
   top_phase_e                          top_next_phase;
 
   always_comb begin
-    unique case (ctrl_q.top_phase)
+    case (ctrl_q.top_phase)
       TopTail: begin
         top_limit = left_marks_i.body_count;
         top_next_phase = TopOwnEdge;
