@@ -263,7 +263,13 @@ unchanged. A read works the same way: writing ``MASK_CMD`` fetches the word at `
 open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A fetch returns the corrected word and
 counts single and double errors as a hit's read does.
 
-The auto-mask (64 entries per layer fed by occupancy counters) is not yet built.
+The auto-mask is not yet built. It will hold eight entries per bus, 64 per layer, fed by candidate slots
+that count the crossings in which their pixel fired. A candidate counts its own window of ``N`` crossings from
+the crossing in which it took its slot, enters the auto-mask when it reaches ``T``, and is released once it
+cannot reach ``T`` in its window or has seen no hit for four crossings in a row. Free slots are taken by the
+first unmasked hits of a crossing counted from a starting column that advances by one column per crossing, so
+that a busy bus cannot keep its slots filled by its low columns. A newly masked pixel takes effect from the next
+crossing.
 
 Time correction
 ~~~~~~~~~~~~~~~
