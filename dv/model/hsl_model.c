@@ -58,7 +58,7 @@ static int queue_head, queue_count;
 static int parse_state; /* 0 idle, 1 stubs, 2 trailer body */
 static uint32_t frame_words[2 + HM_MAX_STUBS + HM_TRAILER_WORDS];
 static int frame_len, body_count;
-static int errors, frames_checked, latency_max, passed_max, tolerant_all;
+static int errors, frames_checked, latency_max, passed_max, tolerant_all, idle_fill;
 
 /* Scratch for one crossing */
 static hm_hit_t hit_buf[HM_LAYERS][HM_BUSES][2048];
@@ -769,7 +769,10 @@ int hm_out_word(long long cycle, unsigned int data, int ctrl) {
       }
       break;
     case 1:
-      if (!ctrl) {
+      if (ctrl && data == HM_IDLE_WORD) {
+        /* idle fill while the framer waits for stubs; not part of the frame or its CRC */
+        idle_fill++;
+      } else if (!ctrl) {
         if (frame_len < 1 + HM_MAX_STUBS) {
           frame_words[frame_len++] = data;
         } else {
@@ -813,6 +816,8 @@ int hm_frames_checked(void) { return frames_checked; }
 int hm_errors(void) { return errors; }
 
 int hm_latency_max(void) { return latency_max; }
+
+int hm_idle_fill(void) { return idle_fill; }
 
 int hm_passed_max(void) { return passed_max; }
 

@@ -19,7 +19,7 @@ module tb #(
 
   // Clock, reset and cycle count
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n;
   longint cycle = 0;
 
   always #(HalfPeriod) clk = ~clk;
@@ -61,7 +61,7 @@ module tb #(
   // Test state
   string    test_name;
   int       errors = 0;
-  int       i2c_half = 24;
+  int       i2c_half = 12;
   int       watchdog_limit = 200000;
   longint   progress_cycle = 0;
   bit       model_running = 1'b0;
@@ -551,7 +551,7 @@ module tb #(
         hit_valid[lane/BusesPerLayer][bus] <= 1'b1;
         hit_data[lane/BusesPerLayer][bus] <=
             hm_hit_word(bus * 64 + $urandom_range(0, 63), $urandom_range(0, 255), 10, 5);
-        if (model_running) hm_rej_window(lane / BusesPerLayer);
+        if (rst_n === 1'b1) hm_rej_window(lane / BusesPerLayer);
       end
     end
     hit_valid <= '0;
@@ -597,8 +597,9 @@ module tb #(
     int total;
     drain();
     total = errors + hm_errors();
-    $display("tb: %s: %0d frames checked, latency max %0d cycles, most stubs passed %0d",
-             test_name, hm_frames_checked(), hm_latency_max(), hm_passed_max());
+    $display("tb: %0d cycles simulated", cycle);
+    $display("tb: %s: %0d frames checked, latency max %0d cycles, most stubs passed %0d, %0d idle words inside frames",
+             test_name, hm_frames_checked(), hm_latency_max(), hm_passed_max(), hm_idle_fill());
     if (total == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -622,6 +623,8 @@ module tb #(
     idle_inputs();
     scl = 1'b1;
     sda_drive_low = 1'b0;
+    rst_n = 1'b1;
+    #1ns rst_n = 1'b0;
     run_test(test_name);
     end_test();
   end

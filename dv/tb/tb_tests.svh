@@ -96,7 +96,7 @@
     reg_check_model(RegOffset0 + 64 + 5, "OFFSET1[5]");
     reg_write(RegOffset0 + 64 + 5, 0);
 
-    $display("tb: traffic and fast commands seen_before run enable are ignored");
+    $display("tb: traffic and fast commands before run enable are ignored");
     handle = gen_crossing(40, 10, 10, 4, 100);
     opts = xing_defaults(640);
     opts.model = 1'b0;
@@ -104,7 +104,7 @@
     opts.invalid_word = 8'h01;
     opts.cal_at = 200;
     run_crossing(handle, opts);
-    hm_xing_discard(handle, 0);
+    hm_xing_discard(handle, 1);
     invalid = {8'h01, 8'h80, 8'hA1};
     send_fcmds(invalid, 1'b1);
     idle_cycles(100, 2);
@@ -613,7 +613,7 @@
     bring_up();
     run_random(2);
     drain();
-    handle = gen_crossing(60, 10, 10, 3, 100);
+    handle = gen_crossing(60, 10, 10, 3, 100, 0, 258);
     opts = xing_defaults(640);
     opts.model = 1'b0;
     fork

@@ -1,0 +1,170 @@
+Verification plan
+=================
+
+The block is checked at the top level against a transaction-level reference model written in C from the
+interface specification. The testbench drives the ports of ``hsl_top`` only, through bus-functional models of
+the hit buses, the fast-command line and an I2C controller, and compares every output frame with the model's
+frame for the same crossing. Expected values never come from the design.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Function
+   * - ``dv/model/hsl_model.c``
+     - Crossing model. It mirrors every register write, takes the configuration set at each crossing start,
+       and turns the words of one crossing into the expected frame: window end (length, idle close, resync,
+       next start), intake checks in the specified order with duplicate merge, masking, time correction,
+       clustering and boundary merge, store discards, pairing and table lookup, truncation, trailer fields and
+       flags. It also parses the output stream and checks each frame.
+   * - ``dv/model/hsl_model_cluster.c``, ``dv/model/hsl_model_pair.c``
+     - Clustering with boundary merge, and store rules, pairing, ranking and table lookup. These are shared with
+       the unit testbenches of the clusterer and the correlator.
+   * - ``dv/model/hsl_model_secded.c``
+     - An extended Hamming SECDED encoder and decoder of its own, with a self-test of every single and double
+       error at the data widths in use.
+   * - ``dv/model/hsl_gen.c``
+     - Crossing generator on a seed: in-time signal pairs with a bend of at most one pixel, out-of-time pairs,
+       steep pairs, wide clusters, uniform noise, and a fill to a given number of hits per bus. It also makes
+       the acceptance table, which accepts small even bends in the two central time bins with a quality that
+       depends on the entry, so a wrong entry index shows up in the stub words.
+   * - ``dv/tb/tb.sv``
+     - Testbench ``tb``: clock, reset, the design, the hit and fast-command drivers, the I2C controller with an
+       open-drain SDA and pull-up, the output monitor and a cycle watchdog.
+   * - ``dv/tb/tb_tests.svh``
+     - The test cases, selected by ``+test=NAME``.
+   * - ``dv/tb/hsl_seu_injector.sv``
+     - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
+       picked, forces one bit of one copy for one cycle.
+
+Checks
+------
+
+Every frame is checked on its own and against the model:
+
+* The CRC-16 is recomputed from the received words.
+* The trailer header carries the header's crossing number.
+* Per layer, received equals clustered plus masked plus the five in-window rejects.
+* Emitted plus truncated equals passed, and emitted equals the number of stub words.
+* The header equals the model's, which covers the crossing number, the flags and the bank select, so no
+  crossing is looked up in a bank other than the one the model assigns.
+* Every trailer field and flag equals the model's, and the stub words equal the model's as a multiset.
+
+Where a capacity limit of the specification was reached (a store region over 256 clusters, more than 32 tops
+in one reach) the model cannot know which clusters the design kept. The model marks such a crossing, and the
+check then requires that the emitted stubs are a subset of the model's passed set, with the counts related as
+above, and leaves ``store_region_full``, ``window_dropped``, the stub counts, ``table_double`` and their flags
+free. When stubs are truncated, the emitted stubs must be a subset of the passed set.
+
+Idle words between the header and the trailer header are accepted and left out of the CRC. The specification
+does not yet say whether the framer may insert them there.
+
+At the end of most tests the testbench reads the per-layer reject counters and other counters over I2C and
+compares them with the model's running totals. The output must be idle during reset and free of unknown values
+after it.
+
+Tests
+-----
+
+Each test is a file in ``dv/tests/cases`` with a fixed seed. ``R`` numbers refer to the findings of the design
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``startup``, ``startup_reduced``
+     - An I2C read at 400 kHz that starts in the first cycle after reset release, identification and default
+       register values, init done, register readback (time-walk entries read zero in the reduced build), hits
+       and fast commands before run enable (no frame, hits counted out of window, commands not counted), table
+       load, swap while stopped, first frames.
+     - R1, reset and start-up
+   * - ``rejects``
+     - Parity, range, duplicate, order and hit-cap rejects on crafted words, a duplicate after the cap, then a
+       random crossing with a cap of 10. Trailer counts and ``CNT_REJ_*``.
+     - Hit intake
+   * - ``duplicate``
+     - Repeated pixels merge with the earlier ToA and the larger ToT, which changes the Δt bin of the stub and
+       the time-walk entry used. A repeat after an order reject and a non-adjacent repeat.
+     - R10
+   * - ``mask_traffic``
+     - Mask writes that complete inside a window apply from the next crossing. Mask fetch and readback.
+     - R9, pixel masking
+   * - ``window``
+     - Window length, idle close after a gap, a late first hit that must not close the window, window length
+       zero taken as one, stray hits while no window is open.
+     - Readout window, R7
+   * - ``resync_hot``
+     - Resync in the middle of a fully hot column, crossing counter cleared, hot boundary columns with
+       alternating times (open-cluster table overflow).
+     - R2, requirement corner case
+   * - ``id_mismatch``
+     - A start with a wrong id, and a start with one flipped bit that must start nothing.
+     - R5
+   * - ``fcmd_invalid``
+     - Every single-bit corruption of every valid command, undefined types, non-zero payloads, a corrupted
+       resync inside a window, a calibration pulse.
+     - Fast commands
+   * - ``watchdog``
+     - Inserted start after period plus tolerance, real starts one and five cycles after an inserted one
+       (late), counters.
+     - R5
+   * - ``watchdog_edge``
+     - Real start at period plus tolerance and at period plus tolerance plus one, where the real start wins.
+     - R5
+   * - ``resync_silence``
+     - Resync followed by 5,000 cycles of silence and stray hits with the watchdog enabled: no crossing is
+       inserted, the next crossing is numbered 0.
+     - R5
+   * - ``config_change``
+     - Correlator, window, cap, offset, time-walk, time-bin and stub-limit registers written during traffic in
+       bursts. Each write counts from the next crossing start.
+     - R9
+   * - ``random_a``, ``random_b``, ``random_c_reduced``
+     - Random mixes and spacings, default and reduced build.
+     - All units
+   * - ``full_load``
+     - 512 hits on every bus at full rate at 640-cycle spacing. The accounting must equal what was sent.
+     - Throughput target
+   * - ``latency``
+     - Crossings with up to 480 passing stubs all in regions 0 to 3, each bottom with a second, rejected
+       candidate, then signal-rich random crossings, with ``IDLE_CLOSE`` set to 8. The latency from the last
+       hit to the last trailer word must not exceed 700 cycles.
+     - Latency target, R3, R7
+   * - ``swap_mid``
+     - A swap requested mid-crossing applies from the next start, a second request is ignored and counted, a
+       shadow write while a swap is pending is refused and flagged.
+     - Table refresh, no crossing in two banks
+   * - ``reset_mid``
+     - Reset asserted asynchronously in mid-crossing while hits arrive, an I2C read in the first cycle after
+       release, then a full restart.
+     - Reset under traffic
+   * - ``seu``
+     - 300 upsets in random copies of random triplicated registers under traffic. Every frame must match the
+       model, and ``CNT_SEU`` must have counted.
+     - Upset target, CI size
+
+The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
+``dv/tests/README.rst``).
+
+Not covered
+-----------
+
+The following are not checked by the top-level tests:
+
+* A double error in the acceptance table at lookup, and single and double errors in the mask, store and stub
+  buffer SRAMs, at the top level. They need a word planted in a RAM model, which the unit tests of the table and
+  the packer do.
+* ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
+  rates a single-word transfer takes longer than a window.
+* The auto-mask, the scrubber, the readback CRC, the spy readout and the occupancy histograms, which are not
+  built.
+* A correlation aborted by the next crossing, and truncation by a full stub buffer across crossings.
+* The 20,000-flip upset run in CI, and the synthesized netlist.
