@@ -236,6 +236,13 @@ static void make_boundary(void) {
     /* Runs with the earliest time deep in the run */
     grid_put(left, 160, t + 8, 1); grid_put(left, 161, t + 8, 1); grid_put(left, 162, t, 1);
     grid_put(right, 160, t + 3, 1);
+    /* Equal last rows advance both pointers, so the touching runs after them are never paired */
+    grid_put(left, 170, t, 1); grid_put(left, 171, t, 1); grid_put(left, 172, t, 1);
+    grid_put(right, 170, t + 9, 1); grid_put(right, 171, t + 9, 1); grid_put(right, 172, t + 9, 1);
+    grid_put(right, 173, t, 1); grid_put(right, 174, t, 1);
+    grid_put(left, 180, t + 9, 1); grid_put(left, 181, t + 9, 1);
+    grid_put(left, 182, t, 1);
+    grid_put(right, 180, t, 1); grid_put(right, 181, t, 1);
     /* Chain across several boundaries on a row, to join buses transitively */
     grid_put(left, 200, t, 1); grid_put(right, 200, t, 1);
   }
