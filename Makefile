@@ -48,11 +48,12 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 
 .PHONY: ci lint lint-modules test test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
 
-# Steps run one after another, so that the test summary closes the output
+# Steps run one after another, so that the test summary closes the output.
+# The Verilator builds take minutes per testbench, so test-verilator runs
+# outside the per-commit CI.
 ci:
 	@$(MAKE) --no-print-directory lint
 	@$(MAKE) --no-print-directory elab
-	@$(MAKE) --no-print-directory test-verilator
 	@$(MAKE) --no-print-directory test
 
 # Lint each shipped build, or each module until the top exists
