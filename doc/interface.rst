@@ -413,18 +413,31 @@ A swap makes the shadow bank active and the active bank shadow. You request it w
 or ``CONTROL.swap_request``. While the block is not running the swap takes effect at once, which is how the first
 table is installed. While running, the request is attached to the next crossing start, and that crossing and
 every later one are looked up in the new bank. No crossing is ever looked up in two banks. The header flag
-``bank_select`` gives the bank a crossing used. Between a request and the moment the last crossing of the old
-bank has finished its lookups, a shadow write is refused, sets ``STATUS.shadow_refused`` and increments
-``CNT_SHADOW_REFUSED``. A second request while one is pending is ignored and counted in ``CNT_SWAP_IGNORED``.
+``bank_select`` gives the bank a crossing used. A shadow write is refused, sets ``STATUS.shadow_refused`` and
+increments ``CNT_SHADOW_REFUSED`` before start-up has finished, during a readback, and from a swap request until
+the first crossing with the new bank has begun its lookups. A second request while one is pending is ignored and
+counted in ``CNT_SWAP_IGNORED``. Crossings already started finish their lookups even if ``run_enable`` is
+cleared. Before you swap while the block is stopped, wait until the last frame has been sent, because a crossing
+still in flight uses the bank it started with.
 
-A scrubber that corrects single errors in the active bank, and the readback CRC of a shadow bank, are not yet
-built.
+A scrubber reads every word of the active bank in turn, one cycle in 16 on each region macro, and writes a
+corrected word back in the next slot. A sweep of the bank takes 4,096 cycles. A corrected word is counted in
+``CNT_SCRUB_SINGLE`` and a word with a double error in ``CNT_SCRUB_DOUBLE``, and the latter is not written back.
+
+``CONTROL.readback_start`` reads both shadow banks from word 0 to word 2,047 and computes a CRC-16 per copy over
+the corrected data, each word taken as two 32-bit words, upper first, with the same polynomial and initial value
+as the frame CRC. ``STATUS.readback_busy`` is set until one pass completes. A shadow write or a swap during the
+pass restarts it from word 0. A start while a readback runs is ignored. The results are read from
+``READBACK_CRC0`` and ``READBACK_CRC1``, and single and double errors found are counted in
+``CNT_READBACK_SINGLE`` and ``CNT_READBACK_DOUBLE``.
 
 Stub packing
 ------------
 
 Passed stubs are collected into a 1,024-stub buffer. A passed stub is truncated when the buffer is full or when
-its crossing already has ``STUB_LIMIT`` stubs in the buffer (default 600). The trailer counts passed, emitted
+its crossing already has ``STUB_LIMIT`` stubs in the buffer (default 600). The buffer is managed in words of
+four stubs, so it counts as full with 1,021 to 1,024 stubs in it. A stub read from the buffer with a double
+error is dropped, counted as truncated and flagged (``stub_buffer_double``). The trailer counts passed, emitted
 and truncated stubs, and ``stubs_emitted + stubs_truncated = stubs_passed`` always holds. Which stubs of a
 crossing are truncated is not specified.
 
@@ -480,7 +493,8 @@ Trailer body fields, in order:
    * - 32
      - CRC-16
 
-Every count is the crossing's own and saturates at 65,535. The error flags are, from bit 15 down:
+Every count is the crossing's own and saturates at 65,535. The counts that are not split by layer are the sums
+of both layers. Idle words can appear inside a frame, and they are skipped by the CRC. The error flags are, from bit 15 down:
 ``stub_buffer_double``, ``mask_double``, ``stub_truncated``, ``table_double``, ``correlation_aborted``,
 ``window_overflow``, ``store_double``, ``store_region_full``, ``cluster_table_full``, ``hit_cap_reached``, and
 six zero bits. Each flag is set when the matching event happened in the crossing.
@@ -652,6 +666,16 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RW
      - 0
      - staged table word bits [15:0] to [63:48]. Writing ``TABLE_DATA3`` stores the word.
+   * - 0x0405
+     - ``READBACK_CRC0``
+     - RO
+     - 0
+     - CRC-16 of the last complete readback of copy 0's shadow bank
+   * - 0x0406
+     - ``READBACK_CRC1``
+     - RO
+     - 0
+     - the same for copy 1
    * - 0x0800 to 0x0805
      - ``CNT_REJ_*`` layer 0
      - RO
@@ -757,6 +781,16 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      -
+   * - 0x082B
+     - ``CNT_READBACK_SINGLE``
+     - RO
+     - 0
+     -
+   * - 0x082C
+     - ``CNT_READBACK_DOUBLE``
+     - RO
+     - 0
+     -
 
 Counters are 16 bits wide and saturate at 65,535. ``CONTROL.clear_counters`` clears them all.
 
@@ -828,5 +862,4 @@ SECDED protected and every corrected or detected error is counted.
 Not yet built
 -------------
 
-The auto-mask, the table scrubber, the readback CRC, the spy readout and the occupancy histograms are not yet
-built. The build parameters ``SpyEnable`` and ``HistogramEnable`` are accepted and have no effect yet.
+The auto-mask, the spy readout and the occupancy histograms are not yet built. The build parameters ``SpyEnable`` and ``HistogramEnable`` are accepted and have no effect yet.
