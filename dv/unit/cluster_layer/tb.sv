@@ -48,6 +48,7 @@ module tb;
     int    gap_percent;
     int    tail;
     int    spacing;
+    int    reset_after;
   } job_t;
 
   typedef struct {
@@ -78,6 +79,7 @@ module tb;
   timed_hit_t [BusesPerLayer-1:0] drive_hit = '0;
   logic                           drive_last = 1'b0;
   logic       [SlotWidth-1:0]     drive_slot = '0;
+  logic                           drive_rst_n = 1'b0;
 
   logic     [NumRegions-1:0] cluster_valid;
   cluster_t [NumRegions-1:0] cluster;
@@ -102,6 +104,7 @@ module tb;
   int latency_max = 0;
   string latency_max_name = "";
   int open_max_full_load = 0;
+  int resets = 0;
   longint full_load_hits = 0;
   longint full_load_cycles = 0;
 
@@ -119,6 +122,8 @@ module tb;
     hit = drive_hit;
     last = drive_last;
     slot = drive_slot;
+    rst_n = drive_rst_n;
+    rst_tmr_n = {3{drive_rst_n}};
   end
 
   hsl_cluster_layer #(
@@ -260,8 +265,12 @@ module tb;
 
     // Hits at full rate or with bubbles; last_i may share the final hit's cycle
     entry.first_cycle = cycle;
-    while (1) begin
+    for (int driven = 0; 1; driven++) begin
       int tail;
+      if (driven == job.reset_after) begin
+        apply_reset(name);
+        return;
+      end
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
         int col, row, time_rel, tot;
         drive_valid[bus] = 1'b0;
@@ -304,9 +313,34 @@ module tb;
     for (int gap = 0; gap < job.spacing; gap++) @(posedge clk);
   endtask
 
+  // Reset in mid-traffic: every crossing in flight is lost, and the next one starts in the first cycle
+  // after the release
+  task automatic apply_reset(string name);
+    longint completed = table_full_expected;
+    foreach (pending[k]) completed -= pending[k].table_full;
+    if (table_full_seen < completed || table_full_seen > table_full_expected) begin
+      fail($sformatf("table_full_o counted %0d before reset, expected %0d to %0d", table_full_seen, completed,
+                     table_full_expected));
+    end
+    $display("tb: reset in crossing %s with %0d crossings in flight", name, pending.size());
+    drive_valid = '0;
+    drive_last = 1'b0;
+    drive_rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    pending.delete();
+    stats_expected.delete();
+    crossings_done = crossings_started;
+    stats_seen = crossings_started;
+    table_full_seen = 0;
+    table_full_expected = 0;
+    resets++;
+    drive_rst_n = 1'b1;
+  endtask
+
   function automatic job_t make_job(string name, int kind, int param, int toa_window, int gap_percent,
-                                    int tail, int spacing);
+                                    int tail, int spacing, int reset_after = -1);
     job_t job;
+    job.reset_after = reset_after;
     job.name = name;
     job.kind = kind;
     job.param = param;
@@ -340,8 +374,7 @@ module tb;
     slot = '0;
     for (int index = 0; index < NumSlots; index++) cfg_back[index] = random_cfg(4);
     repeat (5) @(posedge clk);
-    rst_tmr_n <= '1;
-    rst_n <= 1'b1;
+    drive_rst_n = 1'b1;
     @(posedge clk);
 
     // Directed crossings
@@ -377,6 +410,15 @@ module tb;
                               int'($urandom_range(1)) * int'($urandom_range(40))));
     end
 
+    // Reset while crossings are in flight, then traffic from the first cycle after the release
+    jobs.push_back(make_job("before_reset", KindRandom, 600, 4, 0, 0, 0));
+    jobs.push_back(make_job("reset_mid_crossing", KindFullLoad, 0, 4, 0, 0, 0, 10));
+    jobs.push_back(make_job("first_cycle_after_reset", KindBoundary, 0, 4, 0, 0, 0));
+    jobs.push_back(make_job("after_reset_random", KindRandom, 800, 4, 20, 1, 0));
+    jobs.push_back(make_job("reset_in_merge", KindBoundaryDense, 0, 4, 0, 0, 0));
+    jobs.push_back(make_job("reset_hits", KindRandom, 800, 4, 0, 0, 0, 3));
+    jobs.push_back(make_job("after_second_reset", KindShapes, 0, 4, 0, 0, 0));
+
     // Full load: 512 hits on every bus at full rate
     for (int index = 0; index < full_load_crossings; index++) begin
       jobs.push_back(make_job($sformatf("full_load_%0d", index), KindFullLoad, 0, 4, 0, 0, 0));
@@ -391,6 +433,7 @@ module tb;
     if (crossings_done != crossings_started) begin
       fail($sformatf("%0d crossings started, %0d done", crossings_started, crossings_done));
     end
+    if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
     if (stats_seen != crossings_started) begin
       fail($sformatf("%0d crossings started, %0d stats records", crossings_started, stats_seen));
     end
