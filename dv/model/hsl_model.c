@@ -380,8 +380,12 @@ static int window_end(const xing_t *xing, int close_offset) {
     }
     if (first >= 0 && first < end) {
       int idle = 0;
+      /* an inserted crossing's idle count waits for the end of the guard interval */
+      int hold = xing->inserted && !xing->late ? wd_guard : -1;
       for (int offset = first + 1; offset < end; offset++) {
         if (offset < (1 << 16) && busy[offset]) {
+          idle = 0;
+        } else if (offset <= hold) {
           idle = 0;
         } else if (++idle == cfg->idle_close) {
           end = offset + 1;
@@ -571,6 +575,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.tolerant = pstats.capacity_limited || tolerant_all;
   expect.last_hit_cycle = last_hit >= 0 ? xing->start_cycle + last_hit : xing->start_cycle;
   if (passed > passed_max) passed_max = passed;
+  for (int index = 0; index < pstats.table_double; index++) counter_inc(0x25);
   expect_push(&expect);
 
   printf("model: crossing %d closed at offset %d: received %d/%d clustered %d/%d clusters %d/%d "

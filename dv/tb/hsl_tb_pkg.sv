@@ -151,4 +151,17 @@ package hsl_tb_pkg;
     seu_registered++;
   endfunction
 
+  // RAM error injection: every bound probe of the requested shape flips the mask in one word
+  int ram_registered = 0;
+  int ram_applied = 0;
+  int ram_target_width = 0;
+  int ram_target_depth = 0;
+  int ram_target_word = 0;
+  logic [127:0] ram_target_mask;
+  event ram_fire;
+
+  function automatic void ram_register();
+    ram_registered++;
+  endfunction
+
 endpackage

@@ -1,6 +1,7 @@
 +incdir+dv/tb
 dv/tb/hsl_tb_pkg.sv
 dv/tb/hsl_seu_injector.sv
+dv/tb/hsl_ram_probe.sv
 dv/tb/tb.sv
 dv/model/hsl_model.c
 dv/model/hsl_model_secded.c

@@ -448,6 +448,8 @@ module tb #(
     int index[NumLanes];
     int number;
     int payload;
+    bit closed;
+    closed = 1'b0;
     for (int lane = 0; lane < NumLanes; lane++) begin
       count[lane] = hm_xing_lane_count(handle, lane);
       index[lane] = 0;
@@ -492,6 +494,14 @@ module tb #(
         if (opts.model) hm_fcmd_invalid();
       end
       fast_cmd <= command;
+
+      // Close the model's crossing early, since its frame can leave before this loop ends
+      if (opts.model && !closed && offset >= opts.late_at) begin
+        hm_xing_close(handle, opts.resync_at >= 0 ? opts.resync_at : opts.cycles,
+                      int'(opts.resync_at >= 0));
+        closed = 1'b1;
+      end
+
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (index[lane] < count[lane] &&
             hm_xing_lane_offset(handle, lane, index[lane]) == offset) begin
@@ -509,10 +519,7 @@ module tb #(
       if (index[lane] != count[lane]) fail($sformatf("lane %0d: %0d words not sent", lane,
                                                      count[lane] - index[lane]));
     end
-    if (opts.model) begin
-      hm_xing_close(handle, opts.resync_at >= 0 ? opts.resync_at : opts.cycles,
-                    int'(opts.resync_at >= 0));
-    end
+
     kick();
   endtask
 
@@ -543,15 +550,15 @@ module tb #(
       @(posedge clk);
       fast_cmd <= fcmd_word(FcmdNop, 4'd0);
       hit_valid <= '0;
-      for (int stray = 0; stray < stray_per_cycle; stray++) begin
-        int lane;
+      for (int lane = 0; lane < NumLanes; lane++) begin
         int bus;
-        lane = $urandom_range(0, NumLanes - 1);
         bus = lane % BusesPerLayer;
-        hit_valid[lane/BusesPerLayer][bus] <= 1'b1;
-        hit_data[lane/BusesPerLayer][bus] <=
-            hm_hit_word(bus * 64 + $urandom_range(0, 63), $urandom_range(0, 255), 10, 5);
-        if (rst_n === 1'b1) hm_rej_window(lane / BusesPerLayer);
+        if ($urandom_range(0, NumLanes - 1) < stray_per_cycle) begin
+          hit_valid[lane/BusesPerLayer][bus] <= 1'b1;
+          hit_data[lane/BusesPerLayer][bus] <=
+              hm_hit_word(bus * 64 + $urandom_range(0, 63), $urandom_range(0, 255), 10, 5);
+          if (rst_n === 1'b1) hm_rej_window(lane / BusesPerLayer);
+        end
       end
     end
     hit_valid <= '0;

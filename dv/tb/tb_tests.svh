@@ -33,6 +33,18 @@
     if (!acked) fail($sformatf("I2C write to 0x%04h not acknowledged", addr));
   endtask
 
+  // Random crossings while one register is written, so the write lands inside the traffic
+  task automatic random_with_write(input int crossings, input int spacing, input int addr,
+                                   input int data);
+    fork
+      run_random(crossings, spacing);
+      begin
+        repeat (100) @(posedge clk);
+        reg_write(addr, data);
+      end
+    join
+  endtask
+
   task automatic mask_write(input int layer, input int bus, input int word, input int data);
     reg_write(RegMaskAddr, (layer << 13) | (bus << 10) | word);
     reg_write(RegMaskData, data);
@@ -434,7 +446,7 @@
     opts.late_at = 1;
     opts.late_payload = hm_counter() & 15;
     run_crossing(handle, opts);
-    run_random(1, 960);
+    random_with_write(3, 960, RegControl, 1);
     drain();
     reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
     reg_check_model(RegCntLateStart, "CNT_LATE_START");
@@ -444,6 +456,8 @@
   // A real start exactly at period plus tolerance plus one
   task automatic test_watchdog_edge();
     int period;
+    int handle;
+    xing_opts_t opts;
 
     period = 960 + 16;
     bring_up();
@@ -453,7 +467,20 @@
     run_random(1, period);
     $display("tb: real start at period plus tolerance plus one");
     run_random(1, period + 1);
-    run_random(2, 960);
+
+    $display("tb: idle close in an inserted crossing waits for the guard interval");
+    random_with_write(3, 960, RegIdleClose, 16);
+    run_random(1, period + 1);
+    handle = hm_xing_new();
+    for (int offset = 5; offset < 10; offset++) push_hit(handle, 0, offset, offset, 20, 30, 5);
+    for (int offset = 45; offset < 60; offset++) push_hit(handle, 1, offset, offset, 20, 30, 5);
+    for (int offset = 45; offset < 60; offset++) push_hit(handle, 0, offset, offset, 20, 30, 5);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    run_crossing(handle, opts);
+    random_with_write(3, 960, RegIdleClose, 0);
+    random_with_write(3, 960, RegControl, 1);
     drain();
     reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
     reg_check_model(RegCntLateStart, "CNT_LATE_START");
@@ -474,7 +501,7 @@
     run_crossing(handle, opts);
     $display("tb: silence for 5000 cycles after resync");
     idle_cycles(5000, 1);
-    run_random(3, 960);
+    random_with_write(3, 960, RegControl, 1);
     drain();
     reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
     check_reject_counters();
@@ -687,6 +714,50 @@
     check_reject_counters();
   endtask
 
+  // Double and single errors planted in the acceptance table
+  task automatic test_table_double();
+    int value;
+    int single_count;
+
+    bring_up();
+    reg_write(RegDefaultDecision, 'hD);
+    run_random(1);
+    drain();
+
+    $display("tb: plant a double error in word 4 of every table macro");
+    ram_target_width = 72;
+    ram_target_depth = 256;
+    ram_target_word = 4;
+    ram_target_mask = (128'd1 << 3) | (128'd1 << 40);
+    ram_applied = 0;
+    ->ram_fire;
+    repeat (3) @(posedge clk);
+    $display("tb: %0d table RAMs of %0d RAMs changed", ram_applied, ram_registered);
+    if (ram_applied == 0) fail("no RAM of 256 x 72 found for the acceptance table");
+    for (int region = 0; region < 8; region++) begin
+      hm_table_set_double(0, (region << 8) | 4, 1);
+      hm_table_set_double(1, (region << 8) | 4, 1);
+    end
+
+    $display("tb: plant a single error in word 20 of every table macro");
+    ram_target_word = 20;
+    ram_target_mask = 128'd1 << 17;
+    ->ram_fire;
+    repeat (3) @(posedge clk);
+
+    for (int index = 0; index < 4; index++) begin
+      int handle;
+      handle = gen_crossing(200, 10, 10, 2, 50);
+      run_crossing(handle, xing_defaults(640));
+    end
+    drain();
+    reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
+    reg_read(RegCntTableSingle, single_count);
+    reg_read(RegCntTableSingle + 2, value);
+    $display("tb: CNT_TABLE_SINGLE = %0d, CNT_SCRUB_SINGLE = %0d", single_count, value);
+    if (single_count + value == 0) fail("the planted single error was neither corrected at lookup nor scrubbed");
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "startup": test_startup();
@@ -707,6 +778,7 @@
       "swap_mid": test_swap_mid();
       "reset_mid": test_reset_mid();
       "seu": test_seu();
+      "table_double": test_table_double();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
