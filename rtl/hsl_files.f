@@ -1,37 +1,37 @@
 +incdir+rtl/common
 rtl/pkg/hsl_pkg.sv
 rtl/back/hsl_correlator_pkg.sv
-rtl/common/hsl_sync.sv
-rtl/common/hsl_reset_sync.sv
-rtl/common/hsl_tmr_reg.sv
-rtl/common/hsl_secded_enc.sv
-rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_crc16.sv
 rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/common/hsl_ram_sp_macro.sv
 rtl/common/hsl_ram_sp_tile.sv
+rtl/common/hsl_reset_sync.sv
+rtl/common/hsl_secded_dec.sv
+rtl/common/hsl_secded_enc.sv
+rtl/common/hsl_sync.sv
+rtl/common/hsl_tmr_reg.sv
 rtl/front/hsl_crossing_ctrl.sv
+rtl/front/hsl_front_layer.sv
+rtl/front/hsl_hit_stats.sv
 rtl/front/hsl_intake.sv
 rtl/front/hsl_mask.sv
 rtl/front/hsl_time_corr.sv
-rtl/front/hsl_hit_stats.sv
-rtl/front/hsl_front_layer.sv
-rtl/cluster/hsl_clusterer.sv
 rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_layer.sv
-rtl/back/hsl_cluster_store_region.sv
+rtl/cluster/hsl_clusterer.sv
 rtl/back/hsl_cluster_store.sv
-rtl/back/hsl_correlator_rank.sv
-rtl/back/hsl_correlator_lane.sv
+rtl/back/hsl_cluster_store_region.sv
 rtl/back/hsl_correlation.sv
-rtl/back/hsl_table_lane.sv
-rtl/back/hsl_table.sv
-rtl/back/hsl_packer.sv
+rtl/back/hsl_correlator_lane.sv
+rtl/back/hsl_correlator_rank.sv
 rtl/back/hsl_framer.sv
+rtl/back/hsl_packer.sv
+rtl/back/hsl_table.sv
+rtl/back/hsl_table_lane.sv
+rtl/ctrl/hsl_counter_bank.sv
 rtl/ctrl/hsl_i2c_filter.sv
 rtl/ctrl/hsl_i2c_target.sv
-rtl/ctrl/hsl_counter_bank.sv
 rtl/ctrl/hsl_regbank.sv
 rtl/ctrl/hsl_slow_ctrl.sv
 rtl/hsl_top.sv
