@@ -40,6 +40,10 @@ Environment
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
+   * - ``dv/tb/hsl_ram_probe.sv``
+     - RAM error injector, bound into every ``hsl_ram_sp``. On request it flips chosen bits of one word in
+       every RAM of a given depth and width. Only the acceptance table uses 256 x 72 RAMs, so the test needs
+       no instance path.
 
 Checks
 ------
@@ -58,7 +62,11 @@ Where a capacity limit of the specification was reached (a store region over 256
 in one reach) the model cannot know which clusters the design kept. The model marks such a crossing, and the
 check then requires that the emitted stubs are a subset of the model's passed set, with the counts related as
 above, and leaves ``store_region_full``, ``window_dropped``, the stub counts, ``table_double`` and their flags
-free. When stubs are truncated, the emitted stubs must be a subset of the passed set.
+free. When stubs are truncated, the emitted stubs must be a subset of the passed set. A frame whose trailer
+reports ``bottoms_unprocessed`` (correlation aborted by the next crossing) is checked the same way, because
+which bottom clusters were reached depends on timing. The number of such frames is printed.
+
+When stubs differ, the checker prints the stub fields and the model's clusters of both layers around it.
 
 Idle words between the header and the trailer header are accepted and left out of the CRC. The specification
 does not yet say whether the framer may insert them there.
@@ -146,6 +154,12 @@ review.
      - Reset asserted asynchronously in mid-crossing while hits arrive, an I2C read in the first cycle after
        release, then a full restart.
      - Reset under traffic
+   * - ``table_double``
+     - A double error planted in one word of every table macro, with ``DEFAULT_DECISION`` set to accept with
+       quality 5, then signal-rich crossings. Stubs of that word carry the default decision and
+       ``table_double`` and ``CNT_TABLE_DOUBLE`` count every lookup. A single error planted in another word must
+       be corrected at lookup or by the scrubber without changing any frame.
+     - Table SECDED
    * - ``seu``
      - 300 upsets in random copies of random triplicated registers under traffic. Every frame must match the
        model, and ``CNT_SEU`` must have counted.
@@ -159,12 +173,12 @@ Not covered
 
 The following are not checked by the top-level tests:
 
-* A double error in the acceptance table at lookup, and single and double errors in the mask, store and stub
-  buffer SRAMs, at the top level. They need a word planted in a RAM model, which the unit tests of the table and
-  the packer do.
+* Single and double errors in the mask, store and stub buffer SRAMs at the top level, and a double error on
+  the word the scrubber is correcting. The unit tests of the front end, the table and the packer cover them.
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
 * The auto-mask, the scrubber, the readback CRC, the spy readout and the occupancy histograms, which are not
   built.
-* A correlation aborted by the next crossing, and truncation by a full stub buffer across crossings.
+* The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
+  across crossings.
 * The 20,000-flip upset run in CI, and the synthesized netlist.

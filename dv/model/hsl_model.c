@@ -34,6 +34,8 @@ typedef struct {
   uint32_t *stubs;
   int tolerant;
   long long last_hit_cycle;
+  int nclusters[HM_LAYERS];
+  hm_cluster_t *clusters[HM_LAYERS];
 } expect_t;
 
 /* Register mirror and carried state */
@@ -58,7 +60,7 @@ static int queue_head, queue_count;
 static int parse_state; /* 0 idle, 1 stubs, 2 trailer body */
 static uint32_t frame_words[2 + HM_MAX_STUBS + HM_TRAILER_WORDS];
 static int frame_len, body_count;
-static int errors, frames_checked, latency_max, passed_max, tolerant_all, idle_fill;
+static int errors, frames_checked, latency_max, passed_max, tolerant_all, idle_fill, aborted_frames;
 
 /* Scratch for one crossing */
 static hm_hit_t hit_buf[HM_LAYERS][HM_BUSES][2048];
@@ -117,7 +119,11 @@ static void config_defaults(hm_config_t *cfg) {
 }
 
 void hm_model_reset(int twe) {
-  for (int index = 0; index < EXPECT_QUEUE; index++) free(queue[index].stubs);
+  for (int index = 0; index < EXPECT_QUEUE; index++) {
+    free(queue[index].stubs);
+    free(queue[index].clusters[0]);
+    free(queue[index].clusters[1]);
+  }
   memset(queue, 0, sizeof(queue));
   queue_head = queue_count = 0;
   config_defaults(&live);
@@ -478,6 +484,8 @@ static void expect_push(const expect_t *expect) {
   }
   expect_t *slot = &queue[(queue_head + queue_count) % EXPECT_QUEUE];
   free(slot->stubs);
+  free(slot->clusters[0]);
+  free(slot->clusters[1]);
   *slot = *expect;
   queue_count++;
 }
@@ -573,6 +581,12 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.stubs = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(stored + 1));
   for (int index = 0; index < stored; index++) expect.stubs[index] = stub_buf[index].word;
   expect.tolerant = pstats.capacity_limited || tolerant_all;
+  for (int layer = 0; layer < HM_LAYERS; layer++) {
+    int count = nclusters[layer] < HM_MAX_CLUSTERS ? nclusters[layer] : HM_MAX_CLUSTERS;
+    expect.nclusters[layer] = count;
+    expect.clusters[layer] = (hm_cluster_t *)malloc(sizeof(hm_cluster_t) * (size_t)(count + 1));
+    memcpy(expect.clusters[layer], cluster_buf[layer], sizeof(hm_cluster_t) * (size_t)count);
+  }
   expect.last_hit_cycle = last_hit >= 0 ? xing->start_cycle + last_hit : xing->start_cycle;
   if (passed > passed_max) passed_max = passed;
   for (int index = 0; index < pstats.table_double; index++) counter_inc(0x25);
@@ -616,6 +630,29 @@ static int cmp_u32(const void *a, const void *b) {
   return x < y ? -1 : (x > y ? 1 : 0);
 }
 
+static const expect_t *debug_expect;
+
+/* Clusters of the model near a stub word, to make a short failing case */
+static void print_neighbourhood(uint32_t word) {
+  int col_half = (int)(word >> 22) & 0x3FF;
+  int row_half = (int)(word >> 13) & 0x1FF;
+  printf("model:   stub col_half %d row_half %d bend %d dt_bin %d rt_bin %d quality %d\n", col_half,
+         row_half, ((int)(word >> 8) & 0x1F) - (((word >> 12) & 1) ? 32 : 0), (int)(word >> 5) & 7,
+         (int)(word >> 3) & 3, (int)word & 7);
+  if (!debug_expect) return;
+  for (int layer = 0; layer < HM_LAYERS; layer++) {
+    for (int index = 0; index < debug_expect->nclusters[layer]; index++) {
+      const hm_cluster_t *c = &debug_expect->clusters[layer][index];
+      if (abs(c->col_half - col_half) <= 40 && abs(c->row_half - row_half) <= 12) {
+        printf("model:     layer %d cluster cols %d-%d rows %d-%d time %d tot %d wide %d overflow %d "
+               "region %d edge %d\n",
+               layer, c->col_min, c->col_max, c->row_min, c->row_max, c->time_min, c->tot_sum,
+               c->wide, c->overflow, c->region, c->edge);
+      }
+    }
+  }
+}
+
 /* Every received stub must be in the expected multiset */
 static int stubs_subset(const uint32_t *seen, int nseen, const uint32_t *expected, int nexpected) {
   uint32_t *a = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(nseen + 1));
@@ -631,7 +668,10 @@ static int stubs_subset(const uint32_t *seen, int nseen, const uint32_t *expecte
     if (j < nexpected && b[j] == a[i]) {
       j++;
     } else {
-      if (missing < 8) printf("model:   unexpected stub 0x%08x\n", a[i]);
+      if (missing < 4) {
+        printf("model:   stub 0x%08x not matched\n", a[i]);
+        print_neighbourhood(a[i]);
+      }
       missing++;
     }
   }
@@ -695,6 +735,7 @@ static void check_frame(long long cycle) {
     return;
   }
   expect_t *expect = &queue[queue_head];
+  debug_expect = expect;
   queue_head = (queue_head + 1) % EXPECT_QUEUE;
   queue_count--;
   frames_checked++;
@@ -705,6 +746,13 @@ static void check_frame(long long cycle) {
     fail(text);
   }
   int tolerant = expect->tolerant;
+  int aborted = field[25] > 0;
+  if (aborted) {
+    aborted_frames++;
+    printf("model: frame %d: correlation aborted with %d bottoms unprocessed\n", expect->number,
+           field[25]);
+    tolerant = 1;
+  }
   int truncating = expect->field[28] > 0;
   for (int index = 0; index < 31; index++) {
     int got = field[index], want = expect->field[index];
@@ -713,9 +761,11 @@ static void check_frame(long long cycle) {
                      index == 29)) {
       loose = 1;
     }
+    if (aborted && index == 25) loose = 1;
     if (index == 30) {
       int free_bits = tolerant ? (HM_FLAG_WINDOW_OVERFLOW | HM_FLAG_STORE_REGION_FULL |
-                                  HM_FLAG_STUB_TRUNCATED | HM_FLAG_TABLE_DOUBLE)
+                                  HM_FLAG_STUB_TRUNCATED | HM_FLAG_TABLE_DOUBLE |
+                                  HM_FLAG_CORRELATION_ABORTED)
                                : 0;
       got &= ~free_bits;
       want &= ~free_bits;
@@ -823,6 +873,8 @@ int hm_errors(void) { return errors; }
 int hm_latency_max(void) { return latency_max; }
 
 int hm_idle_fill(void) { return idle_fill; }
+
+int hm_aborted_frames(void) { return aborted_frames; }
 
 int hm_passed_max(void) { return passed_max; }
 

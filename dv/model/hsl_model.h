@@ -85,6 +85,7 @@ int hm_frames_checked(void);
 int hm_errors(void);
 int hm_latency_max(void);
 int hm_idle_fill(void);
+int hm_aborted_frames(void);
 int hm_passed_max(void);
 int hm_expected_rej_total(int layer, int cause);
 void hm_set_tolerant(int on);

@@ -43,6 +43,7 @@ package hsl_tb_pkg;
   import "DPI-C" function int hm_errors();
   import "DPI-C" function int hm_latency_max();
   import "DPI-C" function int hm_idle_fill();
+  import "DPI-C" function int hm_aborted_frames();
   import "DPI-C" function int hm_passed_max();
   import "DPI-C" function int hm_expected_rej_total(input int layer, input int cause);
   import "DPI-C" function void hm_set_tolerant(input int on);

@@ -561,6 +561,7 @@ module tb #(
         end
       end
     end
+    @(posedge clk);
     hit_valid <= '0;
   endtask
 
@@ -586,6 +587,7 @@ module tb #(
   // Wait until every expected frame has been seen
   task automatic drain(input int max_cycles = 20000);
     int waited;
+    @(posedge clk);
     idle_inputs();
     next_start_cycle = -1;
     waited = 0;

@@ -568,6 +568,8 @@
     end
     drain();
     check_reject_counters();
+    $display("tb: %0d of %0d full-load frames had their correlation aborted", hm_aborted_frames(),
+             hm_frames_checked());
     check_latency(700);
   endtask
 
@@ -758,6 +760,28 @@
     if (single_count + value == 0) fail("the planted single error was neither corrected at lookup nor scrubbed");
   endtask
 
+  // A cluster that closes late in its bus, followed by the last hit of the bus further right
+  task automatic test_close_order();
+    int handle;
+
+    bring_up();
+    handle = hm_xing_new();
+    push_hit(handle, 0, 469, 176, 85, 11, 13);
+    push_hit(handle, 0, 491, 177, 85, 12, 5);
+    push_hit(handle, 0, 497, 189, 19, 25, 22);
+    push_hit(handle, 1, 480, 177, 85, 11, 14);
+    push_hit(handle, 1, 490, 178, 85, 12, 29);
+    run_crossing(handle, xing_defaults(640));
+    handle = hm_xing_new();
+    push_hit(handle, 0, 10, 176, 85, 11, 13);
+    push_hit(handle, 0, 11, 177, 85, 12, 5);
+    push_hit(handle, 0, 12, 189, 19, 25, 22);
+    push_hit(handle, 1, 10, 177, 85, 11, 14);
+    push_hit(handle, 1, 11, 178, 85, 12, 29);
+    run_crossing(handle, xing_defaults(640));
+    drain();
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "startup": test_startup();
@@ -779,6 +803,7 @@
       "reset_mid": test_reset_mid();
       "seu": test_seu();
       "table_double": test_table_double();
+      "close_order": test_close_order();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
