@@ -2,7 +2,9 @@
 
 module hsl_packer
   import hsl_pkg::*;
-(
+#(
+    parameter int unsigned BufferStubs = StubBufferStubs
+) (
     input  logic                              clk_i,
     input  logic        [           2:0]      rst_tmr_ni,
     input  logic                              rst_ni,
@@ -27,9 +29,9 @@ module hsl_packer
   `include "hsl_assert.svh"
 
   localparam int unsigned StubsPerWord = 4;
-  localparam int unsigned BufferWords = StubBufferStubs / StubsPerWord;
+  localparam int unsigned BufferWords = BufferStubs / StubsPerWord;
   localparam int unsigned WordAddrWidth = $clog2(BufferWords);
-  localparam int unsigned PtrWidth = $clog2(StubBufferStubs) + 1;
+  localparam int unsigned PtrWidth = $clog2(BufferStubs) + 1;
   localparam int unsigned LaneIndexWidth = $clog2(StubsPerWord);
   localparam int unsigned CodeWidth = StubWidth + StubCheckWidth;
   localparam int unsigned RamWidth = StubsPerWord * CodeWidth;
@@ -37,7 +39,7 @@ module hsl_packer
   localparam int unsigned StageCountWidth = $clog2(StageSlots + 1);
   localparam int unsigned FillWidth = $clog2(StubsPerWord + 1);
   localparam int unsigned LimitWidth = ColHalfWidth + 1;
-  localparam int unsigned SpaceWidth = $clog2(StubBufferStubs + 1);
+  localparam int unsigned SpaceWidth = $clog2(BufferStubs + 1);
   localparam int unsigned WordQueueDepth = 2;
   localparam int unsigned EndQueueDepth = NumSlots;
 
@@ -173,7 +175,7 @@ module hsl_packer
 
   hsl_tmr_reg #(
       .Width($bits(read_state_t)),
-      .ResetValue({PtrWidth'(0), PtrWidth'(0), SpaceWidth'(StubBufferStubs), 1'b0, FillWidth'(0)})
+      .ResetValue({PtrWidth'(0), PtrWidth'(0), SpaceWidth'(BufferStubs), 1'b0, FillWidth'(0)})
   ) u_read_reg (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
@@ -265,8 +267,8 @@ module hsl_packer
   end
 
   // Admit stubs under the crossing limit and the free space
-  assign limit = (cfg_back_i[crossing_q.slot].stub_limit > LimitWidth'(StubBufferStubs))
-      ? LimitWidth'(StubBufferStubs) : cfg_back_i[crossing_q.slot].stub_limit;
+  assign limit = (cfg_back_i[crossing_q.slot].stub_limit > LimitWidth'(BufferStubs))
+      ? LimitWidth'(BufferStubs) : cfg_back_i[crossing_q.slot].stub_limit;
   assign kept_next = crossing_q.kept + 1'b1;
   assign keep_first = (merge_count_q != '0) && (crossing_q.kept < limit) && (read_q.space != '0);
   assign keep_second = (merge_count_q == 2'd2) && keep_first && (kept_next < limit)
@@ -488,16 +490,18 @@ module hsl_packer
     end
   end
 
+  `HSL_ASSERT_INIT(BufferPowerOfTwo,
+                   BufferStubs >= 2 * StubsPerWord && (BufferStubs & (BufferStubs - 1)) == 0)
   `HSL_ASSERT_NEVER(EndWithStubs, end_fire && (merge_count_q != '0), clk_i, rst_ni)
   `HSL_ASSERT(EndSlotInOrder, end_fire |-> end_i.slot == crossing_q.slot, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StageOverflow, write_d.count > StageCountWidth'(StageSlots), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(WordQueueOverflow, word_push && word_full, clk_i, rst_ni)
-  `HSL_ASSERT(SpaceInRange, read_q.space <= SpaceWidth'(StubBufferStubs), clk_i, rst_ni)
-  `HSL_ASSERT(FetchBehindCommit, (write_q.committed - read_q.fetch) <= PtrWidth'(StubBufferStubs),
+  `HSL_ASSERT(SpaceInRange, read_q.space <= SpaceWidth'(BufferStubs), clk_i, rst_ni)
+  `HSL_ASSERT(FetchBehindCommit, (write_q.committed - read_q.fetch) <= PtrWidth'(BufferStubs),
               clk_i, rst_ni)
-  `HSL_ASSERT(EmitBehindFetch, (read_q.fetch - read_q.emit) <= PtrWidth'(StubBufferStubs), clk_i,
+  `HSL_ASSERT(EmitBehindFetch, (read_q.fetch - read_q.emit) <= PtrWidth'(BufferStubs), clk_i,
               rst_ni)
-  `HSL_ASSERT(KeptInLimit, crossing_q.kept <= LimitWidth'(StubBufferStubs), clk_i, rst_ni)
+  `HSL_ASSERT(KeptInLimit, crossing_q.kept <= LimitWidth'(BufferStubs), clk_i, rst_ni)
   `HSL_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_stub_o), clk_i,
               rst_ni)
   `HSL_ASSERT(EndHeld, out_end_valid_o && !out_end_ready_i |=> out_end_valid_o && $stable(out_end_o
