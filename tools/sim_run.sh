@@ -12,6 +12,8 @@ shift 4
 
 timeout_s=${SIM_TIMEOUT:-600}
 cache_dir=${SIM_CACHE:-}
+# Tests run side by side, so each simulation keeps to one thread by default
+threads=${SIM_THREADS:-1}
 
 cache_args=()
 if [[ -n "$cache_dir" ]]; then
@@ -21,7 +23,8 @@ fi
 
 mkdir -p "$(dirname "$log")"
 set +e
-timeout "$timeout_s" poppy sim "${cache_args[@]}" --top "$top" --seed "$seed" "$@" >"$log" 2>&1
+timeout "$timeout_s" poppy sim "${cache_args[@]}" --threads "$threads" --top "$top" --seed "$seed" "$@" \
+  >"$log" 2>&1
 status=$?
 set -e
 if [[ $status -eq 124 ]]; then
