@@ -8,7 +8,9 @@ include tools/tools.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
-export BUILD JOBS SIM_RUN
+# Compiled simulation work is kept between runs of the same testbench
+SIM_CACHE ?= $(abspath $(BUILD))/sim-cache
+export BUILD JOBS SIM_RUN SIM_CACHE
 
 TOP := hsl_top
 TOP_FILE := $(firstword $(shell find rtl -name '$(TOP).sv'))
