@@ -22,6 +22,7 @@ module tb;
   localparam int unsigned ModelSlots = 8;
   localparam int unsigned MaxInFlight = 3;
   localparam int unsigned DoneTimeout = 4000;
+  localparam int unsigned ProgressTimeout = 50000;
 
   // Crossing kinds, as numbered by the C side
   localparam int KindRandom = 0;
@@ -105,6 +106,7 @@ module tb;
   string latency_max_name = "";
   int open_max_full_load = 0;
   int resets = 0;
+  longint progress_cycle = 0;
   longint full_load_hits = 0;
   longint full_load_cycles = 0;
 
@@ -173,6 +175,15 @@ module tb;
     end
   end
 
+  // Stop a run that makes no progress
+  always @(posedge clk) begin
+    if (cycle - progress_cycle > ProgressTimeout) begin
+      fail($sformatf("no crossing done for %0d cycles", ProgressTimeout));
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb: no progress");
+    end
+  end
+
   function automatic void check_stats();
     pending_t expected;
     if (stats_expected.size() == 0) begin
@@ -202,6 +213,7 @@ module tb;
     end
     current = pending.pop_front();
     crossings_done++;
+    progress_cycle = cycle;
     if (done_slot != SlotWidth'(current.index)) begin
       fail($sformatf("%s done for slot %0d, expected %0d", current.name, done_slot, current.index % NumSlots));
     end

@@ -25,6 +25,7 @@ module tb;
 
   localparam int unsigned ModelSlots = 8;
   localparam int unsigned EndTimeout = 20000;
+  localparam int unsigned ProgressTimeout = 50000;
 
   // Crossing kinds, as numbered by the C side
   localparam int KindRandom = 0;
@@ -46,6 +47,7 @@ module tb;
     int    stall_cycles;
     bit    hold_until_next;
     bit    skip_wait;
+    int    reset_after;
   } job_t;
 
   typedef struct {
@@ -80,6 +82,7 @@ module tb;
   logic     [NumLayers-1:0][NumRegions-1:0] drive_edge = '0;
   logic     [NumLayers-1:0]                 drive_done = '0;
   logic     [NumLayers-1:0][SlotWidth-1:0]  drive_done_slot = '0;
+  logic                                     drive_rst_n = 1'b0;
 
   logic       [NumRegions-1:0][1:0] cand_valid;
   candidate_t [NumRegions-1:0][1:0] cand;
@@ -111,6 +114,11 @@ module tb;
   bit hold_ready = 1'b0;
   int stall_left = 0;
   longint store_double_seen = 0;
+  int index_base = 0;
+  int reset_epoch = 0;
+  int resets = 0;
+  int layer_skipped[NumLayers] = '{0, 0};
+  longint progress_cycle = 0;
 
   always #5 clk = ~clk;
 
@@ -122,6 +130,8 @@ module tb;
     cluster_edge = drive_edge;
     cluster_done = drive_done;
     cluster_done_slot = drive_done_slot;
+    rst_n = drive_rst_n;
+    rst_tmr_n = {3{drive_rst_n}};
   end
 
   function automatic void fail(string message);
@@ -163,10 +173,15 @@ module tb;
     end_ready <= ($urandom_range(3) != 0);
   end
 
+  // Crossings are numbered from the last reset
+  function automatic int slot_of(int index);
+    return (index - index_base) % NumSlots;
+  endfunction
+
   // Index of the oldest crossing in flight with this slot
   function automatic int crossing_of_slot(logic [SlotWidth-1:0] slot);
     foreach (crossings[position]) begin
-      if (crossings[position].index % NumSlots == int'(slot)) return crossings[position].index;
+      if (slot_of(crossings[position].index) == int'(slot)) return crossings[position].index;
     end
     return -1;
   endfunction
@@ -182,7 +197,8 @@ module tb;
         if (cand_ready[region] && |cand_valid[region]) begin
           automatic int index = crossing_of_slot(cand_slot);
           if (index < 0) begin
-            fail($sformatf("candidate on lane %0d for slot %0d with no crossing in flight", region, cand_slot));
+            fail($sformatf("candidate on lane %0d for slot %0d with no crossing in flight at cycle %0d", region,
+                           cand_slot, cycle));
           end else begin
             for (int choice = 0; choice < 2; choice++) begin
               if (cand_valid[region][choice]) begin
@@ -213,6 +229,15 @@ module tb;
     end
   end
 
+  // Stop a run that makes no progress
+  always @(posedge clk) begin
+    if (cycle - progress_cycle > ProgressTimeout) begin
+      fail($sformatf("no crossing ended for %0d cycles, %0d of %0d ended", ProgressTimeout, ended, jobs.size()));
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "tb: no progress");
+    end
+  end
+
   function automatic void check_store_stats(int layer);
     int index = store_stats_seen[layer];
     crossing_t expected;
@@ -222,11 +247,11 @@ module tb;
       return;
     end
     expected = by_index[index];
-    if (store_stats[layer].slot != SlotWidth'(index) ||
+    if (store_stats[layer].slot != SlotWidth'(slot_of(index)) ||
         store_stats[layer].clusters_discarded != CountWidth'(expected.discarded[layer]) ||
         store_stats[layer].store_region_full != CountWidth'(expected.full[layer])) begin
       fail($sformatf("%s layer %0d store stats: expected slot %0d discarded %0d region_full %0d, seen slot %0d discarded %0d region_full %0d",
-                     expected.name, layer, index % NumSlots, expected.discarded[layer], expected.full[layer],
+                     expected.name, layer, slot_of(index), expected.discarded[layer], expected.full[layer],
                      store_stats[layer].slot, store_stats[layer].clusters_discarded,
                      store_stats[layer].store_region_full));
     end
@@ -243,11 +268,12 @@ module tb;
     end
     current = crossings.pop_front();
     ended++;
+    progress_cycle = cycle;
     last_done = current.done_cycle[0] > current.done_cycle[1] ? current.done_cycle[0] : current.done_cycle[1];
     lane_cycles = int'(cycle - last_done);
-    if (end_stats.slot != SlotWidth'(current.index)) begin
+    if (end_stats.slot != SlotWidth'(slot_of(current.index))) begin
       fail($sformatf("%s end record for slot %0d, expected %0d", current.name, end_stats.slot,
-                     current.index % NumSlots));
+                     slot_of(current.index)));
     end
     if (end_stats.store_double != '0) begin
       fail($sformatf("%s end record store_double %0d, expected 0", current.name, end_stats.store_double));
@@ -303,7 +329,7 @@ module tb;
     int index = prepared;
     int model_slot = index % ModelSlots;
     crossing_t entry;
-    if (job.hold_until_next) begin
+    if (job.hold_until_next || job.reset_after >= 0) begin
       while (ended < index) @(posedge clk);
     end else if (!job.skip_wait) begin
       while (ended < index - 1) @(posedge clk);
@@ -319,25 +345,59 @@ module tb;
     entry.ready_percent = job.ready_percent;
     entry.stall_cycles = job.stall_cycles;
     if (job.hold_until_next) tbp_set_limited(model_slot);
-    cfg_back[index%NumSlots] = crossing_cfg(model_slot);
+    cfg_back[slot_of(index)] = crossing_cfg(model_slot);
     @(posedge clk);
     crossings.push_back(entry);
     by_index[index] = entry;
     prepared++;
     if (job.hold_until_next) hold_ready = 1'b1;
     for (int layer = 0; layer < NumLayers; layer++) layer_queue[layer].push_back(index);
+    if (job.reset_after >= 0) begin
+      repeat (job.reset_after) @(posedge clk);
+      apply_reset(entry.name);
+    end
+  endtask
+
+  // Reset in mid-traffic: every crossing in flight is lost, and the next one starts in the first cycle
+  // after the release
+  task automatic apply_reset(string name);
+    $display("tb: reset in crossing %s with %0d crossings in flight at cycle %0d", name, crossings.size(), cycle);
+    drive_rst_n = 1'b0;
+    reset_epoch++;
+    drive_valid = '0;
+    drive_done = '0;
+    @(negedge clk);
+    #1;
+    crossings.delete();
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      layer_skipped[layer] += layer_queue[layer].size();
+      layer_queue[layer].delete();
+      store_stats_seen[layer] = prepared;
+    end
+    ended = prepared;
+    index_base = prepared;
+    hold_ready = 1'b0;
+    stall_left = 0;
+    resets++;
+    repeat (4) @(posedge clk);
+    drive_valid = '0;
+    drive_done = '0;
+    drive_rst_n = 1'b1;
   endtask
 
   // Drive one layer's crossings: per region streams, then the done pulse
   task automatic drive_layer(int layer, int total);
-    for (int count = 0; count < total; count++) begin
+    for (int count = 0; count + layer_skipped[layer] < total; count++) begin
       int index;
       int model_slot;
       int length[NumRegions];
       int position[NumRegions];
       int remaining = 0;
       int gap_percent;
-      while (layer_queue[layer].size() == 0) @(posedge clk);
+      int epoch;
+      while (layer_queue[layer].size() == 0 && count + layer_skipped[layer] < total) @(posedge clk);
+      if (count + layer_skipped[layer] >= total) break;
+      epoch = reset_epoch;
       index = layer_queue[layer].pop_front();
       model_slot = index % ModelSlots;
       gap_percent = jobs[index].gap_percent;
@@ -346,7 +406,7 @@ module tb;
         position[region] = 0;
         remaining += length[region];
       end
-      while (remaining > 0) begin
+      while (remaining > 0 && epoch == reset_epoch) begin
         for (int region = 0; region < NumRegions; region++) begin
           int col_half, row_half, width_class, time_min, tot_sum, wide, overflow, edge_flag;
           drive_valid[layer][region] = 1'b0;
@@ -378,8 +438,12 @@ module tb;
       end
       drive_valid[layer] = '0;
       repeat (int'($urandom_range(1)) * int'($urandom_range(60))) @(posedge clk);
+      if (epoch != reset_epoch) begin
+        layer_done[layer]++;
+        continue;
+      end
       drive_done[layer] = 1'b1;
-      drive_done_slot[layer] = SlotWidth'(index);
+      drive_done_slot[layer] = SlotWidth'(slot_of(index));
       @(posedge clk);
       drive_done[layer] = 1'b0;
       drive_done_slot[layer] = SlotWidth'($urandom);
@@ -397,8 +461,9 @@ module tb;
 
   function automatic job_t make_job(string name, int kind, int param, int gap_percent, int ready_percent,
                                     int stall_cycles = 0, bit hold_until_next = 1'b0,
-                                    bit skip_wait = 1'b0);
+                                    bit skip_wait = 1'b0, int reset_after = -1);
     job_t job;
+    job.reset_after = reset_after;
     job.name = name;
     job.kind = kind;
     job.param = param;
@@ -433,8 +498,7 @@ module tb;
     layer_done = '{0, 0};
     store_stats_seen = '{0, 0};
     repeat (5) @(posedge clk);
-    rst_tmr_n <= '1;
-    rst_n <= 1'b1;
+    drive_rst_n = 1'b1;
     @(posedge clk);
 
     // Directed crossings
@@ -454,6 +518,14 @@ module tb;
       jobs.push_back(make_job($sformatf("random_%0d", index), KindRandom, 1, int'($urandom_range(3)) * 25,
                               int'($urandom_range(100, 30))));
     end
+
+    // Reset while a crossing is correlated and while one is stored, then traffic from the first cycle
+    // after the release
+    jobs.push_back(make_job("before_reset", KindRandom, 1, 0, 100));
+    jobs.push_back(make_job("reset_in_correlation", KindWorstLane, 0, 0, 100, 0, 1'b0, 1'b0, 400));
+    jobs.push_back(make_job("first_cycle_after_reset", KindRegionEdges, 0, 0, 100));
+    jobs.push_back(make_job("reset_while_storing", KindRandom, 1, 0, 100, 0, 1'b0, 1'b0, 6));
+    jobs.push_back(make_job("after_second_reset", KindTies, 0, 0, 70));
 
     // Abort: the held crossing loses its buffer to the crossing two later
     jobs.push_back(make_job("aborted_by_new_crossing", KindWorstLane, 0, 0, 100, 0, 1'b1));
@@ -480,6 +552,7 @@ module tb;
                        store_stats_seen[layer]));
       end
     end
+    if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
     if (store_double_seen != 0) fail($sformatf("store_double_o counted %0d", store_double_seen));
 
     $display("tb: figure: %0d candidates accepted in %0d crossings", candidates_total, ended);
