@@ -136,6 +136,12 @@ $(BUILD)/formal/%: FORCE
 	  tail -30 $@.log; echo "formal: $* FAILED"; exit 1; \
 	fi
 
+.PHONY: mutants
+
+# Planted one-line RTL faults, each run against its test (MUTANTS="M01 M02" picks some)
+mutants: tools-check
+	@dv/mutants/run.sh $(MUTANTS)
+
 tools-check:
 	@for tool in $(TEAM_TOOLS) verilator slang sby yosys; do \
 	  command -v $$tool >/dev/null \
