@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define REACH_SLACK 4
+#define REACH_SLACK 6
 
 static int pair_abs(int value) { return value < 0 ? -value : value; }
 
@@ -19,10 +19,12 @@ static int top_stored(const hm_cluster_t *cluster, const hm_back_cfg_t *cfg) {
          cluster->time_min <= cfg->rt_edge[4] - 1 + dt_max(cfg);
 }
 
+/* Highest bin whose lower edge the time has reached; for increasing edges this is the bin
+   with RT_EDGE[k] <= time < RT_EDGE[k + 1] */
 static int rt_bin(int time, const hm_back_cfg_t *cfg) {
   int k;
-  for (k = 0; k < 4; k++) {
-    if (cfg->rt_edge[k] <= time && time < cfg->rt_edge[k + 1]) return k;
+  for (k = 3; k >= 0; k--) {
+    if (cfg->rt_edge[k] <= time) return k;
   }
   return -1;
 }
@@ -120,7 +122,7 @@ int hm_candidates(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, i
 
     if (in_window > stats->window_max) stats->window_max = in_window;
     if (in_reach > stats->window_reach_max) stats->window_reach_max = in_reach;
-    if (in_window > HM_CORRELATOR_WINDOW || in_reach > HM_CORRELATOR_WINDOW) stats->capacity_limited = 1;
+    if (in_reach > HM_CORRELATOR_WINDOW) stats->capacity_limited = 1;
 
     for (rank = 0; rank < 2; rank++) {
       hm_cand_t cand;

@@ -31,7 +31,7 @@ typedef struct {
   int region_stored[2][8];       /* clusters that pass the discard rules, per layer and region */
   int region_limited[2];         /* a region of this layer holds more than 256 */
   int window_max;                /* most stored tops within one bottom's bend window */
-  int window_reach_max;          /* the same with two columns of slack on each side */
+  int window_reach_max;          /* the same widened by six half-pixels on each side */
   int candidates;
 } hm_pair_stats_t;
 

@@ -106,6 +106,7 @@ module tb;
   string latency_max_name = "";
   int open_max_full_load = 0;
   int resets = 0;
+  int slot_base = 0;
   longint progress_cycle = 0;
   longint full_load_hits = 0;
   longint full_load_cycles = 0;
@@ -175,6 +176,11 @@ module tb;
     end
   end
 
+  // Crossing slots are used in turn from slot 0 after reset
+  function automatic int slot_of(int index);
+    return (index - slot_base) % NumSlots;
+  endfunction
+
   // Stop a run that makes no progress
   always @(posedge clk) begin
     if (cycle - progress_cycle > ProgressTimeout) begin
@@ -192,12 +198,12 @@ module tb;
     end
     expected = stats_expected.pop_front();
     stats_seen++;
-    if (stats.slot != SlotWidth'(expected.index) || stats.clusters != CountWidth'(expected.clusters) ||
+    if (stats.slot != SlotWidth'(slot_of(expected.index)) || stats.clusters != CountWidth'(expected.clusters) ||
         stats.fragments_merged != CountWidth'(expected.merged) ||
         stats.wide_clusters != CountWidth'(expected.wide) ||
         stats.table_full_clusters != CountWidth'(expected.table_full)) begin
       fail($sformatf("%s stats: expected slot %0d clusters %0d merged %0d wide %0d table_full %0d, seen slot %0d clusters %0d merged %0d wide %0d table_full %0d",
-             expected.name, expected.index % NumSlots, expected.clusters, expected.merged, expected.wide,
+             expected.name, slot_of(expected.index), expected.clusters, expected.merged, expected.wide,
              expected.table_full, stats.slot, stats.clusters, stats.fragments_merged,
              stats.wide_clusters, stats.table_full_clusters));
     end
@@ -214,8 +220,8 @@ module tb;
     current = pending.pop_front();
     crossings_done++;
     progress_cycle = cycle;
-    if (done_slot != SlotWidth'(current.index)) begin
-      fail($sformatf("%s done for slot %0d, expected %0d", current.name, done_slot, current.index % NumSlots));
+    if (done_slot != SlotWidth'(slot_of(current.index))) begin
+      fail($sformatf("%s done for slot %0d, expected %0d", current.name, done_slot, slot_of(current.index)));
     end
     latency = int'(cycle - current.last_cycle);
     if (latency > latency_max) begin
@@ -263,7 +269,7 @@ module tb;
     table_full_expected += table_full_count;
     if (job.kind == KindFullLoad && open_max > open_max_full_load) open_max_full_load = open_max;
 
-    cfg_back[index%NumSlots] = random_cfg(job.toa_window);
+    cfg_back[slot_of(index)] = random_cfg(job.toa_window);
     pending.push_back(entry);
     stats_expected.push_back(entry);
     crossings_started++;
@@ -299,7 +305,7 @@ module tb;
       tail = (remaining == 0) ? job.tail : -1;
       if (remaining == 0 && tail == 0) begin
         drive_last = 1'b1;
-        drive_slot = SlotWidth'(index);
+        drive_slot = SlotWidth'(slot_of(index));
       end else begin
         drive_last = 1'b0;
         drive_slot = SlotWidth'($urandom);
@@ -309,7 +315,7 @@ module tb;
         for (int wait_cycle = 0; wait_cycle < job.tail; wait_cycle++) begin
           drive_valid = '0;
           drive_last = (wait_cycle == job.tail - 1);
-          drive_slot = SlotWidth'(index);
+          drive_slot = SlotWidth'(slot_of(index));
           @(posedge clk);
         end
         break;
@@ -343,6 +349,7 @@ module tb;
     stats_expected.delete();
     crossings_done = crossings_started;
     stats_seen = crossings_started;
+    slot_base = crossings_started;
     table_full_seen = 0;
     table_full_expected = 0;
     resets++;

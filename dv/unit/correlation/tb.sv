@@ -37,6 +37,7 @@ module tb;
   localparam int KindRegionEdges = 6;
   localparam int KindEmpty = 7;
   localparam int KindWorstLane = 8;
+  localparam int KindWindowFull = 9;
 
   typedef struct {
     string name;
@@ -511,6 +512,8 @@ module tb;
     jobs.push_back(make_job("region_overflow", KindRegionOverflow, 0, 0, 100));
     jobs.push_back(make_job("dense_edge", KindDenseEdge, 0, 0, 100));
     jobs.push_back(make_job("worst_lane", KindWorstLane, 0, 0, 100));
+    jobs.push_back(make_job("window_32_tops", KindWindowFull, 32, 0, 100));
+    jobs.push_back(make_job("window_33_tops", KindWindowFull, 33, 0, 100));
     jobs.push_back(make_job("random_default_cfg", KindRandom, 0, 20, 50));
 
     // Random crossings with random settings

@@ -24,7 +24,8 @@ enum {
   KIND_DENSE_EDGE,
   KIND_REGION_EDGES,
   KIND_EMPTY,
-  KIND_WORST_LANE
+  KIND_WORST_LANE,
+  KIND_WINDOW_FULL
 };
 
 typedef struct {
@@ -95,6 +96,13 @@ static void random_cfg(hm_back_cfg_t *cfg) {
   for (k = 0; k < 5; k++) {
     cfg->rt_edge[k] = edge;
     edge = clamp(edge + rng_range(1, 60), 0, 255);
+  }
+  /* Now and then edges out of order, where the highest bin reached counts */
+  if (rng_range(0, 5) == 0) {
+    int swap = rng_range(1, 2);
+    int value = cfg->rt_edge[swap];
+    cfg->rt_edge[swap] = cfg->rt_edge[swap + 1];
+    cfg->rt_edge[swap + 1] = value;
   }
   for (k = 0; k < 8; k++) cfg->region_offset[k] = rng_range(0, 2) == 0 ? 0 : rng_range(-16, 15);
   cfg->default_decision = rng_range(0, 15);
@@ -264,6 +272,22 @@ static void make_worst_lane(crossing_t *crossing) {
   for (k = 0; k < 100; k++) add_cluster(crossing, 1, 64 * 3 - 5 - (k % 14), (k * 7) % 256, 1, 1, 41);
 }
 
+/* One bottom per region with exactly param tops in its widened reach, and more just outside it */
+static void make_window_full(crossing_t *crossing, int tops) {
+  int region, k;
+  for (region = 0; region < 8; region++) {
+    int col = region * 64 + 30;
+    add_cluster(crossing, 0, col, 100, 1, 1, 40);
+    /* Widened reach: |bend| up to 8 + 6 half-pixels, columns col - 7 to col + 7 */
+    for (k = 0; k < tops; k++) add_cluster(crossing, 1, col - 7 + (k % 15), 96 + 2 * (k / 15) + (k % 2), 1, 1, 41);
+    /* Bend of 15 and 16 half-pixels, outside the widened reach */
+    for (k = 0; k < 12; k++) {
+      add_cluster(crossing, 1, col - 8, 90 + k, 2, 1, 41);
+      add_cluster(crossing, 1, col + 8, 90 + k, 1, 1, 41);
+    }
+  }
+}
+
 /* Stream order: body clusters in closing order, merger outputs at the end */
 static void build_streams(crossing_t *crossing) {
   int layer, region, i, j;
@@ -323,6 +347,9 @@ int tbp_generate(int slot, int kind, int seed, int param) {
       break;
     case KIND_WORST_LANE:
       make_worst_lane(crossing);
+      break;
+    case KIND_WINDOW_FULL:
+      make_window_full(crossing, param);
       break;
     default:
       fprintf(stderr, "tbp_generate: unknown kind %d\n", kind);
