@@ -40,7 +40,7 @@ read_reasons() {
     into[$name]=$reason
   done <"$2"
 }
-declare -A waived pending_units known
+declare -A waived=() pending_units=() known=()
 read_reasons waived "$waivers"
 read_reasons pending_units "$pending"
 read_reasons known "$known_failures"
@@ -50,7 +50,7 @@ if ((${#waived[@]} > max_waivers)); then
 fi
 
 # Load the table
-declare -A row_file row_line row_unit row_class row_op row_old row_new row_test
+declare -A row_file=() row_line=() row_unit=() row_class=() row_op=() row_old=() row_new=() row_test=()
 ids=()
 while IFS=$'\t' read -r id file line unit class op old new test; do
   [[ $id == \#* || $id == id || -z $id ]] && continue
@@ -105,8 +105,10 @@ bench_lists() {
   esac
 }
 
-# Check that the testbenches of a test build, in a copy
-build_check() {
+# Compile the testbenches of a test in a copy and list the errors found.
+# Testbench code is not held to the RTL lint rules, so only errors that the
+# real RTL does not show count against a mutant.
+build_errors() {
   local folder=$1 log=$2 list
   shift 2
   : >"$log"
@@ -114,14 +116,15 @@ build_check() {
     for list in $(bench_lists "$pattern"); do
       (
         cd "$folder"
-        [[ -f $list ]] || { echo "missing file list $list"; exit 1; }
+        [[ -f $list ]] || { echo "$list:0:0: error: missing file list"; exit 0; }
         # Expand environment references and leave out the C models
         perl -pe 's/\$\{(\w+)\}/exists $ENV{$1} ? $ENV{$1} : die "$1 is not set\n"/ge' "$list" \
           | grep -v '\.c$' >"$list.slang"
-        slang -q -f "$list.slang" --top tb
-      ) >>"$log" 2>&1 || return 1
+        slang -q -f "$list.slang" --top tb || true
+      ) >>"$log" 2>&1
     done
   done
+  grep -E '^[^ ]+:[0-9]+:[0-9]+: error:' "$log" | sort -u || true
 }
 
 # Run the tests of a pattern list in a copy and print the failing results
@@ -138,14 +141,13 @@ run_in_copy() {
 echo "mutants: baseline of the named tests"
 mapfile -t patterns < <(for id in "${run_ids[@]}"; do echo "${row_test[$id]}" | tr ' ' '\n'; done | sort -u)
 make_copy "$out/baseline"
-declare -A baseline_ok baseline_time
-if ! build_check "$out/baseline" "$out/baseline.build.log" "${patterns[@]}"; then
-  echo "mutants: the real RTL does not build its testbenches, see $out/baseline.build.log"
-  exit 1
-fi
+declare -A baseline_ok=() baseline_time=()
+build_errors "$out/baseline" "$out/baseline.build.log" "${patterns[@]}" >"$out/baseline.errors"
+echo "mutants: $(wc -l <"$out/baseline.errors") compile errors on the real RTL, not counted against mutants"
 (
   cd "$out/baseline"
-  BUILD=$out/baseline/build JOBS=$JOBS dv/run_tests.sh "${patterns[@]}"
+  BUILD=$out/baseline/build JOBS=$JOBS SIM_TIMEOUT=${BASELINE_TIMEOUT:-300} \
+    dv/run_tests.sh "${patterns[@]}"
 ) >"$out/baseline.log" 2>&1 || true
 for pattern in "${patterns[@]}"; do
   ok=1 longest=0 found=0
@@ -181,34 +183,46 @@ run_mutant() {
 
   if [[ -z ${verdict:-} ]]; then
     make_copy "$folder"
-    # Replace the line, keeping its indentation, only if the old text is there
-    if OLD=${row_old[$id]} NEW=${row_new[$id]} LINE=$line perl -i -ne '
-        BEGIN { $found = 0 }
-        if ($. == $ENV{LINE}) {
-          my ($indent, $text) = /^(\s*)(.*?)\s*$/;
-          if ($text eq $ENV{OLD}) { $_ = "$indent$ENV{NEW}\n"; $found = 1 }
-        }
-        print;
-        END { exit($found ? 0 : 3) }' "$folder/$file"; then
-      if ! build_check "$folder" "$folder.build.log" "${tests[@]}"; then
-        verdict="no build" detail="see $folder.build.log"
+    # Replace the old text, keeping its indentation. Where edits above it have
+    # moved the line, the nearest line with exactly the old text is taken.
+    local planted
+    planted=$(OLD=${row_old[$id]} NEW=${row_new[$id]} LINE=$line perl -e '
+        my $path = shift;
+        open my $in, "<", $path or exit 3;
+        my @lines = <$in>;
+        close $in;
+        my @matches = grep { $lines[$_] =~ /^\s*\Q$ENV{OLD}\E\s*$/ } 0 .. $#lines;
+        exit 3 unless @matches;
+        my ($at) = sort { abs($a + 1 - $ENV{LINE}) <=> abs($b + 1 - $ENV{LINE}) } @matches;
+        my ($indent) = $lines[$at] =~ /^(\s*)/;
+        $lines[$at] = "$indent$ENV{NEW}\n";
+        open my $out, ">", $path or exit 3;
+        print $out @lines;
+        printf "%d\n", $at + 1;' "$folder/$file") || planted=""
+    if [[ -n $planted ]]; then
+      [[ $planted -eq $line ]] || detail="at line $planted, "
+      build_errors "$folder" "$folder.build.log" "${tests[@]}" >"$folder.errors"
+      if [[ -n $(comm -13 "$out/baseline.errors" "$folder.errors") ]]; then
+        verdict="no build" detail+="see $folder.build.log"
       else
         run_in_copy "$folder" "$folder.log" "$timeout" "${tests[@]}"
         local failed timed_out
-        failed=$(grep -E '^(FAIL|KNOWN-FAIL) ' "$folder.log" | grep -v ': timed out' | awk '{print $2}' | head -3 | tr '\n' ' ')
-        timed_out=$(grep -E '^(FAIL|KNOWN-FAIL) .*: timed out' "$folder.log" | awk '{print $2}' | head -3 | tr '\n' ' ')
+        failed=$(grep -E '^(FAIL|KNOWN-FAIL) ' "$folder.log" | grep -v ': timed out' \
+          | awk '{print $2}' | head -3 | tr '\n' ' ' || true)
+        timed_out=$(grep -E '^(FAIL|KNOWN-FAIL) .*: timed out' "$folder.log" \
+          | awk '{print $2}' | head -3 | tr '\n' ' ' || true)
         if [[ -n $failed ]]; then
-          verdict=killed detail="by ${failed% }"
+          verdict=killed detail+="by ${failed% }"
         elif [[ -n $timed_out ]]; then
-          verdict=timeout detail="${timed_out% } ran past $timeout s"
+          verdict=timeout detail+="${timed_out% } ran past $timeout s"
         elif grep -qE '^[0-9]+ passed, 0 failed$' "$folder.log"; then
-          verdict=survived detail="${tests[*]} passed"
+          verdict=survived detail+="${tests[*]} passed"
         else
-          verdict="no run" detail="see $folder.log"
+          verdict="no run" detail+="see $folder.log"
         fi
       fi
     else
-      verdict="line gone" detail="$file:$line no longer reads as the table's old text"
+      verdict="line gone" detail="$file holds the table's old text no more"
     fi
   fi
 
@@ -238,7 +252,8 @@ killed=0 survived=0 other=0 failing=()
 echo
 printf '%-4s %-8s %-8s %-15s %-10s %s\n' id unit class operator verdict detail
 for id in "${run_ids[@]}"; do
-  IFS=$'\t' read -r _ verdict detail <"$out/$id.verdict" || verdict="no run"
+  verdict="no run" detail="no verdict written"
+  [[ -f $out/$id.verdict ]] && IFS=$'\t' read -r _ verdict detail <"$out/$id.verdict"
   note=""
   case $verdict in
     killed) killed=$((killed + 1)) ;;
