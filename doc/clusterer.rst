@@ -44,11 +44,17 @@ Open table and close queue
 The table has 66 entries. Each entry is free, open or closed and waiting. An open entry keeps the position of its
 last hit, which is also the position that decides its close, because a joining hit is always the newest hit of
 the cluster. The close key is ``(c + 1, R + 1)``, or ``(c, R + 1)`` in the last column of the bus, and every
-open entry is compared with the hit position in parallel. Closed entries leave one per cycle, oldest crossing
-first. Open plus waiting entries never exceed 65 while the emission runs every cycle, so two spare entries
-are enough beside the 64 open ones. The overflow test needs only to know whether at most two entries are not
-open after the closes, which a small saturating tree answers without a counter. An overflow hit takes a spare
-entry as a closed one-pixel cluster and leaves through the same queue.
+open entry is compared with the hit position in parallel. Open plus waiting entries never exceed 65 while the
+emission runs every cycle, so two spare entries are enough beside the 64 open ones. The overflow test needs only
+to know whether at most two entries are not open after the closes, which a small saturating tree answers
+without a counter. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the same
+queue.
+
+Closed entries leave one per cycle in closing order. Every entry that starts waiting in a cycle (the closes at
+one hit position, an overflow hit, or the flush at the crossing end) gets that cycle's close group number, and
+the emission takes the lowest-numbered entry of the oldest group. A group number is issued only for a
+non-empty group, so the emission moves to the next group in the cycle that takes the last entry of the current
+one and loses no cycle. Group numbers are seven bits wide, which covers the 66 entries that can wait at once.
 
 Boundary merge
 --------------
@@ -57,14 +63,33 @@ A fragment of the last column of a bus has exactly one run in that column under 
 known when its hits arrive and is numbered in row order. The record, the run and a wide flag go to the left
 store of the merger at that number. Fragments of the first column can gain runs until they close, so their rows
 are kept per crossing in a 256-row array with the same relabelling as the line buffer. When a fragment leaves,
-its rows are relabelled with its fragment number. After the clusterer has emitted every cluster of the crossing,
-it scans the array in row order, skipping empty rows, and sends the runs to the merger.
+its rows are relabelled with its fragment number and marked final.
 
-The merger walks the two run lists as the specification states, one step per cycle. It starts a crossing only
-when both neighbouring clusterers have finished it, so the result does not depend on which bus reaches the
-boundary first. A merged pair leaves at once. An unmerged left fragment leaves when its run is passed, and an
-unmerged right fragment when its last run is passed. The output of boundary ``b`` goes to region ``b`` as an
-edge cluster when its center lies in region ``b``, and to region ``b - 1`` as a body cluster otherwise.
+The runs are walked while the crossing streams, in the order the specification gives:
+
+* The first-column scan of a crossing starts once the bus has a hit past its first column, or at the crossing
+  end. It moves down the rows one per cycle and waits at a row until its fragment has left. A run ends at the
+  first row below that is empty, belongs to another fragment or is not yet final. A row that is not final
+  can never join a fragment that has already closed, so the last case is a real run end.
+* Left runs are taken in run order. A left run that arrives while the walk needs exactly that run goes
+  straight into the walk queue. Otherwise it is read back from the left store once it is written.
+* Right runs take the record of their fragment from the right store, or from a four-entry buffer of the
+  fragments written last, so that runs keep flowing while fragments are still being written.
+
+Each walk step compares the left run at the head with the first two right runs in parallel. When the first
+right run ends before the left run and can neither pair nor leave as a lone fragment, its step would only move
+the right pointer. The walk then steps over it and makes the step with the second right run in the same cycle.
+This keeps one left run per cycle for the dense patterns in which every second right run has already merged.
+
+The result therefore depends only on the hit lists, whichever bus reaches the boundary first. A merged pair
+leaves at once. An unmerged left fragment leaves when its run is passed, and an unmerged right fragment when its
+last run is passed. The output of boundary ``b`` goes to region ``b`` as an edge cluster when its center lies
+in region ``b``, and to region ``b - 1`` as a body cluster otherwise.
+
+A lower output of boundary ``b`` can only leave after its left fragment closed. By then the left bus sweeps its
+last column, every body cluster that closed earlier has left before the fragment, and a body cluster that
+closes later ends in column 62 or 63 of the bus. A cluster that is not wide then has a center at most six
+half-pixels below the merged output, which the store's order rule allows.
 
 Rules settled in the design
 ---------------------------
@@ -89,11 +114,15 @@ The figures below come from the cluster layer unit test (seeds 1 to 3) and the s
    * - Throughput under full load
      - 8.00 hits per cycle per layer (12,288 hits in 1,536 cycles)
    * - Largest open-cluster count under full load
-     - 34 (seed 3)
+     - 31 (seed 3)
    * - Largest delay from ``last_i`` to ``done_o``
-     - 277 cycles (dense boundary columns with alternating rows)
-   * - Delay for typical random crossings
-     - 28 to 73 cycles
+     - 208 cycles (dense boundary columns with alternating rows)
+   * - Delay for random crossings (75 crossings)
+     - 18 to 121 cycles, median 21
+
+The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
+fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
+at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
 Limits
 ------

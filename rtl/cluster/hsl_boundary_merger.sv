@@ -45,7 +45,9 @@ module hsl_boundary_merger
 
   localparam int unsigned StoreDepth = NumSlots * NumRows;
   localparam int unsigned StoreIndexWidth = $clog2(StoreDepth);
-  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned RecentDepth = 4;
+  localparam int unsigned RightDepth = 6;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutWidth = $bits(cluster_t) + 1 + SlotWidth;
 
@@ -204,30 +206,43 @@ module hsl_boundary_merger
   right_item_t                           right_item;
   right_item_t                           right_head;
   logic                                  right_empty;
-  logic                                  right_pop;
-  logic        [$clog2(FifoDepth+1)-1:0] right_count;
+  logic        [                    1:0] right_pops;
+  logic        [$clog2(RightDepth+1)-1:0] right_count;
+  right_item_t                           right_next;
+  logic                                  right_has_next;
   logic                                  right_eoc_q;
+
+  // Walk items come from the store, or straight from the input when the run is the one the walk needs
+  left_word_t  left_word;
+  right_word_t right_word;
+  logic        left_bypass_q;
+  left_word_t  left_bypass_word_q;
+  logic        right_bypass_q;
+  right_word_t right_bypass_word_q;
+
+  assign left_word  = left_bypass_q ? left_bypass_word_q : left_rdata;
+  assign right_word = right_bypass_q ? right_bypass_word_q : right_rdata;
 
   always_comb begin
     logic [TimeWidth:0] low_diff;
     logic [TimeWidth:0] high_sum;
-    low_diff = {1'b0, left_rdata.record.run_time} - {1'b0, window};
-    high_sum = {1'b0, left_rdata.record.run_time} + {1'b0, window};
-    left_item.record = left_rdata.record;
-    left_item.wide = left_rdata.wide;
-    left_item.silent = left_rdata.silent;
-    left_item.first = {1'b0, left_rdata.record.run_first};
-    left_item.last = {1'b0, left_rdata.record.run_last};
-    left_item.last_plus = {1'b0, left_rdata.record.run_last} + 1'b1;
+    low_diff = {1'b0, left_word.record.run_time} - {1'b0, window};
+    high_sum = {1'b0, left_word.record.run_time} + {1'b0, window};
+    left_item.record = left_word.record;
+    left_item.wide = left_word.wide;
+    left_item.silent = left_word.silent;
+    left_item.first = {1'b0, left_word.record.run_first};
+    left_item.last = {1'b0, left_word.record.run_last};
+    left_item.last_plus = {1'b0, left_word.record.run_last} + 1'b1;
     left_item.low = low_diff[TimeWidth] ? '0 : low_diff[TimeWidth-1:0];
     left_item.high = high_sum[TimeWidth] ? '1 : high_sum[TimeWidth-1:0];
   end
 
   always_comb begin
-    right_item.record = right_rdata.record;
-    right_item.wide = right_rdata.wide;
+    right_item.record = right_word.record;
+    right_item.wide = right_word.wide;
     right_item.eoc = right_eoc_q;
-    right_item.last_run = (right_run_q.last == right_rdata.record.first_row_max);
+    right_item.last_run = (right_run_q.last == right_word.record.first_row_max);
     right_item.frag = right_run_q.frag;
     right_item.first = {1'b0, right_run_q.first};
     right_item.last = {1'b0, right_run_q.last};
@@ -259,47 +274,126 @@ module hsl_boundary_merger
       .count_o(left_count)
   );
 
-  hsl_fifo #(
-      .Width($bits(right_item_t)),
-      .Depth(FifoDepth)
-  ) u_right_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (right_push),
-      .data_i (right_item),
-      .full_o (),
-      .pop_i  (right_pop),
-      .data_o (right_head),
-      .empty_o(right_empty),
-      .count_o(right_count)
-  );
+  // Right walk queue with its first two runs visible
+  right_item_t [RightDepth-1:0] right_queue_q;
 
-  // Fetch left runs in row order
-  logic left_remaining;
+  assign right_empty = (right_count == '0);
+  assign right_has_next = (32'(right_count) >= 2);
+  assign right_head = right_queue_q[0];
+  assign right_next = right_queue_q[1];
 
-  assign left_remaining = ctrl_q.left_done[ctrl_q.walk_tag] &&
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      right_queue_q <= '0;
+      right_count <= '0;
+    end else begin
+      right_item_t [RightDepth-1:0] queue;
+      logic [$clog2(RightDepth+1)-1:0] count;
+      queue = right_queue_q;
+      count = right_count - ($clog2(RightDepth+1))'(right_pops);
+      for (int index = 0; index < RightDepth; index++) begin
+        if (32'(index) + 32'(right_pops) < RightDepth) begin
+          queue[index] = right_queue_q[32'(index)+32'(right_pops)];
+        end
+      end
+      if (right_push) begin
+        queue[count] = right_item;
+        count = count + 1'b1;
+      end
+      right_queue_q <= queue;
+      right_count <= count;
+    end
+  end
+
+  // Fetch left runs in row order as soon as each one is stored
+  logic                              walk_done;
+  logic                              left_remaining;
+  logic                              left_available;
+  logic [NumSlots-1:0][NumRows-1:0] left_written_q;
+
+  assign left_remaining = !ctrl_q.left_done[ctrl_q.walk_tag] ||
                           (ctrl_q.left_pointer != ctrl_q.left_count[ctrl_q.walk_tag]);
-  assign left_read = !left_valid_i && left_remaining &&
-                     (32'(left_count) + 32'(left_inflight_q) < FifoDepth - 1);
+  assign left_available = !ctrl_q.left_pointer[RowWidth] &&
+                          left_written_q[ctrl_q.walk_tag][ctrl_q.left_pointer[RowWidth-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_written_q <= '0;
+    end else begin
+      if (walk_done) left_written_q[ctrl_q.walk_tag] <= '0;
+      if (left_valid_i) left_written_q[left_tag_i][left_in_record.run_index] <= 1'b1;
+    end
+  end
+  logic left_room;
+  logic left_take;
+
+  assign left_room = (32'(left_count) + 32'(left_inflight_q) < FifoDepth - 1);
+  assign left_read = !left_valid_i && left_remaining && left_available && left_room;
+  assign left_take = left_valid_i && left_room && left_tag_i == ctrl_q.walk_tag &&
+                     !ctrl_q.left_pointer[RowWidth] &&
+                     left_in_record.run_index == ctrl_q.left_pointer[RowWidth-1:0];
 
   // Fetch right runs as the right clusterer scans them
   logic run_is_eoc;
 
   assign run_is_eoc = run_in.eoc;
-  assign run_ready_o = run_valid_i && (32'(right_count) + 32'(right_inflight_q) < FifoDepth - 1) &&
-                       (run_is_eoc || !right_valid_i);
-  assign right_read = run_ready_o && !run_is_eoc;
+  // Fragments written in the last few cycles are served from flops, so runs keep flowing while
+  // fragments are still being written
+  typedef struct packed {
+    logic                 valid;
+    logic [SlotWidth-1:0] tag;
+    logic [RowWidth-1:0]  frag;
+    right_word_t          word;
+  } recent_t;
+
+  recent_t [RecentDepth-1:0] recent_q;
+  logic                      recent_hit;
+  right_word_t               recent_word;
+
+  always_comb begin
+    recent_hit  = 1'b0;
+    recent_word = '0;
+    for (int index = RecentDepth - 1; index >= 0; index--) begin
+      if (recent_q[index].valid && recent_q[index].tag == run_tag_i &&
+          recent_q[index].frag == run_in.frag) begin
+        recent_hit  = 1'b1;
+        recent_word = recent_q[index].word;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= '0;
+    end else if (right_valid_i) begin
+      recent_q <= {
+        recent_q[RecentDepth-2:0],
+        recent_t'{valid: 1'b1, tag: right_tag_i, frag: right_frag_i, word: right_wdata}
+      };
+    end
+  end
+
+  assign run_ready_o = run_valid_i && (32'(right_count) + 32'(right_inflight_q) < RightDepth - 1) &&
+                       (run_is_eoc || recent_hit || !right_valid_i);
+  assign right_read = run_ready_o && !run_is_eoc && !recent_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_inflight_q <= 1'b0;
       right_inflight_q <= 1'b0;
+      left_bypass_q <= 1'b0;
+      right_bypass_q <= 1'b0;
+      left_bypass_word_q <= '0;
+      right_bypass_word_q <= '0;
       right_run_q <= '0;
       right_eoc_q <= 1'b0;
     end else begin
-      left_inflight_q  <= left_read;
+      left_inflight_q  <= left_read || left_take;
+      left_bypass_q    <= left_take;
       right_inflight_q <= run_ready_o;
+      right_bypass_q   <= run_ready_o && recent_hit;
+      if (left_take) left_bypass_word_q <= left_wdata;
+      if (run_ready_o) right_bypass_word_q <= recent_word;
       if (run_ready_o) begin
         right_run_q <= run_in;
         right_eoc_q <= run_is_eoc;
@@ -318,12 +412,17 @@ module hsl_boundary_merger
   logic                            left_ready;
   logic                            right_ready;
   logic                            right_at_end;
+  logic                            skip;
+  right_item_t                     right_run;
+  logic                            right_run_merged;
   logic                            pair;
   logic                            advance_left;
   logic                            advance_right;
-  logic                            walk_done;
-  logic                            time_match;
-  logic                            rows_match;
+  logic   [                   1:0] rows_match;
+  logic   [                   1:0] time_match;
+  logic   [                   1:0] left_first;
+  logic   [                   1:0] right_first;
+  logic   [                   1:0] candidate;
   logic                            pipe_busy;
   logic   [$clog2(OutDepth+1)-1:0] out_count;
 
@@ -333,19 +432,39 @@ module hsl_boundary_merger
   assign right_ready = !right_empty && !right_head.eoc;
   assign right_at_end = !right_empty && right_head.eoc;
 
-  assign rows_match = (left_head.first <= right_head.last_plus) &&
-                      (right_head.first <= left_head.last_plus);
-  assign time_match = (right_head.time_min >= left_head.low) &&
-                      (right_head.time_min <= left_head.high);
-  assign pair = left_ready && right_ready && rows_match && time_match && !left_head.wide &&
-                !right_head.wide && !ctrl_q.left_merged && !right_merged_q[right_head.frag];
+  // Compare the left head with the first two right runs in parallel
+  right_item_t [1:0] right_option;
+
+  assign right_option = {right_next, right_head};
+
+  always_comb begin
+    for (int option = 0; option < 2; option++) begin
+      rows_match[option] = (left_head.first <= right_option[option].last_plus) &&
+                           (right_option[option].first <= left_head.last_plus);
+      time_match[option] = (right_option[option].time_min >= left_head.low) &&
+                           (right_option[option].time_min <= left_head.high);
+      left_first[option] = (left_head.last <= right_option[option].last);
+      right_first[option] = (right_option[option].last <= left_head.last);
+      candidate[option] = rows_match[option] && time_match[option] && !left_head.wide &&
+                          !right_option[option].wide && !ctrl_q.left_merged;
+    end
+  end
+
+  // A right run that can neither pair nor leave and ends before the left run is stepped over in
+  // the same cycle, because its step changes nothing but the right pointer
+  assign skip = left_ready && right_ready && right_has_next && !right_next.eoc && !left_first[0] &&
+                (!candidate[0] || right_merged_q[right_head.frag]) &&
+                (!right_head.last_run || right_merged_q[right_head.frag]);
+  assign right_run = skip ? right_next : right_head;
+  assign right_run_merged = right_merged_q[right_run.frag];
+  assign pair = left_ready && right_ready && candidate[skip] && !right_run_merged;
 
   always_comb begin
     advance_left  = 1'b0;
     advance_right = 1'b0;
     if (left_ready && right_ready) begin
-      advance_left  = (left_head.last <= right_head.last);
-      advance_right = (right_head.last <= left_head.last);
+      advance_left  = left_first[skip];
+      advance_right = right_first[skip];
     end else if (left_ready && right_at_end) begin
       advance_left = 1'b1;
     end else if (left_exhausted && right_ready) begin
@@ -356,7 +475,7 @@ module hsl_boundary_merger
   assign step = out_room && !second_q.valid;
   assign walk_done = step && left_exhausted && right_at_end && !pipe_busy;
   assign left_pop = step && advance_left;
-  assign right_pop = (step && advance_right) || walk_done;
+  assign right_pops = 2'(step && skip) + 2'(step && advance_right) + 2'(walk_done);
 
   always_comb begin
     logic lone_left;
@@ -366,22 +485,22 @@ module hsl_boundary_merger
     event_now.tag = ctrl_q.walk_tag;
     event_extra.tag = ctrl_q.walk_tag;
     lone_left = advance_left && !pair && !ctrl_q.left_merged && !left_head.silent;
-    lone_right = advance_right && right_head.last_run && !pair && !right_merged_q[right_head.frag];
+    lone_right = advance_right && right_run.last_run && !pair && !right_run_merged;
     if (pair) begin
       event_now.valid  = 1'b1;
       event_now.pair   = 1'b1;
       event_now.first  = left_head.record;
-      event_now.second = right_head.record;
+      event_now.second = right_run.record;
     end else if (lone_left) begin
       event_now.valid = 1'b1;
       event_now.first = left_head.record;
       if (lone_right) begin
         event_extra.valid = 1'b1;
-        event_extra.first = right_head.record;
+        event_extra.first = right_run.record;
       end
     end else if (lone_right) begin
       event_now.valid = 1'b1;
-      event_now.first = right_head.record;
+      event_now.first = right_run.record;
     end
   end
 
@@ -395,7 +514,7 @@ module hsl_boundary_merger
       end
       if (step) begin
         second_q <= event_extra;
-        if (pair) right_merged_q[right_head.frag] <= 1'b1;
+        if (pair) right_merged_q[right_run.frag] <= 1'b1;
       end
       if (walk_done) right_merged_q <= '0;
     end
@@ -411,7 +530,7 @@ module hsl_boundary_merger
       ctrl_d.left_done[left_done_tag_i]  = 1'b1;
       ctrl_d.left_count[left_done_tag_i] = left_done_count_i;
     end
-    if (left_read) ctrl_d.left_pointer = ctrl_q.left_pointer + 1'b1;
+    if (left_read || left_take) ctrl_d.left_pointer = ctrl_q.left_pointer + 1'b1;
     if (step) begin
       if (advance_left) begin
         ctrl_d.left_merged = 1'b0;
@@ -542,7 +661,7 @@ module hsl_boundary_merger
   assign {out_cluster_o, out_upper_o, out_tag_o} = out_word;
 
   logic unused;
-  assign unused = ^{right_run_q.eoc};
+  assign unused = ^{right_run_q.eoc, right_run, right_next};
 
   `HSL_ASSERT_NEVER(LeftDoneTwice, left_done_i && ctrl_q.left_done[left_done_tag_i], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(

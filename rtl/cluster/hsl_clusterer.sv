@@ -44,6 +44,7 @@ module hsl_clusterer
   localparam bit HasFirst = (Bus != 0);
   localparam bit HasLast = (Bus != BusesPerLayer - 1);
   localparam logic [ColWidth-1:0] BusFirstCol = ColWidth'(Bus * ColsPerBus);
+  localparam int unsigned GroupWidth = $clog2(NumEntries) + 1;
 
   typedef logic [LabelWidth-1:0] label_t;
   typedef logic [KeyWidth-1:0] key_t;
@@ -129,9 +130,13 @@ module hsl_clusterer
     logic [NumSlots-1:0][RowWidth:0] last_count;
     logic [RowWidth:0]               run_counter;
     logic [SlotWidth-1:0]            scan_tag;
-    logic [NumSlots-1:0]             scan_pending;
+    logic [NumSlots-1:0]             column_done;
+    logic                            column_passed;
     logic                            scan_started;
+    logic                            scan_loading;
     logic                            scan_ending;
+    logic [GroupWidth-1:0]           issue_group;
+    logic [GroupWidth-1:0]           emit_group;
   } ctrl_t;
 
   ctrl_t ctrl_q;
@@ -235,6 +240,7 @@ module hsl_clusterer
   logic         [NumEntries-1:0]                wait_q;
   logic         [NumEntries-1:0]                in_last_q;
   logic         [NumEntries-1:0][SlotWidth-1:0] tag_q;
+  logic         [NumEntries-1:0][GroupWidth-1:0] group_q;
   key_t         [NumEntries-1:0]                key_q;
   raw_t         [NumEntries-1:0]                rec_q;
 
@@ -482,19 +488,27 @@ module hsl_clusterer
     end
   end
 
-  // Emission select
+  // Emission select, oldest close group first
   logic   [NumEntries-1:0] emit_candidates;
+  logic   [NumEntries-1:0] tag_waiting;
+  logic   [NumEntries-1:0] group_waiting;
   logic                    select;
+  logic                    group_last;
   label_t                  select_label;
+  logic   [NumEntries-1:0] now_waiting;
+  logic                    group_issue;
 
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
-      emit_candidates[entry] = wait_q[entry] && tag_q[entry] == ctrl_q.emit_tag;
+      tag_waiting[entry] = wait_q[entry] && tag_q[entry] == ctrl_q.emit_tag;
+      group_waiting[entry] = wait_q[entry] && group_q[entry] == ctrl_q.emit_group;
+      emit_candidates[entry] = tag_waiting[entry] && group_waiting[entry];
     end
   end
 
   assign select = (|emit_candidates) && emit_ready_i;
   assign select_label = first_set(emit_candidates);
+  assign group_last = select && ones_sat3(emit_candidates) == 2'd1;
 
   // Table state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -504,6 +518,7 @@ module hsl_clusterer
       in_last_q <= '0;
       tag_q <= '0;
       key_q <= '0;
+      group_q <= '0;
     end else begin
       logic [NumEntries-1:0] open_next;
       logic [NumEntries-1:0] wait_next;
@@ -531,10 +546,31 @@ module hsl_clusterer
         wait_next = wait_next | open_next;
         open_next = '0;
       end
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        if (now_waiting[entry]) group_q[entry] <= ctrl_q.issue_group;
+      end
       open_q <= open_next;
       wait_q <= wait_next;
     end
   end
+
+  // Entries that start waiting in this cycle form one close group
+  always_comb begin
+    now_waiting = '0;
+    if (hit) begin
+      now_waiting = close_vec;
+      if (overflow) now_waiting[alloc_label] = 1'b1;
+    end
+    if (p2_q.last) begin
+      now_waiting = now_waiting | (open_q & ~close_vec);
+      if (hit && !overflow) now_waiting[new_label] = 1'b1;
+      for (int k = 0; k < NumNeighbours; k++) begin
+        if (hit && absorbed[k]) now_waiting[nb_label[k]] = 1'b0;
+      end
+    end
+  end
+
+  assign group_issue = |now_waiting;
 
   // Line buffer with relabel on merge and invalidation of closed last-column clusters
   function automatic line_entry_t relabel(
@@ -763,7 +799,7 @@ module hsl_clusterer
   // Crossing sequencing
   logic emit_done;
 
-  assign emit_done = ctrl_q.ended[ctrl_q.emit_tag] && !(|emit_candidates) && !e1_valid_q &&
+  assign emit_done = ctrl_q.ended[ctrl_q.emit_tag] && !(|tag_waiting) && !e1_valid_q &&
                      !e2_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -781,7 +817,7 @@ module hsl_clusterer
   assign overflow_o = overflow;
   assign overflow_tag_o = ctrl_q.in_tag;
 
-  // First-column run scan
+  // First-column run scan, row by row once the column is complete and each row's fragment has left
   typedef struct packed {
     logic                 valid;
     run_t                 run;
@@ -792,7 +828,7 @@ module hsl_clusterer
   logic         [ RowWidth-1:0] scan_row_q;
   logic         [ RowWidth-1:0] scan_first_q;
   logic         [TimeWidth-1:0] scan_time_q;
-  logic                         scan_step;
+  logic                         scan_free;
   logic         [  NumRows-1:0] bank_present;
   logic                         next_found;
   logic         [ RowWidth-1:0] next_row;
@@ -800,19 +836,27 @@ module hsl_clusterer
   first_entry_t                 entry_here;
   first_entry_t                 entry_next;
   first_entry_t                 entry_found;
+  logic                         scan_seek;
+  logic                         scan_load;
+  logic                         scan_extend;
+  logic                         scan_break;
+  logic                         scan_close;
 
   assign scan_bank   = ctrl_q.scan_tag;
-  assign scan_active = HasFirst && ctrl_q.scan_pending[ctrl_q.scan_tag];
-  assign scan_step   = scan_active && (!run_q.valid || run_ready_i);
+  assign scan_active = HasFirst && ctrl_q.column_done[ctrl_q.scan_tag];
+  assign scan_free   = !run_q.valid || run_ready_i;
 
   always_comb begin
+    logic searching;
+    searching = !ctrl_q.scan_started && !ctrl_q.scan_loading;
     for (int row = 0; row < NumRows; row++) begin
-      bank_present[row] = first_q[scan_bank][row].present;
+      bank_present[row] = first_q[scan_bank][row].present &&
+                          (searching || RowWidth'(row) > scan_row_q);
     end
     next_found = 1'b0;
     next_row   = '0;
     for (int row = NumRows - 1; row >= 0; row--) begin
-      if (bank_present[row] && (!ctrl_q.scan_started || RowWidth'(row) > scan_row_q)) begin
+      if (bank_present[row]) begin
         next_found = 1'b1;
         next_row   = RowWidth'(row);
       end
@@ -820,10 +864,34 @@ module hsl_clusterer
     entry_here  = first_q[scan_bank][scan_row_q];
     entry_next  = first_q[scan_bank][scan_row_q+1'b1];
     entry_found = first_q[scan_bank][next_row];
-    continues   = (scan_row_q != '1) && entry_next.present && entry_next.label == entry_here.label;
+    // A row whose fragment is still open belongs to another fragment than the closed one above it
+    continues = (scan_row_q != '1) && entry_next.present && entry_next.final_label &&
+                entry_next.label == entry_here.label;
   end
 
-  assign scan_clear = scan_step && ctrl_q.scan_ending;
+  // Scan actions of this cycle
+  always_comb begin
+    scan_seek   = 1'b0;
+    scan_load   = 1'b0;
+    scan_extend = 1'b0;
+    scan_break  = 1'b0;
+    scan_close  = 1'b0;
+    if (scan_active) begin
+      if (ctrl_q.scan_ending) begin
+        scan_close = scan_free;
+      end else if (ctrl_q.scan_loading) begin
+        scan_load = entry_here.final_label;
+      end else if (!ctrl_q.scan_started) begin
+        scan_seek = 1'b1;
+      end else if (continues) begin
+        scan_extend = 1'b1;
+      end else begin
+        scan_break = scan_free;
+      end
+    end
+  end
+
+  assign scan_clear = scan_close;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -833,32 +901,34 @@ module hsl_clusterer
       scan_time_q <= '0;
     end else begin
       if (run_q.valid && run_ready_i) run_q.valid <= 1'b0;
-      if (scan_step) begin
-        if (ctrl_q.scan_ending) begin
-          run_q.valid <= 1'b1;
-          run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
-          run_q.tag   <= scan_bank;
-        end else if (!ctrl_q.scan_started) begin
-          scan_row_q   <= next_row;
-          scan_first_q <= next_row;
-          scan_time_q  <= entry_found.time_rel;
-        end else if (continues) begin
-          scan_row_q  <= scan_row_q + 1'b1;
-          scan_time_q <= min_time(scan_time_q, entry_next.time_rel);
-        end else begin
-          run_q.valid <= 1'b1;
-          run_q.run <= '{
-              first: scan_first_q,
-              last: scan_row_q,
-              time_min: scan_time_q,
-              eoc: 1'b0,
-              frag: entry_here.label
-          };
-          run_q.tag <= scan_bank;
-          scan_row_q <= next_row;
-          scan_first_q <= next_row;
-          scan_time_q <= entry_found.time_rel;
-        end
+      if (scan_close) begin
+        run_q.valid <= 1'b1;
+        run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
+        run_q.tag   <= scan_bank;
+      end
+      if (scan_break) begin
+        run_q.valid <= 1'b1;
+        run_q.run <= '{
+            first: scan_first_q,
+            last: scan_row_q,
+            time_min: scan_time_q,
+            eoc: 1'b0,
+            frag: entry_here.label
+        };
+        run_q.tag <= scan_bank;
+      end
+      if ((scan_seek || scan_break) && next_found) begin
+        scan_row_q   <= next_row;
+        scan_first_q <= next_row;
+        scan_time_q  <= entry_found.time_rel;
+      end
+      if (scan_load) begin
+        scan_first_q <= scan_row_q;
+        scan_time_q  <= entry_here.time_rel;
+      end
+      if (scan_extend) begin
+        scan_row_q  <= scan_row_q + 1'b1;
+        scan_time_q <= min_time(scan_time_q, entry_next.time_rel);
       end
     end
   end
@@ -871,35 +941,44 @@ module hsl_clusterer
   always_comb begin
     ctrl_d = ctrl_q;
     if (new_run) ctrl_d.run_counter = ctrl_q.run_counter + 1'b1;
+    // Mark the first column complete once per crossing, at its first later hit or at its end
+    if (!ctrl_q.column_passed && (p2_q.last || (hit && p2_q.x != '0))) begin
+      ctrl_d.column_done[ctrl_q.in_tag] = 1'b1;
+      ctrl_d.column_passed = 1'b1;
+    end
     if (p2_q.last) begin
       ctrl_d.ended[ctrl_q.in_tag] = 1'b1;
+      ctrl_d.column_passed = 1'b0;
       ctrl_d.last_count[ctrl_q.in_tag] = ctrl_q.run_counter + (RowWidth + 1)'(new_run);
       ctrl_d.run_counter = '0;
       ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
     end
+    if (group_issue) ctrl_d.issue_group = ctrl_q.issue_group + 1'b1;
+    if (group_last) ctrl_d.emit_group = ctrl_q.emit_group + 1'b1;
     if (emit_done) begin
       ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
       ctrl_d.emit_tag = ctrl_q.emit_tag + 1'b1;
-      if (HasFirst) ctrl_d.scan_pending[ctrl_q.emit_tag] = 1'b1;
     end
-    if (scan_step) begin
-      if (ctrl_q.scan_ending) begin
-        ctrl_d.scan_pending[ctrl_q.scan_tag] = 1'b0;
-        ctrl_d.scan_tag = ctrl_q.scan_tag + 1'b1;
-        ctrl_d.scan_started = 1'b0;
-        ctrl_d.scan_ending = 1'b0;
-      end else if (!ctrl_q.scan_started) begin
-        ctrl_d.scan_started = next_found;
-        ctrl_d.scan_ending  = !next_found;
-      end else if (!continues) begin
-        ctrl_d.scan_ending  = !next_found;
-        ctrl_d.scan_started = next_found;
-      end
+    if (scan_close) begin
+      ctrl_d.column_done[ctrl_q.scan_tag] = 1'b0;
+      ctrl_d.scan_tag = ctrl_q.scan_tag + 1'b1;
+      ctrl_d.scan_ending = 1'b0;
+    end
+    if (scan_load) begin
+      ctrl_d.scan_loading = 1'b0;
+      ctrl_d.scan_started = 1'b1;
+    end
+    if (scan_seek || scan_break) begin
+      ctrl_d.scan_ending  = !next_found;
+      ctrl_d.scan_started = next_found && entry_found.final_label;
+      ctrl_d.scan_loading = next_found && !entry_found.final_label;
     end
     if (!HasFirst) begin
-      ctrl_d.scan_pending = '0;
+      ctrl_d.column_done = '0;
+      ctrl_d.column_passed = 1'b0;
       ctrl_d.scan_tag = '0;
       ctrl_d.scan_started = 1'b0;
+      ctrl_d.scan_loading = 1'b0;
       ctrl_d.scan_ending = 1'b0;
     end
   end
@@ -919,6 +998,9 @@ module hsl_clusterer
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
   `HSL_ASSERT(OpenWithinLimit, ones_sat3(~open_q) >= 2'd2, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(EmptyGroupInLine,
+                    !(|group_waiting) && ctrl_q.emit_group != ctrl_q.issue_group, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(RunRowStillOpen, scan_break && !entry_here.final_label, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EmitKnown, {emit_valid_o, done_o, run_valid_o, overflow_o}, clk_i, rst_ni)
 
 endmodule
