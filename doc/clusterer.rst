@@ -50,9 +50,10 @@ to know whether at most two entries are not open after the closes, which a small
 without a counter. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the same
 queue.
 
-Closed entries leave one per cycle in closing order. Every entry that starts waiting in a cycle (the closes at
-one hit position, an overflow hit, or the flush at the crossing end) gets that cycle's close group number, and
-the emission takes the lowest-numbered entry of the oldest group. A group number is issued only for a
+Closed entries leave one per cycle in closing order. The entries closed at one hit position, with an overflow
+hit at that position, get one close group number, and the emission takes the lowest-numbered entry of the
+oldest group. The flush at the crossing end gets the next number, also when it comes with a hit, so the hit's
+closes leave before the flushed clusters. A group number is issued only for a
 non-empty group, so the emission moves to the next group in the cycle that takes the last entry of the current
 one and loses no cycle. Group numbers are seven bits wide, which covers the 66 entries that can wait at once.
 

@@ -496,7 +496,10 @@ module hsl_clusterer
   logic                    group_last;
   label_t                  select_label;
   logic   [NumEntries-1:0] now_waiting;
+  logic   [NumEntries-1:0] now_flushed;
   logic                    group_issue;
+  logic                    flush_issue;
+  logic   [GroupWidth-1:0] flush_group;
 
   always_comb begin
     for (int entry = 0; entry < NumEntries; entry++) begin
@@ -548,29 +551,34 @@ module hsl_clusterer
       end
       for (int entry = 0; entry < NumEntries; entry++) begin
         if (now_waiting[entry]) group_q[entry] <= ctrl_q.issue_group;
+        if (now_flushed[entry]) group_q[entry] <= flush_group;
       end
       open_q <= open_next;
       wait_q <= wait_next;
     end
   end
 
-  // Entries that start waiting in this cycle form one close group
+  // The closes at a hit form one close group, and the crossing-end flush that comes with the hit
+  // forms the next, so that the hit's closes leave first
   always_comb begin
     now_waiting = '0;
+    now_flushed = '0;
     if (hit) begin
       now_waiting = close_vec;
       if (overflow) now_waiting[alloc_label] = 1'b1;
     end
     if (p2_q.last) begin
-      now_waiting = now_waiting | (open_q & ~close_vec);
-      if (hit && !overflow) now_waiting[new_label] = 1'b1;
+      now_flushed = open_q & ~close_vec;
+      if (hit && !overflow) now_flushed[new_label] = 1'b1;
       for (int k = 0; k < NumNeighbours; k++) begin
-        if (hit && absorbed[k]) now_waiting[nb_label[k]] = 1'b0;
+        if (hit && absorbed[k]) now_flushed[nb_label[k]] = 1'b0;
       end
     end
   end
 
   assign group_issue = |now_waiting;
+  assign flush_issue = |now_flushed;
+  assign flush_group = ctrl_q.issue_group + GroupWidth'(group_issue);
 
   // Line buffer with relabel on merge and invalidation of closed last-column clusters
   function automatic line_entry_t relabel(
@@ -953,7 +961,7 @@ module hsl_clusterer
       ctrl_d.run_counter = '0;
       ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
     end
-    if (group_issue) ctrl_d.issue_group = ctrl_q.issue_group + 1'b1;
+    ctrl_d.issue_group = ctrl_q.issue_group + GroupWidth'(group_issue) + GroupWidth'(flush_issue);
     if (group_last) ctrl_d.emit_group = ctrl_q.emit_group + 1'b1;
     if (emit_done) begin
       ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
