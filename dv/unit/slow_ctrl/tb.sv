@@ -29,7 +29,7 @@ module tb;
   localparam logic [15:0] TableData0 = 16'h0401;
 
   logic clk = 1'b0;
-  logic ext_rst_n = 1'b0;
+  logic ext_rst_n;
   logic [2:0] rst_tmr_n;
   logic rst_n;
 
@@ -1053,6 +1053,10 @@ module tb;
   initial begin
     $display("tb: slow control, I2C device 0x%02h, reduced build at 0x%02h", Device, ReducedDevice);
     model_reset();
+
+    // Start with a falling reset edge, so that the reset takes hold before the first clock edge
+    ext_rst_n = 1'b1;
+    #1 ext_rst_n = 1'b0;
     cycles(5);
     ext_rst_n = 1'b1;
     cycles(5);
