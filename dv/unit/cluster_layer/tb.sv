@@ -4,20 +4,58 @@ module tb;
 
   import hsl_pkg::*;
 
-  import "DPI-C" function int tbc_generate(input int slot, input int kind, input int seed, input int param);
-  import "DPI-C" function int tbc_nhits(input int slot, input int bus);
-  import "DPI-C" function void tbc_hit(input int slot, input int bus, input int index, output int col,
-                                       output int row, output int time_rel, output int tot);
-  import "DPI-C" function int tbc_model(input int slot, input int toa_window);
-  import "DPI-C" function void tbc_model_stats(input int slot, output int clusters, output int merged,
-                                               output int wide, output int table_full, output int open_max);
+  import "DPI-C" function int tbc_generate(
+    input int slot,
+    input int kind,
+    input int seed,
+    input int param
+  );
+  import "DPI-C" function int tbc_nhits(
+    input int slot,
+    input int bus
+  );
+  import "DPI-C" function void tbc_hit(
+    input  int slot,
+    input  int bus,
+    input  int index,
+    output int col,
+    output int row,
+    output int time_rel,
+    output int tot
+  );
+  import "DPI-C" function int tbc_model(
+    input int slot,
+    input int toa_window
+  );
+  import "DPI-C" function void tbc_model_stats(
+    input  int slot,
+    output int clusters,
+    output int merged,
+    output int wide,
+    output int table_full,
+    output int open_max
+  );
   import "DPI-C" function int tbc_model_closed_neighbours(input int slot);
-  import "DPI-C" function void tbc_dut_add(input int slot, input int region, input int col_half,
-                                           input int row_half, input int width_class, input int time_min,
-                                           input int tot_sum, input int wide, input int overflow,
-                                           input int edge_flag);
-  import "DPI-C" function int tbc_compare(input int slot, input string name);
-  import "DPI-C" function void tbc_dump(input int slot, input string name);
+  import "DPI-C" function void tbc_dut_add(
+    input int slot,
+    input int region,
+    input int col_half,
+    input int row_half,
+    input int width_class,
+    input int time_min,
+    input int tot_sum,
+    input int wide,
+    input int overflow,
+    input int edge_flag
+  );
+  import "DPI-C" function int tbc_compare(
+    input int slot,
+    input string name
+  );
+  import "DPI-C" function void tbc_dump(
+    input int slot,
+    input string name
+  );
 
   localparam int unsigned ModelSlots = 8;
   localparam int unsigned MaxInFlight = 3;
@@ -65,51 +103,51 @@ module tb;
     int    open_max;
   } pending_t;
 
-  logic clk = 1'b0;
-  logic [2:0] rst_tmr_n;
-  logic rst_n;
+  logic                               clk = 1'b0;
+  logic           [              2:0] rst_tmr_n;
+  logic                               rst_n;
 
-  logic       [BusesPerLayer-1:0] valid;
-  timed_hit_t [BusesPerLayer-1:0] hit;
-  logic                           last;
-  logic       [SlotWidth-1:0]     slot;
-  cfg_back_t  [NumSlots-1:0]      cfg_back;
+  logic           [BusesPerLayer-1:0] valid;
+  timed_hit_t     [BusesPerLayer-1:0] hit;
+  logic                               last;
+  logic           [    SlotWidth-1:0] slot;
+  cfg_back_t      [     NumSlots-1:0] cfg_back;
 
   // Driver side of the inputs, applied on the falling edge
-  logic       [BusesPerLayer-1:0] drive_valid = '0;
-  timed_hit_t [BusesPerLayer-1:0] drive_hit = '0;
-  logic                           drive_last = 1'b0;
-  logic       [SlotWidth-1:0]     drive_slot = '0;
-  logic                           drive_rst_n = 1'b0;
+  logic           [BusesPerLayer-1:0] drive_valid = '0;
+  timed_hit_t     [BusesPerLayer-1:0] drive_hit = '0;
+  logic                               drive_last = 1'b0;
+  logic           [    SlotWidth-1:0] drive_slot = '0;
+  logic                               drive_rst_n = 1'b0;
 
-  logic     [NumRegions-1:0] cluster_valid;
-  cluster_t [NumRegions-1:0] cluster;
-  logic     [NumRegions-1:0] cluster_edge;
-  logic                      done;
-  logic     [SlotWidth-1:0]  done_slot;
-  cluster_stats_t            stats;
-  logic                      stats_valid;
-  logic     [3:0]            table_full;
-  logic                      seu;
+  logic           [   NumRegions-1:0] cluster_valid;
+  cluster_t       [   NumRegions-1:0] cluster;
+  logic           [   NumRegions-1:0] cluster_edge;
+  logic                               done;
+  logic           [    SlotWidth-1:0] done_slot;
+  cluster_stats_t                     stats;
+  logic                               stats_valid;
+  logic           [              3:0] table_full;
+  logic                               seu;
 
-  int seed;
-  int errors = 0;
-  longint cycle = 0;
-  int crossings_started = 0;
-  int crossings_done = 0;
-  int stats_seen = 0;
-  pending_t pending[$];
-  pending_t stats_expected[$];
-  longint table_full_seen = 0;
-  longint table_full_expected = 0;
-  int latency_max = 0;
-  string latency_max_name = "";
-  int open_max_full_load = 0;
-  int resets = 0;
-  int slot_base = 0;
-  longint progress_cycle = 0;
-  longint full_load_hits = 0;
-  longint full_load_cycles = 0;
+  int                                 seed;
+  int                                 errors = 0;
+  longint                             cycle = 0;
+  int                                 crossings_started = 0;
+  int                                 crossings_done = 0;
+  int                                 stats_seen = 0;
+  pending_t                           pending                 [$];
+  pending_t                           stats_expected          [$];
+  longint                             table_full_seen = 0;
+  longint                             table_full_expected = 0;
+  int                                 latency_max = 0;
+  string                              latency_max_name = "";
+  int                                 open_max_full_load = 0;
+  int                                 resets = 0;
+  int                                 slot_base = 0;
+  longint                             progress_cycle = 0;
+  longint                             full_load_hits = 0;
+  longint                             full_load_cycles = 0;
 
   always #5 clk = ~clk;
 
@@ -130,25 +168,25 @@ module tb;
   end
 
   hsl_cluster_layer #(
-    .Layer(0)
+      .Layer(0)
   ) dut (
-    .clk_i          (clk),
-    .rst_tmr_ni     (rst_tmr_n),
-    .rst_ni         (rst_n),
-    .valid_i        (valid),
-    .hit_i          (hit),
-    .last_i         (last),
-    .slot_i         (slot),
-    .cfg_back_i     (cfg_back),
-    .cluster_valid_o(cluster_valid),
-    .cluster_o      (cluster),
-    .cluster_edge_o (cluster_edge),
-    .done_o         (done),
-    .done_slot_o    (done_slot),
-    .stats_o        (stats),
-    .stats_valid_o  (stats_valid),
-    .table_full_o   (table_full),
-    .seu_o          (seu)
+      .clk_i          (clk),
+      .rst_tmr_ni     (rst_tmr_n),
+      .rst_ni         (rst_n),
+      .valid_i        (valid),
+      .hit_i          (hit),
+      .last_i         (last),
+      .slot_i         (slot),
+      .cfg_back_i     (cfg_back),
+      .cluster_valid_o(cluster_valid),
+      .cluster_o      (cluster),
+      .cluster_edge_o (cluster_edge),
+      .done_o         (done),
+      .done_slot_o    (done_slot),
+      .stats_o        (stats),
+      .stats_valid_o  (stats_valid),
+      .table_full_o   (table_full),
+      .seu_o          (seu)
   );
 
   // Collect clusters, stats and done pulses
@@ -198,14 +236,27 @@ module tb;
     end
     expected = stats_expected.pop_front();
     stats_seen++;
-    if (stats.slot != SlotWidth'(slot_of(expected.index)) || stats.clusters != CountWidth'(expected.clusters) ||
-        stats.fragments_merged != CountWidth'(expected.merged) ||
-        stats.wide_clusters != CountWidth'(expected.wide) ||
-        stats.table_full_clusters != CountWidth'(expected.table_full)) begin
-      fail($sformatf("%s stats: expected slot %0d clusters %0d merged %0d wide %0d table_full %0d, seen slot %0d clusters %0d merged %0d wide %0d table_full %0d",
-             expected.name, slot_of(expected.index), expected.clusters, expected.merged, expected.wide,
-             expected.table_full, stats.slot, stats.clusters, stats.fragments_merged,
-             stats.wide_clusters, stats.table_full_clusters));
+    if (stats.slot != SlotWidth'(slot_of(
+            expected.index
+        )) || stats.clusters != CountWidth'(expected.clusters) || stats.fragments_merged !=
+            CountWidth'(expected.merged) || stats.wide_clusters != CountWidth'(expected.wide) ||
+            stats.table_full_clusters != CountWidth'(expected.table_full)) begin
+      fail($sformatf(
+           "%s stats: expected slot %0d clusters %0d merged %0d wide %0d table_full %0d, seen slot %0d clusters %0d merged %0d wide %0d table_full %0d",
+           expected.name,
+           slot_of(
+               expected.index
+           ),
+           expected.clusters,
+           expected.merged,
+           expected.wide,
+           expected.table_full,
+           stats.slot,
+           stats.clusters,
+           stats.fragments_merged,
+           stats.wide_clusters,
+           stats.table_full_clusters
+           ));
     end
   endfunction
 
@@ -221,7 +272,8 @@ module tb;
     crossings_done++;
     progress_cycle = cycle;
     if (done_slot != SlotWidth'(slot_of(current.index))) begin
-      fail($sformatf("%s done for slot %0d, expected %0d", current.name, done_slot, slot_of(current.index)));
+      fail($sformatf(
+           "%s done for slot %0d, expected %0d", current.name, done_slot, slot_of(current.index)));
     end
     latency = int'(cycle - current.last_cycle);
     if (latency > latency_max) begin
@@ -233,9 +285,10 @@ module tb;
       fail($sformatf("%s has %0d cluster differences", current.name, differences));
       tbc_dump(current.index % ModelSlots, current.name);
     end
-    $display("tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, %0d last-column splits, done %0d cycles after last",
-             current.name, current.hits, current.clusters, current.merged, current.wide, current.table_full,
-             tbc_model_closed_neighbours(current.index % ModelSlots), latency);
+    $display(
+        "tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, %0d last-column splits, done %0d cycles after last",
+        current.name, current.hits, current.clusters, current.merged, current.wide,
+        current.table_full, tbc_model_closed_neighbours(current.index % ModelSlots), latency);
   endfunction
 
   function automatic cfg_back_t random_cfg(int toa_window);
@@ -292,12 +345,16 @@ module tb;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
         int col, row, time_rel, tot;
         drive_valid[bus] = 1'b0;
-        drive_hit[bus] = timed_hit_t'($urandom);
+        drive_hit[bus]   = timed_hit_t'($urandom);
         if (position[bus] < count[bus] && int'($urandom_range(99)) >= job.gap_percent) begin
           tbc_hit(model_slot, bus, position[bus], col, row, time_rel, tot);
           drive_valid[bus] = 1'b1;
-          drive_hit[bus] = '{col: ColWidth'(col), row: RowWidth'(row), time_rel: TimeWidth'(time_rel),
-                        tot: TotWidth'(tot)};
+          drive_hit[bus] = '{
+              col: ColWidth'(col),
+              row: RowWidth'(row),
+              time_rel: TimeWidth'(time_rel),
+              tot: TotWidth'(tot)
+          };
           position[bus]++;
           remaining--;
         end
@@ -314,15 +371,15 @@ module tb;
       if (remaining == 0) begin
         for (int wait_cycle = 0; wait_cycle < job.tail; wait_cycle++) begin
           drive_valid = '0;
-          drive_last = (wait_cycle == job.tail - 1);
-          drive_slot = SlotWidth'(slot_of(index));
+          drive_last  = (wait_cycle == job.tail - 1);
+          drive_slot  = SlotWidth'(slot_of(index));
           @(posedge clk);
         end
         break;
       end
     end
     drive_valid = '0;
-    drive_last = 1'b0;
+    drive_last  = 1'b0;
     foreach (pending[k]) if (pending[k].index == index) pending[k].last_cycle = cycle;
     if (job.kind == KindFullLoad) begin
       full_load_hits += total;
@@ -337,12 +394,16 @@ module tb;
     longint completed = table_full_expected;
     foreach (pending[k]) completed -= pending[k].table_full;
     if (table_full_seen < completed || table_full_seen > table_full_expected) begin
-      fail($sformatf("table_full_o counted %0d before reset, expected %0d to %0d", table_full_seen, completed,
-                     table_full_expected));
+      fail($sformatf(
+           "table_full_o counted %0d before reset, expected %0d to %0d",
+           table_full_seen,
+           completed,
+           table_full_expected
+           ));
     end
     $display("tb: reset in crossing %s with %0d crossings in flight", name, pending.size());
     drive_valid = '0;
-    drive_last = 1'b0;
+    drive_last  = 1'b0;
     drive_rst_n = 1'b0;
     repeat (4) @(posedge clk);
     pending.delete();
@@ -356,8 +417,8 @@ module tb;
     drive_rst_n = 1'b1;
   endtask
 
-  function automatic job_t make_job(string name, int kind, int param, int toa_window, int gap_percent,
-                                    int tail, int spacing, int reset_after = -1);
+  function automatic job_t make_job(string name, int kind, int param, int toa_window,
+                                    int gap_percent, int tail, int spacing, int reset_after = -1);
     job_t job;
     job.reset_after = reset_after;
     job.name = name;
@@ -403,7 +464,8 @@ module tb;
     jobs.push_back(make_job("column_128_isolated_last_col", KindColumnIsolated, 190, 4, 0, 0, 20));
     jobs.push_back(make_job("hot_column_same_time", KindHotSame, 200, 4, 0, 0, 20));
     jobs.push_back(make_job("hot_column_alternate", KindHotAlternate, 300, 4, 0, 0, 20));
-    jobs.push_back(make_job("hot_column_alternate_gated_off", KindHotAlternate, 300, 255, 0, 0, 20));
+    jobs.push_back(make_job("hot_column_alternate_gated_off", KindHotAlternate, 300, 255, 0, 0, 20
+                   ));
     jobs.push_back(make_job("merge_shapes", KindShapes, 0, 4, 0, 0, 20));
     jobs.push_back(make_job("merge_shapes_bubbles", KindShapes, 0, 4, 50, 3, 20));
     jobs.push_back(make_job("toa_window_4", KindToaPairs, 0, 4, 0, 0, 20));
@@ -424,9 +486,26 @@ module tb;
     for (int index = 0; index < random_crossings; index++) begin
       automatic int toa_choice = int'($urandom_range(9));
       automatic int toa = (toa_choice == 9) ? 255 : toa_choice;
-      jobs.push_back(make_job($sformatf("random_%0d", index), KindRandom, int'($urandom_range(1200, 50)),
-                              toa, int'($urandom_range(3)) * 20, int'($urandom_range(3)),
-                              int'($urandom_range(1)) * int'($urandom_range(40))));
+      jobs.push_back(make_job(
+                     $sformatf(
+                         "random_%0d", index
+                     ),
+                     KindRandom,
+                     int'($urandom_range(
+                         1200, 50
+                     )),
+                     toa,
+                     int'($urandom_range(
+                         3
+                     )) * 20,
+                     int'($urandom_range(
+                         3
+                     )),
+                     int'($urandom_range(
+                         1
+                     )) * int'($urandom_range(
+                         40))
+                     ));
     end
 
     // Reset while crossings are in flight, then traffic from the first cycle after the release
@@ -457,15 +536,18 @@ module tb;
       fail($sformatf("%0d crossings started, %0d stats records", crossings_started, stats_seen));
     end
     if (table_full_seen != table_full_expected) begin
-      fail($sformatf("table_full_o counted %0d, expected %0d", table_full_seen, table_full_expected));
+      fail($sformatf("table_full_o counted %0d, expected %0d", table_full_seen, table_full_expected
+           ));
     end
 
-    $display("tb: figure: largest done latency %0d cycles after last_i (%s)", latency_max, latency_max_name);
+    $display("tb: figure: largest done latency %0d cycles after last_i (%s)", latency_max,
+             latency_max_name);
     if (full_load_cycles > 0) begin
       $display("tb: figure: full load %0d hits in %0d cycles, %0.2f hits per cycle per layer",
                full_load_hits, full_load_cycles, real'(full_load_hits) / real'(full_load_cycles));
     end
-    $display("tb: figure: largest open-cluster count in the model under full load %0d", open_max_full_load);
+    $display("tb: figure: largest open-cluster count in the model under full load %0d",
+             open_max_full_load);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

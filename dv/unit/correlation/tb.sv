@@ -4,23 +4,65 @@ module tb;
 
   import hsl_pkg::*;
 
-  import "DPI-C" function int tbp_generate(input int slot, input int kind, input int seed, input int param);
-  import "DPI-C" function int tbp_cfg(input int slot, input int field);
-  import "DPI-C" function int tbp_stream_length(input int slot, input int layer, input int region);
-  import "DPI-C" function void tbp_cluster(input int slot, input int layer, input int region, input int index,
-                                           output int col_half, output int row_half, output int width_class,
-                                           output int time_min, output int tot_sum, output int wide,
-                                           output int overflow, output int edge_flag);
-  import "DPI-C" function void tbp_model_stats(input int slot, output int discarded_bottom,
-                                               output int discarded_top, output int full_bottom,
-                                               output int full_top, output int limited,
-                                               output int window_max, output int reach_max,
-                                               output int candidates);
-  import "DPI-C" function void tbp_dut_add(input int slot, input int lane, input int region, input int bend,
-                                           input int dt_bin, input int rt_bin, input int width_class,
-                                           input int col_half, input int row_half);
-  import "DPI-C" function int tbp_compare(input int slot, input string name);
-  import "DPI-C" function void tbp_dump(input int slot, input string name);
+  import "DPI-C" function int tbp_generate(
+    input int slot,
+    input int kind,
+    input int seed,
+    input int param
+  );
+  import "DPI-C" function int tbp_cfg(
+    input int slot,
+    input int field
+  );
+  import "DPI-C" function int tbp_stream_length(
+    input int slot,
+    input int layer,
+    input int region
+  );
+  import "DPI-C" function void tbp_cluster(
+    input  int slot,
+    input  int layer,
+    input  int region,
+    input  int index,
+    output int col_half,
+    output int row_half,
+    output int width_class,
+    output int time_min,
+    output int tot_sum,
+    output int wide,
+    output int overflow,
+    output int edge_flag
+  );
+  import "DPI-C" function void tbp_model_stats(
+    input  int slot,
+    output int discarded_bottom,
+    output int discarded_top,
+    output int full_bottom,
+    output int full_top,
+    output int limited,
+    output int window_max,
+    output int reach_max,
+    output int candidates
+  );
+  import "DPI-C" function void tbp_dut_add(
+    input int slot,
+    input int lane,
+    input int region,
+    input int bend,
+    input int dt_bin,
+    input int rt_bin,
+    input int width_class,
+    input int col_half,
+    input int row_half
+  );
+  import "DPI-C" function int tbp_compare(
+    input int slot,
+    input string name
+  );
+  import "DPI-C" function void tbp_dump(
+    input int slot,
+    input string name
+  );
   import "DPI-C" function void tbp_set_limited(input int slot);
 
   localparam int unsigned ModelSlots = 8;
@@ -70,33 +112,33 @@ module tb;
   logic [2:0] rst_tmr_n;
   logic rst_n;
 
-  logic     [NumLayers-1:0][NumRegions-1:0] cluster_valid;
+  logic [NumLayers-1:0][NumRegions-1:0] cluster_valid;
   cluster_t [NumLayers-1:0][NumRegions-1:0] cluster;
-  logic     [NumLayers-1:0][NumRegions-1:0] cluster_edge;
-  logic     [NumLayers-1:0]                 cluster_done;
-  logic     [NumLayers-1:0][SlotWidth-1:0]  cluster_done_slot;
-  cfg_back_t [NumSlots-1:0]                 cfg_back;
+  logic [NumLayers-1:0][NumRegions-1:0] cluster_edge;
+  logic [NumLayers-1:0] cluster_done;
+  logic [NumLayers-1:0][SlotWidth-1:0] cluster_done_slot;
+  cfg_back_t [NumSlots-1:0] cfg_back;
 
   // Driver side of the cluster inputs, applied on the falling edge
-  logic     [NumLayers-1:0][NumRegions-1:0] drive_valid = '0;
+  logic [NumLayers-1:0][NumRegions-1:0] drive_valid = '0;
   cluster_t [NumLayers-1:0][NumRegions-1:0] drive_cluster = '0;
-  logic     [NumLayers-1:0][NumRegions-1:0] drive_edge = '0;
-  logic     [NumLayers-1:0]                 drive_done = '0;
-  logic     [NumLayers-1:0][SlotWidth-1:0]  drive_done_slot = '0;
-  logic                                     drive_rst_n = 1'b0;
+  logic [NumLayers-1:0][NumRegions-1:0] drive_edge = '0;
+  logic [NumLayers-1:0] drive_done = '0;
+  logic [NumLayers-1:0][SlotWidth-1:0] drive_done_slot = '0;
+  logic drive_rst_n = 1'b0;
 
-  logic       [NumRegions-1:0][1:0] cand_valid;
+  logic [NumRegions-1:0][1:0] cand_valid;
   candidate_t [NumRegions-1:0][1:0] cand;
-  logic       [NumRegions-1:0]      cand_ready;
-  logic       [SlotWidth-1:0]       cand_slot;
-  logic                             end_valid;
-  back_stats_t                      end_stats;
-  logic                             end_ready;
-  store_stats_t [NumLayers-1:0]     store_stats;
-  logic       [NumLayers-1:0]       store_stats_valid;
-  logic       [4:0]                 store_single;
-  logic       [4:0]                 store_double;
-  logic                             seu;
+  logic [NumRegions-1:0] cand_ready;
+  logic [SlotWidth-1:0] cand_slot;
+  logic end_valid;
+  back_stats_t end_stats;
+  logic end_ready;
+  store_stats_t [NumLayers-1:0] store_stats;
+  logic [NumLayers-1:0] store_stats_valid;
+  logic [4:0] store_single;
+  logic [4:0] store_double;
+  logic seu;
 
   int seed;
   int errors = 0;
@@ -141,27 +183,27 @@ module tb;
   endfunction
 
   hsl_correlation dut (
-    .clk_i              (clk),
-    .rst_tmr_ni         (rst_tmr_n),
-    .rst_ni             (rst_n),
-    .cluster_valid_i    (cluster_valid),
-    .cluster_i          (cluster),
-    .cluster_edge_i     (cluster_edge),
-    .cluster_done_i     (cluster_done),
-    .cluster_done_slot_i(cluster_done_slot),
-    .cfg_back_i         (cfg_back),
-    .cand_valid_o       (cand_valid),
-    .cand_o             (cand),
-    .cand_ready_i       (cand_ready),
-    .cand_slot_o        (cand_slot),
-    .end_valid_o        (end_valid),
-    .end_o              (end_stats),
-    .end_ready_i        (end_ready),
-    .store_stats_o      (store_stats),
-    .store_stats_valid_o(store_stats_valid),
-    .store_single_o     (store_single),
-    .store_double_o     (store_double),
-    .seu_o              (seu)
+      .clk_i              (clk),
+      .rst_tmr_ni         (rst_tmr_n),
+      .rst_ni             (rst_n),
+      .cluster_valid_i    (cluster_valid),
+      .cluster_i          (cluster),
+      .cluster_edge_i     (cluster_edge),
+      .cluster_done_i     (cluster_done),
+      .cluster_done_slot_i(cluster_done_slot),
+      .cfg_back_i         (cfg_back),
+      .cand_valid_o       (cand_valid),
+      .cand_o             (cand),
+      .cand_ready_i       (cand_ready),
+      .cand_slot_o        (cand_slot),
+      .end_valid_o        (end_valid),
+      .end_o              (end_stats),
+      .end_ready_i        (end_ready),
+      .store_stats_o      (store_stats),
+      .store_stats_valid_o(store_stats_valid),
+      .store_single_o     (store_single),
+      .store_double_o     (store_double),
+      .seu_o              (seu)
   );
 
   // Table stand-in: random backpressure, stalls and a held-off lane set
@@ -198,16 +240,19 @@ module tb;
         if (cand_ready[region] && |cand_valid[region]) begin
           automatic int index = crossing_of_slot(cand_slot);
           if (index < 0) begin
-            fail($sformatf("candidate on lane %0d for slot %0d with no crossing in flight at cycle %0d", region,
-                           cand_slot, cycle));
+            fail($sformatf(
+                 "candidate on lane %0d for slot %0d with no crossing in flight at cycle %0d",
+                 region,
+                 cand_slot,
+                 cycle
+                 ));
           end else begin
             for (int choice = 0; choice < 2; choice++) begin
               if (cand_valid[region][choice]) begin
                 automatic candidate_t seen = cand[region][choice];
-                tbp_dut_add(index % ModelSlots, region, int'(seen.addr.region),
-                            int'($signed(seen.addr.bend)), int'(seen.addr.dt_bin),
-                            int'(seen.addr.rt_bin), int'(seen.addr.width_class), int'(seen.col_half),
-                            int'(seen.row_half));
+                tbp_dut_add(index % ModelSlots, region, int'(seen.addr.region), int'($signed(
+                            seen.addr.bend)), int'(seen.addr.dt_bin), int'(seen.addr.rt_bin),
+                            int'(seen.addr.width_class), int'(seen.col_half), int'(seen.row_half));
                 candidates_total++;
               end
             end
@@ -216,8 +261,12 @@ module tb;
               automatic int bend_first = int'($signed(cand[region][0].addr.bend));
               automatic int bend_second = int'($signed(cand[region][1].addr.bend));
               if ((bend_first < 0 ? -bend_first : bend_first) > (bend_second < 0 ? -bend_second : bend_second)) begin
-                fail($sformatf("lane %0d offers bend %0d before bend %0d for one bottom cluster", region,
-                               bend_first, bend_second));
+                fail($sformatf(
+                     "lane %0d offers bend %0d before bend %0d for one bottom cluster",
+                     region,
+                     bend_first,
+                     bend_second
+                     ));
               end
             end
           end
@@ -233,7 +282,9 @@ module tb;
   // Stop a run that makes no progress
   always @(posedge clk) begin
     if (cycle - progress_cycle > ProgressTimeout) begin
-      fail($sformatf("no crossing ended for %0d cycles, %0d of %0d ended", ProgressTimeout, ended, jobs.size()));
+      fail($sformatf(
+           "no crossing ended for %0d cycles, %0d of %0d ended", ProgressTimeout, ended, jobs.size()
+           ));
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "tb: no progress");
     end
@@ -248,13 +299,23 @@ module tb;
       return;
     end
     expected = by_index[index];
-    if (store_stats[layer].slot != SlotWidth'(slot_of(index)) ||
-        store_stats[layer].clusters_discarded != CountWidth'(expected.discarded[layer]) ||
-        store_stats[layer].store_region_full != CountWidth'(expected.full[layer])) begin
-      fail($sformatf("%s layer %0d store stats: expected slot %0d discarded %0d region_full %0d, seen slot %0d discarded %0d region_full %0d",
-                     expected.name, layer, slot_of(index), expected.discarded[layer], expected.full[layer],
-                     store_stats[layer].slot, store_stats[layer].clusters_discarded,
-                     store_stats[layer].store_region_full));
+    if (store_stats[layer].slot != SlotWidth'(slot_of(
+            index
+        )) || store_stats[layer].clusters_discarded != CountWidth'(expected.discarded[layer]) ||
+            store_stats[layer].store_region_full != CountWidth'(expected.full[layer])) begin
+      fail($sformatf(
+           "%s layer %0d store stats: expected slot %0d discarded %0d region_full %0d, seen slot %0d discarded %0d region_full %0d",
+           expected.name,
+           layer,
+           slot_of(
+               index
+           ),
+           expected.discarded[layer],
+           expected.full[layer],
+           store_stats[layer].slot,
+           store_stats[layer].clusters_discarded,
+           store_stats[layer].store_region_full
+           ));
     end
   endfunction
 
@@ -273,23 +334,37 @@ module tb;
     last_done = current.done_cycle[0] > current.done_cycle[1] ? current.done_cycle[0] : current.done_cycle[1];
     lane_cycles = int'(cycle - last_done);
     if (end_stats.slot != SlotWidth'(slot_of(current.index))) begin
-      fail($sformatf("%s end record for slot %0d, expected %0d", current.name, end_stats.slot,
-                     slot_of(current.index)));
+      fail($sformatf(
+           "%s end record for slot %0d, expected %0d",
+           current.name,
+           end_stats.slot,
+           slot_of(
+               current.index
+           )
+           ));
     end
     if (end_stats.store_double != '0) begin
-      fail($sformatf("%s end record store_double %0d, expected 0", current.name, end_stats.store_double));
+      fail($sformatf(
+           "%s end record store_double %0d, expected 0", current.name, end_stats.store_double));
     end
     if (current.abort_expected) begin
       if (end_stats.bottoms_unprocessed == '0) begin
         fail($sformatf("%s aborted with no bottom cluster unprocessed", current.name));
       end
     end else if (end_stats.bottoms_unprocessed != '0) begin
-      fail($sformatf("%s end record bottoms_unprocessed %0d, expected 0", current.name,
-                     end_stats.bottoms_unprocessed));
+      fail($sformatf(
+           "%s end record bottoms_unprocessed %0d, expected 0",
+           current.name,
+           end_stats.bottoms_unprocessed
+           ));
     end
     if (!current.limited && !current.abort_expected && end_stats.window_dropped != '0) begin
-      fail($sformatf("%s end record window_dropped %0d with at most %0d tops in any bottom's reach",
-                     current.name, end_stats.window_dropped, current.reach_max));
+      fail($sformatf(
+           "%s end record window_dropped %0d with at most %0d tops in any bottom's reach",
+           current.name,
+           end_stats.window_dropped,
+           current.reach_max
+           ));
     end
     differences = tbp_compare(current.index % ModelSlots, current.name);
     if (differences != 0) begin
@@ -300,10 +375,12 @@ module tb;
       lane_cycles_max = lane_cycles;
       lane_cycles_max_name = current.name;
     end
-    $display("tb: %s ended: %0d candidates in the model, window %0d (reach %0d), discarded %0d/%0d, region full %0d/%0d, window_dropped %0d, bottoms_unprocessed %0d, %0d cycles after the last done%s",
-             current.name, current.candidates, current.window_max, current.reach_max, current.discarded[0],
-             current.discarded[1], current.full[0], current.full[1], end_stats.window_dropped,
-             end_stats.bottoms_unprocessed, lane_cycles, current.limited ? " (capacity limited)" : "");
+    $display(
+        "tb: %s ended: %0d candidates in the model, window %0d (reach %0d), discarded %0d/%0d, region full %0d/%0d, window_dropped %0d, bottoms_unprocessed %0d, %0d cycles after the last done%s",
+        current.name, current.candidates, current.window_max, current.reach_max,
+        current.discarded[0], current.discarded[1], current.full[0], current.full[1],
+        end_stats.window_dropped, end_stats.bottoms_unprocessed, lane_cycles,
+        current.limited ? " (capacity limited)" : "");
   endfunction
 
   function automatic cfg_back_t crossing_cfg(int model_slot);
@@ -336,15 +413,16 @@ module tb;
       while (ended < index - 1) @(posedge clk);
     end
     void'(tbp_generate(model_slot, job.kind, seed + index, job.param));
-    entry.name = $sformatf("%0d:%s", index, job.name);
+    entry.name  = $sformatf("%0d:%s", index, job.name);
     entry.index = index;
-    tbp_model_stats(model_slot, entry.discarded[0], entry.discarded[1], entry.full[0], entry.full[1],
-                    entry.limited, entry.window_max, entry.reach_max, entry.candidates);
+    tbp_model_stats(model_slot, entry.discarded[0], entry.discarded[1], entry.full[0],
+                    entry.full[1], entry.limited, entry.window_max, entry.reach_max,
+                    entry.candidates);
     entry.abort_expected = job.hold_until_next;
-    entry.done_cycle[0] = 0;
-    entry.done_cycle[1] = 0;
-    entry.ready_percent = job.ready_percent;
-    entry.stall_cycles = job.stall_cycles;
+    entry.done_cycle[0]  = 0;
+    entry.done_cycle[1]  = 0;
+    entry.ready_percent  = job.ready_percent;
+    entry.stall_cycles   = job.stall_cycles;
     if (job.hold_until_next) tbp_set_limited(model_slot);
     cfg_back[slot_of(index)] = crossing_cfg(model_slot);
     @(posedge clk);
@@ -362,11 +440,12 @@ module tb;
   // Reset in mid-traffic: every crossing in flight is lost, and the next one starts in the first cycle
   // after the release
   task automatic apply_reset(string name);
-    $display("tb: reset in crossing %s with %0d crossings in flight at cycle %0d", name, crossings.size(), cycle);
+    $display("tb: reset in crossing %s with %0d crossings in flight at cycle %0d", name,
+             crossings.size(), cycle);
     drive_rst_n = 1'b0;
     reset_epoch++;
     drive_valid = '0;
-    drive_done = '0;
+    drive_done  = '0;
     @(negedge clk);
     #1;
     crossings.delete();
@@ -382,7 +461,7 @@ module tb;
     resets++;
     repeat (4) @(posedge clk);
     drive_valid = '0;
-    drive_done = '0;
+    drive_done  = '0;
     drive_rst_n = 1'b1;
   endtask
 
@@ -403,7 +482,7 @@ module tb;
       model_slot = index % ModelSlots;
       gap_percent = jobs[index].gap_percent;
       for (int region = 0; region < NumRegions; region++) begin
-        length[region] = tbp_stream_length(model_slot, layer, region);
+        length[region]   = tbp_stream_length(model_slot, layer, region);
         position[region] = 0;
         remaining += length[region];
       end
@@ -414,8 +493,8 @@ module tb;
           drive_edge[layer][region] = 1'b0;
           drive_cluster[layer][region] = cluster_t'({$urandom, $urandom});
           if (position[region] < length[region] && int'($urandom_range(99)) >= gap_percent) begin
-            tbp_cluster(model_slot, layer, region, position[region], col_half, row_half, width_class, time_min,
-                        tot_sum, wide, overflow, edge_flag);
+            tbp_cluster(model_slot, layer, region, position[region], col_half, row_half,
+                        width_class, time_min, tot_sum, wide, overflow, edge_flag);
             drive_valid[layer][region] = 1'b1;
             drive_edge[layer][region] = edge_flag[0];
             drive_cluster[layer][region] = '{
@@ -460,9 +539,9 @@ module tb;
     end
   endtask
 
-  function automatic job_t make_job(string name, int kind, int param, int gap_percent, int ready_percent,
-                                    int stall_cycles = 0, bit hold_until_next = 1'b0,
-                                    bit skip_wait = 1'b0, int reset_after = -1);
+  function automatic job_t make_job(
+      string name, int kind, int param, int gap_percent, int ready_percent, int stall_cycles = 0,
+      bit hold_until_next = 1'b0, bit skip_wait = 1'b0, int reset_after = -1);
     job_t job;
     job.reset_after = reset_after;
     job.name = name;
@@ -518,8 +597,18 @@ module tb;
 
     // Random crossings with random settings
     for (int index = 0; index < random_crossings; index++) begin
-      jobs.push_back(make_job($sformatf("random_%0d", index), KindRandom, 1, int'($urandom_range(3)) * 25,
-                              int'($urandom_range(100, 30))));
+      jobs.push_back(make_job(
+                     $sformatf(
+                         "random_%0d", index
+                     ),
+                     KindRandom,
+                     1,
+                     int'($urandom_range(
+                         3
+                     )) * 25,
+                     int'($urandom_range(
+                         100, 30))
+                     ));
     end
 
     // Reset while a crossing is correlated and while one is stored, then traffic from the first cycle
@@ -551,16 +640,20 @@ module tb;
     if (ended != jobs.size()) fail($sformatf("%0d crossings sent, %0d ended", jobs.size(), ended));
     for (int layer = 0; layer < NumLayers; layer++) begin
       if (store_stats_seen[layer] != jobs.size()) begin
-        fail($sformatf("layer %0d: %0d crossings sent, %0d store stats records", layer, jobs.size(),
-                       store_stats_seen[layer]));
+        fail($sformatf(
+             "layer %0d: %0d crossings sent, %0d store stats records",
+             layer,
+             jobs.size(),
+             store_stats_seen[layer]
+             ));
       end
     end
     if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
     if (store_double_seen != 0) fail($sformatf("store_double_o counted %0d", store_double_seen));
 
     $display("tb: figure: %0d candidates accepted in %0d crossings", candidates_total, ended);
-    $display("tb: figure: largest correlation time %0d cycles after the later done (%s)", lane_cycles_max,
-             lane_cycles_max_name);
+    $display("tb: figure: largest correlation time %0d cycles after the later done (%s)",
+             lane_cycles_max, lane_cycles_max_name);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
