@@ -291,10 +291,11 @@ module hsl_cluster_store_region
       (32'(write_col) + OrderSlack >= 32'(stage_edge_q ? edge_max_q : body_max_q)))
   else
     $error(
-        "%m: cluster at col_half %0d arrives more than %0d half-pixels behind %0d",
-        write_col,
+        "%m: %s cluster at col_half %0d arrives more than %0d half-pixels behind %0d",
+        $sampled(stage_edge_q) ? "edge" : "body",
+        $sampled(write_col),
         OrderSlack,
-        stage_edge_q ? edge_max_q : body_max_q
+        $sampled(stage_edge_q) ? $sampled(edge_max_q) : $sampled(body_max_q)
     );
 `endif
 
