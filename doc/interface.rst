@@ -258,10 +258,12 @@ counted as masked and goes no further. A single error in a mask word is correcte
 After reset the block writes every mask word as all zeros (nothing masked). You write the mask through
 ``MASK_ADDR`` and ``MASK_DATA``. A write is held in a one-word register of the target lane and applied only
 while no window is open, and ``STATUS.mask_busy`` is set until it has been applied. A write to ``MASK_DATA``
-while the target lane's register is still busy is refused, sets ``STATUS.mask_refused`` and leaves the mask
-unchanged. A read works the same way: writing ``MASK_CMD`` fetches the word at ``MASK_ADDR`` while no window is
-open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A fetch returns the corrected word and
-counts single and double errors as a hit's read does.
+while any lane of the same layer still has an access waiting is refused, sets ``STATUS.mask_refused``, leaves the
+mask unchanged and does not advance ``MASK_ADDR``. A read works the same way: writing ``MASK_CMD`` fetches the
+word at ``MASK_ADDR`` while no window is open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A
+fetch returns the corrected word and counts single and double errors as a hit's read does. ``MASK_ADDR``
+advances as one 14-bit value, so a run of writes continues into the next bus and layer. Because the register
+address of a transfer also advances after each word, a write to ``MASK_DATA`` needs a transfer of its own.
 
 The auto-mask is not yet built. It will hold eight entries per bus, 64 per layer, fed by candidate slots
 that count the crossings in which their pixel fired. A candidate counts its own window of ``N`` crossings from
@@ -428,8 +430,8 @@ corrected word back in the next slot. A sweep of the bank takes 4,096 cycles. A 
 the corrected data, each word taken as two 32-bit words, upper first, with the same polynomial and initial value
 as the frame CRC. ``STATUS.readback_busy`` is set until one pass completes. A shadow write or a swap during the
 pass restarts it from word 0. A start while a readback runs is ignored. The results are read from
-``READBACK_CRC0`` and ``READBACK_CRC1``, and single and double errors found are counted in
-``CNT_READBACK_SINGLE`` and ``CNT_READBACK_DOUBLE``.
+``READBACK_CRC0`` and ``READBACK_CRC1``. ``STATUS.readback_single`` and ``STATUS.readback_double`` tell
+whether the last pass found a corrected or an uncorrectable word.
 
 Stub packing
 ------------
@@ -540,7 +542,7 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO/W1C
      - 0x0000
      - [0] init_done, [1] running, [2] swap_pending, [3] bank_select, [4] mask_busy, [5] readback_busy,
-       [6] shadow_refused (W1C), [7] mask_refused (W1C)
+       [6] shadow_refused (W1C), [7] mask_refused (W1C), [8] readback_single, [9] readback_double
    * - 0x0004
      - ``OPTIONS``
      - RO
@@ -781,18 +783,10 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      -
-   * - 0x082B
-     - ``CNT_READBACK_SINGLE``
-     - RO
-     - 0
-     -
-   * - 0x082C
-     - ``CNT_READBACK_DOUBLE``
-     - RO
-     - 0
-     -
 
-Counters are 16 bits wide and saturate at 65,535. ``CONTROL.clear_counters`` clears them all.
+Counters are 16 bits wide and saturate at 65,535. ``CONTROL.clear_counters`` clears them all. Registers read
+back the value written. The limits on ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` apply to their use,
+not to the stored value. A write to a read-only or unlisted address is acknowledged and ignored.
 
 I2C target
 ~~~~~~~~~~
@@ -801,7 +795,9 @@ The target answers to ``I2cAddress``. A write transfer is START, address with wr
 byte, register address low byte, then data bytes, high byte first. Each complete 16-bit word is written to the
 register and the register address then increments. A read transfer sets the register address with a write
 transfer, then a repeated START, address with read, and reads data bytes, high byte first, with the register
-address incrementing after each word. The controller ends a read with a NACK. A STOP ends any transfer, and a
+address incrementing after each word, including the last word, which the controller ends with a NACK. The
+register address is kept between transfers. ``TABLE_ADDR`` advances after every write of ``TABLE_DATA3``, even
+one that the table refuses. A STOP ends any transfer, and a
 half-written word is discarded. SCL and SDA are sampled at 96 MHz through synchronizers and a glitch filter
 that ignores pulses shorter than four clock cycles, which allows standard mode and fast mode.
 

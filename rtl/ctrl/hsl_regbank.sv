@@ -61,6 +61,8 @@ module hsl_regbank
   localparam logic [15:0] AddrMaskCmd = 16'h0302;
   localparam logic [15:0] AddrTableAddr = 16'h0400;
   localparam logic [15:0] AddrTableData0 = 16'h0401;
+  localparam logic [15:0] AddrReadbackCrc0 = 16'h0405;
+  localparam logic [15:0] AddrReadbackCrc1 = 16'h0406;
 
   localparam logic [15:0] ChipId = 16'h4842;
   localparam logic [15:0] Version = 16'h0100;
@@ -328,7 +330,9 @@ module hsl_regbank
 
   // Read the current address
   assign status = {
-    8'h00,
+    6'h00,
+    table_status_i.readback_double,
+    table_status_i.readback_single,
     regs_q.mask_refused,
     regs_q.shadow_refused,
     table_status_i.readback_busy,
@@ -366,6 +370,8 @@ module hsl_regbank
       AddrMaskAddr: rdata_o = 16'(regs_q.mask_addr);
       AddrMaskData: rdata_o = mask_rdata_i[mask_layer];
       AddrTableAddr: rdata_o = 16'(regs_q.table_addr);
+      AddrReadbackCrc0: rdata_o = table_status_i.readback_crc[0];
+      AddrReadbackCrc1: rdata_o = table_status_i.readback_crc[1];
       default: begin
         for (int edge_index = 0; edge_index < NumRtEdges; edge_index++) begin
           if (addr_i == AddrRtEdge0 + 16'(edge_index)) begin
@@ -391,12 +397,7 @@ module hsl_regbank
 
   // Keep the table status fields that the registers do not show
   logic unused_status;
-  assign unused_status = ^{
-    table_status_i.init_done,
-    table_status_i.readback_crc,
-    table_status_i.readback_single,
-    table_status_i.readback_double
-  };
+  assign unused_status = table_status_i.init_done;
 
   `HSL_ASSERT(SwapRequestPulse, swap_request_o |=> !swap_request_o, clk_i, rst_ni)
   `HSL_ASSERT(ClearPulse, clear_counters_o |=> !clear_counters_o, clk_i, rst_ni)
