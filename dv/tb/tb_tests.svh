@@ -760,18 +760,15 @@
     if (single_count + value == 0) fail("the planted single error was neither corrected at lookup nor scrubbed");
   endtask
 
-  // A cluster that closes late in its bus, followed by the last hit of the bus further right
+  // A bottom cluster at columns 176 and 177 closed by the last hit of its bus at column 189.
+  // The first crossing is the generator's crossing on which the design first lost this stub.
   task automatic test_close_order();
     int handle;
 
     bring_up();
-    handle = hm_xing_new();
-    push_hit(handle, 0, 469, 176, 85, 11, 13);
-    push_hit(handle, 0, 491, 177, 85, 12, 5);
-    push_hit(handle, 0, 497, 189, 19, 25, 22);
-    push_hit(handle, 1, 480, 177, 85, 11, 14);
-    push_hit(handle, 1, 490, 178, 85, 12, 29);
-    run_crossing(handle, xing_defaults(640));
+    hm_gen_seed(-239295360);
+    handle = gen_crossing(60, 20, 20, 6, 150);
+    run_crossing(handle, xing_defaults(960));
     handle = hm_xing_new();
     push_hit(handle, 0, 10, 176, 85, 11, 13);
     push_hit(handle, 0, 11, 177, 85, 12, 5);
