@@ -78,6 +78,7 @@ module tb;
   localparam int KindMidColumn = 12;
   localparam int KindEmpty = 13;
   localparam int KindBoundaryDense = 14;
+  localparam int KindLastColumnSplit = 15;
 
   typedef struct {
     string name;
@@ -477,6 +478,7 @@ module tb;
     jobs.push_back(make_job("review_case3", KindReviewCase3, 0, 4, 0, 0, 20));
     jobs.push_back(make_job("review_case3_51_rows", KindReviewCase3Short, 0, 4, 0, 0, 20));
     jobs.push_back(make_job("boundary_dense", KindBoundaryDense, 0, 4, 0, 0, 20));
+    jobs.push_back(make_job("last_column_split", KindLastColumnSplit, 0, 4, 0, 0, 20));
     jobs.push_back(make_job("mid_column_end", KindMidColumn, 0, 4, 0, 0, 0));
     jobs.push_back(make_job("back_to_back_after_mid_column", KindMidColumn, 0, 4, 0, 0, 0));
     jobs.push_back(make_job("back_to_back_random", KindRandom, 400, 4, 10, 0, 0));

@@ -29,7 +29,8 @@ enum {
   KIND_REVIEW_CASE3_SHORT,
   KIND_MID_COLUMN,
   KIND_EMPTY,
-  KIND_BOUNDARY_DENSE
+  KIND_BOUNDARY_DENSE,
+  KIND_LAST_COLUMN_SPLIT
 };
 
 typedef struct {
@@ -342,6 +343,15 @@ int tbc_generate(int slot, int kind, int seed, int param) {
     case KIND_BOUNDARY_DENSE:
       make_boundary_dense();
       break;
+    case KIND_LAST_COLUMN_SPLIT: {
+      /* Column 62 rows 80 to 83 and column 63 rows 80 and 83: the close rule of the last column
+         closes the cluster at (63, 83), which starts a cluster of its own */
+      int r;
+      for (r = 80; r <= 83; r++) grid_put(62, r, 40, 1);
+      grid_put(63, 80, 40, 1);
+      grid_put(63, 83, 40, 1);
+      break;
+    }
     default:
       fprintf(stderr, "tbc_generate: unknown kind %d\n", kind);
       return -1;
