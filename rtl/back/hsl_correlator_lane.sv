@@ -46,7 +46,6 @@ module hsl_correlator_lane
   localparam int unsigned TopQueueDepth = 8;
   localparam int unsigned OutQueueDepth = 16;
   localparam int unsigned EvalDepth = 1 + RankLevels;
-  localparam int unsigned SettleCycles = 2;
   localparam int unsigned WindowIndexWidth = $clog2(CorrelatorWindow);
 
   localparam int unsigned BottomQueueCountWidth = $clog2(BottomQueueDepth + 1);
@@ -341,15 +340,21 @@ module hsl_correlator_lane
 
   // Window of top clusters
   logic        [CorrelatorWindow-1:0] window_valid_q;
-  logic        [CorrelatorWindow-1:0] window_stale_q;
+  logic        [CorrelatorWindow-1:0] entry_behind;
   top_t        [CorrelatorWindow-1:0] window_top_q;
   logic        [CorrelatorWindow-1:0] window_free;
   logic                               free_any;
   logic        [WindowIndexWidth-1:0] free_index;
   logic signed [   ColBoundWidth-1:0] evict_below_q;
-  logic        [                 1:0] settle_q;
 
-  assign window_free = ~window_valid_q | window_stale_q;
+  // An entry that no later bottom can reach is free in the cycle the bound passes it
+  always_comb begin
+    for (int entry = 0; entry < CorrelatorWindow; entry++) begin
+      entry_behind[entry] = ($signed({2'b00, window_top_q[entry].col_half}) < evict_below_q);
+    end
+  end
+
+  assign window_free = ~window_valid_q | entry_behind;
 
   always_comb begin
     free_any   = 1'b0;
@@ -387,7 +392,7 @@ module hsl_correlator_lane
                  (tops_exhausted || (!top_queue_empty && !(top_col <= head_q.reach_high)));
   assign admit = active && !top_queue_empty && !top_behind && top_within_limit && free_any;
   assign drop = active && !top_queue_empty && !top_behind && top_within_head && !free_any &&
-                !issue && (settle_q == 2'(SettleCycles));
+                !issue;
   assign top_pop = active && !top_queue_empty && (top_behind || admit || drop);
   assign drop_o = drop;
 
@@ -402,42 +407,21 @@ module hsl_correlator_lane
     end
   end
 
-  // Mark entries that no later bottom can reach
-  logic [CorrelatorWindow-1:0] entry_behind;
-
-  always_comb begin
-    for (int entry = 0; entry < CorrelatorWindow; entry++) begin
-      entry_behind[entry] = ($signed({2'b00, window_top_q[entry].col_half}) < evict_below_q);
-    end
-  end
-
-  // Update the window
+  // Update the window, raising the eviction bound as a bottom reaches the head
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_valid_q <= '0;
-      window_stale_q <= '0;
-      evict_below_q <= '0;
-      settle_q <= '0;
+      evict_below_q  <= '0;
     end else if (flush) begin
       window_valid_q <= '0;
-      window_stale_q <= '0;
-      evict_below_q <= {1'b1, {(ColBoundWidth - 1) {1'b0}}};
-      settle_q <= '0;
+      evict_below_q  <= {1'b1, {(ColBoundWidth - 1) {1'b0}}};
     end else begin
       for (int entry = 0; entry < CorrelatorWindow; entry++) begin
         window_valid_q[entry] <= (admit && (free_index == WindowIndexWidth'(entry))) ||
-                                 (window_valid_q[entry] && !window_stale_q[entry]);
-        window_stale_q[entry] <= window_valid_q[entry] && !window_stale_q[entry] &&
-                                 entry_behind[entry] &&
-                                 !(admit && (free_index == WindowIndexWidth'(entry)));
+                                 (window_valid_q[entry] && !entry_behind[entry]);
       end
-      if (head_valid_q && (head_q.reach_low > evict_below_q)) begin
-        evict_below_q <= head_q.reach_low;
-      end
-      if (head_load) begin
-        settle_q <= '0;
-      end else if (settle_q != 2'(SettleCycles)) begin
-        settle_q <= settle_q + 1'b1;
+      if (head_load && (next_bottom.reach_low > evict_below_q)) begin
+        evict_below_q <= next_bottom.reach_low;
       end
     end
   end
@@ -602,7 +586,7 @@ module hsl_correlator_lane
                            rank_best.key.bend_positive, rank_best.key.dt_positive,
                            rank_second.key.bend_abs, rank_second.key.dt_abs,
                            rank_second.key.bend_positive, rank_second.key.dt_positive,
-                           bottom_marks_i.body_count[0]};
+                           bottom_marks_i.body_count[0], head_q.reach_low};
 
   // Assertions
   `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && bottom_queue_full && !head_load, clk_i,
