@@ -29,8 +29,11 @@ module hsl_correlation
 
   `include "hsl_assert.svh"
 
+  // Settings of the next crossing are registered and derived while it is still being stored
   localparam int unsigned SetupCycles = 3;
-  localparam int unsigned DrainCycles = 8;
+  // A lane is done at least one cycle after its last bottom read, and its last top read
+  // and error count reach the end record three cycles after that
+  localparam int unsigned DrainCycles = 4;
 
   // Sequencer state
   seq_ctrl_t seq_q;
@@ -326,28 +329,26 @@ module hsl_correlation
     end
 
     case (seq_q.state)
+      SeqSetup: begin
+        if (conflict_q.current) begin
+          seq_d.aborted[buffer] = 1'b1;
+        end
+        if (seq_q.timer == '0) begin
+          seq_d.state = SeqIdle;
+        end else begin
+          seq_d.timer = seq_q.timer - 1'b1;
+        end
+      end
       SeqIdle: begin
         if (conflict_q.current) begin
           seq_d.aborted[buffer] = 1'b1;
         end else if (both_done) begin
-          seq_d.slot = done_slot[LayerBottom][seq_q.crossing[SlotWidth-1:0]];
           if (seq_q.aborted[buffer]) begin
             seq_d.state = SeqEnd;
           end else begin
-            seq_d.state = SeqSetup;
-            seq_d.timer = 4'(SetupCycles - 1);
+            seq_d.state = SeqRun;
+            start_lanes = 1'b1;
           end
-        end
-      end
-      SeqSetup: begin
-        if (conflict_q.current) begin
-          seq_d.aborted[buffer] = 1'b1;
-          seq_d.state = SeqEnd;
-        end else if (seq_q.timer == '0) begin
-          seq_d.state = SeqRun;
-          start_lanes = 1'b1;
-        end else begin
-          seq_d.timer = seq_q.timer - 1'b1;
         end
       end
       SeqRun: begin
@@ -369,8 +370,10 @@ module hsl_correlation
       end
       SeqEnd: begin
         if (end_ready_i) begin
-          seq_d.state = SeqIdle;
+          seq_d.state = SeqSetup;
+          seq_d.timer = 4'(SetupCycles - 1);
           seq_d.crossing = seq_q.crossing + 1'b1;
+          seq_d.slot = seq_q.slot + 1'b1;
           seq_d.aborted[buffer] = 1'b0;
         end
       end
@@ -473,12 +476,10 @@ module hsl_correlation
     end else begin
       if ((seq_q.state == SeqIdle) && (seq_d.state != SeqIdle)) begin
         end_q <= '0;
-        end_q.slot <= seq_d.slot;
+        end_q.slot <= seq_q.slot;
         if (seq_d.state == SeqEnd) begin
           end_q.bottoms_unprocessed <= CountWidth'(stopped_total_q[buffer]);
         end
-      end else if ((seq_q.state == SeqSetup) && (seq_d.state == SeqEnd)) begin
-        end_q.bottoms_unprocessed <= CountWidth'(stored_total[LayerBottom][buffer]);
       end else begin
         end_q.store_double   <= add_saturate(end_q.store_double, double_step_q);
         end_q.window_dropped <= add_saturate(end_q.window_dropped, drop_step_q);
@@ -503,6 +504,13 @@ module hsl_correlation
   // Assertions
   `HSL_ASSERT(EndHeld, (end_valid_o && !end_ready_i) |=> (end_valid_o && $stable(end_o)), clk_i,
               rst_ni)
+  `HSL_ASSERT(SlotInTurn,
+              ((seq_q.state == SeqIdle) && both_done) |->
+              (done_slot[LayerBottom][seq_q.crossing[SlotWidth-1:0]] == seq_q.slot),
+              clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LateEndCount,
+                    (seq_q.state == SeqEnd) && ((double_step_q != '0) || (drop_step_q != '0)),
+                    clk_i, rst_ni)
   `HSL_ASSERT(
       SlotsAgree,
       ((seq_q.state == SeqIdle) && both_done) |-> (done_slot[LayerBottom][seq_q.crossing[SlotWidth-1:0]] == done_slot[LayerTop][seq_q.crossing[SlotWidth-1:0]]),
