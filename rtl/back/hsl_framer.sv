@@ -78,6 +78,8 @@ module hsl_framer
   logic                                           last_word;
   logic                                           stub_fire;
   logic                                           end_fire;
+  logic                                           trailer_now;
+  back_stats_t                                    end_view;
 
   // Next output word
   logic                                           word_valid;
@@ -175,7 +177,9 @@ module hsl_framer
     end
   end
 
-  // Assemble the trailer body of the current slot
+  // Assemble the trailer body of the current slot, from the end record as it is taken
+  assign end_view = end_fire ? end_i : end_q;
+
   always_comb begin
     front_stats_t   [NumLayers-1:0] front;
     cluster_stats_t [NumLayers-1:0] cluster;
@@ -194,20 +198,20 @@ module hsl_framer
         add_sat(cluster[0].table_full_clusters, cluster[1].table_full_clusters);
     body.clusters_discarded = add_sat(store[0].clusters_discarded, store[1].clusters_discarded);
     body.store_region_full = add_sat(store[0].store_region_full, store[1].store_region_full);
-    body.store_double = end_q.store_double;
-    body.window_dropped = end_q.window_dropped;
-    body.bottoms_unprocessed = end_q.bottoms_unprocessed;
-    body.stubs_passed = end_q.stubs_passed;
+    body.store_double = end_view.store_double;
+    body.window_dropped = end_view.window_dropped;
+    body.bottoms_unprocessed = end_view.bottoms_unprocessed;
+    body.stubs_passed = end_view.stubs_passed;
     body.stubs_emitted = emitted_q;
-    body.stubs_truncated = end_q.stubs_truncated;
-    body.table_double = end_q.table_double;
-    body.flags.stub_buffer_double = end_q.stub_buffer_double;
+    body.stubs_truncated = end_view.stubs_truncated;
+    body.table_double = end_view.table_double;
+    body.flags.stub_buffer_double = end_view.stub_buffer_double;
     body.flags.mask_double = front[0].mask_double || front[1].mask_double;
-    body.flags.stub_truncated = end_q.stubs_truncated != '0;
-    body.flags.table_double = end_q.table_double != '0;
-    body.flags.correlation_aborted = end_q.bottoms_unprocessed != '0;
-    body.flags.window_overflow = end_q.window_dropped != '0;
-    body.flags.store_double = end_q.store_double != '0;
+    body.flags.stub_truncated = end_view.stubs_truncated != '0;
+    body.flags.table_double = end_view.table_double != '0;
+    body.flags.correlation_aborted = end_view.bottoms_unprocessed != '0;
+    body.flags.window_overflow = end_view.window_dropped != '0;
+    body.flags.store_double = end_view.store_double != '0;
     body.flags.store_region_full = (store[0].store_region_full != '0)
         || (store[1].store_region_full != '0);
     body.flags.cluster_table_full = (cluster[0].table_full_clusters != '0)
@@ -261,7 +265,14 @@ module hsl_framer
           word_data = stub_i;
         end else if (end_valid_i) begin
           end_ready_o = 1'b1;
-          seq_d.state = FrameWait;
+          if (records_complete) begin
+            word_valid  = 1'b1;
+            word_data   = trailer_header;
+            seq_d.state = FrameTrailerBody;
+            seq_d.word  = '0;
+          end else begin
+            seq_d.state = FrameWait;
+          end
         end
       end
       FrameWait: begin
@@ -292,7 +303,8 @@ module hsl_framer
   end
 
   assign stub_fire = stub_valid_i && stub_ready_o;
-  assign end_fire  = end_valid_i && end_ready_o;
+  assign end_fire = end_valid_i && end_ready_o;
+  assign trailer_now = end_fire && records_complete;
 
   // CRC over every frame word from the header on
   always_comb begin
@@ -328,10 +340,14 @@ module hsl_framer
     if (end_fire) begin
       end_q <= end_i;
     end
-    if (seq_q.state == FrameWait) begin
+    if ((seq_q.state == FrameWait) || trailer_now) begin
       body_q <= body;
     end
   end
+
+  // The slot of an end record is only checked
+  logic unused_end_slot;
+  assign unused_end_slot = ^end_view.slot;
 
   assign out_data_o   = out_data_q;
   assign out_ctrl_o   = out_ctrl_q;
@@ -342,7 +358,7 @@ module hsl_framer
   `HSL_ASSERT_NEVER(RecordOverrun, |(arrivals & records_q), clk_i, rst_ni)
   `HSL_ASSERT(
       StubsBalance,
-      (seq_q.state == FrameTrailerHeader) && (body_q.stubs_passed != '1) |-> {1'b0, body_q.stubs_emitted} + {1'b0, body_q.stubs_truncated} == {1'b0, body_q.stubs_passed},
+      (seq_q.state == FrameTrailerBody) && (seq_q.word == '0) && (body_q.stubs_passed != '1) |-> {1'b0, body_q.stubs_emitted} + {1'b0, body_q.stubs_truncated} == {1'b0, body_q.stubs_passed},
       clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StubAndEnd, stub_valid_i && end_valid_i, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o, frame_sent_o}, clk_i, rst_ni)
