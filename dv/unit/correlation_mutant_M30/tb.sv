@@ -1,0 +1,282 @@
+// Correlation with a dt window far from zero
+
+module tb;
+
+  import hsl_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [2:0] rst_tmr_n;
+
+  always #5 clk = !clk;
+
+  logic         [ NumLayers-1:0][NumRegions-1:0] cluster_valid;
+  cluster_t     [ NumLayers-1:0][NumRegions-1:0] cluster;
+  logic         [ NumLayers-1:0][NumRegions-1:0] cluster_edge;
+  logic         [ NumLayers-1:0]                 cluster_done;
+  logic         [ NumLayers-1:0][ SlotWidth-1:0] cluster_done_slot;
+  cfg_back_t    [  NumSlots-1:0]                 cfg_back;
+  logic         [NumRegions-1:0][           1:0] cand_valid;
+  candidate_t   [NumRegions-1:0][           1:0] cand;
+  logic         [NumRegions-1:0]                 cand_ready;
+  logic         [ SlotWidth-1:0]                 cand_slot;
+  logic                                          end_valid;
+  back_stats_t                                   end_stats;
+  logic                                          end_ready;
+  store_stats_t [ NumLayers-1:0]                 store_stats;
+  logic         [ NumLayers-1:0]                 store_stats_valid;
+  logic         [           4:0]                 store_single;
+  logic         [           4:0]                 store_double;
+  logic                                          seu;
+
+  hsl_correlation dut (
+      .clk_i              (clk),
+      .rst_tmr_ni         (rst_tmr_n),
+      .rst_ni             (rst_n),
+      .cluster_valid_i    (cluster_valid),
+      .cluster_i          (cluster),
+      .cluster_edge_i     (cluster_edge),
+      .cluster_done_i     (cluster_done),
+      .cluster_done_slot_i(cluster_done_slot),
+      .cfg_back_i         (cfg_back),
+      .cand_valid_o       (cand_valid),
+      .cand_o             (cand),
+      .cand_ready_i       (cand_ready),
+      .cand_slot_o        (cand_slot),
+      .end_valid_o        (end_valid),
+      .end_o              (end_stats),
+      .end_ready_i        (end_ready),
+      .store_stats_o      (store_stats),
+      .store_stats_valid_o(store_stats_valid),
+      .store_single_o     (store_single),
+      .store_double_o     (store_double),
+      .seu_o              (seu)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string message);
+    $display("tb: FAIL %s", message);
+    errors++;
+  endtask
+
+  // Cluster streams of one crossing, per layer and region
+  cluster_t streams[NumLayers][NumRegions][$];
+
+  task automatic add(input int layer, input int col_half, input int row_half, input int time_min);
+    cluster_t item;
+    item = '0;
+    item.col_half = ColHalfWidth'(col_half);
+    item.row_half = RowHalfWidth'(row_half);
+    item.time_min = TimeWidth'(time_min);
+    item.tot_sum = 8'd20;
+    streams[layer][col_half>>7].push_back(item);
+  endtask
+
+  function automatic cfg_back_t make_cfg(input int dt_min, input int dt_shift);
+    cfg_back_t result;
+    result = '0;
+    result.toa_window = 8'd4;
+    result.bend_window = 4'd8;
+    result.row_tolerance = RowHalfWidth'(4);
+    result.dt_min = (TimeWidth + 1)'(dt_min);
+    result.dt_shift = 2'(dt_shift);
+    for (int edge_index = 0; edge_index < 5; edge_index++) begin
+      result.rt_edge[edge_index] = 8'(32 * edge_index);
+    end
+    result.stub_limit = 11'd600;
+    return result;
+  endfunction
+
+  // Send one cluster per region per cycle, then the done pulses
+  task automatic send_crossing(input int slot);
+    int longest;
+    longest = 0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      for (int region = 0; region < NumRegions; region++) begin
+        if (streams[layer][region].size() > longest) longest = streams[layer][region].size();
+      end
+    end
+    for (int step = 0; step < longest; step++) begin
+      for (int layer = 0; layer < NumLayers; layer++) begin
+        for (int region = 0; region < NumRegions; region++) begin
+          cluster_valid[layer][region] <= 1'b0;
+          if (step < streams[layer][region].size()) begin
+            cluster_valid[layer][region] <= 1'b1;
+            cluster[layer][region] <= streams[layer][region][step];
+            cluster_edge[layer][region] <= 1'b0;
+          end
+        end
+      end
+      @(posedge clk);
+    end
+    cluster_valid <= '0;
+    cluster_done <= 2'b11;
+    cluster_done_slot <= {2'(slot), 2'(slot)};
+    @(posedge clk);
+    cluster_done <= '0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      for (int region = 0; region < NumRegions; region++) begin
+        streams[layer][region].delete();
+      end
+    end
+  endtask
+
+  // Collect candidate pairs per slot and lane, and the end records
+  typedef struct {
+    logic [1:0] valid;
+    candidate_t first;
+  } seen_t;
+
+  seen_t       seen    [NumSlots][NumRegions] [$];
+  back_stats_t end_seen[NumSlots][         $];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int region = 0; region < NumRegions; region++) begin
+        if (cand_ready[region] && (cand_valid[region] != 2'b00)) begin
+          seen_t item;
+          item.valid = cand_valid[region];
+          item.first = cand[region][0];
+          seen[cand_slot][region].push_back(item);
+        end
+      end
+      if (end_valid && end_ready) end_seen[end_stats.slot].push_back(end_stats);
+    end
+  end
+
+  // Check that a lane gave exactly one pair with one candidate
+  task automatic expect_one(input int slot, input int lane, input int bend, input int dt_bin,
+                            input int rt_bin, input int col_half, input int row_half);
+    candidate_t got;
+    if (seen[slot][lane].size() != 1) begin
+      fail($sformatf(
+           "slot %0d lane %0d: %0d candidate pairs, expected 1", slot, lane, seen[slot][lane].size()
+           ));
+      return;
+    end
+    got = seen[slot][lane][0].first;
+    if (seen[slot][lane][0].valid != 2'b01) begin
+      fail($sformatf(
+           "slot %0d lane %0d: valid %b, expected 01", slot, lane, seen[slot][lane][0].valid));
+    end
+    if (got.addr.region != RegionWidth'(lane) || got.addr.bend != BendWidth'(bend) ||
+        got.addr.dt_bin != DtBinWidth'(dt_bin) || got.addr.rt_bin != RtBinWidth'(rt_bin) ||
+        got.col_half != ColHalfWidth'(col_half) || got.row_half != RowHalfWidth'(row_half)) begin
+      fail($sformatf(
+           "slot %0d lane %0d: region %0d bend %0d dt_bin %0d rt_bin %0d at %0d/%0d, expected %0d %0d %0d %0d at %0d/%0d",
+           slot,
+           lane,
+           got.addr.region,
+           $signed(
+               got.addr.bend
+           ),
+           got.addr.dt_bin,
+           got.addr.rt_bin,
+           got.col_half,
+           got.row_half,
+           lane,
+           bend,
+           dt_bin,
+           rt_bin,
+           col_half,
+           row_half
+           ));
+    end
+  endtask
+
+  task automatic expect_none(input int slot, input int lane);
+    if (seen[slot][lane].size() != 0) begin
+      fail($sformatf(
+           "slot %0d lane %0d: %0d candidate pairs, expected none",
+           slot,
+           lane,
+           seen[slot][lane].size()
+           ));
+    end
+  endtask
+
+  initial begin
+    cluster_valid = '0;
+    cluster = '0;
+    cluster_edge = '0;
+    cluster_done = '0;
+    cluster_done_slot = '0;
+    cand_ready = '1;
+    end_ready = 1'b1;
+    for (int slot = 0; slot < NumSlots; slot++) cfg_back[slot] = make_cfg(-4, 0);
+    cfg_back[0] = make_cfg(-60, 0);
+    cfg_back[1] = make_cfg(40, 1);
+
+    // Give the reset a falling edge before the first clock edge
+    rst_n = 1'b1;
+    rst_tmr_n = 3'b111;
+    #1;
+    rst_n = 1'b0;
+    rst_tmr_n = 3'b000;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    rst_tmr_n <= 3'b111;
+    repeat (2) @(posedge clk);
+
+    // Crossing 0: window [-60, -53], a pair inside, a pair at each edge, pairs just outside
+    $display("tb: crossing 0, DT_MIN -60, DT_SHIFT 0");
+    add(0, 20, 10, 100);
+    add(1, 22, 10, 43);
+    add(0, 300, 100, 100);
+    add(1, 302, 100, 70);
+    add(0, 520, 50, 100);
+    add(1, 521, 50, 40);
+    add(0, 800, 20, 100);
+    add(1, 801, 20, 47);
+    add(1, 803, 20, 48);
+    send_crossing(0);
+
+    // Crossing 1: window [40, 55] in bins of two
+    $display("tb: crossing 1, DT_MIN 40, DT_SHIFT 1");
+    add(0, 150, 30, 20);
+    add(1, 151, 30, 70);
+    add(0, 400, 30, 20);
+    add(1, 401, 30, 76);
+    send_crossing(1);
+
+    fork
+      begin
+        wait (end_seen[0].size() == 1 && end_seen[1].size() == 1);
+      end
+      begin
+        repeat (5000) @(posedge clk);
+        fail("time-out waiting for the end records");
+      end
+    join_any
+    disable fork;
+    repeat (4) @(posedge clk);
+
+    $display("tb: checking candidates");
+    expect_one(0, 0, 2, 3, 3, 20, 10);
+    expect_none(0, 2);
+    expect_one(0, 4, 1, 0, 3, 520, 50);
+    expect_one(0, 6, 1, 7, 3, 800, 20);
+    expect_one(1, 1, 1, 5, 0, 150, 30);
+    expect_none(1, 3);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (end_seen[slot].size() == 1 && (end_seen[slot][0].bottoms_unprocessed != 0 ||
+                                         end_seen[slot][0].window_dropped != 0)) begin
+        fail($sformatf(
+             "slot %0d: end record with unprocessed %0d, window_dropped %0d",
+             slot,
+             end_seen[slot][0].bottoms_unprocessed,
+             end_seen[slot][0].window_dropped
+             ));
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
