@@ -1,0 +1,11 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_tmr_reg.sv
+rtl/common/hsl_secded_enc.sv
+rtl/common/hsl_secded_dec.sv
+rtl/common/hsl_fifo.sv
+rtl/common/hsl_ram_sp.sv
+rtl/back/hsl_table_lane.sv
+rtl/back/hsl_table.sv
+dv/formal/swap_table_check.sv
+dv/unit/table_lookup/tb.sv
