@@ -114,11 +114,30 @@ for my $file (@ARGV) {
       $offset = $+[0] if $code =~ /^(assign\s+)?[^=<>!]*?\s(<=|=)\s/;
     }
 
+    # Hide the assignment of a statement that follows its condition on the line
+    my $masked = $code;
+    if ($code =~ /^((end )?else )?if \(/) {
+      my ($level, $at) = (0, $+[0] - 1);
+      for (; $at < length $code; $at++) {
+        my $char = substr($code, $at, 1);
+        $level++ if $char eq '(';
+        $level-- if $char eq ')';
+        last if $level == 0;
+      }
+      if ($at < length $code) {
+        my $statement = substr($code, $at + 1);
+        $statement =~ s/^([^=<>!]*?\s)<=(\s)/$1\x01\x01$2/;
+        $masked = substr($code, 0, $at + 1) . $statement;
+      }
+    }
+
     my @applicable;
     for my $operator (@operators) {
       my ($name, $pattern, $replace) = @$operator;
-      my $new = mutate($code, $offset, $pattern, $replace);
-      push @applicable, [ $name, $new ] if defined $new && $new ne $code;
+      my $new = mutate($masked, $offset, $pattern, $replace);
+      next unless defined $new;
+      $new =~ s/\x01\x01/<=/;
+      push @applicable, [ $name, $new ] if $new ne $code;
     }
     if ($code =~ /^((?:end )?(?:else )?if) \((.*)\)( begin)?$/) {
       push @applicable, [ 'negate_if', "$1 (!($2))" . ($3 // '') ];
