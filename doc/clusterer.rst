@@ -9,7 +9,9 @@ takes at most one cluster per cycle, and the clusters of one crossing leave befo
 Clusterer pipeline
 ------------------
 
-A clusterer takes one hit per cycle and never stalls. The stages are listed below.
+A clusterer takes one hit per cycle and never stalls. Each stage holds at most one 16-bit add or compare
+in series, and a minimum or maximum of two values counts as one compare. Where a stage needs more, the
+compares are made side by side and the rest is selection. The stages are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -19,24 +21,43 @@ A clusterer takes one hit per cycle and never stalls. The stages are listed belo
    * - input
      - Registers the hit, the crossing end marker and the ToA window of the crossing.
    * - bounds
-     - Forms the time bounds ``time - TOA_WINDOW`` and ``time + TOA_WINDOW`` (clamped) and the close key of
-       the hit.
+     - Forms the time bounds ``time - TOA_WINDOW`` and ``time + TOA_WINDOW`` (clamped), ``x - 1``, ``y - 1``,
+       ``y + 1`` and the close key of the hit.
    * - neighbours
      - Reads rows ``y - 1``, ``y`` and ``y + 1`` of the line buffer and the saved overwritten row, and tests
-       the four earlier neighbour positions against column and time. The hit in the next stage is forwarded.
+       every source against column and window at once. It also compares every close key of the table with
+       the hit position. The hit in the next stage is forwarded, and so is the close key that it writes.
    * - label
-     - Remaps labels merged or closed by the previous hit, picks the surviving label, computes the closes due
-       at this position, the overflow decision and the allocation, and writes the line buffer and the
-       first-column rows.
+     - Compares the stored labels with the labels of the previous hit and with each other, then picks the
+       surviving label, the merges, the closes due at this position, the overflow decision and the
+       allocation. It writes the line buffer and the first-column rows.
    * - record
-     - Folds the records of every merged cluster and the hit into the surviving entry.
+     - Reads the records of the merged clusters and writes the surviving entry. The minimum and maximum
+       fields over the hit and its four neighbours come from one level of pairwise compares.
 
 The line buffer holds 256 rows of ``{valid, column, time, label}``. A merge relabels every row that carries an
-absorbed label in the same cycle, so a label read from the buffer is at most one hit old, and the label stage
-corrects it from the previous hit's merge. Only the hits at ``(x - 1, y - 1..y + 1)`` and ``(x, y - 1)`` can be
-earlier neighbours, and when row ``y - 1`` already holds column ``x``, its column ``x - 1`` content is found in
-the saved overwritten row. Because every stage reads state written by the hit before it and forwards that hit,
-the pipeline accepts one hit per cycle through any merge pattern.
+absorbed label in the same cycle, so a label read from the buffer is at most one hit old. The label stage
+marks each slot whose stored label has since become the previous hit's survivor, and every later test uses
+either the stored label or that survivor. The row relabel of a merge therefore needs no compare after the
+merge decision. Only the hits at ``(x - 1, y - 1..y + 1)`` and ``(x, y - 1)`` can be earlier neighbours, and when
+row ``y - 1`` already holds column ``x``, its column ``x - 1`` content is found in the saved overwritten row.
+Because every stage reads state written by the hit before it and forwards that hit, the pipeline accepts one
+hit per cycle through any merge pattern.
+
+ToT sums
+~~~~~~~~
+
+The ToT sum is the one field that cannot be folded as a minimum or maximum, so it is kept apart from the
+record in an accumulator per table entry. A hit adds its own ToT and the sums of the entries it absorbs to the
+surviving entry in three stages: two saturating adds of the absorbed sums, one add of the two partial
+sums, and one add into the survivor's accumulator. An absorbed accumulator is read and cleared in the
+record stage. An operand still on its way to an absorbed entry is sent to the survivor instead, and for
+the last add this is decided one cycle early, so that the add reads its entry without a compare. An
+accumulator is also cleared when its cluster leaves. A cluster that is flushed at the crossing end together
+with its last hit can leave before that hit's last add, so the emission adds the operand of the last stage
+when it targets the leaving entry. Overflow hits take their ToT from the record.
+
+Emission reads the record, then the ToT accumulator, and registers the cluster in a third stage.
 
 Open table and close queue
 --------------------------
@@ -117,9 +138,7 @@ The figures below come from the cluster layer unit test (seeds 1 to 3) and the s
    * - Largest open-cluster count under full load
      - 31 (seed 3)
    * - Largest delay from ``last_i`` to ``done_o``
-     - 208 cycles (dense boundary columns with alternating rows)
-   * - Delay for random crossings (75 crossings)
-     - 18 to 121 cycles, median 21
+     - 207 cycles (dense boundary columns with alternating rows)
 
 The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
@@ -127,6 +146,10 @@ at most, while the left bus delivers its last-column runs during the last 128 cy
 
 Limits
 ------
+
+The room checks of the merger queues add up to three in-flight entries to a count of at most four bits
+before they compare it. They are the only stages of the layer with an add and a compare in series, and they
+are left so because the operands are four bits wide.
 
 The region queues hold 128 clusters per bus. They fill only when a crossing follows the previous one closely
 while the previous one still waits for a long merge, and an assertion reports it. The first-column rows are held

@@ -237,7 +237,7 @@ module hsl_cluster_layer
     );
 
     // Stop selecting before the queue can overflow with the stages in flight
-    assign emit_ready[bus] = (32'(body_count[bus]) < BodyDepth - 6);
+    assign emit_ready[bus] = (32'(body_count[bus]) < BodyDepth - 7);
 
     `HSL_ASSERT_NEVER(BodyOverflow, body_push_q[bus] && 32'(body_count[bus]) == BodyDepth, clk_i,
                       rst_ni)

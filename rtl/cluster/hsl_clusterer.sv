@@ -122,6 +122,74 @@ module hsl_clusterer
     return (a < b) ? a : b;
   endfunction
 
+  typedef logic [TotSumWidth-1:0] tot_t;
+
+  function automatic tot_t add_sat(input tot_t a, input tot_t b);
+    logic [TotSumWidth:0] total;
+    total = {1'b0, a} + {1'b0, b};
+    return total[TotSumWidth] ? '1 : total[TotSumWidth-1:0];
+  endfunction
+
+  // Record fold operands: the hit first, then the four neighbour slots
+  localparam int unsigned NumFold = NumNeighbours + 1;
+  localparam int unsigned FoldWidth = ColWidth;
+
+  typedef logic [NumFold-1:0][FoldWidth-1:0] fold_t;
+
+  // One-hot pick of the smallest or largest taking part, the lower index on a tie
+  function automatic logic [NumFold-1:0] pick(input fold_t values, input logic [NumFold-1:0] part,
+                                              input logic largest);
+    logic [NumFold-1:0] wins;
+    wins = part;
+    for (int i = 0; i < NumFold; i++) begin
+      for (int j = i + 1; j < NumFold; j++) begin
+        logic later_better;
+        later_better = largest ? (values[j] > values[i]) : (values[j] < values[i]);
+        if (part[j] && later_better) wins[i] = 1'b0;
+        if (part[i] && !later_better) wins[j] = 1'b0;
+      end
+    end
+    return wins;
+  endfunction
+
+  function automatic logic [FoldWidth-1:0] pick_value(input fold_t values,
+                                                      input logic [NumFold-1:0] wins);
+    logic [FoldWidth-1:0] result;
+    result = '0;
+    for (int i = 0; i < NumFold; i++) begin
+      if (wins[i]) result = result | values[i];
+    end
+    return result;
+  endfunction
+
+  // Merges and closes of one hit. A slot label marked inset has become the previous hit's
+  // survivor, so a stored label is compared with the raw slot label or with that survivor.
+  typedef struct packed {
+    logic [NumNeighbours-1:0]                 absorbed;
+    logic [NumNeighbours-1:0]                 inset;
+    logic [NumNeighbours-1:0][LabelWidth-1:0] raw;
+    label_t                                   previous;
+    label_t                                   survivor;
+    logic [1:0]                               closed;
+    logic [1:0][LabelWidth-1:0]               closed_label;
+  } relabel_t;
+
+  function automatic logic merged_away(input logic [NumNeighbours-1:0] absorbed_slots,
+                                       input logic [NumNeighbours-1:0] inset_slots,
+                                       input logic [NumNeighbours-1:0][LabelWidth-1:0] raw_labels,
+                                       input label_t previous, input label_t label);
+    logic is_previous;
+    logic result;
+    is_previous = (label == previous);
+    result = 1'b0;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      if (absorbed_slots[k] && (inset_slots[k] ? is_previous : label == raw_labels[k])) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
   // Control state, triplicated
   typedef struct packed {
     logic [SlotWidth-1:0]            in_tag;
@@ -178,6 +246,7 @@ module hsl_clusterer
     logic                     valid;
     logic                     last;
     logic [LocalColWidth-1:0] x;
+    logic [LocalColWidth-1:0] x_minus;
     logic [RowWidth-1:0]      y;
     logic [RowWidth-1:0]      y_minus;
     logic [RowWidth-1:0]      y_plus;
@@ -205,6 +274,7 @@ module hsl_clusterer
     p1_d.valid = p0_valid_q;
     p1_d.last = p0_last_q;
     p1_d.x = local_col;
+    p1_d.x_minus = local_col - 1'b1;
     p1_d.y = p0_hit_q.row;
     p1_d.y_minus = p0_hit_q.row - 1'b1;
     p1_d.y_plus = p0_hit_q.row + 1'b1;
@@ -231,18 +301,19 @@ module hsl_clusterer
   end
 
   // Storage
-  line_entry_t  [   NumRows-1:0]                line_q;
-  line_entry_t                                  over_q;
-  logic         [  RowWidth-1:0]                over_row_q;
-  first_entry_t [  NumSlots-1:0][  NumRows-1:0] first_q;
+  line_entry_t  [   NumRows-1:0]                 line_q;
+  line_entry_t                                   over_q;
+  logic         [  RowWidth-1:0]                 over_row_q;
+  first_entry_t [  NumSlots-1:0][   NumRows-1:0] first_q;
 
-  logic         [NumEntries-1:0]                open_q;
-  logic         [NumEntries-1:0]                wait_q;
-  logic         [NumEntries-1:0]                in_last_q;
-  logic         [NumEntries-1:0][SlotWidth-1:0] tag_q;
+  logic         [NumEntries-1:0]                 open_q;
+  logic         [NumEntries-1:0]                 wait_q;
+  logic         [NumEntries-1:0]                 in_last_q;
+  logic         [NumEntries-1:0][ SlotWidth-1:0] tag_q;
   logic         [NumEntries-1:0][GroupWidth-1:0] group_q;
-  key_t         [NumEntries-1:0]                key_q;
-  raw_t         [NumEntries-1:0]                rec_q;
+  key_t         [NumEntries-1:0]                 key_q;
+  raw_t         [NumEntries-1:0]                 rec_q;
+  tot_t         [NumEntries-1:0]                 tot_q;
 
   // Record-update stage registers, also the forwarding source for the next hit
   typedef struct packed {
@@ -265,6 +336,24 @@ module hsl_clusterer
   p3_t p3_q;
   p3_t p3_d;
 
+  // ToT sum pipeline: two adds of the absorbed sums, then an add into the survivor's entry
+  typedef struct packed {
+    logic   valid;
+    label_t target;
+    tot_t   first;
+    tot_t   second;
+  } t2_t;
+
+  typedef struct packed {
+    logic   valid;
+    label_t target;
+    tot_t   total;
+    logic   redirect;
+  } t3_t;
+
+  t2_t t2_q;
+  t3_t t3_q;
+
   // Neighbour read
   typedef struct packed {
     logic                                     valid;
@@ -273,69 +362,100 @@ module hsl_clusterer
     logic [RowWidth-1:0]                      y;
     logic [TimeWidth-1:0]                     time_rel;
     logic [TotWidth-1:0]                      tot;
-    key_t                                     pos_key;
     key_t                                     close_key;
     logic [NumNeighbours-1:0]                 nb_valid;
     logic [NumNeighbours-1:0]                 nb_forward;
     logic [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
+    logic [NumEntries-1:0]                    key_passed;
   } p2_t;
 
   p2_t p2_q;
   p2_t p2_d;
+  logic [NumEntries-1:0] key_written;
+
+  function automatic logic in_window(input logic [TimeWidth-1:0] value,
+                                     input logic [TimeWidth-1:0] low,
+                                     input logic [TimeWidth-1:0] high);
+    return (value >= low) && (value <= high);
+  endfunction
 
   always_comb begin
     line_entry_t row_minus;
     line_entry_t row_same;
     line_entry_t row_plus;
-    logic [LocalColWidth-1:0] x_minus;
-    logic in_window;
+    logic has_prev;
     logic fwd_ok;
+    logic minus_prev;
+    logic minus_here;
+    logic same_prev;
+    logic plus_prev;
+    logic over_prev;
+    logic minus_in;
+    logic same_in;
+    logic plus_in;
+    logic over_in;
+    logic fwd_in;
+    logic fwd_key_passed;
     logic [NumNeighbours-1:0] cand_valid;
-    logic [NumNeighbours-1:0][TimeWidth-1:0] cand_time;
+    logic [NumNeighbours-1:0] cand_in;
     logic [NumNeighbours-1:0][LabelWidth-1:0] cand_label;
     logic [NumNeighbours-1:0] fwd_at;
 
     row_minus = line_q[p1_q.y_minus];
     row_same = line_q[p1_q.y];
     row_plus = line_q[p1_q.y_plus];
-    x_minus = p1_q.x - 1'b1;
+    has_prev = (p1_q.x != '0);
+
+    // Column and window tests of every source side by side
+    minus_prev = row_minus.valid && row_minus.col == p1_q.x_minus;
+    minus_here = row_minus.valid && row_minus.col == p1_q.x;
+    same_prev = row_same.valid && row_same.col == p1_q.x_minus;
+    plus_prev = row_plus.valid && row_plus.col == p1_q.x_minus;
+    over_prev = over_q.valid && over_row_q == p1_q.y_minus && over_q.col == p1_q.x_minus;
+    minus_in = in_window(row_minus.time_rel, p1_q.low, p1_q.high);
+    same_in = in_window(row_same.time_rel, p1_q.low, p1_q.high);
+    plus_in = in_window(row_plus.time_rel, p1_q.low, p1_q.high);
+    over_in = in_window(over_q.time_rel, p1_q.low, p1_q.high);
+    fwd_in = in_window(p2_q.time_rel, p1_q.low, p1_q.high);
 
     // Neighbours 0 to 2 in the previous column, 3 just above in this column
     cand_valid = '0;
-    cand_time = '0;
+    cand_in = '0;
     cand_label = '0;
-    if (p1_q.x != '0 && p1_q.has_minus) begin
-      if (row_minus.valid && row_minus.col == x_minus) begin
+    if (has_prev && p1_q.has_minus) begin
+      if (minus_prev) begin
         cand_valid[0] = 1'b1;
-        cand_time[0]  = row_minus.time_rel;
+        cand_in[0] = minus_in;
         cand_label[0] = row_minus.label;
-      end else if (over_q.valid && over_row_q == p1_q.y_minus && over_q.col == x_minus) begin
+      end else if (over_prev) begin
         cand_valid[0] = 1'b1;
-        cand_time[0]  = over_q.time_rel;
+        cand_in[0] = over_in;
         cand_label[0] = over_q.label;
       end
     end
-    if (p1_q.x != '0 && row_same.valid && row_same.col == x_minus) begin
+    if (has_prev && same_prev) begin
       cand_valid[1] = 1'b1;
-      cand_time[1]  = row_same.time_rel;
+      cand_in[1] = same_in;
       cand_label[1] = row_same.label;
     end
-    if (p1_q.x != '0 && p1_q.has_plus && row_plus.valid && row_plus.col == x_minus) begin
+    if (has_prev && p1_q.has_plus && plus_prev) begin
       cand_valid[2] = 1'b1;
-      cand_time[2]  = row_plus.time_rel;
+      cand_in[2] = plus_in;
       cand_label[2] = row_plus.label;
     end
-    if (p1_q.has_minus && row_minus.valid && row_minus.col == p1_q.x) begin
+    if (p1_q.has_minus && minus_here) begin
       cand_valid[3] = 1'b1;
-      cand_time[3]  = row_minus.time_rel;
+      cand_in[3] = minus_in;
       cand_label[3] = row_minus.label;
     end
 
     // Forward the hit now being labelled
     fwd_ok = p2_q.valid && !p2_q.last;
-    fwd_at[0] = fwd_ok && p1_q.x != '0 && p1_q.has_minus && p2_q.x == x_minus && p2_q.y == p1_q.y_minus;
-    fwd_at[1] = fwd_ok && p1_q.x != '0 && p2_q.x == x_minus && p2_q.y == p1_q.y;
-    fwd_at[2] = fwd_ok && p1_q.x != '0 && p1_q.has_plus && p2_q.x == x_minus && p2_q.y == p1_q.y_plus;
+    fwd_at[0] = fwd_ok && has_prev && p1_q.has_minus && p2_q.x == p1_q.x_minus &&
+                p2_q.y == p1_q.y_minus;
+    fwd_at[1] = fwd_ok && has_prev && p2_q.x == p1_q.x_minus && p2_q.y == p1_q.y;
+    fwd_at[2] = fwd_ok && has_prev && p1_q.has_plus && p2_q.x == p1_q.x_minus &&
+                p2_q.y == p1_q.y_plus;
     fwd_at[3] = fwd_ok && p1_q.has_minus && p2_q.x == p1_q.x && p2_q.y == p1_q.y_minus;
 
     p2_d.valid = p1_q.valid;
@@ -344,25 +464,28 @@ module hsl_clusterer
     p2_d.y = p1_q.y;
     p2_d.time_rel = p1_q.time_rel;
     p2_d.tot = p1_q.tot;
-    p2_d.pos_key = p1_q.pos_key;
     p2_d.close_key = p1_q.close_key;
     for (int k = 0; k < NumNeighbours; k++) begin
       if (fwd_at[k]) begin
-        in_window = (p2_q.time_rel >= p1_q.low) && (p2_q.time_rel <= p1_q.high);
-        p2_d.nb_valid[k] = in_window;
-        p2_d.nb_forward[k] = in_window;
-        p2_d.nb_label[k] = '0;
+        p2_d.nb_valid[k]   = fwd_in;
+        p2_d.nb_forward[k] = fwd_in;
+        p2_d.nb_label[k]   = '0;
       end else begin
-        in_window = (cand_time[k] >= p1_q.low) && (cand_time[k] <= p1_q.high);
-        p2_d.nb_valid[k] = cand_valid[k] && in_window;
+        p2_d.nb_valid[k]   = cand_valid[k] && cand_in[k];
         p2_d.nb_forward[k] = 1'b0;
-        p2_d.nb_label[k] = cand_label[k];
+        p2_d.nb_label[k]   = cand_label[k];
       end
       // A crossing end in the labelling stage clears the line buffer behind this read
       if (p2_q.last) begin
         p2_d.nb_valid[k]   = 1'b0;
         p2_d.nb_forward[k] = 1'b0;
       end
+    end
+
+    // Compare the close keys with this position now; the key the labelling hit writes is forwarded
+    fwd_key_passed = (p2_q.close_key < p1_q.pos_key);
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      p2_d.key_passed[entry] = key_written[entry] ? fwd_key_passed : (key_q[entry] < p1_q.pos_key);
     end
   end
 
@@ -374,79 +497,98 @@ module hsl_clusterer
     end
   end
 
-  // Labelling
-  logic   [NumNeighbours-1:0]                 nb_valid;
-  logic   [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
-  logic                                       hit;
-  logic                                       any_neighbour;
-  label_t                                     survivor;
-  logic   [NumNeighbours-1:0]                 absorbed;
-  logic   [NumNeighbours-1:0]                 member;
-  logic   [   NumEntries-1:0]                 close_vec;
-  logic   [   NumEntries-1:0]                 free_vec;
-  logic                                       table_full;
-  logic                                       overflow;
-  label_t                                     alloc_label;
-  label_t                                     new_label;
-  logic                                       member_in_last;
-  logic   [   NumEntries-1:0]                 inval_vec;
-  label_t                                     inval_first;
-  label_t                                     inval_last;
-  logic                                       new_run;
-  logic                                       in_last_col;
-  logic                                       at_last_col;
-  logic                                       in_first_col;
+  // Labelling. The stored labels are one hit old, so each is tested against the previous hit's
+  // labels in the same compare level as the slot-to-slot tests, and the rest is selection.
+  logic     [NumNeighbours-1:0]                    inset;
+  logic     [NumNeighbours-1:0]                    closed_before;
+  logic     [NumNeighbours-1:0][NumNeighbours-1:0] same_raw;
+  logic     [NumNeighbours-1:0][NumNeighbours-1:0] same;
+  logic     [NumNeighbours-1:0]                    nb_valid;
+  logic     [NumNeighbours-1:0][   LabelWidth-1:0] nb_label;
+  logic     [NumNeighbours-1:0]                    first_slot;
+  logic                                            hit;
+  logic                                            any_neighbour;
+  label_t                                          survivor;
+  logic     [NumNeighbours-1:0]                    absorbed;
+  logic     [NumNeighbours-1:0]                    member;
+  logic     [   NumEntries-1:0]                    close_vec;
+  logic     [   NumEntries-1:0]                    free_vec;
+  logic                                            table_full;
+  logic                                            overflow;
+  label_t                                          alloc_label;
+  label_t                                          new_label;
+  logic                                            member_in_last;
+  logic     [   NumEntries-1:0]                    inval_vec;
+  label_t                                          inval_first;
+  label_t                                          inval_last;
+  logic                                            new_run;
+  logic                                            in_last_col;
+  logic                                            at_last_col;
+  logic                                            in_first_col;
+  relabel_t                                        change;
 
   assign hit = p2_q.valid;
   assign at_last_col = (p2_q.x == LocalColWidth'(LastLocalCol));
   assign in_last_col = HasLast && at_last_col;
   assign in_first_col = HasFirst && (p2_q.x == '0);
+  assign close_vec = hit ? (open_q & p2_q.key_passed) : '0;
+  assign inval_vec = close_vec & in_last_q;
 
   always_comb begin
     for (int k = 0; k < NumNeighbours; k++) begin
-      logic was_absorbed;
-      logic was_closed;
-      was_absorbed = 1'b0;
-      was_closed   = 1'b0;
+      logic absorbed_before;
+      absorbed_before  = 1'b0;
+      closed_before[k] = 1'b0;
       for (int j = 0; j < NumNeighbours; j++) begin
-        if (p3_q.absorbed[j] && p3_q.labels[j] == p2_q.nb_label[k]) was_absorbed = 1'b1;
+        if (p3_q.absorbed[j] && p3_q.labels[j] == p2_q.nb_label[k]) absorbed_before = 1'b1;
+        same_raw[j][k] = (p2_q.nb_label[j] == p2_q.nb_label[k]);
       end
       for (int j = 0; j < 2; j++) begin
-        if (p3_q.inval[j] && p3_q.inval_label[j] == p2_q.nb_label[k]) was_closed = 1'b1;
+        if (p3_q.inval[j] && p3_q.inval_label[j] == p2_q.nb_label[k]) closed_before[k] = 1'b1;
       end
+      inset[k] = p2_q.nb_forward[k] || absorbed_before || (p2_q.nb_label[k] == p3_q.label);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NumNeighbours; k++) begin
+      logic base_valid;
+      logic closes_here;
+      nb_label[k] = inset[k] ? p3_q.label : p2_q.nb_label[k];
       if (p2_q.nb_forward[k]) begin
-        nb_valid[k] = p3_q.valid && !p3_q.overflow;
-        nb_label[k] = p3_q.label;
+        base_valid = p3_q.valid && !p3_q.overflow;
       end else begin
-        nb_valid[k] = p2_q.nb_valid[k] && !was_closed;
-        nb_label[k] = was_absorbed ? p3_q.label : p2_q.nb_label[k];
+        base_valid = p2_q.nb_valid[k] && !closed_before[k];
       end
       // A last-column cluster that closes at this position can no longer be joined
-      if (inval_vec[nb_label[k]]) nb_valid[k] = 1'b0;
+      closes_here = inset[k] ? inval_vec[p3_q.label] : inval_vec[p2_q.nb_label[k]];
+      nb_valid[k] = hit && base_valid && !closes_here;
+      for (int j = 0; j < NumNeighbours; j++) begin
+        same[j][k] = (inset[j] && inset[k]) || (!inset[j] && !inset[k] && same_raw[j][k]);
+      end
     end
   end
 
   always_comb begin
     any_neighbour = |nb_valid;
+    first_slot = nb_valid & ~(nb_valid - 1'b1);
     survivor = '0;
-    for (int k = NumNeighbours - 1; k >= 0; k--) begin
-      if (nb_valid[k]) survivor = nb_label[k];
-    end
     member_in_last = 1'b0;
     for (int k = 0; k < NumNeighbours; k++) begin
-      absorbed[k] = nb_valid[k] && nb_label[k] != survivor;
-      member[k]   = nb_valid[k];
-      for (int j = 0; j < k; j++) begin
-        if (nb_valid[j] && nb_label[j] == nb_label[k]) member[k] = 1'b0;
+      logic joins_first;
+      logic seen_before;
+      logic last_here;
+      if (first_slot[k]) survivor = nb_label[k];
+      joins_first = 1'b0;
+      seen_before = 1'b0;
+      for (int j = 0; j < NumNeighbours; j++) begin
+        if (first_slot[j] && same[j][k]) joins_first = 1'b1;
+        if (j < k && nb_valid[j] && same[j][k]) seen_before = 1'b1;
       end
-      if (nb_valid[k] && in_last_q[nb_label[k]]) member_in_last = 1'b1;
-    end
-  end
-
-  // Closes due at this position
-  always_comb begin
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      close_vec[entry] = hit && open_q[entry] && (key_q[entry] < p2_q.pos_key);
+      absorbed[k] = nb_valid[k] && !joins_first;
+      member[k]   = nb_valid[k] && !seen_before;
+      last_here   = inset[k] ? in_last_q[p3_q.label] : in_last_q[p2_q.nb_label[k]];
+      if (nb_valid[k] && last_here) member_in_last = 1'b1;
     end
   end
 
@@ -456,22 +598,33 @@ module hsl_clusterer
   assign alloc_label = first_set(free_vec);
   assign new_label = any_neighbour ? survivor : alloc_label;
   assign new_run = hit && in_last_col && !overflow && !member_in_last;
-  assign inval_vec = close_vec & in_last_q;
   assign inval_first = first_set(inval_vec);
   assign inval_last = last_set(inval_vec);
+  assign key_written = (hit && !overflow) ? (NumEntries'(1) << new_label) : '0;
+
+  // Merges and closes of this hit, applied to every stored label
+  always_comb begin
+    change.absorbed = absorbed;
+    change.inset = inset;
+    change.raw = p2_q.nb_label;
+    change.previous = p3_q.label;
+    change.survivor = new_label;
+    change.closed[0] = |inval_vec;
+    change.closed[1] = |inval_vec;
+    change.closed_label[0] = inval_first;
+    change.closed_label[1] = inval_last;
+  end
 
   always_comb begin
     p3_d = '0;
     p3_d.valid = hit;
     p3_d.overflow = overflow;
     p3_d.label = new_label;
-    p3_d.absorbed = hit ? absorbed : '0;
+    p3_d.absorbed = absorbed;
     p3_d.labels = nb_label;
-    p3_d.member = hit ? member : '0;
-    p3_d.inval[0] = |inval_vec;
-    p3_d.inval[1] = |inval_vec;
-    p3_d.inval_label[0] = inval_first;
-    p3_d.inval_label[1] = inval_last;
+    p3_d.member = member;
+    p3_d.inval = change.closed;
+    p3_d.inval_label = change.closed_label;
     p3_d.x = p2_q.x;
     p3_d.y = p2_q.y;
     p3_d.time_rel = p2_q.time_rel;
@@ -571,7 +724,7 @@ module hsl_clusterer
       now_flushed = open_q & ~close_vec;
       if (hit && !overflow) now_flushed[new_label] = 1'b1;
       for (int k = 0; k < NumNeighbours; k++) begin
-        if (hit && absorbed[k]) now_flushed[nb_label[k]] = 1'b0;
+        if (absorbed[k]) now_flushed[nb_label[k]] = 1'b0;
       end
     end
   end
@@ -581,17 +734,14 @@ module hsl_clusterer
   assign flush_group = ctrl_q.issue_group + GroupWidth'(group_issue);
 
   // Line buffer with relabel on merge and invalidation of closed last-column clusters
-  function automatic line_entry_t relabel(
-      input line_entry_t entry, input logic [NumNeighbours-1:0] merged_away,
-      input logic [NumNeighbours-1:0][LabelWidth-1:0] old_labels, input label_t new_label_in,
-      input logic [1:0] closed, input logic [1:0][LabelWidth-1:0] closed_labels);
+  function automatic line_entry_t relabel(input line_entry_t entry, input relabel_t update);
     line_entry_t result;
     result = entry;
-    for (int k = 0; k < NumNeighbours; k++) begin
-      if (merged_away[k] && entry.label == old_labels[k]) result.label = new_label_in;
+    if (merged_away(update.absorbed, update.inset, update.raw, update.previous, entry.label)) begin
+      result.label = update.survivor;
     end
     for (int j = 0; j < 2; j++) begin
-      if (closed[j] && entry.label == closed_labels[j]) result.valid = 1'b0;
+      if (update.closed[j] && entry.label == update.closed_label[j]) result.valid = 1'b0;
     end
     return result;
   endfunction
@@ -606,12 +756,9 @@ module hsl_clusterer
       over_q.valid <= 1'b0;
     end else begin
       for (int row = 0; row < NumRows; row++) begin
-        line_q[row] <= relabel(line_q[row], p3_d.absorbed, p3_d.labels, p3_d.label, p3_d.inval,
-                               p3_d.inval_label);
+        line_q[row] <= relabel(line_q[row], change);
       end
-      over_q <= relabel(
-          over_q, p3_d.absorbed, p3_d.labels, p3_d.label, p3_d.inval, p3_d.inval_label
-      );
+      over_q <= relabel(over_q, change);
       if (hit) begin
         line_q[p2_q.y] <= '{
             valid: !overflow,
@@ -619,84 +766,163 @@ module hsl_clusterer
             time_rel: p2_q.time_rel,
             label: new_label
         };
-        over_q <= relabel(
-            line_q[p2_q.y], p3_d.absorbed, p3_d.labels, p3_d.label, p3_d.inval, p3_d.inval_label
-        );
+        over_q <= relabel(line_q[p2_q.y], change);
         over_row_q <= p2_q.y;
       end
     end
   end
 
-  // Record update
+  // Record update. Every pair of operands is compared at once, so a minimum or maximum over the
+  // hit and its four neighbours costs one compare.
   raw_t merged_record;
   logic rec_unused;
 
   always_comb begin
-    raw_t hit_record;
-    raw_t other;
-    logic [TotSumWidth+2:0] tot_total;
+    raw_t [NumNeighbours-1:0] other;
+    fold_t col_values;
+    fold_t row_values;
+    fold_t time_values;
+    fold_t first_values;
+    logic [NumFold-1:0] part;
+    logic [NumFold-1:0] first_part;
     logic [ColWidth-1:0] hit_col;
+    logic hit_first;
+    logic hit_last;
+    logic member_last;
+    raw_t last_record;
+
     hit_col = BusFirstCol | ColWidth'(p3_q.x);
-    hit_record = '0;
-    hit_record.col_min = hit_col;
-    hit_record.col_max = hit_col;
-    hit_record.row_min = p3_q.y;
-    hit_record.row_max = p3_q.y;
-    hit_record.time_min = p3_q.time_rel;
-    hit_record.overflow = p3_q.overflow;
-    merged_record = hit_record;
+    hit_first = !p3_q.overflow && p3_q.x == '0;
+    hit_last = !p3_q.overflow && HasLast && p3_q.x == LocalColWidth'(LastLocalCol);
     rec_unused = 1'b0;
-    tot_total = (TotSumWidth + 3)'(p3_q.tot);
+    part = {p3_q.member, 1'b1};
+    first_part = {NumNeighbours'(0), hit_first};
+    col_values = '0;
+    row_values = '0;
+    time_values = '0;
+    first_values = '0;
+    col_values[0] = FoldWidth'(hit_col);
+    row_values[0] = FoldWidth'(p3_q.y);
+    time_values[0] = FoldWidth'(p3_q.time_rel);
+    first_values[0] = FoldWidth'(p3_q.y);
+    member_last = 1'b0;
+    last_record = '0;
     for (int k = 0; k < NumNeighbours; k++) begin
-      other = rec_q[p3_q.labels[k]];
-      rec_unused = rec_unused ^ (^other);
-      if (p3_q.member[k]) begin
-        if (other.col_min < merged_record.col_min) merged_record.col_min = other.col_min;
-        if (other.row_min < merged_record.row_min) merged_record.row_min = other.row_min;
-        if (other.row_max > merged_record.row_max) merged_record.row_max = other.row_max;
-        merged_record.time_min = min_time(merged_record.time_min, other.time_min);
-        tot_total = tot_total + (TotSumWidth + 3)'(other.tot_sum);
-        if (other.in_first) begin
-          if (!merged_record.in_first || other.first_row_max > merged_record.first_row_max) begin
-            merged_record.first_row_max = other.first_row_max;
-          end
-          merged_record.in_first = 1'b1;
-        end
-        if (other.in_last) begin
-          merged_record.in_last   = 1'b1;
-          merged_record.run_first = other.run_first;
-          merged_record.run_last  = other.run_last;
-          merged_record.run_time  = other.run_time;
-          merged_record.run_index = other.run_index;
-        end
+      other[k] = rec_q[p3_q.labels[k]];
+      rec_unused = rec_unused ^ (^other[k]);
+      col_values[k+1] = FoldWidth'(other[k].col_min);
+      row_values[k+1] = FoldWidth'(other[k].row_min);
+      time_values[k+1] = FoldWidth'(other[k].time_min);
+      first_values[k+1] = FoldWidth'(other[k].first_row_max);
+      first_part[k+1] = p3_q.member[k] && other[k].in_first;
+      // At most one member holds a last-column run
+      if (p3_q.member[k] && other[k].in_last) begin
+        member_last = 1'b1;
+        last_record = last_record | other[k];
       end
     end
-    merged_record.tot_sum = (tot_total > (TotSumWidth + 3)'({TotSumWidth{1'b1}})) ? '1 :
-                            tot_total[TotSumWidth-1:0];
-    if (!p3_q.overflow && p3_q.x == '0) begin
-      merged_record.in_first = 1'b1;
-      merged_record.first_row_max = p3_q.y;
-    end
-    if (!p3_q.overflow && HasLast && p3_q.x == LocalColWidth'(LastLocalCol)) begin
+
+    merged_record = '0;
+    merged_record.col_min = ColWidth'(pick_value(col_values, pick(col_values, part, 1'b0)));
+    merged_record.col_max = hit_col;
+    merged_record.row_min = RowWidth'(pick_value(row_values, pick(row_values, part, 1'b0)));
+    merged_record.time_min = TimeWidth'(pick_value(time_values, pick(time_values, part, 1'b0)));
+    merged_record.tot_sum = TotSumWidth'(p3_q.tot);
+    merged_record.overflow = p3_q.overflow;
+    merged_record.in_first = |first_part;
+    merged_record.first_row_max =
+        RowWidth'(pick_value(first_values, pick(first_values, first_part, 1'b1)));
+    for (int k = 0; k < NumNeighbours; k++) row_values[k+1] = FoldWidth'(other[k].row_max);
+    merged_record.row_max   = RowWidth'(pick_value(row_values, pick(row_values, part, 1'b1)));
+
+    merged_record.in_last   = member_last;
+    merged_record.run_first = last_record.run_first;
+    merged_record.run_last  = last_record.run_last;
+    merged_record.run_time  = last_record.run_time;
+    merged_record.run_index = last_record.run_index;
+    if (hit_last) begin
+      merged_record.in_last = 1'b1;
       if (p3_q.new_run) begin
-        merged_record.in_last   = 1'b1;
         merged_record.run_first = p3_q.y;
         merged_record.run_time  = p3_q.time_rel;
         merged_record.run_index = p3_q.run_index;
       end else begin
-        merged_record.run_time = min_time(merged_record.run_time, p3_q.time_rel);
+        merged_record.run_time = min_time(last_record.run_time, p3_q.time_rel);
       end
       merged_record.run_last = p3_q.y;
-    end
-    if (p3_q.overflow) begin
-      merged_record = hit_record;
-      merged_record.tot_sum = TotSumWidth'(p3_q.tot);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (p3_q.valid) begin
       rec_q[p3_q.label] <= merged_record;
+    end
+  end
+
+  // ToT sums. An absorbed entry is read and cleared as its merge passes, and an operand still on
+  // its way to an absorbed entry is sent to the survivor instead.
+  logic   [NumNeighbours-1:0] t2_moves;
+  logic                       t2_moved;
+  logic                       t3_redirect;
+  label_t                     t3_target;
+  logic                       e1_bypass;
+
+  always_comb begin
+    t2_moved = 1'b0;
+    for (int j = 0; j < NumNeighbours; j++) begin
+      t2_moves[j] = p3_q.absorbed[j] && p3_q.labels[j] == t2_q.target;
+      if (t2_moves[j]) t2_moved = 1'b1;
+    end
+  end
+
+  // Find now whether the survivor of the labelling hit absorbs the operand that reaches the last
+  // add in the next cycle, so that the add needs no compare
+  always_comb begin
+    logic is_previous;
+    is_previous = (t2_q.target == p3_q.label);
+    t3_redirect = 1'b0;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      logic target_here;
+      if (t2_moved) begin
+        target_here = inset[k];
+      end else if (inset[k]) begin
+        target_here = is_previous;
+      end else begin
+        target_here = (t2_q.target == p2_q.nb_label[k]);
+      end
+      if (absorbed[k] && target_here) t3_redirect = 1'b1;
+    end
+  end
+
+  assign t3_target = t3_q.redirect ? p3_q.label : t3_q.target;
+
+  logic [NumNeighbours-1:0] t3_hits_absorbed;
+
+  always_comb begin
+    for (int k = 0; k < NumNeighbours; k++) t3_hits_absorbed[k] = (p3_q.labels[k] == t3_target);
+  end
+
+  tot_t [NumNeighbours-1:1] absorbed_tot;
+
+  always_comb begin
+    for (int k = 1; k < NumNeighbours; k++) begin
+      absorbed_tot[k] = (p3_q.absorbed[k] && p3_q.member[k]) ? tot_q[p3_q.labels[k]] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_q <= '0;
+      t3_q <= '0;
+    end else begin
+      t2_q.valid <= p3_q.valid && !p3_q.overflow;
+      t2_q.target <= p3_q.label;
+      t2_q.first <= add_sat(TotSumWidth'(p3_q.tot), absorbed_tot[1]);
+      t2_q.second <= add_sat(absorbed_tot[2], absorbed_tot[3]);
+      t3_q.valid <= t2_q.valid;
+      t3_q.target <= t2_moved ? p3_q.label : t2_q.target;
+      t3_q.total <= add_sat(t2_q.first, t2_q.second);
+      t3_q.redirect <= t3_redirect;
     end
   end
 
@@ -710,15 +936,42 @@ module hsl_clusterer
   typedef struct packed {
     logic                 valid;
     raw_t                 record;
+    label_t               label;
+    logic                 bypass;
     logic [SlotWidth-1:0] tag;
     logic [FragWidth-1:0] frag;
     logic [ColWidth:0]    col_limit;
     logic [RowWidth:0]    row_limit;
   } e2_t;
 
-  e2_t e2_q;
+  typedef struct packed {
+    logic                 valid;
+    raw_t                 record;
+    logic [SlotWidth-1:0] tag;
+    logic [FragWidth-1:0] frag;
+    logic [ColWidth:0]    col_limit;
+    logic [RowWidth:0]    row_limit;
+  } e3_t;
+
+  e2_t  e2_q;
+  e3_t  e3_q;
+  tot_t e2_tot;
 
   assign e1_record = rec_q[e1_label_q];
+  assign e1_bypass = t2_q.valid && t2_q.target == e1_label_q;
+  assign e2_tot = add_sat(tot_q[e2_q.label], (e2_q.bypass && t3_q.valid) ? t3_q.total : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tot_q <= '0;
+    end else begin
+      if (t3_q.valid) tot_q[t3_target] <= add_sat(tot_q[t3_target], t3_q.total);
+      for (int k = 0; k < NumNeighbours; k++) begin
+        if (p3_q.absorbed[k]) tot_q[p3_q.labels[k]] <= '0;
+      end
+      if (e2_q.valid) tot_q[e2_q.label] <= '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -726,6 +979,7 @@ module hsl_clusterer
       e1_label_q <= '0;
       e1_tag_q <= '0;
       e2_q <= '0;
+      e3_q <= '0;
       frag_counter_q <= '0;
     end else begin
       e1_valid_q <= select;
@@ -733,10 +987,19 @@ module hsl_clusterer
       e1_tag_q <= ctrl_q.emit_tag;
       e2_q.valid <= e1_valid_q;
       e2_q.record <= e1_record;
+      e2_q.label <= e1_label_q;
+      e2_q.bypass <= e1_bypass;
       e2_q.tag <= e1_tag_q;
       e2_q.frag <= frag_counter_q[FragWidth-1:0];
       e2_q.col_limit <= {1'b0, e1_record.col_min} + (ColWidth + 1)'(4);
       e2_q.row_limit <= {1'b0, e1_record.row_min} + (RowWidth + 1)'(4);
+      e3_q.valid <= e2_q.valid;
+      e3_q.record <= e2_q.record;
+      if (!e2_q.record.overflow) e3_q.record.tot_sum <= e2_tot;
+      e3_q.tag <= e2_q.tag;
+      e3_q.frag <= e2_q.frag;
+      e3_q.col_limit <= e2_q.col_limit;
+      e3_q.row_limit <= e2_q.row_limit;
       if (done_o) begin
         frag_counter_q <= '0;
       end else if (e1_valid_q && e1_record.in_first && !e1_record.overflow) begin
@@ -745,12 +1008,12 @@ module hsl_clusterer
     end
   end
 
-  assign emit_valid_o = e2_q.valid;
-  assign emit_o = e2_q.record;
-  assign emit_tag_o = e2_q.tag;
-  assign emit_frag_o = e2_q.frag;
-  assign emit_wide_o = ({1'b0, e2_q.record.col_max} >= e2_q.col_limit) ||
-                       ({1'b0, e2_q.record.row_max} >= e2_q.row_limit);
+  assign emit_valid_o = e3_q.valid;
+  assign emit_o = e3_q.record;
+  assign emit_tag_o = e3_q.tag;
+  assign emit_frag_o = e3_q.frag;
+  assign emit_wide_o = ({1'b0, e3_q.record.col_max} >= e3_q.col_limit) ||
+                       ({1'b0, e3_q.record.row_max} >= e3_q.row_limit);
 
   // First-column rows of each crossing, relabelled until their fragment leaves
   logic scan_active;
@@ -767,16 +1030,23 @@ module hsl_clusterer
         for (int bank = 0; bank < NumSlots; bank++) begin
           for (int row = 0; row < NumRows; row++) begin
             first_entry_t entry;
+            logic finalize;
             entry = first_q[bank][row];
-            if (!entry.final_label && hit && bank == int'(ctrl_q.in_tag)) begin
-              for (int k = 0; k < NumNeighbours; k++) begin
-                if (absorbed[k] && entry.label == FragWidth'(nb_label[k])) begin
-                  entry.label = FragWidth'(survivor);
-                end
-              end
+            // An absorbed label is still open, so it is never the label that leaves
+            finalize = !entry.final_label && e1_valid_q && bank == int'(e1_tag_q) &&
+                       entry.label == FragWidth'(e1_label_q);
+            if (!entry.final_label && bank == int'(ctrl_q.in_tag) &&
+                entry.label[FragWidth-1:LabelWidth] == '0 &&
+                merged_away(
+                    change.absorbed,
+                    change.inset,
+                    change.raw,
+                    change.previous,
+                    entry.label[LabelWidth-1:0]
+                )) begin
+              entry.label = FragWidth'(survivor);
             end
-            if (!entry.final_label && e1_valid_q && bank == int'(e1_tag_q) &&
-                entry.label == FragWidth'(e1_label_q)) begin
+            if (finalize) begin
               entry.label = frag_counter_q[FragWidth-1:0];
               entry.final_label = 1'b1;
             end
@@ -808,7 +1078,7 @@ module hsl_clusterer
   logic emit_done;
 
   assign emit_done = ctrl_q.ended[ctrl_q.emit_tag] && !(|tag_waiting) && !e1_valid_q &&
-                     !e2_q.valid;
+                     !e2_q.valid && !e3_q.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -834,6 +1104,7 @@ module hsl_clusterer
 
   run_out_t                     run_q;
   logic         [ RowWidth-1:0] scan_row_q;
+  logic         [ RowWidth-1:0] scan_next_q;
   logic         [ RowWidth-1:0] scan_first_q;
   logic         [TimeWidth-1:0] scan_time_q;
   logic                         scan_free;
@@ -869,8 +1140,8 @@ module hsl_clusterer
         next_row   = RowWidth'(row);
       end
     end
-    entry_here  = first_q[scan_bank][scan_row_q];
-    entry_next  = first_q[scan_bank][scan_row_q+1'b1];
+    entry_here = first_q[scan_bank][scan_row_q];
+    entry_next = first_q[scan_bank][scan_next_q];
     entry_found = first_q[scan_bank][next_row];
     // A row whose fragment is still open belongs to another fragment than the closed one above it
     continues = (scan_row_q != '1) && entry_next.present && entry_next.final_label &&
@@ -905,6 +1176,7 @@ module hsl_clusterer
     if (!rst_ni) begin
       run_q <= '0;
       scan_row_q <= '0;
+      scan_next_q <= RowWidth'(1);
       scan_first_q <= '0;
       scan_time_q <= '0;
     end else begin
@@ -927,6 +1199,7 @@ module hsl_clusterer
       end
       if ((scan_seek || scan_break) && next_found) begin
         scan_row_q   <= next_row;
+        scan_next_q  <= next_row + 1'b1;
         scan_first_q <= next_row;
         scan_time_q  <= entry_found.time_rel;
       end
@@ -935,7 +1208,8 @@ module hsl_clusterer
         scan_time_q  <= entry_here.time_rel;
       end
       if (scan_extend) begin
-        scan_row_q  <= scan_row_q + 1'b1;
+        scan_row_q  <= scan_next_q;
+        scan_next_q <= scan_next_q + 1'b1;
         scan_time_q <= min_time(scan_time_q, entry_next.time_rel);
       end
     end
@@ -1006,9 +1280,15 @@ module hsl_clusterer
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
   `HSL_ASSERT(OpenWithinLimit, ones_sat3(~open_q) >= 2'd2, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(EmptyGroupInLine,
-                    !(|group_waiting) && ctrl_q.emit_group != ctrl_q.issue_group, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(EmptyGroupInLine, !(|group_waiting) && ctrl_q.emit_group != ctrl_q.issue_group,
+                    clk_i, rst_ni)
   `HSL_ASSERT_NEVER(RunRowStillOpen, scan_break && !entry_here.final_label, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EmitKnown, {emit_valid_o, done_o, run_valid_o, overflow_o}, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(FirstSlotAbsorbed, p3_q.absorbed[0], clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(SumIntoAbsorbed, t3_q.valid && (p3_q.absorbed & t3_hits_absorbed) != '0, clk_i,
+                    rst_ni)
+  `HSL_ASSERT_NEVER(SumAfterRead,
+                    e2_q.valid && t3_q.valid && t3_target == e2_q.label && !e2_q.bypass, clk_i,
+                    rst_ni)
 
 endmodule
