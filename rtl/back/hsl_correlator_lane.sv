@@ -347,10 +347,14 @@ module hsl_correlator_lane
   logic        [WindowIndexWidth-1:0] free_index;
   logic signed [   ColBoundWidth-1:0] evict_below_q;
 
-  // An entry that no later bottom can reach is free in the cycle the bound passes it
+  // An entry that no later bottom can reach is free in the cycle the bound passes it. The
+  // bottom entering the head raises the bound in the same cycle, so that a top can take its
+  // place while the previous head is compared; that compare still sees the old contents.
   always_comb begin
     for (int entry = 0; entry < CorrelatorWindow; entry++) begin
-      entry_behind[entry] = ($signed({2'b00, window_top_q[entry].col_half}) < evict_below_q);
+      logic signed [ColBoundWidth-1:0] col;
+      col = $signed({2'b00, window_top_q[entry].col_half});
+      entry_behind[entry] = (col < evict_below_q) || (head_load && (col < next_bottom.reach_low));
     end
   end
 
