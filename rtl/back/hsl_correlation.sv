@@ -130,19 +130,17 @@ module hsl_correlation
   logic        [NumRegions-1:0][                 1:0]      last_grant_q;
   logic        [NumRegions-1:0][StoreReadLatency-1:0][1:0] read_owner_q;
 
+  // The right lane reads this region's tail band before it can compare anything, so it goes
+  // first. The left lane's head band and the own lane's sections share the rest in turn.
   function automatic logic [2:0] pick_next(input logic [2:0] req, input logic [1:0] last);
     logic [2:0] grant;
-    case (last)
-      2'd0: begin
-        grant = req[1] ? 3'b010 : (req[2] ? 3'b100 : (req[0] ? 3'b001 : 3'b000));
-      end
-      2'd1: begin
-        grant = req[2] ? 3'b100 : (req[0] ? 3'b001 : (req[1] ? 3'b010 : 3'b000));
-      end
-      default: begin
-        grant = req[0] ? 3'b001 : (req[1] ? 3'b010 : (req[2] ? 3'b100 : 3'b000));
-      end
-    endcase
+    if (req[2]) begin
+      grant = 3'b100;
+    end else if (last == 2'd0) begin
+      grant = req[1] ? 3'b010 : (req[0] ? 3'b001 : 3'b000);
+    end else begin
+      grant = req[0] ? 3'b001 : (req[1] ? 3'b010 : 3'b000);
+    end
     return grant;
   endfunction
 
