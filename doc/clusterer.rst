@@ -152,5 +152,33 @@ before they compare it. They are the only stages of the layer with an add and a 
 are left so because the operands are four bits wide.
 
 The region queues hold 128 clusters per bus. They fill only when a crossing follows the previous one closely
-while the previous one still waits for a long merge, and an assertion reports it. The first-column rows are held
-in four crossing banks of flops, so up to four crossings can be in flight.
+while the previous one still waits for a long merge, and an assertion reports it.
+
+The first-column rows of each clusterer (256 rows of 18 bits per bank, in flops) and the two stores of each
+merger (256 words per bank) are kept per crossing bank. The parameter ``CrossingBanks`` of
+``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingBanks`` serves a crossing slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CrossingBanks``
+     - Crossings in flight
+     - Store words per merger
+   * - 4 (default)
+     - 4, one per crossing slot
+     - 2 x 1,024
+   * - 2
+     - 2
+     - 2 x 512
+
+Two banks are enough when crossing starts keep the 640-cycle spacing of the specification, because a
+crossing's window is at most 512 cycles and its merge ends about 210 cycles after its end. With two banks,
+each clusterer asserts ``FirstColumnBankBusy`` when a crossing writes a first-column row before the scan of the
+crossing two slots earlier has ended, and each merger asserts ``LeftStoreBusy`` and ``RightStoreBusy`` when a
+fragment is written before the walk of that crossing has ended.
+
+The default keeps four banks because the cluster layer unit test sends crossings closer together than 640
+cycles. With two banks, its crossing ``mid_column_end`` writes left fragments while the walk of
+``boundary_dense``, two crossings earlier, is still running, ``LeftStoreBusy`` fires and the crossing's
+clusters differ from the model. The top-level tests ``random_a`` and ``watchdog_edge`` pass with two banks and
+no assertion.

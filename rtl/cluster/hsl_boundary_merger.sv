@@ -4,6 +4,7 @@ module hsl_boundary_merger
   import hsl_pkg::*;
 #(
     parameter int unsigned Boundary = 1,
+    parameter int unsigned NumBanks = NumSlots,
     localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
                                      1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
     localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
@@ -43,7 +44,8 @@ module hsl_boundary_merger
 
   `include "hsl_assert.svh"
 
-  localparam int unsigned StoreDepth = NumSlots * NumRows;
+  localparam int unsigned BankWidth = $clog2(NumBanks);
+  localparam int unsigned StoreDepth = NumBanks * NumRows;
   localparam int unsigned StoreIndexWidth = $clog2(StoreDepth);
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned RecentDepth = 4;
@@ -145,6 +147,9 @@ module hsl_boundary_merger
   logic [TimeWidth-1:0] window;
   assign window = toa_window_i[ctrl_q.walk_tag];
 
+  logic [BankWidth-1:0] walk_index;
+  assign walk_index = ctrl_q.walk_tag[BankWidth-1:0];
+
   // Left fragment store, written as fragments leave the left clusterer
   logic                             left_read;
   logic                             left_inflight_q;
@@ -155,8 +160,8 @@ module hsl_boundary_merger
 
   assign left_in_record = raw_t'(left_record_i);
   assign left_wdata = '{record: left_in_record, wide: left_wide_i, silent: left_silent_i};
-  assign left_addr = left_valid_i ? {left_tag_i, left_in_record.run_index} :
-                                    {ctrl_q.walk_tag, ctrl_q.left_pointer[RowWidth-1:0]};
+  assign left_addr = left_valid_i ? {left_tag_i[BankWidth-1:0], left_in_record.run_index} :
+                                    {walk_index, ctrl_q.left_pointer[RowWidth-1:0]};
 
   hsl_ram_sp #(
       .Depth(StoreDepth),
@@ -181,7 +186,8 @@ module hsl_boundary_merger
 
   assign run_in = run_t'(run_i);
   assign right_wdata = '{record: raw_t'(right_record_i), wide: right_wide_i};
-  assign right_addr = right_valid_i ? {right_tag_i, right_frag_i} : {run_tag_i, run_in.frag};
+  assign right_addr = right_valid_i ? {right_tag_i[BankWidth-1:0], right_frag_i} :
+                                      {run_tag_i[BankWidth-1:0], run_in.frag};
 
   hsl_ram_sp #(
       .Depth(StoreDepth),
@@ -196,29 +202,29 @@ module hsl_boundary_merger
   );
 
   // Walk queues
-  logic                                  left_push;
-  left_item_t                            left_item;
-  left_item_t                            left_head;
-  logic                                  left_empty;
-  logic                                  left_pop;
-  logic        [$clog2(FifoDepth+1)-1:0] left_count;
-  logic                                  right_push;
-  right_item_t                           right_item;
-  right_item_t                           right_head;
-  logic                                  right_empty;
-  logic        [                    1:0] right_pops;
+  logic                                   left_push;
+  left_item_t                             left_item;
+  left_item_t                             left_head;
+  logic                                   left_empty;
+  logic                                   left_pop;
+  logic        [ $clog2(FifoDepth+1)-1:0] left_count;
+  logic                                   right_push;
+  right_item_t                            right_item;
+  right_item_t                            right_head;
+  logic                                   right_empty;
+  logic        [                     1:0] right_pops;
   logic        [$clog2(RightDepth+1)-1:0] right_count;
-  right_item_t                           right_next;
-  logic                                  right_has_next;
-  logic                                  right_eoc_q;
+  right_item_t                            right_next;
+  logic                                   right_has_next;
+  logic                                   right_eoc_q;
 
   // Walk items come from the store, or straight from the input when the run is the one the walk needs
-  left_word_t  left_word;
-  right_word_t right_word;
-  logic        left_bypass_q;
-  left_word_t  left_bypass_word_q;
-  logic        right_bypass_q;
-  right_word_t right_bypass_word_q;
+  left_word_t                             left_word;
+  right_word_t                            right_word;
+  logic                                   left_bypass_q;
+  left_word_t                             left_bypass_word_q;
+  logic                                   right_bypass_q;
+  right_word_t                            right_bypass_word_q;
 
   assign left_word  = left_bypass_q ? left_bypass_word_q : left_rdata;
   assign right_word = right_bypass_q ? right_bypass_word_q : right_rdata;
@@ -285,12 +291,12 @@ module hsl_boundary_merger
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       right_queue_q <= '0;
-      right_count <= '0;
+      right_count   <= '0;
     end else begin
       right_item_t [RightDepth-1:0] queue;
       logic [$clog2(RightDepth+1)-1:0] count;
       queue = right_queue_q;
-      count = right_count - ($clog2(RightDepth+1))'(right_pops);
+      count = right_count - ($clog2(RightDepth + 1))'(right_pops);
       for (int index = 0; index < RightDepth; index++) begin
         if (32'(index) + 32'(right_pops) < RightDepth) begin
           queue[index] = right_queue_q[32'(index)+32'(right_pops)];
@@ -301,27 +307,27 @@ module hsl_boundary_merger
         count = count + 1'b1;
       end
       right_queue_q <= queue;
-      right_count <= count;
+      right_count   <= count;
     end
   end
 
   // Fetch left runs in row order as soon as each one is stored
-  logic                              walk_done;
-  logic                              left_remaining;
-  logic                              left_available;
-  logic [NumSlots-1:0][NumRows-1:0] left_written_q;
+  logic                             walk_done;
+  logic                             left_remaining;
+  logic                             left_available;
+  logic [NumBanks-1:0][NumRows-1:0] left_written_q;
 
   assign left_remaining = !ctrl_q.left_done[ctrl_q.walk_tag] ||
                           (ctrl_q.left_pointer != ctrl_q.left_count[ctrl_q.walk_tag]);
   assign left_available = !ctrl_q.left_pointer[RowWidth] &&
-                          left_written_q[ctrl_q.walk_tag][ctrl_q.left_pointer[RowWidth-1:0]];
+                          left_written_q[walk_index][ctrl_q.left_pointer[RowWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_written_q <= '0;
     end else begin
-      if (walk_done) left_written_q[ctrl_q.walk_tag] <= '0;
-      if (left_valid_i) left_written_q[left_tag_i][left_in_record.run_index] <= 1'b1;
+      if (walk_done) left_written_q[walk_index] <= '0;
+      if (left_valid_i) left_written_q[left_tag_i[BankWidth-1:0]][left_in_record.run_index] <= 1'b1;
     end
   end
   logic left_room;
@@ -346,9 +352,9 @@ module hsl_boundary_merger
     right_word_t          word;
   } recent_t;
 
-  recent_t [RecentDepth-1:0] recent_q;
-  logic                      recent_hit;
-  right_word_t               recent_word;
+  recent_t     [RecentDepth-1:0] recent_q;
+  logic                          recent_hit;
+  right_word_t                   recent_word;
 
   always_comb begin
     recent_hit  = 1'b0;
@@ -402,29 +408,29 @@ module hsl_boundary_merger
   end
 
   // Walk
-  logic   [           NumRows-1:0] right_merged_q;
-  event_t                          second_q;
-  event_t                          event_now;
-  event_t                          event_extra;
-  logic                            step;
-  logic                            out_room;
-  logic                            left_exhausted;
-  logic                            left_ready;
-  logic                            right_ready;
-  logic                            right_at_end;
-  logic                            skip;
-  right_item_t                     right_run;
-  logic                            right_run_merged;
-  logic                            pair;
-  logic                            advance_left;
-  logic                            advance_right;
-  logic   [                   1:0] rows_match;
-  logic   [                   1:0] time_match;
-  logic   [                   1:0] left_first;
-  logic   [                   1:0] right_first;
-  logic   [                   1:0] candidate;
-  logic                            pipe_busy;
-  logic   [$clog2(OutDepth+1)-1:0] out_count;
+  logic        [           NumRows-1:0] right_merged_q;
+  event_t                               second_q;
+  event_t                               event_now;
+  event_t                               event_extra;
+  logic                                 step;
+  logic                                 out_room;
+  logic                                 left_exhausted;
+  logic                                 left_ready;
+  logic                                 right_ready;
+  logic                                 right_at_end;
+  logic                                 skip;
+  right_item_t                          right_run;
+  logic                                 right_run_merged;
+  logic                                 pair;
+  logic                                 advance_left;
+  logic                                 advance_right;
+  logic        [                   1:0] rows_match;
+  logic        [                   1:0] time_match;
+  logic        [                   1:0] left_first;
+  logic        [                   1:0] right_first;
+  logic        [                   1:0] candidate;
+  logic                                 pipe_busy;
+  logic        [$clog2(OutDepth+1)-1:0] out_count;
 
   assign left_ready = !left_empty;
   assign left_exhausted = left_empty && !left_inflight_q && ctrl_q.left_done[ctrl_q.walk_tag] &&
@@ -663,6 +669,12 @@ module hsl_boundary_merger
   logic unused;
   assign unused = ^{right_run_q.eoc, right_run, right_next};
 
+  `HSL_ASSERT_NEVER(LeftStoreBusy,
+                    left_valid_i && 32'(SlotWidth'(left_tag_i - ctrl_q.walk_tag)) >= NumBanks,
+                    clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(RightStoreBusy,
+                    right_valid_i && 32'(SlotWidth'(right_tag_i - ctrl_q.walk_tag)) >= NumBanks,
+                    clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LeftDoneTwice, left_done_i && ctrl_q.left_done[left_done_tag_i], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(
       OutputOutsideBoundary,

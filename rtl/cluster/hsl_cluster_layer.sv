@@ -4,6 +4,9 @@ module hsl_cluster_layer
   import hsl_pkg::*;
 #(
     parameter int unsigned Layer = 0,
+    // Crossing banks of the first-column rows and the merger stores. Two are enough when
+    // crossing starts keep their 640-cycle spacing, and each unit asserts it.
+    parameter int unsigned CrossingBanks = NumSlots,
     localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
                                      1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
     localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
@@ -101,7 +104,8 @@ module hsl_cluster_layer
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_bus
     hsl_clusterer #(
-        .Bus(bus)
+        .Bus     (bus),
+        .NumBanks(CrossingBanks)
     ) u_clusterer (
         .clk_i            (clk_i),
         .rst_tmr_ni       (rst_tmr_ni),
@@ -260,7 +264,8 @@ module hsl_cluster_layer
   for (genvar boundary = 1; boundary <= NumBoundaries; boundary++) begin : g_merger
 
     hsl_boundary_merger #(
-        .Boundary(boundary)
+        .Boundary(boundary),
+        .NumBanks(CrossingBanks)
     ) u_merger (
         .clk_i            (clk_i),
         .rst_tmr_ni       (rst_tmr_ni),
@@ -506,6 +511,7 @@ module hsl_cluster_layer
                     to_left_store[BusesPerLayer-1], emit_raw};
 
   `HSL_ASSERT_INIT(LayerInRange, Layer < NumLayers)
+  `HSL_ASSERT_INIT(BanksInRange, CrossingBanks == 2 || CrossingBanks == NumSlots)
   `HSL_ASSERT_NEVER(SlotOutOfOrder, last_i && slot_i != ctrl_q.in_tag, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputsKnown, {cluster_valid_o, done_o, stats_valid_o}, clk_i, rst_ni)
 

@@ -4,6 +4,7 @@ module hsl_clusterer
   import hsl_pkg::*;
 #(
     parameter int unsigned Bus = 0,
+    parameter int unsigned NumBanks = NumSlots,
     localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
                                      1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
     localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
@@ -45,6 +46,7 @@ module hsl_clusterer
   localparam bit HasLast = (Bus != BusesPerLayer - 1);
   localparam logic [ColWidth-1:0] BusFirstCol = ColWidth'(Bus * ColsPerBus);
   localparam int unsigned GroupWidth = $clog2(NumEntries) + 1;
+  localparam int unsigned BankWidth = $clog2(NumBanks);
 
   typedef logic [LabelWidth-1:0] label_t;
   typedef logic [KeyWidth-1:0] key_t;
@@ -304,7 +306,7 @@ module hsl_clusterer
   line_entry_t  [   NumRows-1:0]                 line_q;
   line_entry_t                                   over_q;
   logic         [  RowWidth-1:0]                 over_row_q;
-  first_entry_t [  NumSlots-1:0][   NumRows-1:0] first_q;
+  first_entry_t [  NumBanks-1:0][   NumRows-1:0] first_q;
 
   logic         [NumEntries-1:0]                 open_q;
   logic         [NumEntries-1:0]                 wait_q;
@@ -571,7 +573,12 @@ module hsl_clusterer
 
   always_comb begin
     any_neighbour = |nb_valid;
-    first_slot = nb_valid & ~(nb_valid - 1'b1);
+    for (int k = 0; k < NumNeighbours; k++) begin
+      first_slot[k] = nb_valid[k];
+      for (int j = 0; j < k; j++) begin
+        if (nb_valid[j]) first_slot[k] = 1'b0;
+      end
+    end
     survivor = '0;
     member_in_last = 1'b0;
     for (int k = 0; k < NumNeighbours; k++) begin
@@ -1019,23 +1026,30 @@ module hsl_clusterer
   logic scan_active;
   logic scan_clear;
   logic [SlotWidth-1:0] scan_bank;
+  logic [BankWidth-1:0] in_index;
+  logic [BankWidth-1:0] e1_index;
+  logic [BankWidth-1:0] scan_index;
+
+  assign in_index   = ctrl_q.in_tag[BankWidth-1:0];
+  assign e1_index   = e1_tag_q[BankWidth-1:0];
+  assign scan_index = ctrl_q.scan_tag[BankWidth-1:0];
 
   if (HasFirst) begin : g_first
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        for (int bank = 0; bank < NumSlots; bank++) begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
           for (int row = 0; row < NumRows; row++) first_q[bank][row] <= '0;
         end
       end else begin
-        for (int bank = 0; bank < NumSlots; bank++) begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
           for (int row = 0; row < NumRows; row++) begin
             first_entry_t entry;
             logic finalize;
             entry = first_q[bank][row];
             // An absorbed label is still open, so it is never the label that leaves
-            finalize = !entry.final_label && e1_valid_q && bank == int'(e1_tag_q) &&
+            finalize = !entry.final_label && e1_valid_q && bank == int'(e1_index) &&
                        entry.label == FragWidth'(e1_label_q);
-            if (!entry.final_label && bank == int'(ctrl_q.in_tag) &&
+            if (!entry.final_label && bank == int'(in_index) &&
                 entry.label[FragWidth-1:LabelWidth] == '0 &&
                 merged_away(
                     change.absorbed,
@@ -1050,14 +1064,14 @@ module hsl_clusterer
               entry.label = frag_counter_q[FragWidth-1:0];
               entry.final_label = 1'b1;
             end
-            if (scan_clear && bank == int'(scan_bank)) begin
+            if (scan_clear && bank == int'(scan_index)) begin
               entry.present = 1'b0;
             end
             first_q[bank][row] <= entry;
           end
         end
         if (hit && in_first_col && !overflow) begin
-          first_q[ctrl_q.in_tag][p2_q.y] <= '{
+          first_q[in_index][p2_q.y] <= '{
               present: 1'b1,
               final_label: 1'b0,
               time_rel: p2_q.time_rel,
@@ -1068,7 +1082,7 @@ module hsl_clusterer
     end
   end else begin : g_no_first
     always_comb begin
-      for (int bank = 0; bank < NumSlots; bank++) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
         for (int row = 0; row < NumRows; row++) first_q[bank][row] = '0;
       end
     end
@@ -1129,7 +1143,7 @@ module hsl_clusterer
     logic searching;
     searching = !ctrl_q.scan_started && !ctrl_q.scan_loading;
     for (int row = 0; row < NumRows; row++) begin
-      bank_present[row] = first_q[scan_bank][row].present &&
+      bank_present[row] = first_q[scan_index][row].present &&
                           (searching || RowWidth'(row) > scan_row_q);
     end
     next_found = 1'b0;
@@ -1140,9 +1154,9 @@ module hsl_clusterer
         next_row   = RowWidth'(row);
       end
     end
-    entry_here = first_q[scan_bank][scan_row_q];
-    entry_next = first_q[scan_bank][scan_next_q];
-    entry_found = first_q[scan_bank][next_row];
+    entry_here = first_q[scan_index][scan_row_q];
+    entry_next = first_q[scan_index][scan_next_q];
+    entry_found = first_q[scan_index][next_row];
     // A row whose fragment is still open belongs to another fragment than the closed one above it
     continues = (scan_row_q != '1) && entry_next.present && entry_next.final_label &&
                 entry_next.label == entry_here.label;
@@ -1267,7 +1281,7 @@ module hsl_clusterer
 
   // Fields read only by other units
   logic unused;
-  assign unused = ^{rec_unused, entry_here, entry_next, entry_found, scan_clear};
+  assign unused = ^{rec_unused, entry_here, entry_next, entry_found, scan_clear, in_index, e1_index};
 
   // Assertions
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
@@ -1275,8 +1289,10 @@ module hsl_clusterer
       ThreeLastColumnCloses,
       hit && ((inval_vec & ~(NumEntries'(1) << inval_first) & ~(NumEntries'(1) << inval_last)) != '0),
       clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(WriteIntoScannedBank,
-                    hit && in_first_col && scan_active && ctrl_q.in_tag == scan_bank, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(
+      FirstColumnBankBusy,
+      hit && in_first_col && !overflow && 32'(SlotWidth'(ctrl_q.in_tag - ctrl_q.scan_tag)) >= NumBanks,
+      clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
   `HSL_ASSERT(OpenWithinLimit, ones_sat3(~open_q) >= 2'd2, clk_i, rst_ni)
