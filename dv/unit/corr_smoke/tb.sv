@@ -423,9 +423,10 @@ module tb;
     check_directed();
 
     if (errors == 0) begin
-      $display("tb: PASS");
+      $display("TEST PASSED");
     end else begin
       $error("tb: %0d errors", errors);
+      $display("TEST FAILED");
     end
     $finish;
   end
