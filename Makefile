@@ -121,6 +121,12 @@ test: tools-check
 test-verilator: tools-check
 	@dv/run_tests.sh --verilator
 
+.PHONY: coverage
+
+# Line, branch and cover-point coverage of the RTL over every test
+coverage: tools-check
+	@dv/coverage/run.sh
+
 # Formal proofs
 formal: tools-check $(FORMAL_STAMPS)
 	@echo "formal: $(words $(FORMAL_STAMPS)) proofs passed"
