@@ -30,7 +30,7 @@ Environment
    * - ``dv/model/hsl_gen.c``
      - Crossing generator on a seed: in-time signal pairs with a bend of at most one pixel, out-of-time pairs,
        steep pairs, wide clusters, uniform noise, and a fill to a given number of hits per bus. It also makes
-       the acceptance table, which accepts small even bends in the two central time bins with a quality that
+       the acceptance table, which accepts small even bends in the central time bin with a quality that
        depends on the entry, so a wrong entry index shows up in the stub words.
    * - ``dv/tb/tb.sv``
      - Testbench ``tb``: clock, reset, the design, the hit and fast-command drivers, the I2C controller with an
@@ -161,7 +161,7 @@ review.
        be corrected at lookup or by the scrubber without changing any frame.
      - Table SECDED
    * - ``seu``
-     - 300 upsets in random copies of random triplicated registers under traffic. Every frame must match the
+     - 1,000 upsets in random copies of random triplicated registers under traffic. Every frame must match the
        model, and ``CNT_SEU`` must have counted.
      - Upset target, CI size
 

@@ -143,15 +143,15 @@ int hm_gen_crossing(int handle, int signals, int out_of_time, int steep, int wid
 }
 
 /*
- * Learned-table stand-in: accept small even bends in the two central time bins.
+ * Learned-table stand-in: accept small even bends in the central time bin.
  * Equal-shaped signal clusters give even bends, so odd entries stay empty and
- * the table loads in fewer slow-control writes.
+ * the table loads in few slow-control writes.
  */
 int hm_gen_table(int bend_max) {
   table_count = 0;
   for (int region = 0; region < 8; region++) {
     for (int bend = -(bend_max & ~1); bend <= bend_max; bend += 2) {
-      for (int dt_bin = 4; dt_bin <= 5; dt_bin++) {
+      for (int dt_bin = 4; dt_bin <= 4; dt_bin++) {
         unsigned long long word = 0;
         for (int entry = 0; entry < 16; entry++) {
           unsigned quality = (unsigned)(entry ^ (bend & 7) ^ dt_bin) & 7;

@@ -523,15 +523,14 @@
       end
       begin
         repeat (300) @(posedge clk);
-        burst_write(RegBendWindow, '{3, 1, 'h1FE, 1});
+        burst_write(RegBendWindow, '{3, 1, 'h1FE, 1, 0, 20, 50});
         burst_write(RegRegionOffset0 + 3, '{2, 0, 0, 'h1E});
         burst_write(RegWindowLength, '{300, 0, 40, 1});
         burst_write(RegStubLimit, '{5});
         burst_write(RegOffset0 + 20, '{3});
         burst_write(RegTimewalk0 + 32 + 8, '{2});
-        burst_write(RegRtEdge0 + 2, '{50});
         burst_write(RegWindowLength, '{512, 0, 512, 4});
-        burst_write(RegBendWindow, '{15, 4, 'h1FC, 0});
+        burst_write(RegBendWindow, '{15, 4, 'h1FC, 0, 0, 32, 64});
         burst_write(RegStubLimit, '{600});
         done = 1;
       end
