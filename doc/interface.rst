@@ -304,8 +304,10 @@ table rule below.
 
 A cluster is open from its first hit until the sweep has passed every pixel that could still join it. Let
 ``c`` be the cluster's last column and ``R`` the largest row of its hits in column ``c``. The cluster closes
-when a hit of its bus arrives at a position after ``(c + 1, R + 1)`` in column-then-row order, and if ``c`` is
-the last column of the bus, after ``(c, R + 1)``. Every open cluster closes at the end of the crossing.
+when a hit of its bus arrives at a position after ``(c + 1, R + 1)`` in column-then-row order. If ``c`` is the
+last column of the bus, it closes after ``(c, max(R, R') + 1)`` instead, where ``R'`` is the largest row of its
+hits in column ``c - 1`` (or -1 if it has none there), because a later hit of the last column can still touch
+the column before it. Every open cluster closes at the end of the crossing.
 
 At most 64 clusters of a bus are open at once. A hit that has no open neighbour, while 64 clusters are open
 after the closes due at its position, leaves at once as a one-pixel cluster with the overflow flag set and is
