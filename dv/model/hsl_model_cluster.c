@@ -18,6 +18,7 @@ typedef struct {
   int col_min, col_max, row_min, row_max;
   int time_min, tot_sum;
   int last_col, last_row;  /* close point: last column and its largest row */
+  int penult_row;          /* largest row in the column before the bus's last, or -1 */
   int open;
   int overflow;
 } bus_cluster_t;
@@ -93,8 +94,15 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
     /* Close clusters the sweep has passed */
     for (k = 0; k < open_count;) {
       bus_cluster_t *cluster = &box[open_roots[k]];
-      int close_col = cluster->last_col == bus_last ? cluster->last_col : cluster->last_col + 1;
-      if (position_after(hit->col, hit->row, close_col, cluster->last_row + 1)) {
+      int close_col = cluster->last_col;
+      int close_row = cluster->last_row;
+      if (cluster->last_col == bus_last) {
+        /* A later hit of the last column can still touch the column before it */
+        if (cluster->penult_row > close_row) close_row = cluster->penult_row;
+      } else {
+        close_col++;
+      }
+      if (position_after(hit->col, hit->row, close_col, close_row + 1)) {
         cluster->open = 0;
         open_roots[k] = open_roots[--open_count];
       } else {
@@ -114,8 +122,8 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
         if (other < 0 || hit_overflow[other]) continue;
         if (abs_int(hits[other].time - hit->time) > toa_window) continue;
         root = find_root(parent, other);
-        /* In the last column of a bus the close rule can close a cluster that this hit touches
-           through column c - 1; the hit then starts a new cluster */
+        /* The close rule keeps every cluster this hit touches open, so a link to a closed one is a
+           model fault; it is counted for the testbench to check and the hit starts a new cluster */
         if (!box[root].open) {
           (*closed_neighbours)++;
           continue;
@@ -136,6 +144,7 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
       cluster->tot_sum = saturate_tot(hit->tot);
       cluster->last_col = hit->col;
       cluster->last_row = hit->row;
+      cluster->penult_row = hit->col == bus_last - 1 ? hit->row : -1;
       cluster->overflow = 0;
       if (open_count >= HM_OPEN_LIMIT) {
         /* Table full: leave as a one-pixel overflow cluster */
@@ -160,6 +169,7 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
         if (merged->row_min < cluster->row_min) cluster->row_min = merged->row_min;
         if (merged->row_max > cluster->row_max) cluster->row_max = merged->row_max;
         if (merged->time_min < cluster->time_min) cluster->time_min = merged->time_min;
+        if (merged->penult_row > cluster->penult_row) cluster->penult_row = merged->penult_row;
         cluster->tot_sum = saturate_tot(cluster->tot_sum + merged->tot_sum);
         if (merged->last_col > cluster->last_col ||
             (merged->last_col == cluster->last_col && merged->last_row > cluster->last_row)) {
@@ -181,6 +191,7 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
       if (hit->row < cluster->row_min) cluster->row_min = hit->row;
       if (hit->row > cluster->row_max) cluster->row_max = hit->row;
       if (hit->time < cluster->time_min) cluster->time_min = hit->time;
+      if (hit->col == bus_last - 1 && hit->row > cluster->penult_row) cluster->penult_row = hit->row;
       cluster->tot_sum = saturate_tot(cluster->tot_sum + hit->tot);
       if (position_after(hit->col, hit->row, cluster->last_col, cluster->last_row)) {
         cluster->last_col = hit->col;

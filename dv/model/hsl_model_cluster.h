@@ -27,7 +27,7 @@ typedef struct {
   int clusters, fragments_merged, wide_clusters, table_full_clusters;
   int open_max;              /* largest open-cluster count of any bus */
   int open_max_bus[HM_BUSES];
-  int closed_neighbours;     /* neighbour links refused because the cluster had closed */
+  int closed_neighbours;     /* links to closed clusters, never expected under the close rule */
 } hm_cluster_stats_t;
 
 /* Cluster one layer's crossing; returns the number of clusters written to out

@@ -287,9 +287,9 @@ module tb;
       tbc_dump(current.index % ModelSlots, current.name);
     end
     $display(
-        "tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, %0d last-column splits, done %0d cycles after last",
+        "tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, done %0d cycles after last",
         current.name, current.hits, current.clusters, current.merged, current.wide,
-        current.table_full, tbc_model_closed_neighbours(current.index % ModelSlots), latency);
+        current.table_full, latency);
   endfunction
 
   function automatic cfg_back_t random_cfg(int toa_window);
@@ -319,6 +319,20 @@ module tb;
     total = tbc_generate(model_slot, job.kind, seed + index, job.param);
     void'(tbc_model(model_slot, job.toa_window));
     tbc_model_stats(model_slot, clusters, merged, wide, table_full_count, open_max);
+
+    // Check the model against the close rule before it sets any expectation
+    if (tbc_model_closed_neighbours(model_slot) != 0) begin
+      fail($sformatf(
+           "%s: model linked %0d hits to closed clusters",
+           name,
+           tbc_model_closed_neighbours(
+               model_slot
+           )
+           ));
+    end
+    if (job.kind == KindLastColumnSplit && clusters != 1) begin
+      fail($sformatf("%s: model gives %0d clusters, expected 1", name, clusters));
+    end
     entry = '{name, index, total, 0, cycle, clusters, merged, wide, table_full_count, open_max};
     table_full_expected += table_full_count;
     if (job.kind == KindFullLoad && open_max > open_max_full_load) open_max_full_load = open_max;

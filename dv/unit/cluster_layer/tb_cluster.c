@@ -223,11 +223,17 @@ static void make_boundary(void) {
     /* One left run against two right fragments: only the first merges */
     grid_put(left, 60, t, 2); grid_put(left, 61, t, 2); grid_put(left, 62, t, 2); grid_put(left, 63, t, 2);
     grid_put(right, 60, t, 2); grid_put(right, 63, t, 2);
-    /* Left fragment with two runs joined one column earlier (U), right fragment under the second run */
+    /* Left fragment with two runs joined one column earlier (U), right fragment under the second run.
+       At five rows the U is wide and never merges */
     grid_put(left - 1, 80, t, 1); grid_put(left - 1, 81, t, 1); grid_put(left - 1, 82, t, 1);
     grid_put(left - 1, 83, t, 1); grid_put(left - 1, 84, t, 1);
     grid_put(left, 80, t, 1); grid_put(left, 84, t, 1);
     grid_put(right, 84, t, 1);
+    /* The same U four rows tall, which stays narrow and merges through its second run */
+    grid_put(left - 1, 90, t, 1); grid_put(left - 1, 91, t, 1); grid_put(left - 1, 92, t, 1);
+    grid_put(left - 1, 93, t, 1);
+    grid_put(left, 90, t, 1); grid_put(left, 93, t, 1);
+    grid_put(right, 93, t, 1);
     /* Wide fragment never merges */
     grid_blob(left, 100, 1, 6, t, 0, 100);
     grid_put(right, 102, t, 1);
@@ -344,8 +350,8 @@ int tbc_generate(int slot, int kind, int seed, int param) {
       make_boundary_dense();
       break;
     case KIND_LAST_COLUMN_SPLIT: {
-      /* Column 62 rows 80 to 83 and column 63 rows 80 and 83: the close rule of the last column
-         closes the cluster at (63, 83), which starts a cluster of its own */
+      /* Column 62 rows 80 to 83 and column 63 rows 80 and 83: the hit at (63, 83) touches (62, 82)
+         and (62, 83), so the cluster must still be open there and stay one cluster */
       int r;
       for (r = 80; r <= 83; r++) grid_put(62, r, 40, 1);
       grid_put(63, 80, 40, 1);
