@@ -62,6 +62,12 @@ module tb;
   localparam int unsigned DoneTimeout = 4000;
   localparam int unsigned ProgressTimeout = 50000;
 
+  // Crossing starts are at least CrossingSpacing cycles apart, and a crossing from its start to last_i
+  // spans at most WindowCycles cycles
+  localparam int CrossingSpacing = 640;
+  localparam int WindowCycles = 512;
+  localparam int LeadLate = -1;
+
   // Crossing kinds, as numbered by the C side
   localparam int KindRandom = 0;
   localparam int KindFullLoad = 1;
@@ -79,6 +85,7 @@ module tb;
   localparam int KindEmpty = 13;
   localparam int KindBoundaryDense = 14;
   localparam int KindLastColumnSplit = 15;
+  localparam int KindShortMerge = 16;
 
   typedef struct {
     string name;
@@ -87,7 +94,8 @@ module tb;
     int    toa_window;
     int    gap_percent;
     int    tail;
-    int    spacing;
+    int    lead;
+    int    extra_spacing;
     int    reset_after;
   } job_t;
 
@@ -149,6 +157,13 @@ module tb;
   longint                             progress_cycle = 0;
   longint                             full_load_hits = 0;
   longint                             full_load_cycles = 0;
+  longint                             next_start = 0;
+  longint                             previous_start = -1;
+  longint                             previous_end = -1;
+  longint                             start_gap_min = -1;
+  longint                             end_gap_min = -1;
+  string                              end_gap_min_name = "";
+  int                                 length_max = 0;
 
   always #5 clk = ~clk;
 
@@ -313,8 +328,27 @@ module tb;
     pending_t entry;
     string name;
 
+    int lead;
+    int longest;
+    longint start;
+    longint finish;
+
     name = $sformatf("%0d:%s", index, job.name);
-    while (crossings_started - crossings_done >= MaxInFlight) @(posedge clk);
+    while (cycle < next_start || crossings_started - crossings_done >= MaxInFlight) @(posedge clk);
+
+    // Space the crossing starts
+    start = cycle;
+    if (previous_start >= 0) begin
+      if (start - previous_start < CrossingSpacing) begin
+        fail($sformatf(
+             "%s starts %0d cycles after the previous crossing", name, start - previous_start));
+      end
+      if (start_gap_min < 0 || start - previous_start < start_gap_min) begin
+        start_gap_min = start - previous_start;
+      end
+    end
+    previous_start = start;
+    next_start = start + CrossingSpacing + job.extra_spacing;
 
     total = tbc_generate(model_slot, job.kind, seed + index, job.param);
     void'(tbc_model(model_slot, job.toa_window));
@@ -343,16 +377,32 @@ module tb;
     crossings_started++;
 
     remaining = 0;
+    longest   = 0;
     for (int bus = 0; bus < BusesPerLayer; bus++) begin
       count[bus] = tbc_nhits(model_slot, bus);
       position[bus] = 0;
       remaining += count[bus];
+      if (count[bus] > longest) longest = count[bus];
+    end
+
+    // Idle cycles before the first hit; a late crossing ends in the last cycle of its window
+    lead = job.lead;
+    if (lead == LeadLate) lead = WindowCycles - longest - job.tail;
+    if (lead < 0) lead = 0;
+    for (int idle = 0; idle < lead; idle++) begin
+      drive_valid = '0;
+      drive_hit   = timed_hit_t'($urandom);
+      drive_last  = 1'b0;
+      drive_slot  = SlotWidth'($urandom);
+      @(posedge clk);
     end
 
     // Hits at full rate or with bubbles; last_i may share the final hit's cycle
     entry.first_cycle = cycle;
     for (int driven = 0; 1; driven++) begin
       int tail;
+      int cycles_left;
+      cycles_left = WindowCycles - job.tail - int'(cycle - start);
       if (driven == job.reset_after) begin
         apply_reset(name);
         return;
@@ -361,7 +411,11 @@ module tb;
         int col, row, time_rel, tot;
         drive_valid[bus] = 1'b0;
         drive_hit[bus]   = timed_hit_t'($urandom);
-        if (position[bus] < count[bus] && int'($urandom_range(99)) >= job.gap_percent) begin
+        // Drop the bubble when the bus needs every cycle left in the window
+        if (position[bus] < count[bus] && (count[bus] - position[bus] >= cycles_left ||
+                                           int'($urandom_range(
+                99
+            )) >= job.gap_percent)) begin
           tbc_hit(model_slot, bus, position[bus], col, row, time_rel, tot);
           drive_valid[bus] = 1'b1;
           drive_hit[bus] = '{
@@ -396,11 +450,22 @@ module tb;
     drive_valid = '0;
     drive_last  = 1'b0;
     foreach (pending[k]) if (pending[k].index == index) pending[k].last_cycle = cycle;
+
+    // Measure the window and the distance between crossing ends
+    finish = cycle;
+    if (finish - start > WindowCycles) begin
+      fail($sformatf("%s spans %0d cycles, longer than a window", name, finish - start));
+    end
+    if (int'(finish - start) > length_max) length_max = int'(finish - start);
+    if (previous_end >= 0 && (end_gap_min < 0 || finish - previous_end < end_gap_min)) begin
+      end_gap_min = finish - previous_end;
+      end_gap_min_name = name;
+    end
+    previous_end = finish;
     if (job.kind == KindFullLoad) begin
       full_load_hits += total;
       full_load_cycles += cycle - entry.first_cycle;
     end
-    for (int gap = 0; gap < job.spacing; gap++) @(posedge clk);
   endtask
 
   // Reset in mid-traffic: every crossing in flight is lost, and the next one starts in the first cycle
@@ -429,11 +494,15 @@ module tb;
     table_full_seen = 0;
     table_full_expected = 0;
     resets++;
+    next_start = cycle;
+    previous_start = -1;
+    previous_end = -1;
     drive_rst_n = 1'b1;
   endtask
 
   function automatic job_t make_job(string name, int kind, int param, int toa_window,
-                                    int gap_percent, int tail, int spacing, int reset_after = -1);
+                                    int gap_percent, int tail, int lead = 0, int extra_spacing = 0,
+                                    int reset_after = -1);
     job_t job;
     job.reset_after = reset_after;
     job.name = name;
@@ -442,7 +511,8 @@ module tb;
     job.toa_window = toa_window;
     job.gap_percent = gap_percent;
     job.tail = tail;
-    job.spacing = spacing;
+    job.lead = lead;
+    job.extra_spacing = extra_spacing;
     return job;
   endfunction
 
@@ -473,35 +543,43 @@ module tb;
     @(posedge clk);
 
     // Directed crossings
-    jobs.push_back(make_job("empty", KindEmpty, 0, 4, 0, 0, 0));
-    jobs.push_back(make_job("isolated", KindIsolated, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("column_128_isolated", KindColumnIsolated, 130, 4, 0, 0, 20));
-    jobs.push_back(make_job("column_128_isolated_last_col", KindColumnIsolated, 190, 4, 0, 0, 20));
-    jobs.push_back(make_job("hot_column_same_time", KindHotSame, 200, 4, 0, 0, 20));
-    jobs.push_back(make_job("hot_column_alternate", KindHotAlternate, 300, 4, 0, 0, 20));
-    jobs.push_back(make_job("hot_column_alternate_gated_off", KindHotAlternate, 300, 255, 0, 0, 20
-                   ));
-    jobs.push_back(make_job("merge_shapes", KindShapes, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("merge_shapes_bubbles", KindShapes, 0, 4, 50, 3, 20));
-    jobs.push_back(make_job("toa_window_4", KindToaPairs, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("toa_window_0", KindToaPairs, 0, 0, 0, 0, 20));
-    jobs.push_back(make_job("toa_gating_off", KindToaPairs, 0, 255, 0, 0, 20));
-    jobs.push_back(make_job("first_last_columns", KindFirstLast, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("bus_boundary", KindBoundary, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("bus_boundary_bubbles", KindBoundary, 0, 4, 70, 5, 20));
-    jobs.push_back(make_job("review_case3", KindReviewCase3, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("review_case3_51_rows", KindReviewCase3Short, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("boundary_dense", KindBoundaryDense, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("last_column_split", KindLastColumnSplit, 0, 4, 0, 0, 20));
-    jobs.push_back(make_job("mid_column_end", KindMidColumn, 0, 4, 0, 0, 0));
-    jobs.push_back(make_job("back_to_back_after_mid_column", KindMidColumn, 0, 4, 0, 0, 0));
-    jobs.push_back(make_job("back_to_back_random", KindRandom, 400, 4, 10, 0, 0));
-    jobs.push_back(make_job("back_to_back_random_2", KindRandom, 400, 4, 0, 0, 0));
+    jobs.push_back(make_job("empty", KindEmpty, 0, 4, 0, 0));
+    jobs.push_back(make_job("isolated", KindIsolated, 0, 4, 0, 0));
+    jobs.push_back(make_job("column_128_isolated", KindColumnIsolated, 130, 4, 0, 0));
+    jobs.push_back(make_job("column_128_isolated_last_col", KindColumnIsolated, 190, 4, 0, 0));
+    jobs.push_back(make_job("hot_column_same_time", KindHotSame, 200, 4, 0, 0));
+    jobs.push_back(make_job("hot_column_alternate", KindHotAlternate, 300, 4, 0, 0));
+    jobs.push_back(make_job("hot_column_alternate_gated_off", KindHotAlternate, 300, 255, 0, 0));
+    jobs.push_back(make_job("merge_shapes", KindShapes, 0, 4, 0, 0));
+    jobs.push_back(make_job("merge_shapes_bubbles", KindShapes, 0, 4, 50, 3));
+    jobs.push_back(make_job("toa_window_4", KindToaPairs, 0, 4, 0, 0));
+    jobs.push_back(make_job("toa_window_0", KindToaPairs, 0, 0, 0, 0));
+    jobs.push_back(make_job("toa_gating_off", KindToaPairs, 0, 255, 0, 0));
+    jobs.push_back(make_job("first_last_columns", KindFirstLast, 0, 4, 0, 0));
+    jobs.push_back(make_job("bus_boundary", KindBoundary, 0, 4, 0, 0));
+    jobs.push_back(make_job("bus_boundary_bubbles", KindBoundary, 0, 4, 70, 5));
+    jobs.push_back(make_job("review_case3", KindReviewCase3, 0, 4, 0, 0));
+    jobs.push_back(make_job("review_case3_51_rows", KindReviewCase3Short, 0, 4, 0, 0));
+
+    // A long crossing ending late in its window, then a short one at the next allowed start, so the
+    // second ends while the first is still being clustered
+    jobs.push_back(make_job("boundary_dense_late", KindBoundaryDense, 0, 4, 0, 0, LeadLate));
+    jobs.push_back(make_job("last_column_split", KindLastColumnSplit, 0, 4, 0, 0));
+    jobs.push_back(make_job("mid_column_end_late", KindMidColumn, 0, 4, 0, 0, LeadLate));
+    jobs.push_back(make_job("short_after_mid_column", KindMidColumn, 0, 4, 0, 0));
+    jobs.push_back(make_job("random_late", KindRandom, 400, 4, 10, 0, LeadLate));
+    jobs.push_back(make_job("short_random_after_late", KindRandom, 400, 4, 0, 0));
+    jobs.push_back(make_job("full_window", KindFullLoad, 0, 4, 0, 0));
+    jobs.push_back(make_job("short_merge_after_full_window", KindShortMerge, 0, 4, 0, 0));
+    jobs.push_back(make_job("boundary_dense_late_2", KindBoundaryDense, 0, 4, 0, 0, LeadLate));
+    jobs.push_back(make_job("short_merge_after_dense", KindShortMerge, 0, 4, 0, 0));
 
     // Random crossings on this seed
     for (int index = 0; index < random_crossings; index++) begin
       automatic int toa_choice = int'($urandom_range(9));
       automatic int toa = (toa_choice == 9) ? 255 : toa_choice;
+      automatic int lead_choice = int'($urandom_range(2));
+      automatic int lead = (lead_choice == 2) ? LeadLate : lead_choice * int'($urandom_range(200));
       jobs.push_back(make_job(
                      $sformatf(
                          "random_%0d", index
@@ -517,6 +595,7 @@ module tb;
                      int'($urandom_range(
                          3
                      )),
+                     lead,
                      int'($urandom_range(
                          1
                      )) * int'($urandom_range(
@@ -525,17 +604,17 @@ module tb;
     end
 
     // Reset while crossings are in flight, then traffic from the first cycle after the release
-    jobs.push_back(make_job("before_reset", KindRandom, 600, 4, 0, 0, 0));
-    jobs.push_back(make_job("reset_mid_crossing", KindFullLoad, 0, 4, 0, 0, 0, 10));
-    jobs.push_back(make_job("first_cycle_after_reset", KindBoundary, 0, 4, 0, 0, 0));
-    jobs.push_back(make_job("after_reset_random", KindRandom, 800, 4, 20, 1, 0));
-    jobs.push_back(make_job("reset_in_merge", KindBoundaryDense, 0, 4, 0, 0, 0));
-    jobs.push_back(make_job("reset_hits", KindRandom, 800, 4, 0, 0, 0, 3));
-    jobs.push_back(make_job("after_second_reset", KindShapes, 0, 4, 0, 0, 0));
+    jobs.push_back(make_job("before_reset", KindRandom, 600, 4, 0, 0, LeadLate));
+    jobs.push_back(make_job("reset_mid_crossing", KindFullLoad, 0, 4, 0, 0, 0, 0, 10));
+    jobs.push_back(make_job("first_cycle_after_reset", KindBoundary, 0, 4, 0, 0));
+    jobs.push_back(make_job("after_reset_random", KindRandom, 800, 4, 20, 1));
+    jobs.push_back(make_job("reset_in_merge", KindBoundaryDense, 0, 4, 0, 0, LeadLate));
+    jobs.push_back(make_job("reset_hits", KindRandom, 800, 4, 0, 0, 0, 0, 3));
+    jobs.push_back(make_job("after_second_reset", KindShapes, 0, 4, 0, 0));
 
     // Full load: 512 hits on every bus at full rate
     for (int index = 0; index < full_load_crossings; index++) begin
-      jobs.push_back(make_job($sformatf("full_load_%0d", index), KindFullLoad, 0, 4, 0, 0, 0));
+      jobs.push_back(make_job($sformatf("full_load_%0d", index), KindFullLoad, 0, 4, 0, 0));
     end
 
     foreach (jobs[index]) drive(jobs[index]);
@@ -564,6 +643,10 @@ module tb;
     end
     $display("tb: figure: largest open-cluster count in the model under full load %0d",
              open_max_full_load);
+    $display("tb: figure: closest crossing starts %0d cycles apart, longest crossing %0d cycles",
+             start_gap_min, length_max);
+    $display("tb: figure: closest crossing ends %0d cycles apart (%s)", end_gap_min,
+             end_gap_min_name);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

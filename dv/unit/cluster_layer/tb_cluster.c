@@ -30,7 +30,8 @@ enum {
   KIND_MID_COLUMN,
   KIND_EMPTY,
   KIND_BOUNDARY_DENSE,
-  KIND_LAST_COLUMN_SPLIT
+  KIND_LAST_COLUMN_SPLIT,
+  KIND_SHORT_MERGE
 };
 
 typedef struct {
@@ -356,6 +357,15 @@ int tbc_generate(int slot, int kind, int seed, int param) {
       for (r = 80; r <= 83; r++) grid_put(62, r, 40, 1);
       grid_put(63, 80, 40, 1);
       grid_put(63, 83, 40, 1);
+      break;
+    }
+    case KIND_SHORT_MERGE: {
+      /* One hit a bus, so the crossing lasts one cycle; each pair across boundaries 1, 3, 5 and 7 merges */
+      static const int rows[HM_BUSES] = {100, 101, 50, 50, 7, 8, 255, 255};
+      for (bus = 0; bus < HM_BUSES; bus++) {
+        int col = (bus & 1) ? bus * HM_COLS_PER_BUS : bus * HM_COLS_PER_BUS + HM_COLS_PER_BUS - 1;
+        grid_put(col, rows[bus], 40, 2);
+      }
       break;
     }
     default:
