@@ -142,9 +142,10 @@ review.
      - 512 hits on every bus at full rate at 640-cycle spacing. The accounting must equal what was sent.
      - Throughput target
    * - ``latency``
-     - Crossings with up to 480 passing stubs all in regions 0 to 3, each bottom with a second, rejected
-       candidate, then signal-rich random crossings, with ``IDLE_CLOSE`` set to 8. The latency from the last
-       hit to the last trailer word must not exceed 700 cycles.
+     - Two crossings with 504 passing stubs, all in regions 0 to 3, each bottom with a second candidate that
+       the table rejects and regions 1 and 2 holding exactly 256 top clusters, then signal-rich random
+       crossings, with ``IDLE_CLOSE`` set to 8. The latency from the last hit to the last trailer word must not
+       exceed 700 cycles.
      - Latency target, R3, R7
    * - ``swap_mid``
      - A swap requested mid-crossing applies from the next start, a second request is ignored and counted, a

@@ -576,14 +576,28 @@
   task automatic test_latency();
     bring_up();
     reg_write(RegIdleClose, 8);
-    for (int index = 0; index < 3; index++) begin
+
+    // Two pairs per column in regions 0 to 3, each bottom with a second top that the table rejects
+    $display("tb: 504 passing stubs in one region half, each with a rejected second candidate");
+    reg_write(RegBendWindow, 1);
+    for (int index = 0; index < 2; index++) begin
       int handle;
       handle = hm_xing_new();
       hm_gen_clear();
-      hm_gen_pairs(480, 0, 255, 1);
-      void'(gen_keep(handle, 0, 0, 0, 0, 100, 0, 300));
+      for (int col = 2; col < 254; col++) begin
+        for (int pair = 0; pair < 2; pair++) begin
+          int row;
+          row = (col * 7 + index * 3) % 120 + 128 * pair;
+          hm_gen_pixel(0, col, row, 20, 6);
+          hm_gen_pixel(1, col, row, 20, 6);
+          hm_gen_pixel(1, col, row + 2, 23, 6);
+        end
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
       run_crossing(handle, xing_defaults(640));
     end
+    reg_write(RegBendWindow, 8);
+
     for (int index = 0; index < 3; index++) begin
       int handle;
       handle = gen_crossing(400, 30, 30, 5, 200, 0, 400);
