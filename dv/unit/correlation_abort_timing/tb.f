@@ -1,0 +1,8 @@
++incdir+rtl/common
++incdir+dv/unit/correlation_abort
+rtl/pkg/hsl_pkg.sv
+rtl/back/hsl_correlator_pkg.sv
+-y rtl/back
+-y rtl/common
++libext+.sv
+dv/unit/correlation_abort_timing/tb.sv
