@@ -364,7 +364,11 @@ applies even while other regions have room.
 The store is double-buffered by crossing. If a crossing's first cluster needs the buffer of a crossing that is
 still being correlated, the correlation of the older crossing stops at once. Its bottom clusters not yet
 processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set exactly when
-that count is not zero. Bottom clusters already compared still give their stubs.
+that count is not zero. A bottom cluster counts as processed once it has been compared, so the stored bottom
+clusters of an aborted crossing equal the processed ones plus ``bottoms_unprocessed``. Bottom clusters already
+compared still give their stubs. An abort that comes after every bottom cluster has been compared counts zero
+and never affects the next crossing. Both layers end a crossing within a few hundred cycles of each other, so
+one layer never runs two crossings ahead of the other.
 
 A double error is counted once per stored word that is read: every bottom cluster is read once, and a top
 cluster is counted by the lane of its own region. A top cluster whose own lane has no bottom cluster to process
