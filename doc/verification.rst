@@ -169,6 +169,33 @@ review.
 The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
 ``dv/tests/README.rst``).
 
+Results
+-------
+
+The top-level suite was run in the simulator on the default and reduced builds with the seeds of the case files.
+Every test except those below passed, with every frame equal to the model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Measurement
+     - Result
+   * - Latency, 504 passing stubs in regions 0 to 3 (``latency``)
+     - 676 cycles from the last hit to the last trailer word, both crossings
+   * - Latency, signal-rich random crossings (``latency``)
+     - 259 to 276 cycles with 151 to 165 stubs
+   * - Full load, 4,096 hits per layer at 640-cycle spacing (``full_load``)
+     - every hit accounted for, no correlation aborted, 694 to 733 cycles with 23 to 31 stubs, so the
+       latency target is missed
+   * - Upsets, 1,000 under traffic (``seu``)
+     - no frame difference, 337 triplicated registers reached
+   * - Upsets, 20,000 under traffic (``seu`` with ``+seu_count=20000``)
+     - 276 frames, no frame difference, ``CNT_SEU`` 39,992
+
+``full_load`` is listed in ``dv/tests/known_failures.txt`` for the latency miss. Under a heavily loaded machine
+``config_change`` and ``reset_mid`` can exceed the runner's default time-out of 600 seconds.
+
 Not covered
 -----------
 
