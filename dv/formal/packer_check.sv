@@ -11,6 +11,7 @@ module packer_check
     input logic                              end_ready_o,
     input logic                              keep_first,
     input logic                              keep_second,
+    input logic        [CountWidth-1:0]      end_truncated,
     input stub_t       [           1:0]      merge_stub_q,
     input logic                              emit,
     input logic                              emit_double,
@@ -48,8 +49,12 @@ module packer_check
   end
 
   // Keep the admitted stubs in order, with the crossing they were taken in
-  admitted_t   admitted      [$];
-  int unsigned passed        [$];
+  admitted_t   admitted       [$];
+  int unsigned passed         [$];
+  int unsigned truncated      [$];
+  int unsigned admitted_open;
+  int unsigned dropped;
+  int unsigned head_truncated;
   int unsigned in_crossing;
   int unsigned out_crossing;
   int unsigned taken;
@@ -64,10 +69,13 @@ module packer_check
     if (!rst_ni) begin
       admitted.delete();
       passed.delete();
-      in_crossing  <= 0;
-      out_crossing <= 0;
-      taken        <= 0;
-      emitted      <= 0;
+      truncated.delete();
+      admitted_open <= 0;
+      dropped       <= 0;
+      in_crossing   <= 0;
+      out_crossing  <= 0;
+      taken         <= 0;
+      emitted       <= 0;
     end else begin
       if (out_fire) begin
         void'(admitted.pop_front());
@@ -84,29 +92,36 @@ module packer_check
 
       if (end_fire) begin
         passed.push_back(taken + taken_now);
-        taken       <= 0;
-        in_crossing <= in_crossing + 1;
+        truncated.push_back(end_truncated);
+        admitted_open <= 0;
+        taken         <= 0;
+        in_crossing   <= in_crossing + 1;
       end else begin
         taken <= taken + taken_now;
+        admitted_open <= admitted_open + int'(keep_first) + int'(keep_second);
       end
 
       if (out_end_fire) begin
         void'(passed.pop_front());
+        void'(truncated.pop_front());
         emitted      <= 0;
+        dropped      <= 0;
         out_crossing <= out_crossing + 1;
-      end else if (out_fire) begin
-        emitted <= emitted + 1;
+      end else begin
+        emitted <= emitted + int'(out_fire);
+        dropped <= dropped + int'(emit && emit_double);
       end
     end
   end
 
   // Show the oldest admitted stub and the oldest queued crossing to the assertions
   always_comb begin
-    head_valid    = admitted.size() != 0;
-    head_stub     = head_valid ? admitted[0].stub : '0;
-    head_crossing = head_valid ? admitted[0].crossing : 0;
-    passed_valid  = passed.size() != 0;
-    head_passed   = passed_valid ? passed[0] : 0;
+    head_valid     = admitted.size() != 0;
+    head_stub      = head_valid ? admitted[0].stub : '0;
+    head_crossing  = head_valid ? admitted[0].crossing : 0;
+    passed_valid   = passed.size() != 0;
+    head_passed    = passed_valid ? passed[0] : 0;
+    head_truncated = passed_valid ? truncated[0] : 0;
   end
 
   `HSL_ASSERT_NEVER(TakeOrEnd, end_fire && taken_now != 0, clk_i, rst_ni)
@@ -119,6 +134,12 @@ module packer_check
               clk_i, rst_ni)
   `HSL_ASSERT(PassedCounted, out_end_valid_o |-> out_end_o.stubs_passed == CountWidth'(head_passed),
               clk_i, rst_ni)
+  `HSL_ASSERT(AdmittedCounted, end_fire |-> taken == admitted_open + int'(end_truncated), clk_i,
+              rst_ni)
+  `HSL_ASSERT(
+      TruncatedCarried,
+      out_end_valid_o |-> out_end_o.stubs_truncated == CountWidth'(head_truncated + dropped),
+      clk_i, rst_ni)
   `HSL_ASSERT(
       Conserved,
       out_end_valid_o |-> CountWidth'(emitted) + out_end_o.stubs_truncated == out_end_o.stubs_passed,
@@ -135,6 +156,7 @@ bind hsl_packer packer_check u_packer_check (
     .end_ready_o    (end_ready_o),
     .keep_first     (keep_first),
     .keep_second    (keep_second),
+    .end_truncated  (end_entry.stats.stubs_truncated),
     .merge_stub_q   (merge_stub_q),
     .emit           (emit),
     .emit_double    (emit_double),
