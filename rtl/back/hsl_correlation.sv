@@ -272,32 +272,29 @@ module hsl_correlation
     assign lane_abort[region] = abort_lanes;
   end
 
-  // Conflicts between store writes and held buffers
+  // Conflicts between store writes and held buffers. A claim names the crossing that last held
+  // the buffer, and it is matched against the sequencer one cycle later, so that a claim in the
+  // cycle of an end record handshake applies to the crossing it hit.
   typedef struct packed {
-    logic current;
-    logic next;
+    logic                          valid;
+    logic [CrossingCountWidth-1:0] victim;
   } conflict_t;
 
-  conflict_t conflict_d;
-  conflict_t conflict_q;
-  logic      conflict_mismatch;
+  conflict_t [NumLayers-1:0] conflict_d;
+  conflict_t [NumLayers-1:0] conflict_q;
+  logic                      conflict_mismatch;
+  logic                      conflict_current;
+  logic                      conflict_next;
 
   always_comb begin
-    conflict_d = '0;
     for (int layer = 0; layer < NumLayers; layer++) begin
-      logic [CrossingCountWidth-1:0] ahead;
-      ahead = done_count[layer] - seq_q.crossing;
-      if (claim[layer] && (ahead == CrossingCountWidth'(2))) begin
-        conflict_d.current = 1'b1;
-      end
-      if (claim[layer] && (ahead == CrossingCountWidth'(3))) begin
-        conflict_d.next = 1'b1;
-      end
+      conflict_d[layer].valid  = claim[layer];
+      conflict_d[layer].victim = done_count[layer] - CrossingCountWidth'(2);
     end
   end
 
   hsl_tmr_reg #(
-      .Width($bits(conflict_t))
+      .Width($bits(conflict_d))
   ) u_conflict (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
@@ -306,6 +303,20 @@ module hsl_correlation
       .q_o       (conflict_q),
       .mismatch_o(conflict_mismatch)
   );
+
+  always_comb begin
+    conflict_current = 1'b0;
+    conflict_next = 1'b0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (conflict_q[layer].valid && (conflict_q[layer].victim == seq_q.crossing)) begin
+        conflict_current = 1'b1;
+      end
+      if (conflict_q[layer].valid &&
+          (conflict_q[layer].victim == seq_q.crossing + CrossingCountWidth'(1))) begin
+        conflict_next = 1'b1;
+      end
+    end
+  end
 
   // Sequence the crossings
   logic both_done;
@@ -322,13 +333,13 @@ module hsl_correlation
     start_lanes = 1'b0;
     abort_lanes = 1'b0;
 
-    if (conflict_q.next) begin
+    if (conflict_next) begin
       seq_d.aborted[!buffer] = 1'b1;
     end
 
     case (seq_q.state)
       SeqSetup: begin
-        if (conflict_q.current) begin
+        if (conflict_current) begin
           seq_d.aborted[buffer] = 1'b1;
         end
         if (seq_q.timer == '0) begin
@@ -338,11 +349,13 @@ module hsl_correlation
         end
       end
       SeqIdle: begin
-        if (conflict_q.current) begin
+        if (conflict_current) begin
           seq_d.aborted[buffer] = 1'b1;
         end else if (both_done) begin
           if (seq_q.aborted[buffer]) begin
-            seq_d.state = SeqEnd;
+            seq_d.state   = SeqDrain;
+            seq_d.timer   = 4'(DrainCycles - 1);
+            seq_d.skipped = 1'b1;
           end else begin
             seq_d.state = SeqRun;
             start_lanes = 1'b1;
@@ -350,7 +363,7 @@ module hsl_correlation
         end
       end
       SeqRun: begin
-        if (conflict_q.current) begin
+        if (conflict_current) begin
           seq_d.aborted[buffer] = 1'b1;
           abort_lanes = 1'b1;
         end
@@ -373,6 +386,7 @@ module hsl_correlation
           seq_d.crossing = seq_q.crossing + 1'b1;
           seq_d.slot = seq_q.slot + 1'b1;
           seq_d.aborted[buffer] = 1'b0;
+          seq_d.skipped = 1'b0;
         end
       end
       default: begin
@@ -392,20 +406,51 @@ module hsl_correlation
       .mismatch_o(seq_mismatch)
   );
 
-  // Bottoms of a crossing stopped before it started
-  logic [1:0][StoreTotalWidth-1:0] stopped_total_q;
+  // Bottom clusters of each crossing, taken once the bottom layer has finished it. The store's
+  // total trails its marks by three cycles, and the layer cannot claim the buffer again before
+  // it has finished the crossing in between. Four entries keep a crossing's count even when the
+  // bottom layer runs two crossings ahead of the sequencer.
+  typedef struct packed {
+    logic [CrossingCountWidth-1:0]   seen;
+    logic [StoreSumLatency-1:0]      pending;
+    logic [StoreSumLatency-1:0][1:0] pending_index;
+  } final_ctrl_t;
+
+  final_ctrl_t                            final_ctrl_q;
+  final_ctrl_t                            final_ctrl_d;
+  logic                                   final_mismatch;
+  logic        [3:0][StoreTotalWidth-1:0] final_total_q;
+  logic        [1:0]                      final_index;
+
+  always_comb begin
+    final_ctrl_d = final_ctrl_q;
+    final_ctrl_d.seen = done_count[LayerBottom];
+    final_ctrl_d.pending = {
+      final_ctrl_q.pending[StoreSumLatency-2:0], done_count[LayerBottom] != final_ctrl_q.seen
+    };
+    final_ctrl_d.pending_index = {
+      final_ctrl_q.pending_index[StoreSumLatency-2:0], final_ctrl_q.seen[1:0]
+    };
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(final_ctrl_t))
+  ) u_final_ctrl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (final_ctrl_d),
+      .q_o       (final_ctrl_q),
+      .mismatch_o(final_mismatch)
+  );
+
+  assign final_index = final_ctrl_q.pending_index[StoreSumLatency-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stopped_total_q <= '0;
-    end else begin
-      if (conflict_q.next && !seq_q.aborted[!buffer]) begin
-        stopped_total_q[!buffer] <= stored_total[LayerBottom][!buffer];
-      end
-      if (conflict_q.current && !seq_q.aborted[buffer] &&
-          ((seq_q.state == SeqIdle) || (seq_q.state == SeqSetup))) begin
-        stopped_total_q[buffer] <= stored_total[LayerBottom][buffer];
-      end
+      final_total_q <= '0;
+    end else if (final_ctrl_q.pending[StoreSumLatency-1]) begin
+      final_total_q[final_index] <= stored_total[LayerBottom][final_index[0]];
     end
   end
 
@@ -475,14 +520,12 @@ module hsl_correlation
       if ((seq_q.state == SeqIdle) && (seq_d.state != SeqIdle)) begin
         end_q <= '0;
         end_q.slot <= seq_q.slot;
-        if (seq_d.state == SeqEnd) begin
-          end_q.bottoms_unprocessed <= CountWidth'(stopped_total_q[buffer]);
-        end
       end else begin
         end_q.store_double   <= add_saturate(end_q.store_double, double_step_q);
         end_q.window_dropped <= add_saturate(end_q.window_dropped, drop_step_q);
         if ((seq_q.state == SeqDrain) && (seq_d.state == SeqEnd)) begin
-          end_q.bottoms_unprocessed <= CountWidth'(remaining_total_q);
+          end_q.bottoms_unprocessed <= seq_q.skipped ? CountWidth'(final_total_q[seq_q.crossing[1:0]]) :
+                                                       CountWidth'(remaining_total_q);
         end
       end
     end
@@ -492,7 +535,7 @@ module hsl_correlation
   assign end_o = end_q;
   assign cand_slot_o = seq_q.slot;
 
-  assign seu_o = seq_mismatch || conflict_mismatch || (|store_mismatch) || (|lane_mismatch);
+  assign seu_o = seq_mismatch || conflict_mismatch || final_mismatch || (|store_mismatch) || (|lane_mismatch);
 
   // Sink unused store outputs
   logic unused_outputs;
@@ -502,10 +545,10 @@ module hsl_correlation
   // Assertions
   `HSL_ASSERT(EndHeld, (end_valid_o && !end_ready_i) |=> (end_valid_o && $stable(end_o)), clk_i,
               rst_ni)
-  `HSL_ASSERT(SlotInTurn,
-              ((seq_q.state == SeqIdle) && both_done) |->
-              (done_slot[LayerBottom][seq_q.crossing[SlotWidth-1:0]] == seq_q.slot),
-              clk_i, rst_ni)
+  `HSL_ASSERT(
+      SlotInTurn,
+      ((seq_q.state == SeqIdle) && both_done) |-> (done_slot[LayerBottom][seq_q.crossing[SlotWidth-1:0]] == seq_q.slot),
+      clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LateEndCount,
                     (seq_q.state == SeqEnd) && ((double_step_q != '0) || (drop_step_q != '0)),
                     clk_i, rst_ni)
@@ -525,6 +568,6 @@ module hsl_correlation
                 clk_i, rst_ni)
   end
   `HSL_COVER(AbortRunning, abort_lanes, clk_i, rst_ni)
-  `HSL_COVER(AbortWaiting, conflict_q.next, clk_i, rst_ni)
+  `HSL_COVER(AbortWaiting, conflict_next, clk_i, rst_ni)
 
 endmodule

@@ -23,6 +23,7 @@ package hsl_correlator_pkg;
 
   // Pipeline depths
   localparam int unsigned StoreReadLatency = 3;
+  localparam int unsigned StoreSumLatency = 3;
   localparam int unsigned RankLevels = 5;
   localparam int unsigned RankPairs = CorrelatorWindow - 1;
 
@@ -149,6 +150,7 @@ package hsl_correlator_pkg;
     logic [CrossingCountWidth-1:0] crossing;
     logic [SlotWidth-1:0]          slot;
     logic [1:0]                    aborted;
+    logic                          skipped;
   } seq_ctrl_t;
 
   // Store write sequencing of one layer
