@@ -32,8 +32,9 @@ compares are made side by side and the rest is selection. The stages are listed 
        surviving label, the merges, the closes due at this position, the overflow decision and the
        allocation. It writes the line buffer and the first-column rows.
    * - record
-     - Reads the records of the merged clusters and writes the surviving entry. The minimum and maximum
-       fields over the hit and its four neighbours come from one level of pairwise compares.
+     - Reads the records and close keys of the merged clusters and writes the surviving entry. The
+       minimum and maximum fields over the hit and its four neighbours come from one level of pairwise
+       compares.
 
 The line buffer holds 256 rows of ``{valid, column, time, label}``. A merge relabels every row that carries an
 absorbed label in the same cycle, so a label read from the buffer is at most one hit old. The label stage
@@ -62,13 +63,21 @@ Emission reads the record, then the ToT accumulator, and registers the cluster i
 Open table and close queue
 --------------------------
 
-The table has 66 entries. Each entry is free, open or closed and waiting. An open entry keeps the position of its
-last hit, which is also the position that decides its close, because a joining hit is always the newest hit of
-the cluster. The close key is ``(c + 1, R + 1)``, or ``(c, R + 1)`` in the last column of the bus, and every
-open entry is compared with the hit position in parallel. Open plus waiting entries never exceed 65 while the
-emission runs every cycle, so two spare entries are enough beside the 64 open ones. The overflow test needs only
-to know whether at most two entries are not open after the closes, which a small saturating tree answers
-without a counter. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the same
+The table has 66 entries. Each entry is free, open or closed and waiting. An open entry keeps its close key,
+``(c + 1, R + 1)`` or ``(c, max(R, R') + 1)`` in the last column of the bus. Outside the last column the key
+follows from the newest hit alone, because a joining hit is always the newest hit of the cluster. In the last
+column a member can reach further down through column ``c - 1``. A hit in that column has the key
+``(c, R' + 1)`` already, so the record stage folds the key row as the largest over the hit and its members,
+with the same pairwise compares as the record fields.
+
+Every open key is compared with the hit position in the neighbour stage. The keys that the label and record
+stages are still folding for the two hits ahead are forwarded as compare results. A folded key has passed a
+position exactly when the hit's own key and every member key have passed it, so the forward is an AND over
+compares made in parallel, and the label stage supplies only selections.
+
+Open plus waiting entries never exceed 65 while the emission runs every cycle, so two spare entries are
+enough beside the 64 open ones. The overflow test needs only to know whether at most two entries are not open
+after the closes, which a small saturating tree answers without a counter. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the same
 queue.
 
 Closed entries leave one per cycle in closing order. The entries closed at one hit position, with an overflow
@@ -81,11 +90,12 @@ one and loses no cycle. Group numbers are seven bits wide, which covers the 66 e
 Boundary merge
 --------------
 
-A fragment of the last column of a bus has exactly one run in that column under the close rule, so the run is
-known when its hits arrive and is numbered in row order. The record, the run and a wide flag go to the left
-store of the merger at that number. Fragments of the first column can gain runs until they close, so their rows
-are kept per crossing in a 256-row array with the same relabelling as the line buffer. When a fragment leaves,
-its rows are relabelled with its fragment number and marked final.
+Fragments can gain runs until they close, in the first column and, under the close rule, in the last column
+too. A last-column fragment can hold rows 90 and 93 of column 63 through its hits in column 62, or two runs
+with another fragment's run between them. The rows of both boundary columns are therefore kept per crossing in
+two 256-row arrays with the same relabelling as the line buffer. When a fragment leaves, its rows are
+relabelled with its fragment number and marked final. First-column and last-column fragments are numbered
+apart, and the record and a wide flag go to the right or left store of the merger at that number.
 
 The runs are walked while the crossing streams, in the order the specification gives:
 
@@ -93,19 +103,23 @@ The runs are walked while the crossing streams, in the order the specification g
   end. It moves down the rows one per cycle and waits at a row until its fragment has left. A run ends at the
   first row below that is empty, belongs to another fragment or is not yet final. A row that is not final
   can never join a fragment that has already closed, so the last case is a real run end.
-* Left runs are taken in run order. A left run that arrives while the walk needs exactly that run goes
-  straight into the walk queue. Otherwise it is read back from the left store once it is written.
-* Right runs take the record of their fragment from the right store, or from a four-entry buffer of the
-  fragments written last, so that runs keep flowing while fragments are still being written.
+* The last-column scan works the same way but runs while the bus still streams its last column. A row is
+  written when its hit is labelled, so every row above a present row has been swept, and the scan may move to
+  the next present row at once. It closes the column only after the crossing has left the input.
+* Runs of either side take the record of their fragment from the store of that side, or from a four-entry
+  buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
 
 Each walk step compares the left run at the head with the first two right runs in parallel. When the first
 right run ends before the left run and can neither pair nor leave as a lone fragment, its step would only move
 the right pointer. The walk then steps over it and makes the step with the second right run in the same cycle.
 This keeps one left run per cycle for the dense patterns in which every second right run has already merged.
 
-The result therefore depends only on the hit lists, whichever bus reaches the boundary first. A merged pair
-leaves at once. An unmerged left fragment leaves when its run is passed, and an unmerged right fragment when its
-last run is passed. The output of boundary ``b`` goes to region ``b`` as an edge cluster when its center lies
+The merged state of each fragment is kept in one flag per fragment number and side, cleared when the walk of
+the crossing ends. The result therefore depends only on the hit lists, whichever bus reaches the boundary first.
+A merged pair leaves at once, and an unmerged fragment of either side leaves when its last run is passed. The
+last run is the one that ends at the largest row of the fragment in the boundary column.
+
+The output of boundary ``b`` goes to region ``b`` as an edge cluster when its center lies
 in region ``b``, and to region ``b - 1`` as a body cluster otherwise.
 
 A lower output of boundary ``b`` can only leave after its left fragment closed. By then the left bus sweeps its
@@ -116,9 +130,8 @@ half-pixels below the merged output, which the store's order rule allows.
 Rules settled in the design
 ---------------------------
 
-* A cluster that closes in the last column of its bus under the rule ``(c, R + 1)`` can still have a hit in
-  the column before that touches a later hit. That later hit does not join the closed cluster, as the close
-  rule requires.
+* No later hit can touch a cluster that has closed, so closed clusters stay in the line buffer and are never
+  found as neighbours. The assertion ``NeighbourClosing`` checks it on every hit.
 * A fragment with hits in both the first and the last column of its bus (always wide) leaves as an output of
   its left boundary. At its right boundary its run takes part in the walk but produces no output.
 * The fragment flags of ``cluster_t`` are zero at the layer outputs.
@@ -126,7 +139,7 @@ Rules settled in the design
 Measured figures
 ----------------
 
-The figures below come from the cluster layer unit test (seeds 1 to 3) and the smoke test.
+The figures below come from the cluster layer unit test (seeds 1 to 3).
 
 .. list-table::
    :header-rows: 1
@@ -134,11 +147,11 @@ The figures below come from the cluster layer unit test (seeds 1 to 3) and the s
    * - Figure
      - Value
    * - Throughput under full load
-     - 8.00 hits per cycle per layer (12,288 hits in 1,536 cycles)
+     - 8.00 hits per cycle per layer (16,384 hits in 2,048 cycles)
    * - Largest open-cluster count under full load
-     - 31 (seed 3)
+     - 32 (model, seed 3)
    * - Largest delay from ``last_i`` to ``done_o``
-     - 207 cycles (dense boundary columns with alternating rows)
+     - 205 cycles (dense boundary columns with alternating rows)
 
 The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
@@ -154,8 +167,8 @@ are left so because the operands are four bits wide.
 The region queues hold 128 clusters per bus. They fill only when a crossing follows the previous one closely
 while the previous one still waits for a long merge, and an assertion reports it.
 
-The first-column rows of each clusterer (256 rows of 18 bits per bank, in flops) and the two stores of each
-merger (256 words per bank) are kept per crossing bank. The parameter ``CrossingBanks`` of
+The first-column and last-column rows of each clusterer (256 rows of 18 bits per bank each, in flops) and
+the two stores of each merger (256 words per bank) are kept per crossing bank. The parameter ``CrossingBanks`` of
 ``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingBanks`` serves a crossing slot.
 
 .. list-table::
@@ -173,8 +186,9 @@ merger (256 words per bank) are kept per crossing bank. The parameter ``Crossing
 
 Two banks are enough when crossing starts keep the 640-cycle spacing of the specification, because a
 crossing's window is at most 512 cycles and its merge ends about 210 cycles after its end. With two banks,
-each clusterer asserts ``FirstColumnBankBusy`` when a crossing writes a first-column row before the scan of the
-crossing two slots earlier has ended, and each merger asserts ``LeftStoreBusy`` and ``RightStoreBusy`` when a
+each clusterer asserts ``FirstColumnBankBusy`` or ``LastColumnBankBusy`` when a crossing writes a
+boundary-column row before the scan of the crossing two slots earlier has ended, and each merger asserts
+``LeftStoreBusy`` and ``RightStoreBusy`` when a
 fragment is written before the walk of that crossing has ended.
 
 The default keeps four banks because the cluster layer unit test sends crossings closer together than 640

@@ -6,7 +6,7 @@ module hsl_boundary_merger
     parameter int unsigned Boundary = 1,
     parameter int unsigned NumBanks = NumSlots,
     localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
+                                     1 + RowWidth + 1 + RowWidth,
     localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
 ) (
     input  logic                                    clk_i,
@@ -18,9 +18,11 @@ module hsl_boundary_merger
     input  logic                                    left_wide_i,
     input  logic                                    left_silent_i,
     input  logic     [SlotWidth-1:0]                left_tag_i,
-    input  logic                                    left_done_i,
-    input  logic     [SlotWidth-1:0]                left_done_tag_i,
-    input  logic     [   RowWidth:0]                left_done_count_i,
+    input  logic     [ RowWidth-1:0]                left_frag_i,
+    input  logic                                    left_run_valid_i,
+    input  logic     [ RunWidth-1:0]                left_run_i,
+    input  logic     [SlotWidth-1:0]                left_run_tag_i,
+    output logic                                    left_run_ready_o,
     input  logic                                    right_valid_i,
     input  logic     [ RawWidth-1:0]                right_record_i,
     input  logic                                    right_wide_i,
@@ -64,10 +66,7 @@ module hsl_boundary_merger
     logic                   in_first;
     logic [RowWidth-1:0]    first_row_max;
     logic                   in_last;
-    logic [RowWidth-1:0]    run_first;
-    logic [RowWidth-1:0]    run_last;
-    logic [TimeWidth-1:0]   run_time;
-    logic [RowWidth-1:0]    run_index;
+    logic [RowWidth-1:0]    last_row_max;
   } raw_t;
 
   typedef struct packed {
@@ -94,6 +93,9 @@ module hsl_boundary_merger
     raw_t                 record;
     logic                 wide;
     logic                 silent;
+    logic                 eoc;
+    logic                 last_run;
+    logic [RowWidth-1:0]  frag;
     logic [RowWidth:0]    first;
     logic [RowWidth:0]    last;
     logic [RowWidth:0]    last_plus;
@@ -122,13 +124,7 @@ module hsl_boundary_merger
   } event_t;
 
   // Control state, triplicated
-  typedef struct packed {
-    logic [SlotWidth-1:0]            walk_tag;
-    logic [NumSlots-1:0]             left_done;
-    logic [NumSlots-1:0][RowWidth:0] left_count;
-    logic [RowWidth:0]               left_pointer;
-    logic                            left_merged;
-  } ctrl_t;
+  typedef struct packed {logic [SlotWidth-1:0] walk_tag;} ctrl_t;
 
   ctrl_t ctrl_q;
   ctrl_t ctrl_d;
@@ -147,21 +143,19 @@ module hsl_boundary_merger
   logic [TimeWidth-1:0] window;
   assign window = toa_window_i[ctrl_q.walk_tag];
 
-  logic [BankWidth-1:0] walk_index;
-  assign walk_index = ctrl_q.walk_tag[BankWidth-1:0];
-
   // Left fragment store, written as fragments leave the left clusterer
   logic                             left_read;
   logic                             left_inflight_q;
+  run_t                             left_run_q;
   logic       [StoreIndexWidth-1:0] left_addr;
   left_word_t                       left_wdata;
   left_word_t                       left_rdata;
-  raw_t                             left_in_record;
+  run_t                             left_run_in;
 
-  assign left_in_record = raw_t'(left_record_i);
-  assign left_wdata = '{record: left_in_record, wide: left_wide_i, silent: left_silent_i};
-  assign left_addr = left_valid_i ? {left_tag_i[BankWidth-1:0], left_in_record.run_index} :
-                                    {walk_index, ctrl_q.left_pointer[RowWidth-1:0]};
+  assign left_run_in = run_t'(left_run_i);
+  assign left_wdata = '{record: raw_t'(left_record_i), wide: left_wide_i, silent: left_silent_i};
+  assign left_addr = left_valid_i ? {left_tag_i[BankWidth-1:0], left_frag_i} :
+                                    {left_run_tag_i[BankWidth-1:0], left_run_in.frag};
 
   hsl_ram_sp #(
       .Depth(StoreDepth),
@@ -217,6 +211,7 @@ module hsl_boundary_merger
   right_item_t                            right_next;
   logic                                   right_has_next;
   logic                                   right_eoc_q;
+  logic                                   left_eoc_q;
 
   // Walk items come from the store, or straight from the input when the run is the one the walk needs
   left_word_t                             left_word;
@@ -232,16 +227,25 @@ module hsl_boundary_merger
   always_comb begin
     logic [TimeWidth:0] low_diff;
     logic [TimeWidth:0] high_sum;
-    low_diff = {1'b0, left_word.record.run_time} - {1'b0, window};
-    high_sum = {1'b0, left_word.record.run_time} + {1'b0, window};
+    low_diff = {1'b0, left_run_q.time_min} - {1'b0, window};
+    high_sum = {1'b0, left_run_q.time_min} + {1'b0, window};
     left_item.record = left_word.record;
     left_item.wide = left_word.wide;
     left_item.silent = left_word.silent;
-    left_item.first = {1'b0, left_word.record.run_first};
-    left_item.last = {1'b0, left_word.record.run_last};
-    left_item.last_plus = {1'b0, left_word.record.run_last} + 1'b1;
+    left_item.eoc = left_eoc_q;
+    left_item.last_run = (left_run_q.last == left_word.record.last_row_max);
+    left_item.frag = left_run_q.frag;
+    left_item.first = {1'b0, left_run_q.first};
+    left_item.last = {1'b0, left_run_q.last};
+    left_item.last_plus = {1'b0, left_run_q.last} + 1'b1;
     left_item.low = low_diff[TimeWidth] ? '0 : low_diff[TimeWidth-1:0];
     left_item.high = high_sum[TimeWidth] ? '1 : high_sum[TimeWidth-1:0];
+    if (left_eoc_q) begin
+      left_item.record = '0;
+      left_item.wide = 1'b0;
+      left_item.silent = 1'b0;
+      left_item.last_run = 1'b0;
+    end
   end
 
   always_comb begin
@@ -311,33 +315,50 @@ module hsl_boundary_merger
     end
   end
 
-  // Fetch left runs in row order as soon as each one is stored
-  logic                             walk_done;
-  logic                             left_remaining;
-  logic                             left_available;
-  logic [NumBanks-1:0][NumRows-1:0] left_written_q;
+  // Fetch left runs as the left clusterer scans its last column. Fragments written in the last
+  // few cycles are served from flops, as on the right.
+  typedef struct packed {
+    logic                 valid;
+    logic [SlotWidth-1:0] tag;
+    logic [RowWidth-1:0]  frag;
+    left_word_t           word;
+  } left_recent_t;
 
-  assign left_remaining = !ctrl_q.left_done[ctrl_q.walk_tag] ||
-                          (ctrl_q.left_pointer != ctrl_q.left_count[ctrl_q.walk_tag]);
-  assign left_available = !ctrl_q.left_pointer[RowWidth] &&
-                          left_written_q[walk_index][ctrl_q.left_pointer[RowWidth-1:0]];
+  logic                           walk_done;
+  logic                           left_run_is_eoc;
+  left_recent_t [RecentDepth-1:0] left_recent_q;
+  logic                           left_recent_hit;
+  left_word_t                     left_recent_word;
+
+  assign left_run_is_eoc = left_run_in.eoc;
+
+  always_comb begin
+    left_recent_hit  = 1'b0;
+    left_recent_word = '0;
+    for (int index = RecentDepth - 1; index >= 0; index--) begin
+      if (left_recent_q[index].valid && left_recent_q[index].tag == left_run_tag_i &&
+          left_recent_q[index].frag == left_run_in.frag) begin
+        left_recent_hit  = 1'b1;
+        left_recent_word = left_recent_q[index].word;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      left_written_q <= '0;
-    end else begin
-      if (walk_done) left_written_q[walk_index] <= '0;
-      if (left_valid_i) left_written_q[left_tag_i[BankWidth-1:0]][left_in_record.run_index] <= 1'b1;
+      left_recent_q <= '0;
+    end else if (left_valid_i) begin
+      left_recent_q <= {
+        left_recent_q[RecentDepth-2:0],
+        left_recent_t'{valid: 1'b1, tag: left_tag_i, frag: left_frag_i, word: left_wdata}
+      };
     end
   end
-  logic left_room;
-  logic left_take;
 
-  assign left_room = (32'(left_count) + 32'(left_inflight_q) < FifoDepth - 1);
-  assign left_read = !left_valid_i && left_remaining && left_available && left_room;
-  assign left_take = left_valid_i && left_room && left_tag_i == ctrl_q.walk_tag &&
-                     !ctrl_q.left_pointer[RowWidth] &&
-                     left_in_record.run_index == ctrl_q.left_pointer[RowWidth-1:0];
+  assign left_run_ready_o = left_run_valid_i &&
+                            (32'(left_count) + 32'(left_inflight_q) < FifoDepth - 1) &&
+                            (left_run_is_eoc || left_recent_hit || !left_valid_i);
+  assign left_read = left_run_ready_o && !left_run_is_eoc && !left_recent_hit;
 
   // Fetch right runs as the right clusterer scans them
   logic run_is_eoc;
@@ -393,13 +414,19 @@ module hsl_boundary_merger
       right_bypass_word_q <= '0;
       right_run_q <= '0;
       right_eoc_q <= 1'b0;
+      left_run_q <= '0;
+      left_eoc_q <= 1'b0;
     end else begin
-      left_inflight_q  <= left_read || left_take;
-      left_bypass_q    <= left_take;
+      left_inflight_q  <= left_run_ready_o;
+      left_bypass_q    <= left_run_ready_o && left_recent_hit;
       right_inflight_q <= run_ready_o;
       right_bypass_q   <= run_ready_o && recent_hit;
-      if (left_take) left_bypass_word_q <= left_wdata;
+      if (left_run_ready_o) left_bypass_word_q <= left_recent_word;
       if (run_ready_o) right_bypass_word_q <= recent_word;
+      if (left_run_ready_o) begin
+        left_run_q <= left_run_in;
+        left_eoc_q <= left_run_is_eoc;
+      end
       if (run_ready_o) begin
         right_run_q <= run_in;
         right_eoc_q <= run_is_eoc;
@@ -414,8 +441,10 @@ module hsl_boundary_merger
   event_t                               event_extra;
   logic                                 step;
   logic                                 out_room;
-  logic                                 left_exhausted;
+  logic                                 left_at_end;
   logic                                 left_ready;
+  logic        [           NumRows-1:0] left_merged_q;
+  logic                                 left_head_merged;
   logic                                 right_ready;
   logic                                 right_at_end;
   logic                                 skip;
@@ -432,9 +461,9 @@ module hsl_boundary_merger
   logic                                 pipe_busy;
   logic        [$clog2(OutDepth+1)-1:0] out_count;
 
-  assign left_ready = !left_empty;
-  assign left_exhausted = left_empty && !left_inflight_q && ctrl_q.left_done[ctrl_q.walk_tag] &&
-                          !left_remaining;
+  assign left_ready = !left_empty && !left_head.eoc;
+  assign left_at_end = !left_empty && left_head.eoc;
+  assign left_head_merged = left_merged_q[left_head.frag];
   assign right_ready = !right_empty && !right_head.eoc;
   assign right_at_end = !right_empty && right_head.eoc;
 
@@ -452,7 +481,7 @@ module hsl_boundary_merger
       left_first[option] = (left_head.last <= right_option[option].last);
       right_first[option] = (right_option[option].last <= left_head.last);
       candidate[option] = rows_match[option] && time_match[option] && !left_head.wide &&
-                          !right_option[option].wide && !ctrl_q.left_merged;
+                          !right_option[option].wide && !left_head_merged;
     end
   end
 
@@ -473,14 +502,14 @@ module hsl_boundary_merger
       advance_right = right_first[skip];
     end else if (left_ready && right_at_end) begin
       advance_left = 1'b1;
-    end else if (left_exhausted && right_ready) begin
+    end else if (left_at_end && right_ready) begin
       advance_right = 1'b1;
     end
   end
 
   assign step = out_room && !second_q.valid;
-  assign walk_done = step && left_exhausted && right_at_end && !pipe_busy;
-  assign left_pop = step && advance_left;
+  assign walk_done = step && left_at_end && right_at_end && !pipe_busy;
+  assign left_pop = (step && advance_left) || walk_done;
   assign right_pops = 2'(step && skip) + 2'(step && advance_right) + 2'(walk_done);
 
   always_comb begin
@@ -490,7 +519,8 @@ module hsl_boundary_merger
     event_extra = '0;
     event_now.tag = ctrl_q.walk_tag;
     event_extra.tag = ctrl_q.walk_tag;
-    lone_left = advance_left && !pair && !ctrl_q.left_merged && !left_head.silent;
+    lone_left = advance_left && left_head.last_run && !pair && !left_head_merged &&
+                !left_head.silent;
     lone_right = advance_right && right_run.last_run && !pair && !right_run_merged;
     if (pair) begin
       event_now.valid  = 1'b1;
@@ -513,6 +543,7 @@ module hsl_boundary_merger
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       right_merged_q <= '0;
+      left_merged_q <= '0;
       second_q <= '0;
     end else begin
       if (second_q.valid && out_room) begin
@@ -521,8 +552,12 @@ module hsl_boundary_merger
       if (step) begin
         second_q <= event_extra;
         if (pair) right_merged_q[right_run.frag] <= 1'b1;
+        if (pair) left_merged_q[left_head.frag] <= 1'b1;
       end
-      if (walk_done) right_merged_q <= '0;
+      if (walk_done) begin
+        right_merged_q <= '0;
+        left_merged_q  <= '0;
+      end
     end
   end
 
@@ -532,24 +567,7 @@ module hsl_boundary_merger
   // Next control state
   always_comb begin
     ctrl_d = ctrl_q;
-    if (left_done_i) begin
-      ctrl_d.left_done[left_done_tag_i]  = 1'b1;
-      ctrl_d.left_count[left_done_tag_i] = left_done_count_i;
-    end
-    if (left_read || left_take) ctrl_d.left_pointer = ctrl_q.left_pointer + 1'b1;
-    if (step) begin
-      if (advance_left) begin
-        ctrl_d.left_merged = 1'b0;
-      end else if (pair) begin
-        ctrl_d.left_merged = 1'b1;
-      end
-    end
-    if (walk_done) begin
-      ctrl_d.left_done[ctrl_q.walk_tag] = 1'b0;
-      ctrl_d.left_pointer = '0;
-      ctrl_d.left_merged = 1'b0;
-      ctrl_d.walk_tag = ctrl_q.walk_tag + 1'b1;
-    end
+    if (walk_done) ctrl_d.walk_tag = ctrl_q.walk_tag + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -667,7 +685,7 @@ module hsl_boundary_merger
   assign {out_cluster_o, out_upper_o, out_tag_o} = out_word;
 
   logic unused;
-  assign unused = ^{right_run_q.eoc, right_run, right_next};
+  assign unused = ^{right_run_q.eoc, left_run_q.eoc, right_run, right_next};
 
   `HSL_ASSERT_NEVER(LeftStoreBusy,
                     left_valid_i && 32'(SlotWidth'(left_tag_i - ctrl_q.walk_tag)) >= NumBanks,
@@ -675,11 +693,12 @@ module hsl_boundary_merger
   `HSL_ASSERT_NEVER(RightStoreBusy,
                     right_valid_i && 32'(SlotWidth'(right_tag_i - ctrl_q.walk_tag)) >= NumBanks,
                     clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(LeftDoneTwice, left_done_i && ctrl_q.left_done[left_done_tag_i], clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LeftPastEnd, left_pop && left_empty, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(
       OutputOutsideBoundary,
       m3_valid_q && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary) && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary - 1),
       clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o}, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o, left_run_ready_o},
+                    clk_i, rst_ni)
 
 endmodule

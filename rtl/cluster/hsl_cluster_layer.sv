@@ -8,7 +8,7 @@ module hsl_cluster_layer
     // crossing starts keep their 640-cycle spacing, and each unit asserts it.
     parameter int unsigned CrossingBanks = NumSlots,
     localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
+                                     1 + RowWidth + 1 + RowWidth,
     localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
 ) (
     input  logic                               clk_i,
@@ -48,10 +48,7 @@ module hsl_cluster_layer
     logic                   in_first;
     logic [RowWidth-1:0]    first_row_max;
     logic                   in_last;
-    logic [RowWidth-1:0]    run_first;
-    logic [RowWidth-1:0]    run_last;
-    logic [TimeWidth-1:0]   run_time;
-    logic [RowWidth-1:0]    run_index;
+    logic [RowWidth-1:0]    last_row_max;
   } raw_t;
 
   // Control state, triplicated
@@ -91,15 +88,19 @@ module hsl_cluster_layer
   logic [BusesPerLayer-1:0]                emit_wide;
   logic [BusesPerLayer-1:0][SlotWidth-1:0] emit_tag;
   logic [BusesPerLayer-1:0][ RowWidth-1:0] emit_frag;
+  logic [BusesPerLayer-1:0][ RowWidth-1:0] emit_last_frag;
   logic [BusesPerLayer-1:0]                bus_done;
   logic [BusesPerLayer-1:0][SlotWidth-1:0] bus_done_tag;
-  logic [BusesPerLayer-1:0][   RowWidth:0] bus_done_count;
   logic [BusesPerLayer-1:0]                overflow;
   logic [BusesPerLayer-1:0][SlotWidth-1:0] overflow_tag;
   logic [BusesPerLayer-1:0]                run_valid;
   logic [BusesPerLayer-1:0][ RunWidth-1:0] run;
   logic [BusesPerLayer-1:0][SlotWidth-1:0] run_tag;
   logic [BusesPerLayer-1:0]                run_ready;
+  logic [BusesPerLayer-1:0]                last_run_valid;
+  logic [BusesPerLayer-1:0][ RunWidth-1:0] last_run;
+  logic [BusesPerLayer-1:0][SlotWidth-1:0] last_run_tag;
+  logic [BusesPerLayer-1:0]                last_run_ready;
   logic [BusesPerLayer-1:0]                bus_seu;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_bus
@@ -107,29 +108,33 @@ module hsl_cluster_layer
         .Bus     (bus),
         .NumBanks(CrossingBanks)
     ) u_clusterer (
-        .clk_i            (clk_i),
-        .rst_tmr_ni       (rst_tmr_ni),
-        .rst_ni           (rst_ni),
-        .valid_i          (valid_i[bus]),
-        .hit_i            (hit_i[bus]),
-        .last_i           (last_i),
-        .toa_window_i     (windows[ctrl_q.in_tag]),
-        .emit_ready_i     (emit_ready[bus]),
-        .emit_valid_o     (emit_valid[bus]),
-        .emit_o           (emit_record[bus]),
-        .emit_wide_o      (emit_wide[bus]),
-        .emit_tag_o       (emit_tag[bus]),
-        .emit_frag_o      (emit_frag[bus]),
-        .done_o           (bus_done[bus]),
-        .done_tag_o       (bus_done_tag[bus]),
-        .done_last_count_o(bus_done_count[bus]),
-        .overflow_o       (overflow[bus]),
-        .overflow_tag_o   (overflow_tag[bus]),
-        .run_valid_o      (run_valid[bus]),
-        .run_o            (run[bus]),
-        .run_tag_o        (run_tag[bus]),
-        .run_ready_i      (run_ready[bus]),
-        .seu_o            (bus_seu[bus])
+        .clk_i           (clk_i),
+        .rst_tmr_ni      (rst_tmr_ni),
+        .rst_ni          (rst_ni),
+        .valid_i         (valid_i[bus]),
+        .hit_i           (hit_i[bus]),
+        .last_i          (last_i),
+        .toa_window_i    (windows[ctrl_q.in_tag]),
+        .emit_ready_i    (emit_ready[bus]),
+        .emit_valid_o    (emit_valid[bus]),
+        .emit_o          (emit_record[bus]),
+        .emit_wide_o     (emit_wide[bus]),
+        .emit_tag_o      (emit_tag[bus]),
+        .emit_frag_o     (emit_frag[bus]),
+        .emit_last_frag_o(emit_last_frag[bus]),
+        .done_o          (bus_done[bus]),
+        .done_tag_o      (bus_done_tag[bus]),
+        .overflow_o      (overflow[bus]),
+        .overflow_tag_o  (overflow_tag[bus]),
+        .run_valid_o     (run_valid[bus]),
+        .run_o           (run[bus]),
+        .run_tag_o       (run_tag[bus]),
+        .run_ready_i     (run_ready[bus]),
+        .last_run_valid_o(last_run_valid[bus]),
+        .last_run_o      (last_run[bus]),
+        .last_run_tag_o  (last_run_tag[bus]),
+        .last_run_ready_i(last_run_ready[bus]),
+        .seu_o           (bus_seu[bus])
     );
   end
 
@@ -260,6 +265,7 @@ module hsl_cluster_layer
   logic     [NumBoundaries:1]                merge_seu;
 
   assign run_ready[0] = 1'b0;
+  assign last_run_ready[BusesPerLayer-1] = 1'b0;
 
   for (genvar boundary = 1; boundary <= NumBoundaries; boundary++) begin : g_merger
 
@@ -267,37 +273,39 @@ module hsl_cluster_layer
         .Boundary(boundary),
         .NumBanks(CrossingBanks)
     ) u_merger (
-        .clk_i            (clk_i),
-        .rst_tmr_ni       (rst_tmr_ni),
-        .rst_ni           (rst_ni),
-        .toa_window_i     (windows),
-        .left_valid_i     (to_left_store[boundary-1]),
-        .left_record_i    (emit_record[boundary-1]),
-        .left_wide_i      (emit_wide[boundary-1]),
-        .left_silent_i    (emit_raw[boundary-1].in_first),
-        .left_tag_i       (emit_tag[boundary-1]),
-        .left_done_i      (bus_done[boundary-1]),
-        .left_done_tag_i  (bus_done_tag[boundary-1]),
-        .left_done_count_i(bus_done_count[boundary-1]),
-        .right_valid_i    (to_right_store[boundary]),
-        .right_record_i   (emit_record[boundary]),
-        .right_wide_i     (emit_wide[boundary]),
-        .right_tag_i      (emit_tag[boundary]),
-        .right_frag_i     (emit_frag[boundary]),
-        .run_valid_i      (run_valid[boundary]),
-        .run_i            (run[boundary]),
-        .run_tag_i        (run_tag[boundary]),
-        .run_ready_o      (run_ready[boundary]),
-        .out_valid_o      (out_valid[boundary]),
-        .out_cluster_o    (out_cluster[boundary]),
-        .out_upper_o      (out_upper[boundary]),
-        .out_tag_o        (out_tag[boundary]),
-        .out_pop_i        (out_pop[boundary]),
-        .merged_o         (merged[boundary]),
-        .merged_tag_o     (merged_tag[boundary]),
-        .done_o           (merge_done[boundary]),
-        .done_tag_o       (merge_done_tag[boundary]),
-        .seu_o            (merge_seu[boundary])
+        .clk_i           (clk_i),
+        .rst_tmr_ni      (rst_tmr_ni),
+        .rst_ni          (rst_ni),
+        .toa_window_i    (windows),
+        .left_valid_i    (to_left_store[boundary-1]),
+        .left_record_i   (emit_record[boundary-1]),
+        .left_wide_i     (emit_wide[boundary-1]),
+        .left_silent_i   (emit_raw[boundary-1].in_first),
+        .left_tag_i      (emit_tag[boundary-1]),
+        .left_frag_i     (emit_last_frag[boundary-1]),
+        .left_run_valid_i(last_run_valid[boundary-1]),
+        .left_run_i      (last_run[boundary-1]),
+        .left_run_tag_i  (last_run_tag[boundary-1]),
+        .left_run_ready_o(last_run_ready[boundary-1]),
+        .right_valid_i   (to_right_store[boundary]),
+        .right_record_i  (emit_record[boundary]),
+        .right_wide_i    (emit_wide[boundary]),
+        .right_tag_i     (emit_tag[boundary]),
+        .right_frag_i    (emit_frag[boundary]),
+        .run_valid_i     (run_valid[boundary]),
+        .run_i           (run[boundary]),
+        .run_tag_i       (run_tag[boundary]),
+        .run_ready_o     (run_ready[boundary]),
+        .out_valid_o     (out_valid[boundary]),
+        .out_cluster_o   (out_cluster[boundary]),
+        .out_upper_o     (out_upper[boundary]),
+        .out_tag_o       (out_tag[boundary]),
+        .out_pop_i       (out_pop[boundary]),
+        .merged_o        (merged[boundary]),
+        .merged_tag_o    (merged_tag[boundary]),
+        .done_o          (merge_done[boundary]),
+        .done_tag_o      (merge_done_tag[boundary]),
+        .seu_o           (merge_seu[boundary])
     );
   end
 
@@ -507,8 +515,9 @@ module hsl_cluster_layer
 
   // Sensor-edge buses leave some routes and fields unused
   logic unused;
-  assign unused = ^{emit_frag[0], bus_done_count[BusesPerLayer-1], run_valid[0], run[0], run_tag[0],
-                    to_left_store[BusesPerLayer-1], emit_raw};
+  assign unused = ^{emit_frag[0], emit_last_frag[BusesPerLayer-1], run_valid[0], run[0], run_tag[0],
+                    last_run_valid[BusesPerLayer-1], last_run[BusesPerLayer-1],
+                    last_run_tag[BusesPerLayer-1], to_left_store[BusesPerLayer-1], emit_raw};
 
   `HSL_ASSERT_INIT(LayerInRange, Layer < NumLayers)
   `HSL_ASSERT_INIT(BanksInRange, CrossingBanks == 2 || CrossingBanks == NumSlots)

@@ -6,7 +6,7 @@ module hsl_clusterer
     parameter int unsigned Bus = 0,
     parameter int unsigned NumBanks = NumSlots,
     localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + 3 * RowWidth + TimeWidth,
+                                     1 + RowWidth + 1 + RowWidth,
     localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
 ) (
     input  logic                       clk_i,
@@ -22,15 +22,19 @@ module hsl_clusterer
     output logic                       emit_wide_o,
     output logic       [SlotWidth-1:0] emit_tag_o,
     output logic       [ RowWidth-1:0] emit_frag_o,
+    output logic       [ RowWidth-1:0] emit_last_frag_o,
     output logic                       done_o,
     output logic       [SlotWidth-1:0] done_tag_o,
-    output logic       [   RowWidth:0] done_last_count_o,
     output logic                       overflow_o,
     output logic       [SlotWidth-1:0] overflow_tag_o,
     output logic                       run_valid_o,
     output logic       [ RunWidth-1:0] run_o,
     output logic       [SlotWidth-1:0] run_tag_o,
     input  logic                       run_ready_i,
+    output logic                       last_run_valid_o,
+    output logic       [ RunWidth-1:0] last_run_o,
+    output logic       [SlotWidth-1:0] last_run_tag_o,
+    input  logic                       last_run_ready_i,
     output logic                       seu_o
 );
 
@@ -63,10 +67,7 @@ module hsl_clusterer
     logic                   in_first;
     logic [RowWidth-1:0]    first_row_max;
     logic                   in_last;
-    logic [RowWidth-1:0]    run_first;
-    logic [RowWidth-1:0]    run_last;
-    logic [TimeWidth-1:0]   run_time;
-    logic [RowWidth-1:0]    run_index;
+    logic [RowWidth-1:0]    last_row_max;
   } raw_t;
 
   typedef struct packed {
@@ -105,15 +106,6 @@ module hsl_clusterer
     label_t index_out;
     index_out = '0;
     for (int index = NumEntries - 1; index >= 0; index--) begin
-      if (bits[index]) index_out = label_t'(index);
-    end
-    return index_out;
-  endfunction
-
-  function automatic label_t last_set(input logic [NumEntries-1:0] bits);
-    label_t index_out;
-    index_out = '0;
-    for (int index = 0; index < NumEntries; index++) begin
       if (bits[index]) index_out = label_t'(index);
     end
     return index_out;
@@ -172,8 +164,6 @@ module hsl_clusterer
     logic [NumNeighbours-1:0][LabelWidth-1:0] raw;
     label_t                                   previous;
     label_t                                   survivor;
-    logic [1:0]                               closed;
-    logic [1:0][LabelWidth-1:0]               closed_label;
   } relabel_t;
 
   function automatic logic merged_away(input logic [NumNeighbours-1:0] absorbed_slots,
@@ -194,23 +184,22 @@ module hsl_clusterer
 
   // Control state, triplicated
   typedef struct packed {
-    logic [SlotWidth-1:0]            in_tag;
-    logic [SlotWidth-1:0]            emit_tag;
-    logic [NumSlots-1:0]             ended;
-    logic [NumSlots-1:0][RowWidth:0] last_count;
-    logic [RowWidth:0]               run_counter;
-    logic [SlotWidth-1:0]            scan_tag;
-    logic [NumSlots-1:0]             column_done;
-    logic                            column_passed;
-    logic                            scan_started;
-    logic                            scan_loading;
-    logic                            scan_ending;
-    logic [GroupWidth-1:0]           issue_group;
-    logic [GroupWidth-1:0]           emit_group;
+    logic [SlotWidth-1:0]  in_tag;
+    logic [SlotWidth-1:0]  emit_tag;
+    logic [NumSlots-1:0]   ended;
+    logic [SlotWidth-1:0]  scan_tag;
+    logic [NumSlots-1:0]   column_done;
+    logic                  column_passed;
+    logic                  scan_started;
+    logic                  scan_loading;
+    logic                  scan_ending;
+    logic [GroupWidth-1:0] issue_group;
+    logic [GroupWidth-1:0] emit_group;
   } ctrl_t;
 
   ctrl_t ctrl_q;
   ctrl_t ctrl_d;
+  logic  ctrl_seu;
 
   hsl_tmr_reg #(
       .Width($bits(ctrl_t))
@@ -220,7 +209,7 @@ module hsl_clusterer
       .en_i      (1'b1),
       .d_i       (ctrl_d),
       .q_o       (ctrl_q),
-      .mismatch_o(seu_o)
+      .mismatch_o(ctrl_seu)
   );
 
   // Input stage
@@ -310,7 +299,6 @@ module hsl_clusterer
 
   logic         [NumEntries-1:0]                 open_q;
   logic         [NumEntries-1:0]                 wait_q;
-  logic         [NumEntries-1:0]                 in_last_q;
   logic         [NumEntries-1:0][ SlotWidth-1:0] tag_q;
   logic         [NumEntries-1:0][GroupWidth-1:0] group_q;
   key_t         [NumEntries-1:0]                 key_q;
@@ -325,14 +313,11 @@ module hsl_clusterer
     logic [NumNeighbours-1:0]                 absorbed;
     logic [NumNeighbours-1:0][LabelWidth-1:0] labels;
     logic [NumNeighbours-1:0]                 member;
-    logic [1:0]                               inval;
-    logic [1:0][LabelWidth-1:0]               inval_label;
     logic [LocalColWidth-1:0]                 x;
     logic [RowWidth-1:0]                      y;
     logic [TimeWidth-1:0]                     time_rel;
     logic [TotWidth-1:0]                      tot;
-    logic                                     new_run;
-    logic [RowWidth-1:0]                      run_index;
+    key_t                                     close_key;
   } p3_t;
 
   p3_t p3_q;
@@ -368,12 +353,12 @@ module hsl_clusterer
     logic [NumNeighbours-1:0]                 nb_valid;
     logic [NumNeighbours-1:0]                 nb_forward;
     logic [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
-    logic [NumEntries-1:0]                    key_passed;
   } p2_t;
 
   p2_t p2_q;
   p2_t p2_d;
   logic [NumEntries-1:0] key_written;
+  logic [NumEntries-1:0] key_passed_q;
 
   function automatic logic in_window(input logic [TimeWidth-1:0] value,
                                      input logic [TimeWidth-1:0] low,
@@ -397,7 +382,6 @@ module hsl_clusterer
     logic plus_in;
     logic over_in;
     logic fwd_in;
-    logic fwd_key_passed;
     logic [NumNeighbours-1:0] cand_valid;
     logic [NumNeighbours-1:0] cand_in;
     logic [NumNeighbours-1:0][LabelWidth-1:0] cand_label;
@@ -483,12 +467,6 @@ module hsl_clusterer
         p2_d.nb_forward[k] = 1'b0;
       end
     end
-
-    // Compare the close keys with this position now; the key the labelling hit writes is forwarded
-    fwd_key_passed = (p2_q.close_key < p1_q.pos_key);
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      p2_d.key_passed[entry] = key_written[entry] ? fwd_key_passed : (key_q[entry] < p1_q.pos_key);
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -502,7 +480,6 @@ module hsl_clusterer
   // Labelling. The stored labels are one hit old, so each is tested against the previous hit's
   // labels in the same compare level as the slot-to-slot tests, and the rest is selection.
   logic     [NumNeighbours-1:0]                    inset;
-  logic     [NumNeighbours-1:0]                    closed_before;
   logic     [NumNeighbours-1:0][NumNeighbours-1:0] same_raw;
   logic     [NumNeighbours-1:0][NumNeighbours-1:0] same;
   logic     [NumNeighbours-1:0]                    nb_valid;
@@ -519,11 +496,6 @@ module hsl_clusterer
   logic                                            overflow;
   label_t                                          alloc_label;
   label_t                                          new_label;
-  logic                                            member_in_last;
-  logic     [   NumEntries-1:0]                    inval_vec;
-  label_t                                          inval_first;
-  label_t                                          inval_last;
-  logic                                            new_run;
   logic                                            in_last_col;
   logic                                            at_last_col;
   logic                                            in_first_col;
@@ -533,20 +505,15 @@ module hsl_clusterer
   assign at_last_col = (p2_q.x == LocalColWidth'(LastLocalCol));
   assign in_last_col = HasLast && at_last_col;
   assign in_first_col = HasFirst && (p2_q.x == '0);
-  assign close_vec = hit ? (open_q & p2_q.key_passed) : '0;
-  assign inval_vec = close_vec & in_last_q;
+  assign close_vec = hit ? (open_q & key_passed_q) : '0;
 
   always_comb begin
     for (int k = 0; k < NumNeighbours; k++) begin
       logic absorbed_before;
-      absorbed_before  = 1'b0;
-      closed_before[k] = 1'b0;
+      absorbed_before = 1'b0;
       for (int j = 0; j < NumNeighbours; j++) begin
         if (p3_q.absorbed[j] && p3_q.labels[j] == p2_q.nb_label[k]) absorbed_before = 1'b1;
         same_raw[j][k] = (p2_q.nb_label[j] == p2_q.nb_label[k]);
-      end
-      for (int j = 0; j < 2; j++) begin
-        if (p3_q.inval[j] && p3_q.inval_label[j] == p2_q.nb_label[k]) closed_before[k] = 1'b1;
       end
       inset[k] = p2_q.nb_forward[k] || absorbed_before || (p2_q.nb_label[k] == p3_q.label);
     end
@@ -555,16 +522,13 @@ module hsl_clusterer
   always_comb begin
     for (int k = 0; k < NumNeighbours; k++) begin
       logic base_valid;
-      logic closes_here;
       nb_label[k] = inset[k] ? p3_q.label : p2_q.nb_label[k];
       if (p2_q.nb_forward[k]) begin
         base_valid = p3_q.valid && !p3_q.overflow;
       end else begin
-        base_valid = p2_q.nb_valid[k] && !closed_before[k];
+        base_valid = p2_q.nb_valid[k];
       end
-      // A last-column cluster that closes at this position can no longer be joined
-      closes_here = inset[k] ? inval_vec[p3_q.label] : inval_vec[p2_q.nb_label[k]];
-      nb_valid[k] = hit && base_valid && !closes_here;
+      nb_valid[k] = hit && base_valid;
       for (int j = 0; j < NumNeighbours; j++) begin
         same[j][k] = (inset[j] && inset[k]) || (!inset[j] && !inset[k] && same_raw[j][k]);
       end
@@ -580,11 +544,9 @@ module hsl_clusterer
       end
     end
     survivor = '0;
-    member_in_last = 1'b0;
     for (int k = 0; k < NumNeighbours; k++) begin
       logic joins_first;
       logic seen_before;
-      logic last_here;
       if (first_slot[k]) survivor = nb_label[k];
       joins_first = 1'b0;
       seen_before = 1'b0;
@@ -594,8 +556,6 @@ module hsl_clusterer
       end
       absorbed[k] = nb_valid[k] && !joins_first;
       member[k]   = nb_valid[k] && !seen_before;
-      last_here   = inset[k] ? in_last_q[p3_q.label] : in_last_q[p2_q.nb_label[k]];
-      if (nb_valid[k] && last_here) member_in_last = 1'b1;
     end
   end
 
@@ -604,9 +564,6 @@ module hsl_clusterer
   assign overflow = hit && !any_neighbour && table_full;
   assign alloc_label = first_set(free_vec);
   assign new_label = any_neighbour ? survivor : alloc_label;
-  assign new_run = hit && in_last_col && !overflow && !member_in_last;
-  assign inval_first = first_set(inval_vec);
-  assign inval_last = last_set(inval_vec);
   assign key_written = (hit && !overflow) ? (NumEntries'(1) << new_label) : '0;
 
   // Merges and closes of this hit, applied to every stored label
@@ -616,10 +573,6 @@ module hsl_clusterer
     change.raw = p2_q.nb_label;
     change.previous = p3_q.label;
     change.survivor = new_label;
-    change.closed[0] = |inval_vec;
-    change.closed[1] = |inval_vec;
-    change.closed_label[0] = inval_first;
-    change.closed_label[1] = inval_last;
   end
 
   always_comb begin
@@ -630,14 +583,11 @@ module hsl_clusterer
     p3_d.absorbed = absorbed;
     p3_d.labels = nb_label;
     p3_d.member = member;
-    p3_d.inval = change.closed;
-    p3_d.inval_label = change.closed_label;
     p3_d.x = p2_q.x;
     p3_d.y = p2_q.y;
     p3_d.time_rel = p2_q.time_rel;
     p3_d.tot = p2_q.tot;
-    p3_d.new_run = new_run;
-    p3_d.run_index = ctrl_q.run_counter[RowWidth-1:0];
+    p3_d.close_key = p2_q.close_key;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -645,6 +595,60 @@ module hsl_clusterer
       p3_q <= '0;
     end else begin
       p3_q <= p3_d;
+    end
+  end
+
+  // Close keys against the position in the neighbour stage. The keys that the label and record
+  // stages are still folding are forwarded as compare results, so no compare follows another.
+  logic [NumEntries-1:0] stored_passed;
+  logic [NumEntries-1:0] record_written;
+  logic                  record_passed;
+  logic                  label_passed;
+  logic [NumEntries-1:0] key_passed_d;
+
+  always_comb begin
+    logic record_writes;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      stored_passed[entry] = (key_q[entry] < p1_q.pos_key);
+    end
+    record_writes  = p3_q.valid && !p3_q.overflow;
+    record_written = record_writes ? (NumEntries'(1) << p3_q.label) : '0;
+
+    // Key written by the record stage now
+    record_passed  = (p3_q.close_key < p1_q.pos_key);
+    if (p3_q.x == LocalColWidth'(LastLocalCol)) begin
+      for (int k = 0; k < NumNeighbours; k++) begin
+        if (p3_q.member[k] && !stored_passed[p3_q.labels[k]]) record_passed = 1'b0;
+      end
+    end
+    if (!record_writes) record_passed = stored_passed[p3_q.label];
+
+    // Key written by the record stage in the next cycle
+    label_passed = (p2_q.close_key < p1_q.pos_key);
+    if (at_last_col) begin
+      for (int k = 0; k < NumNeighbours; k++) begin
+        if (nb_valid[k] && !(inset[k] ? record_passed : stored_passed[p2_q.nb_label[k]])) begin
+          label_passed = 1'b0;
+        end
+      end
+    end
+
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (key_written[entry]) begin
+        key_passed_d[entry] = label_passed;
+      end else if (record_written[entry]) begin
+        key_passed_d[entry] = record_passed;
+      end else begin
+        key_passed_d[entry] = stored_passed[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_passed_q <= '0;
+    end else begin
+      key_passed_q <= key_passed_d;
     end
   end
 
@@ -676,11 +680,9 @@ module hsl_clusterer
   // Table state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
-      wait_q <= '0;
-      in_last_q <= '0;
-      tag_q <= '0;
-      key_q <= '0;
+      open_q  <= '0;
+      wait_q  <= '0;
+      tag_q   <= '0;
       group_q <= '0;
     end else begin
       logic [NumEntries-1:0] open_next;
@@ -697,12 +699,9 @@ module hsl_clusterer
         if (overflow) begin
           wait_next[alloc_label] = 1'b1;
           tag_q[alloc_label] <= ctrl_q.in_tag;
-          in_last_q[alloc_label] <= 1'b0;
         end else begin
           open_next[new_label] = 1'b1;
           tag_q[new_label] <= ctrl_q.in_tag;
-          key_q[new_label] <= p2_q.close_key;
-          in_last_q[new_label] <= member_in_last || at_last_col;
         end
       end
       if (p2_q.last) begin
@@ -740,15 +739,12 @@ module hsl_clusterer
   assign flush_issue = |now_flushed;
   assign flush_group = ctrl_q.issue_group + GroupWidth'(group_issue);
 
-  // Line buffer with relabel on merge and invalidation of closed last-column clusters
+  // Line buffer with relabel on merge
   function automatic line_entry_t relabel(input line_entry_t entry, input relabel_t update);
     line_entry_t result;
     result = entry;
     if (merged_away(update.absorbed, update.inset, update.raw, update.previous, entry.label)) begin
       result.label = update.survivor;
-    end
-    for (int j = 0; j < 2; j++) begin
-      if (update.closed[j] && entry.label == update.closed_label[j]) result.valid = 1'b0;
     end
     return result;
   endfunction
@@ -795,8 +791,6 @@ module hsl_clusterer
     logic [ColWidth-1:0] hit_col;
     logic hit_first;
     logic hit_last;
-    logic member_last;
-    raw_t last_record;
 
     hit_col = BusFirstCol | ColWidth'(p3_q.x);
     hit_first = !p3_q.overflow && p3_q.x == '0;
@@ -812,8 +806,6 @@ module hsl_clusterer
     row_values[0] = FoldWidth'(p3_q.y);
     time_values[0] = FoldWidth'(p3_q.time_rel);
     first_values[0] = FoldWidth'(p3_q.y);
-    member_last = 1'b0;
-    last_record = '0;
     for (int k = 0; k < NumNeighbours; k++) begin
       other[k] = rec_q[p3_q.labels[k]];
       rec_unused = rec_unused ^ (^other[k]);
@@ -822,11 +814,6 @@ module hsl_clusterer
       time_values[k+1] = FoldWidth'(other[k].time_min);
       first_values[k+1] = FoldWidth'(other[k].first_row_max);
       first_part[k+1] = p3_q.member[k] && other[k].in_first;
-      // At most one member holds a last-column run
-      if (p3_q.member[k] && other[k].in_last) begin
-        member_last = 1'b1;
-        last_record = last_record | other[k];
-      end
     end
 
     merged_record = '0;
@@ -840,29 +827,48 @@ module hsl_clusterer
     merged_record.first_row_max =
         RowWidth'(pick_value(first_values, pick(first_values, first_part, 1'b1)));
     for (int k = 0; k < NumNeighbours; k++) row_values[k+1] = FoldWidth'(other[k].row_max);
-    merged_record.row_max   = RowWidth'(pick_value(row_values, pick(row_values, part, 1'b1)));
+    merged_record.row_max = RowWidth'(pick_value(row_values, pick(row_values, part, 1'b1)));
 
-    merged_record.in_last   = member_last;
-    merged_record.run_first = last_record.run_first;
-    merged_record.run_last  = last_record.run_last;
-    merged_record.run_time  = last_record.run_time;
-    merged_record.run_index = last_record.run_index;
-    if (hit_last) begin
-      merged_record.in_last = 1'b1;
-      if (p3_q.new_run) begin
-        merged_record.run_first = p3_q.y;
-        merged_record.run_time  = p3_q.time_rel;
-        merged_record.run_index = p3_q.run_index;
-      end else begin
-        merged_record.run_time = min_time(last_record.run_time, p3_q.time_rel);
-      end
-      merged_record.run_last = p3_q.y;
-    end
+    // Every later hit of a cluster that reached the last column is in that column too
+    merged_record.in_last = hit_last;
+    merged_record.last_row_max = hit_last ? p3_q.y : '0;
   end
 
   always_ff @(posedge clk_i) begin
     if (p3_q.valid) begin
       rec_q[p3_q.label] <= merged_record;
+    end
+  end
+
+  // Close key of the surviving entry. In the last column the key row is the largest over the hit
+  // and its members, because a member can still reach further down through the column before.
+  key_t folded_key;
+  logic member_key_off_column;
+
+  always_comb begin
+    fold_t key_rows;
+    key_rows = '0;
+    member_key_off_column = 1'b0;
+    key_rows[0] = FoldWidth'(p3_q.close_key[RowWidth:0]);
+    for (int k = 0; k < NumNeighbours; k++) begin
+      key_rows[k+1] = FoldWidth'(key_q[p3_q.labels[k]][RowWidth:0]);
+      if (p3_q.member[k] && key_q[p3_q.labels[k]][KeyWidth-1:RowWidth+1] !=
+          p3_q.close_key[KeyWidth-1:RowWidth+1]) begin
+        member_key_off_column = 1'b1;
+      end
+    end
+    folded_key = p3_q.close_key;
+    if (p3_q.x == LocalColWidth'(LastLocalCol)) begin
+      folded_key[RowWidth:0] = (RowWidth + 1)
+          '(pick_value(key_rows, pick(key_rows, {p3_q.member, 1'b1}, 1'b1)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q <= '0;
+    end else if (p3_q.valid && !p3_q.overflow) begin
+      key_q[p3_q.label] <= folded_key;
     end
   end
 
@@ -939,6 +945,7 @@ module hsl_clusterer
   logic   [SlotWidth-1:0] e1_tag_q;
   raw_t                   e1_record;
   logic   [  FragWidth:0] frag_counter_q;
+  logic   [  FragWidth:0] last_frag_counter_q;
 
   typedef struct packed {
     logic                 valid;
@@ -947,6 +954,7 @@ module hsl_clusterer
     logic                 bypass;
     logic [SlotWidth-1:0] tag;
     logic [FragWidth-1:0] frag;
+    logic [FragWidth-1:0] last_frag;
     logic [ColWidth:0]    col_limit;
     logic [RowWidth:0]    row_limit;
   } e2_t;
@@ -956,6 +964,7 @@ module hsl_clusterer
     raw_t                 record;
     logic [SlotWidth-1:0] tag;
     logic [FragWidth-1:0] frag;
+    logic [FragWidth-1:0] last_frag;
     logic [ColWidth:0]    col_limit;
     logic [RowWidth:0]    row_limit;
   } e3_t;
@@ -988,6 +997,7 @@ module hsl_clusterer
       e2_q <= '0;
       e3_q <= '0;
       frag_counter_q <= '0;
+      last_frag_counter_q <= '0;
     end else begin
       e1_valid_q <= select;
       e1_label_q <= select_label;
@@ -998,6 +1008,7 @@ module hsl_clusterer
       e2_q.bypass <= e1_bypass;
       e2_q.tag <= e1_tag_q;
       e2_q.frag <= frag_counter_q[FragWidth-1:0];
+      e2_q.last_frag <= last_frag_counter_q[FragWidth-1:0];
       e2_q.col_limit <= {1'b0, e1_record.col_min} + (ColWidth + 1)'(4);
       e2_q.row_limit <= {1'b0, e1_record.row_min} + (RowWidth + 1)'(4);
       e3_q.valid <= e2_q.valid;
@@ -1005,12 +1016,18 @@ module hsl_clusterer
       if (!e2_q.record.overflow) e3_q.record.tot_sum <= e2_tot;
       e3_q.tag <= e2_q.tag;
       e3_q.frag <= e2_q.frag;
+      e3_q.last_frag <= e2_q.last_frag;
       e3_q.col_limit <= e2_q.col_limit;
       e3_q.row_limit <= e2_q.row_limit;
       if (done_o) begin
         frag_counter_q <= '0;
       end else if (e1_valid_q && e1_record.in_first && !e1_record.overflow) begin
         frag_counter_q <= frag_counter_q + 1'b1;
+      end
+      if (done_o) begin
+        last_frag_counter_q <= '0;
+      end else if (e1_valid_q && e1_record.in_last && !e1_record.overflow) begin
+        last_frag_counter_q <= last_frag_counter_q + 1'b1;
       end
     end
   end
@@ -1019,6 +1036,7 @@ module hsl_clusterer
   assign emit_o = e3_q.record;
   assign emit_tag_o = e3_q.tag;
   assign emit_frag_o = e3_q.frag;
+  assign emit_last_frag_o = e3_q.last_frag;
   assign emit_wide_o = ({1'b0, e3_q.record.col_max} >= e3_q.col_limit) ||
                        ({1'b0, e3_q.record.row_max} >= e3_q.row_limit);
 
@@ -1098,11 +1116,9 @@ module hsl_clusterer
     if (!rst_ni) begin
       done_o <= 1'b0;
       done_tag_o <= '0;
-      done_last_count_o <= '0;
     end else begin
       done_o <= emit_done;
       done_tag_o <= ctrl_q.emit_tag;
-      done_last_count_o <= ctrl_q.last_count[ctrl_q.emit_tag];
     end
   end
 
@@ -1236,7 +1252,6 @@ module hsl_clusterer
   // Next control state
   always_comb begin
     ctrl_d = ctrl_q;
-    if (new_run) ctrl_d.run_counter = ctrl_q.run_counter + 1'b1;
     // Mark the first column complete once per crossing, at its first later hit or at its end
     if (!ctrl_q.column_passed && (p2_q.last || (hit && p2_q.x != '0))) begin
       ctrl_d.column_done[ctrl_q.in_tag] = 1'b1;
@@ -1245,8 +1260,6 @@ module hsl_clusterer
     if (p2_q.last) begin
       ctrl_d.ended[ctrl_q.in_tag] = 1'b1;
       ctrl_d.column_passed = 1'b0;
-      ctrl_d.last_count[ctrl_q.in_tag] = ctrl_q.run_counter + (RowWidth + 1)'(new_run);
-      ctrl_d.run_counter = '0;
       ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
     end
     ctrl_d.issue_group = ctrl_q.issue_group + GroupWidth'(group_issue) + GroupWidth'(flush_issue);
@@ -1279,16 +1292,250 @@ module hsl_clusterer
     end
   end
 
+  // Last-column rows of each crossing, relabelled until their fragment leaves, and their run scan.
+  // A row is written when its hit is labelled, so every row above a present row has been swept and
+  // the scan can walk the column while the bus still streams it.
+  typedef struct packed {
+    logic [SlotWidth-1:0] scan_tag;
+    logic [RowWidth:0]    floor;
+    logic                 loading;
+    logic                 running;
+    logic                 ending;
+  } last_ctrl_t;
+
+  logic last_seu;
+
+  if (HasLast) begin : g_last
+    first_entry_t [ NumBanks-1:0][NumRows-1:0] rows_q;
+    last_ctrl_t                                last_ctrl_q;
+    last_ctrl_t                                last_ctrl_d;
+    run_out_t                                  last_run_q;
+    logic         [ RowWidth-1:0]              last_row_q;
+    logic         [ RowWidth-1:0]              last_next_q;
+    logic         [ RowWidth-1:0]              last_first_q;
+    logic         [TimeWidth-1:0]              last_time_q;
+    logic         [BankWidth-1:0]              last_index;
+    logic         [  NumRows-1:0]              eligible;
+    logic                                      found;
+    logic         [ RowWidth-1:0]              found_row;
+    logic                                      last_continues;
+    logic                                      last_free;
+    logic                                      all_swept;
+    first_entry_t                              here;
+    first_entry_t                              below;
+    first_entry_t                              found_entry;
+    logic                                      last_seek;
+    logic                                      last_load;
+    logic                                      last_extend;
+    logic                                      last_break;
+    logic                                      last_close;
+
+    hsl_tmr_reg #(
+        .Width($bits(last_ctrl_t))
+    ) u_last_ctrl (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_tmr_ni),
+        .en_i      (1'b1),
+        .d_i       (last_ctrl_d),
+        .q_o       (last_ctrl_q),
+        .mismatch_o(last_seu)
+    );
+
+    assign last_index = last_ctrl_q.scan_tag[BankWidth-1:0];
+    assign all_swept  = (last_ctrl_q.scan_tag != ctrl_q.in_tag);
+    assign last_free  = !last_run_q.valid || last_run_ready_i;
+
+    // Rows: write, relabel, finalize and clear
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          for (int row = 0; row < NumRows; row++) rows_q[bank][row] <= '0;
+        end
+      end else begin
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          for (int row = 0; row < NumRows; row++) begin
+            first_entry_t entry;
+            logic finalize;
+            entry = rows_q[bank][row];
+            finalize = !entry.final_label && e1_valid_q && bank == int'(e1_index) &&
+                       entry.label == FragWidth'(e1_label_q);
+            if (!entry.final_label && bank == int'(in_index) &&
+                entry.label[FragWidth-1:LabelWidth] == '0 &&
+                merged_away(
+                    change.absorbed,
+                    change.inset,
+                    change.raw,
+                    change.previous,
+                    entry.label[LabelWidth-1:0]
+                )) begin
+              entry.label = FragWidth'(survivor);
+            end
+            if (finalize) begin
+              entry.label = last_frag_counter_q[FragWidth-1:0];
+              entry.final_label = 1'b1;
+            end
+            if (last_close && bank == int'(last_index)) begin
+              entry.present = 1'b0;
+            end
+            rows_q[bank][row] <= entry;
+          end
+        end
+        if (hit && in_last_col && !overflow) begin
+          rows_q[in_index][p2_q.y] <= '{
+              present: 1'b1,
+              final_label: 1'b0,
+              time_rel: p2_q.time_rel,
+              label: FragWidth'(new_label)
+          };
+        end
+      end
+    end
+
+    // Next present row at or below the floor
+    always_comb begin
+      for (int row = 0; row < NumRows; row++) begin
+        eligible[row] = rows_q[last_index][row].present &&
+                        (RowWidth + 1)'(row) >= last_ctrl_q.floor;
+      end
+      found = 1'b0;
+      found_row = '0;
+      for (int row = NumRows - 1; row >= 0; row--) begin
+        if (eligible[row]) begin
+          found = 1'b1;
+          found_row = RowWidth'(row);
+        end
+      end
+      here = rows_q[last_index][last_row_q];
+      below = rows_q[last_index][last_next_q];
+      found_entry = rows_q[last_index][found_row];
+      last_continues = (last_row_q != '1) && below.present && below.final_label &&
+                       below.label == here.label;
+    end
+
+    // Scan actions of this cycle
+    always_comb begin
+      last_seek   = 1'b0;
+      last_load   = 1'b0;
+      last_extend = 1'b0;
+      last_break  = 1'b0;
+      last_close  = 1'b0;
+      if (last_ctrl_q.ending) begin
+        last_close = last_free;
+      end else if (last_ctrl_q.loading) begin
+        last_load = here.final_label;
+      end else if (!last_ctrl_q.running) begin
+        last_seek = 1'b1;
+      end else if (last_continues) begin
+        last_extend = 1'b1;
+      end else begin
+        last_break = last_free;
+      end
+    end
+
+    always_comb begin
+      last_ctrl_d = last_ctrl_q;
+      if (last_seek || last_break) begin
+        last_ctrl_d.running = found && found_entry.final_label;
+        last_ctrl_d.loading = found && !found_entry.final_label;
+        // The column ends only once the crossing has left the input
+        last_ctrl_d.ending  = !found && all_swept;
+        if (found) last_ctrl_d.floor = {1'b0, found_row} + 1'b1;
+      end
+      if (last_load) begin
+        last_ctrl_d.loading = 1'b0;
+        last_ctrl_d.running = 1'b1;
+      end
+      if (last_extend) last_ctrl_d.floor = {1'b0, last_next_q} + 1'b1;
+      if (last_close) begin
+        last_ctrl_d.ending = 1'b0;
+        last_ctrl_d.floor = '0;
+        last_ctrl_d.scan_tag = last_ctrl_q.scan_tag + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_run_q   <= '0;
+        last_row_q   <= '0;
+        last_next_q  <= RowWidth'(1);
+        last_first_q <= '0;
+        last_time_q  <= '0;
+      end else begin
+        if (last_run_q.valid && last_run_ready_i) last_run_q.valid <= 1'b0;
+        if (last_close) begin
+          last_run_q.valid <= 1'b1;
+          last_run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
+          last_run_q.tag   <= last_ctrl_q.scan_tag;
+        end
+        if (last_break) begin
+          last_run_q.valid <= 1'b1;
+          last_run_q.run <= '{
+              first: last_first_q,
+              last: last_row_q,
+              time_min: last_time_q,
+              eoc: 1'b0,
+              frag: here.label
+          };
+          last_run_q.tag <= last_ctrl_q.scan_tag;
+        end
+        if ((last_seek || last_break) && found) begin
+          last_row_q   <= found_row;
+          last_next_q  <= found_row + 1'b1;
+          last_first_q <= found_row;
+          last_time_q  <= found_entry.time_rel;
+        end
+        if (last_load) begin
+          last_first_q <= last_row_q;
+          last_time_q  <= here.time_rel;
+        end
+        if (last_extend) begin
+          last_row_q  <= last_next_q;
+          last_next_q <= last_next_q + 1'b1;
+          last_time_q <= min_time(last_time_q, below.time_rel);
+        end
+      end
+    end
+
+    assign last_run_valid_o = last_run_q.valid;
+    assign last_run_o = last_run_q.run;
+    assign last_run_tag_o = last_run_q.tag;
+
+    logic last_unused;
+    assign last_unused = ^{here, found_entry};
+
+    `HSL_ASSERT_NEVER(LastColumnBankBusy,
+                      hit && in_last_col && !overflow && 32'(SlotWidth'(ctrl_q.in_tag - last_ctrl_q.scan_tag)) >= NumBanks,
+                      clk_i, rst_ni)
+    `HSL_ASSERT_NEVER(LastRunRowStillOpen, last_break && !here.final_label, clk_i, rst_ni)
+    `HSL_ASSERT_KNOWN(LastRunKnown, last_run_valid_o, clk_i, rst_ni)
+  end else begin : g_no_last
+    logic no_last_unused;
+    assign no_last_unused = ^{last_run_ready_i, in_last_col};
+    assign last_seu = 1'b0;
+    assign last_run_valid_o = 1'b0;
+    assign last_run_o = '0;
+    assign last_run_tag_o = '0;
+  end
+
+  assign seu_o = ctrl_seu || last_seu;
+
+  // A hit never touches a cluster that closes at its position
+  logic [NumNeighbours-1:0] nb_closing;
+
+  always_comb begin
+    for (int k = 0; k < NumNeighbours; k++) nb_closing[k] = close_vec[nb_label[k]];
+  end
+
   // Fields read only by other units
   logic unused;
   assign unused = ^{rec_unused, entry_here, entry_next, entry_found, scan_clear, in_index, e1_index};
 
   // Assertions
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(
-      ThreeLastColumnCloses,
-      hit && ((inval_vec & ~(NumEntries'(1) << inval_first) & ~(NumEntries'(1) << inval_last)) != '0),
-      clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(NeighbourClosing, hit && (nb_valid & nb_closing) != '0, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(MemberKeyOffColumn,
+                    p3_q.valid && p3_q.x == LocalColWidth'(LastLocalCol) && member_key_off_column,
+                    clk_i, rst_ni)
   `HSL_ASSERT_NEVER(
       FirstColumnBankBusy,
       hit && in_first_col && !overflow && 32'(SlotWidth'(ctrl_q.in_tag - ctrl_q.scan_tag)) >= NumBanks,

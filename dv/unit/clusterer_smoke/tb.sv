@@ -53,25 +53,25 @@ module tb;
   assign rst_tmr_n = {3{rst_n}};
 
   hsl_cluster_layer #(
-    .Layer(0)
+      .Layer(0)
   ) dut (
-    .clk_i          (clk),
-    .rst_tmr_ni     (rst_tmr_n),
-    .rst_ni         (rst_n),
-    .valid_i        (valid),
-    .hit_i          (hit),
-    .last_i         (last),
-    .slot_i         (slot),
-    .cfg_back_i     (cfg_back),
-    .cluster_valid_o(cluster_valid),
-    .cluster_o      (cluster),
-    .cluster_edge_o (cluster_edge),
-    .done_o         (done),
-    .done_slot_o    (done_slot),
-    .stats_o        (stats),
-    .stats_valid_o  (stats_valid),
-    .table_full_o   (table_full),
-    .seu_o          (seu)
+      .clk_i          (clk),
+      .rst_tmr_ni     (rst_tmr_n),
+      .rst_ni         (rst_n),
+      .valid_i        (valid),
+      .hit_i          (hit),
+      .last_i         (last),
+      .slot_i         (slot),
+      .cfg_back_i     (cfg_back),
+      .cluster_valid_o(cluster_valid),
+      .cluster_o      (cluster),
+      .cluster_edge_o (cluster_edge),
+      .done_o         (done),
+      .done_slot_o    (done_slot),
+      .stats_o        (stats),
+      .stats_valid_o  (stats_valid),
+      .table_full_o   (table_full),
+      .seu_o          (seu)
   );
 
   // Collect every cluster that leaves
@@ -81,9 +81,9 @@ module tb;
       for (int region = 0; region < NumRegions; region++) begin
         if (cluster_valid[region]) begin
           seen.push_back('{region, int'(cluster[region].col_half), int'(cluster[region].row_half),
-                           int'(cluster[region].width_class), int'(cluster[region].time_min),
-                           int'(cluster[region].tot_sum), int'(cluster[region].wide),
-                           int'(cluster[region].overflow), int'(cluster_edge[region])});
+                         int'(cluster[region].width_class), int'(cluster[region].time_min),
+                         int'(cluster[region].tot_sum), int'(cluster[region].wide),
+                         int'(cluster[region].overflow), int'(cluster_edge[region])});
         end
       end
       if (stats_valid) last_stats = stats;
@@ -101,8 +101,8 @@ module tb;
   function automatic void expect_cluster(int region, int col_half, int row_half, int width_class,
                                          int time_min, int tot_sum, int wide, int overflow,
                                          int edge_flag);
-    expected.push_back('{region, col_half, row_half, width_class, time_min, tot_sum, wide,
-                         overflow, edge_flag});
+    expected.push_back('{region, col_half, row_half, width_class, time_min, tot_sum, wide, overflow,
+                       edge_flag});
   endfunction
 
   // Drive the queued hits, one per bus per cycle, then wait for the crossing to leave
@@ -117,8 +117,12 @@ module tb;
         if (bus_hits[bus].size() > 0) begin
           pixel_t pixel = bus_hits[bus].pop_front();
           valid[bus] <= 1'b1;
-          hit[bus] <= '{col: ColWidth'(pixel.col), row: RowWidth'(pixel.row),
-                        time_rel: TimeWidth'(pixel.time_rel), tot: TotWidth'(pixel.tot)};
+          hit[bus] <= '{
+              col: ColWidth'(pixel.col),
+              row: RowWidth'(pixel.row),
+              time_rel: TimeWidth'(pixel.time_rel),
+              tot: TotWidth'(pixel.tot)
+          };
           busy = 1;
         end else begin
           valid[bus] <= 1'b0;
@@ -131,7 +135,7 @@ module tb;
       @(posedge clk);
     end while (busy);
     valid <= '0;
-    last <= 1'b0;
+    last  <= 1'b0;
     timeout = 0;
     while (!done && timeout < 2000) begin
       @(posedge clk);
@@ -163,8 +167,7 @@ module tb;
     end
     foreach (seen[index]) begin
       $error("tb: %s unexpected cluster region %0d col_half %0d row_half %0d tot %0d", name,
-             seen[index].region, seen[index].col_half, seen[index].row_half,
-             seen[index].tot_sum);
+             seen[index].region, seen[index].col_half, seen[index].row_half, seen[index].tot_sum);
       errors++;
     end
     if (int'(last_stats.clusters) != expected.size() ||
@@ -182,9 +185,9 @@ module tb;
 
   initial begin
     valid = '0;
-    hit = '0;
-    last = 1'b0;
-    slot = '0;
+    hit   = '0;
+    last  = 1'b0;
+    slot  = '0;
     #1 rst_n = 1'b0;
     for (int index = 0; index < NumSlots; index++) begin
       cfg_back[index] = '0;
@@ -230,6 +233,45 @@ module tb;
     for (int row = 0; row < NumRows; row++) add_hit(330, row, 40, 1);
     expect_cluster(5, 660, 255, 0, 40, 255, 1, 0, 0);
     run_crossing("hot_column", 0, 0);
+
+    // In-time touching hits of the last column: the cluster stays open past (63, 80)
+    for (int row = 80; row <= 83; row++) add_hit(62, row, 40, 1);
+    add_hit(63, 80, 40, 2);
+    add_hit(63, 83, 40, 3);
+    expect_cluster(0, 125, 163, 1, 40, 9, 0, 0, 0);
+    run_crossing("last_column_touch", 0, 0);
+
+    // Left fragments with two runs: one merges through its second run, one is split by another
+    // fragment's run in between
+    for (int row = 90; row <= 93; row++) add_hit(62, row, 10, 1);
+    add_hit(62, 101, 10, 1);
+    add_hit(62, 102, 10, 1);
+    add_hit(63, 90, 10, 1);
+    add_hit(63, 93, 10, 1);
+    add_hit(63, 100, 10, 1);
+    add_hit(63, 101, 100, 2);
+    add_hit(63, 102, 100, 2);
+    add_hit(63, 103, 10, 1);
+    add_hit(64, 93, 10, 4);
+    add_hit(64, 103, 10, 4);
+    expect_cluster(0, 126, 183, 2, 10, 10, 0, 0, 0);
+    expect_cluster(0, 126, 203, 0, 100, 4, 0, 0, 0);
+    expect_cluster(0, 126, 203, 2, 10, 8, 0, 0, 0);
+    run_crossing("left_two_runs", 2, 0);
+
+    // Three last-column clusters that close at one later hit
+    add_hit(62, 3, 200, 1);
+    add_hit(62, 4, 100, 1);
+    add_hit(62, 5, 0, 1);
+    add_hit(63, 2, 200, 1);
+    add_hit(63, 3, 100, 1);
+    add_hit(63, 4, 0, 1);
+    add_hit(63, 10, 50, 1);
+    expect_cluster(0, 125, 5, 1, 200, 2, 0, 0, 0);
+    expect_cluster(0, 125, 7, 1, 100, 2, 0, 0, 0);
+    expect_cluster(0, 125, 9, 1, 0, 2, 0, 0, 0);
+    expect_cluster(0, 126, 20, 0, 50, 1, 0, 0, 0);
+    run_crossing("three_last_closes", 0, 0);
 
     if (errors == 0) begin
       $display("TEST PASSED");
