@@ -3,21 +3,21 @@
 module hsl_top
   import hsl_pkg::*;
 #(
-  parameter bit SpyEnable = 1'b1,
-  parameter bit TimeWalkEnable = 1'b1,
-  parameter bit HistogramEnable = 1'b1,
-  parameter logic [6:0] I2cAddress = 7'h48
+    parameter bit SpyEnable = 1'b1,
+    parameter bit TimeWalkEnable = 1'b1,
+    parameter bit HistogramEnable = 1'b1,
+    parameter logic [6:0] I2cAddress = 7'h48
 ) (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  logic      [NumLayers-1:0][BusesPerLayer-1:0]  hit_valid_i,
-  input  hit_word_t [NumLayers-1:0][BusesPerLayer-1:0]  hit_data_i,
-  input  logic      [7:0]                               fast_cmd_i,
-  output logic      [31:0]                              out_data_o,
-  output logic                                          out_ctrl_o,
-  input  logic                                          i2c_scl_i,
-  input  logic                                          i2c_sda_i,
-  output logic                                          i2c_sda_oe_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic      [NumLayers-1:0][BusesPerLayer-1:0] hit_valid_i,
+    input  hit_word_t [NumLayers-1:0][BusesPerLayer-1:0] hit_data_i,
+    input  logic      [          7:0]                    fast_cmd_i,
+    output logic      [         31:0]                    out_data_o,
+    output logic                                         out_ctrl_o,
+    input  logic                                         i2c_scl_i,
+    input  logic                                         i2c_sda_i,
+    output logic                                         i2c_sda_oe_o
 );
 
   `include "hsl_assert.svh"
@@ -25,142 +25,142 @@ module hsl_top
   localparam int unsigned NumSeuSources = 8;
 
   // Resets
-  logic [2:0] rst_tmr_n;
-  logic       rst_n;
+  logic            [              2:0]                          rst_tmr_n;
+  logic                                                         rst_n;
 
   // Configuration and control
-  cfg_front_t    cfg_front_live;
-  cfg_back_t     cfg_back_live;
-  watchdog_cfg_t watchdog_cfg;
-  logic          run_enable;
-  logic          run;
-  logic          init_done;
-  logic          swap_request;
+  cfg_front_t                                                   cfg_front_live;
+  cfg_back_t                                                    cfg_back_live;
+  watchdog_cfg_t                                                watchdog_cfg;
+  logic                                                         run_enable;
+  logic                                                         run;
+  logic                                                         init_done;
+  logic                                                         swap_request;
 
   // Crossing control
-  front_slot_t                   front_slot;
-  crossing_tag_t [NumSlots-1:0]  crossing_tags;
-  cfg_front_t                    cfg_front;
-  cfg_back_t     [NumSlots-1:0]  cfg_back;
-  logic                          window_idle;
-  logic                          swap_pending;
-  logic                          bank_select;
+  front_slot_t                                                  front_slot;
+  crossing_tag_t   [     NumSlots-1:0]                          crossing_tags;
+  cfg_front_t                                                   cfg_front;
+  cfg_back_t       [     NumSlots-1:0]                          cfg_back;
+  logic                                                         window_idle;
+  logic                                                         swap_pending;
+  logic                                                         bank_select;
 
   // Slow-control access ports
-  mask_access_t  mask_access;
-  logic          [NumLayers-1:0] mask_busy;
-  logic          [NumLayers-1:0][MaskWordPixels-1:0] mask_rdata;
-  tc_access_t    tc_access;
-  logic          [NumLayers-1:0][7:0] tc_rdata;
-  table_access_t table_access;
-  table_status_t table_status;
+  mask_access_t                                                 mask_access;
+  logic            [    NumLayers-1:0]                          mask_busy;
+  logic            [    NumLayers-1:0][MaskWordPixels-1:0]      mask_rdata;
+  tc_access_t                                                   tc_access;
+  logic            [    NumLayers-1:0][               7:0]      tc_rdata;
+  table_access_t                                                table_access;
+  table_status_t                                                table_status;
 
   // Front end to clusterers
-  logic       [NumLayers-1:0][BusesPerLayer-1:0] lane_valid;
-  timed_hit_t [NumLayers-1:0][BusesPerLayer-1:0] lane_hit;
-  logic       [NumLayers-1:0]                    lane_last;
-  logic       [NumLayers-1:0][SlotWidth-1:0]     lane_slot;
-  front_stats_t [NumLayers-1:0]                  front_stats;
-  logic       [NumLayers-1:0]                    front_stats_valid;
-  logic       [NumLayers-1:0]                    front_init_done;
+  logic            [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_valid;
+  timed_hit_t      [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_hit;
+  logic            [    NumLayers-1:0]                          lane_last;
+  logic            [    NumLayers-1:0][     SlotWidth-1:0]      lane_slot;
+  front_stats_t    [    NumLayers-1:0]                          front_stats;
+  logic            [    NumLayers-1:0]                          front_stats_valid;
+  logic            [    NumLayers-1:0]                          front_init_done;
 
   // Clusterers to stores
-  logic     [NumLayers-1:0][NumRegions-1:0] cluster_valid;
-  cluster_t [NumLayers-1:0][NumRegions-1:0] cluster;
-  logic     [NumLayers-1:0][NumRegions-1:0] cluster_edge;
-  logic     [NumLayers-1:0]                 cluster_done;
-  logic     [NumLayers-1:0][SlotWidth-1:0]  cluster_done_slot;
-  cluster_stats_t [NumLayers-1:0]           cluster_stats;
-  logic     [NumLayers-1:0]                 cluster_stats_valid;
+  logic            [    NumLayers-1:0][    NumRegions-1:0]      cluster_valid;
+  cluster_t        [    NumLayers-1:0][    NumRegions-1:0]      cluster;
+  logic            [    NumLayers-1:0][    NumRegions-1:0]      cluster_edge;
+  logic            [    NumLayers-1:0]                          cluster_done;
+  logic            [    NumLayers-1:0][     SlotWidth-1:0]      cluster_done_slot;
+  cluster_stats_t  [    NumLayers-1:0]                          cluster_stats;
+  logic            [    NumLayers-1:0]                          cluster_stats_valid;
 
   // Correlation to table
-  logic       [NumRegions-1:0][1:0] cand_valid;
-  candidate_t [NumRegions-1:0][1:0] cand;
-  logic       [NumRegions-1:0]      cand_ready;
-  logic       [SlotWidth-1:0]       cand_slot;
-  logic                             corr_end_valid;
-  back_stats_t                      corr_end;
-  logic                             corr_end_ready;
-  store_stats_t [NumLayers-1:0]     store_stats;
-  logic       [NumLayers-1:0]       store_stats_valid;
+  logic            [   NumRegions-1:0][               1:0]      cand_valid;
+  candidate_t      [   NumRegions-1:0][               1:0]      cand;
+  logic            [   NumRegions-1:0]                          cand_ready;
+  logic            [    SlotWidth-1:0]                          cand_slot;
+  logic                                                         corr_end_valid;
+  back_stats_t                                                  corr_end;
+  logic                                                         corr_end_ready;
+  store_stats_t    [    NumLayers-1:0]                          store_stats;
+  logic            [    NumLayers-1:0]                          store_stats_valid;
 
   // Table to packer
-  logic  [NumRegions-1:0][1:0] accepted_valid;
-  stub_t [NumRegions-1:0][1:0] accepted_stub;
-  logic  [NumRegions-1:0]      accepted_ready;
-  logic                        table_end_valid;
-  back_stats_t                 table_end;
-  logic                        table_end_ready;
+  logic            [   NumRegions-1:0][               1:0]      accepted_valid;
+  stub_t           [   NumRegions-1:0][               1:0]      accepted_stub;
+  logic            [   NumRegions-1:0]                          accepted_ready;
+  logic                                                         table_end_valid;
+  back_stats_t                                                  table_end;
+  logic                                                         table_end_ready;
 
   // Packer to framer
-  logic        packed_valid;
-  stub_t       packed_stub;
-  logic        packed_ready;
-  logic        packed_end_valid;
-  back_stats_t packed_end;
-  logic        packed_end_ready;
+  logic                                                         packed_valid;
+  stub_t                                                        packed_stub;
+  logic                                                         packed_ready;
+  logic                                                         packed_end_valid;
+  back_stats_t                                                  packed_end;
+  logic                                                         packed_end_ready;
 
   // Events and upsets
-  counter_events_t              events;
-  logic [NumSeuSources-1:0]     seu;
-  logic [NumLayers-1:0][5:0][3:0] front_rejects;
-  logic [NumLayers-1:0][2:0]    front_mask_single;
-  logic [NumLayers-1:0][2:0]    front_mask_double;
-  logic [NumLayers-1:0][3:0]    cluster_table_full;
-  logic [4:0]                   store_single;
-  logic [4:0]                   store_double;
-  logic [4:0]                   table_single;
-  logic [4:0]                   table_double;
-  logic [4:0]                   scrub_single;
-  logic [4:0]                   scrub_double;
-  logic                         shadow_write_refused;
-  logic [1:0]                   stub_buffer_single;
-  logic [1:0]                   stub_buffer_double;
-  logic                         fcmd_invalid;
-  logic                         watchdog_inserted;
-  logic                         late_start;
-  logic                         id_mismatch;
-  logic                         swap_ignored;
-  logic                         frame_sent;
+  counter_events_t                                              events;
+  logic            [NumSeuSources-1:0]                          seu;
+  logic            [    NumLayers-1:0][               5:0][3:0] front_rejects;
+  logic            [    NumLayers-1:0][               2:0]      front_mask_single;
+  logic            [    NumLayers-1:0][               2:0]      front_mask_double;
+  logic            [    NumLayers-1:0][               3:0]      cluster_table_full;
+  logic            [              4:0]                          store_single;
+  logic            [              4:0]                          store_double;
+  logic            [              4:0]                          table_single;
+  logic            [              4:0]                          table_double;
+  logic            [              4:0]                          scrub_single;
+  logic            [              4:0]                          scrub_double;
+  logic                                                         shadow_write_refused;
+  logic            [              1:0]                          stub_buffer_single;
+  logic            [              1:0]                          stub_buffer_double;
+  logic                                                         fcmd_invalid;
+  logic                                                         watchdog_inserted;
+  logic                                                         late_start;
+  logic                                                         id_mismatch;
+  logic                                                         swap_ignored;
+  logic                                                         frame_sent;
 
   // Synchronize reset release
   hsl_reset_sync u_reset_sync (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .rst_tmr_no(rst_tmr_n),
-    .rst_no    (rst_n)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rst_tmr_no(rst_tmr_n),
+      .rst_no    (rst_n)
   );
 
   // Slow control
   hsl_slow_ctrl #(
-    .SpyEnable      (SpyEnable),
-    .TimeWalkEnable (TimeWalkEnable),
-    .HistogramEnable(HistogramEnable),
-    .I2cAddress     (I2cAddress)
+      .SpyEnable      (SpyEnable),
+      .TimeWalkEnable (TimeWalkEnable),
+      .HistogramEnable(HistogramEnable),
+      .I2cAddress     (I2cAddress)
   ) u_slow_ctrl (
-    .clk_i         (clk_i),
-    .rst_tmr_ni    (rst_tmr_n),
-    .rst_ni        (rst_n),
-    .i2c_scl_i     (i2c_scl_i),
-    .i2c_sda_i     (i2c_sda_i),
-    .i2c_sda_oe_o  (i2c_sda_oe_o),
-    .cfg_front_o   (cfg_front_live),
-    .cfg_back_o    (cfg_back_live),
-    .watchdog_cfg_o(watchdog_cfg),
-    .run_enable_o  (run_enable),
-    .swap_request_o(swap_request),
-    .init_done_i   (init_done),
-    .swap_pending_i(swap_pending),
-    .bank_select_i (bank_select),
-    .mask_access_o (mask_access),
-    .mask_busy_i   (mask_busy),
-    .mask_rdata_i  (mask_rdata),
-    .tc_access_o   (tc_access),
-    .tc_rdata_i    (tc_rdata),
-    .table_access_o(table_access),
-    .table_status_i(table_status),
-    .events_i      (events),
-    .seu_o         (seu[0])
+      .clk_i         (clk_i),
+      .rst_tmr_ni    (rst_tmr_n),
+      .rst_ni        (rst_n),
+      .i2c_scl_i     (i2c_scl_i),
+      .i2c_sda_i     (i2c_sda_i),
+      .i2c_sda_oe_o  (i2c_sda_oe_o),
+      .cfg_front_o   (cfg_front_live),
+      .cfg_back_o    (cfg_back_live),
+      .watchdog_cfg_o(watchdog_cfg),
+      .run_enable_o  (run_enable),
+      .swap_request_o(swap_request),
+      .init_done_i   (init_done),
+      .swap_pending_i(swap_pending),
+      .bank_select_i (bank_select),
+      .mask_access_o (mask_access),
+      .mask_busy_i   (mask_busy),
+      .mask_rdata_i  (mask_rdata),
+      .tc_access_o   (tc_access),
+      .tc_rdata_i    (tc_rdata),
+      .table_access_o(table_access),
+      .table_status_i(table_status),
+      .events_i      (events),
+      .seu_o         (seu[0])
   );
 
   assign init_done = (&front_init_done) && table_status.init_done;
@@ -168,29 +168,29 @@ module hsl_top
 
   // Crossing control
   hsl_crossing_ctrl u_crossing_ctrl (
-    .clk_i              (clk_i),
-    .rst_tmr_ni         (rst_tmr_n),
-    .rst_ni             (rst_n),
-    .fast_cmd_i         (fast_cmd_i),
-    .hit_valid_i        (hit_valid_i),
-    .run_i              (run),
-    .cfg_front_i        (cfg_front_live),
-    .cfg_back_i         (cfg_back_live),
-    .watchdog_cfg_i     (watchdog_cfg),
-    .swap_request_i     (swap_request),
-    .slot_o             (front_slot),
-    .tags_o             (crossing_tags),
-    .cfg_front_o        (cfg_front),
-    .cfg_back_o         (cfg_back),
-    .window_idle_o      (window_idle),
-    .swap_pending_o     (swap_pending),
-    .bank_select_o      (bank_select),
-    .fcmd_invalid_o     (fcmd_invalid),
-    .watchdog_inserted_o(watchdog_inserted),
-    .late_start_o       (late_start),
-    .id_mismatch_o      (id_mismatch),
-    .swap_ignored_o     (swap_ignored),
-    .seu_o              (seu[1])
+      .clk_i              (clk_i),
+      .rst_tmr_ni         (rst_tmr_n),
+      .rst_ni             (rst_n),
+      .fast_cmd_i         (fast_cmd_i),
+      .hit_valid_i        (hit_valid_i),
+      .run_i              (run),
+      .cfg_front_i        (cfg_front_live),
+      .cfg_back_i         (cfg_back_live),
+      .watchdog_cfg_i     (watchdog_cfg),
+      .swap_request_i     (swap_request),
+      .slot_o             (front_slot),
+      .tags_o             (crossing_tags),
+      .cfg_front_o        (cfg_front),
+      .cfg_back_o         (cfg_back),
+      .window_idle_o      (window_idle),
+      .swap_pending_o     (swap_pending),
+      .bank_select_o      (bank_select),
+      .fcmd_invalid_o     (fcmd_invalid),
+      .watchdog_inserted_o(watchdog_inserted),
+      .late_start_o       (late_start),
+      .id_mismatch_o      (id_mismatch),
+      .swap_ignored_o     (swap_ignored),
+      .seu_o              (seu[1])
   );
 
   // Front end and clusterers, one per layer
@@ -199,55 +199,55 @@ module hsl_top
 
   for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer
     hsl_front_layer #(
-      .Layer         (layer),
-      .TimeWalkEnable(TimeWalkEnable)
+        .Layer         (layer),
+        .TimeWalkEnable(TimeWalkEnable)
     ) u_front (
-      .clk_i        (clk_i),
-      .rst_tmr_ni   (rst_tmr_n),
-      .rst_ni       (rst_n),
-      .hit_valid_i  (hit_valid_i[layer]),
-      .hit_data_i   (hit_data_i[layer]),
-      .slot_i       (front_slot),
-      .cfg_front_i  (cfg_front),
-      .window_idle_i(window_idle),
-      .mask_access_i(mask_access),
-      .mask_busy_o  (mask_busy[layer]),
-      .mask_rdata_o (mask_rdata[layer]),
-      .tc_access_i  (tc_access),
-      .tc_rdata_o   (tc_rdata[layer]),
-      .valid_o      (lane_valid[layer]),
-      .hit_o        (lane_hit[layer]),
-      .last_o       (lane_last[layer]),
-      .slot_o       (lane_slot[layer]),
-      .stats_o      (front_stats[layer]),
-      .stats_valid_o(front_stats_valid[layer]),
-      .rejects_o    (front_rejects[layer]),
-      .mask_single_o(front_mask_single[layer]),
-      .mask_double_o(front_mask_double[layer]),
-      .init_done_o  (front_init_done[layer]),
-      .seu_o        (front_seu[layer])
+        .clk_i        (clk_i),
+        .rst_tmr_ni   (rst_tmr_n),
+        .rst_ni       (rst_n),
+        .hit_valid_i  (hit_valid_i[layer]),
+        .hit_data_i   (hit_data_i[layer]),
+        .slot_i       (front_slot),
+        .cfg_front_i  (cfg_front),
+        .window_idle_i(window_idle),
+        .mask_access_i(mask_access),
+        .mask_busy_o  (mask_busy[layer]),
+        .mask_rdata_o (mask_rdata[layer]),
+        .tc_access_i  (tc_access),
+        .tc_rdata_o   (tc_rdata[layer]),
+        .valid_o      (lane_valid[layer]),
+        .hit_o        (lane_hit[layer]),
+        .last_o       (lane_last[layer]),
+        .slot_o       (lane_slot[layer]),
+        .stats_o      (front_stats[layer]),
+        .stats_valid_o(front_stats_valid[layer]),
+        .rejects_o    (front_rejects[layer]),
+        .mask_single_o(front_mask_single[layer]),
+        .mask_double_o(front_mask_double[layer]),
+        .init_done_o  (front_init_done[layer]),
+        .seu_o        (front_seu[layer])
     );
 
     hsl_cluster_layer #(
-      .Layer(layer)
+        .Layer(layer)
     ) u_cluster (
-      .clk_i           (clk_i),
-      .rst_tmr_ni      (rst_tmr_n),
-      .rst_ni          (rst_n),
-      .valid_i         (lane_valid[layer]),
-      .hit_i           (lane_hit[layer]),
-      .last_i          (lane_last[layer]),
-      .slot_i          (lane_slot[layer]),
-      .cfg_back_i      (cfg_back),
-      .cluster_valid_o (cluster_valid[layer]),
-      .cluster_o       (cluster[layer]),
-      .cluster_edge_o  (cluster_edge[layer]),
-      .done_o          (cluster_done[layer]),
-      .done_slot_o     (cluster_done_slot[layer]),
-      .stats_o         (cluster_stats[layer]),
-      .stats_valid_o   (cluster_stats_valid[layer]),
-      .table_full_o    (cluster_table_full[layer]),
-      .seu_o           (cluster_seu[layer])
+        .clk_i          (clk_i),
+        .rst_tmr_ni     (rst_tmr_n),
+        .rst_ni         (rst_n),
+        .valid_i        (lane_valid[layer]),
+        .hit_i          (lane_hit[layer]),
+        .last_i         (lane_last[layer]),
+        .slot_i         (lane_slot[layer]),
+        .cfg_back_i     (cfg_back),
+        .cluster_valid_o(cluster_valid[layer]),
+        .cluster_o      (cluster[layer]),
+        .cluster_edge_o (cluster_edge[layer]),
+        .done_o         (cluster_done[layer]),
+        .done_slot_o    (cluster_done_slot[layer]),
+        .stats_o        (cluster_stats[layer]),
+        .stats_valid_o  (cluster_stats_valid[layer]),
+        .table_full_o   (cluster_table_full[layer]),
+        .seu_o          (cluster_seu[layer])
     );
   end
 
@@ -256,107 +256,107 @@ module hsl_top
 
   // Cluster stores and stub correlator
   hsl_correlation u_correlation (
-    .clk_i              (clk_i),
-    .rst_tmr_ni         (rst_tmr_n),
-    .rst_ni             (rst_n),
-    .cluster_valid_i    (cluster_valid),
-    .cluster_i          (cluster),
-    .cluster_edge_i     (cluster_edge),
-    .cluster_done_i     (cluster_done),
-    .cluster_done_slot_i(cluster_done_slot),
-    .cfg_back_i         (cfg_back),
-    .cand_valid_o       (cand_valid),
-    .cand_o             (cand),
-    .cand_ready_i       (cand_ready),
-    .cand_slot_o        (cand_slot),
-    .end_valid_o        (corr_end_valid),
-    .end_o              (corr_end),
-    .end_ready_i        (corr_end_ready),
-    .store_stats_o      (store_stats),
-    .store_stats_valid_o(store_stats_valid),
-    .store_single_o     (store_single),
-    .store_double_o     (store_double),
-    .seu_o              (seu[4])
+      .clk_i              (clk_i),
+      .rst_tmr_ni         (rst_tmr_n),
+      .rst_ni             (rst_n),
+      .cluster_valid_i    (cluster_valid),
+      .cluster_i          (cluster),
+      .cluster_edge_i     (cluster_edge),
+      .cluster_done_i     (cluster_done),
+      .cluster_done_slot_i(cluster_done_slot),
+      .cfg_back_i         (cfg_back),
+      .cand_valid_o       (cand_valid),
+      .cand_o             (cand),
+      .cand_ready_i       (cand_ready),
+      .cand_slot_o        (cand_slot),
+      .end_valid_o        (corr_end_valid),
+      .end_o              (corr_end),
+      .end_ready_i        (corr_end_ready),
+      .store_stats_o      (store_stats),
+      .store_stats_valid_o(store_stats_valid),
+      .store_single_o     (store_single),
+      .store_double_o     (store_double),
+      .seu_o              (seu[4])
   );
 
   // Acceptance table
   hsl_table u_table (
-    .clk_i                 (clk_i),
-    .rst_tmr_ni            (rst_tmr_n),
-    .rst_ni                (rst_n),
-    .run_i                 (run),
-    .cand_valid_i          (cand_valid),
-    .cand_i                (cand),
-    .cand_ready_o          (cand_ready),
-    .cand_slot_i           (cand_slot),
-    .end_valid_i           (corr_end_valid),
-    .end_i                 (corr_end),
-    .end_ready_o           (corr_end_ready),
-    .tags_i                (crossing_tags),
-    .bank_select_i         (bank_select),
-    .swap_pending_i        (swap_pending),
-    .cfg_back_i            (cfg_back),
-    .table_access_i        (table_access),
-    .table_status_o        (table_status),
-    .stub_valid_o          (accepted_valid),
-    .stub_o                (accepted_stub),
-    .stub_ready_i          (accepted_ready),
-    .end_valid_o           (table_end_valid),
-    .end_o                 (table_end),
-    .end_ready_i           (table_end_ready),
-    .table_single_o        (table_single),
-    .table_double_o        (table_double),
-    .scrub_single_o        (scrub_single),
-    .scrub_double_o        (scrub_double),
-    .shadow_write_refused_o(shadow_write_refused),
-    .seu_o                 (seu[5])
+      .clk_i                 (clk_i),
+      .rst_tmr_ni            (rst_tmr_n),
+      .rst_ni                (rst_n),
+      .run_i                 (run),
+      .cand_valid_i          (cand_valid),
+      .cand_i                (cand),
+      .cand_ready_o          (cand_ready),
+      .cand_slot_i           (cand_slot),
+      .end_valid_i           (corr_end_valid),
+      .end_i                 (corr_end),
+      .end_ready_o           (corr_end_ready),
+      .tags_i                (crossing_tags),
+      .bank_select_i         (bank_select),
+      .swap_pending_i        (swap_pending),
+      .cfg_back_i            (cfg_back),
+      .table_access_i        (table_access),
+      .table_status_o        (table_status),
+      .stub_valid_o          (accepted_valid),
+      .stub_o                (accepted_stub),
+      .stub_ready_i          (accepted_ready),
+      .end_valid_o           (table_end_valid),
+      .end_o                 (table_end),
+      .end_ready_i           (table_end_ready),
+      .table_single_o        (table_single),
+      .table_double_o        (table_double),
+      .scrub_single_o        (scrub_single),
+      .scrub_double_o        (scrub_double),
+      .shadow_write_refused_o(shadow_write_refused),
+      .seu_o                 (seu[5])
   );
 
   // Stub packer
   hsl_packer u_packer (
-    .clk_i               (clk_i),
-    .rst_tmr_ni          (rst_tmr_n),
-    .rst_ni              (rst_n),
-    .cfg_back_i          (cfg_back),
-    .stub_valid_i        (accepted_valid),
-    .stub_i              (accepted_stub),
-    .stub_ready_o        (accepted_ready),
-    .end_valid_i         (table_end_valid),
-    .end_i               (table_end),
-    .end_ready_o         (table_end_ready),
-    .out_valid_o         (packed_valid),
-    .out_stub_o          (packed_stub),
-    .out_ready_i         (packed_ready),
-    .out_end_valid_o     (packed_end_valid),
-    .out_end_o           (packed_end),
-    .out_end_ready_i     (packed_end_ready),
-    .buffer_single_o     (stub_buffer_single),
-    .buffer_double_o     (stub_buffer_double),
-    .seu_o               (seu[6])
+      .clk_i          (clk_i),
+      .rst_tmr_ni     (rst_tmr_n),
+      .rst_ni         (rst_n),
+      .cfg_back_i     (cfg_back),
+      .stub_valid_i   (accepted_valid),
+      .stub_i         (accepted_stub),
+      .stub_ready_o   (accepted_ready),
+      .end_valid_i    (table_end_valid),
+      .end_i          (table_end),
+      .end_ready_o    (table_end_ready),
+      .out_valid_o    (packed_valid),
+      .out_stub_o     (packed_stub),
+      .out_ready_i    (packed_ready),
+      .out_end_valid_o(packed_end_valid),
+      .out_end_o      (packed_end),
+      .out_end_ready_i(packed_end_ready),
+      .buffer_single_o(stub_buffer_single),
+      .buffer_double_o(stub_buffer_double),
+      .seu_o          (seu[6])
   );
 
   // Framer
   hsl_framer u_framer (
-    .clk_i              (clk_i),
-    .rst_tmr_ni         (rst_tmr_n),
-    .rst_ni             (rst_n),
-    .tags_i             (crossing_tags),
-    .front_stats_i      (front_stats),
-    .front_stats_valid_i(front_stats_valid),
-    .cluster_stats_i    (cluster_stats),
-    .cluster_stats_valid_i(cluster_stats_valid),
-    .store_stats_i      (store_stats),
-    .store_stats_valid_i(store_stats_valid),
-    .stub_valid_i       (packed_valid),
-    .stub_i             (packed_stub),
-    .stub_ready_o       (packed_ready),
-    .end_valid_i        (packed_end_valid),
-    .end_i              (packed_end),
-    .end_ready_o        (packed_end_ready),
-    .out_data_o         (out_data_o),
-    .out_ctrl_o         (out_ctrl_o),
-    .frame_sent_o       (frame_sent),
-    .seu_o              (seu[7])
+      .clk_i                (clk_i),
+      .rst_tmr_ni           (rst_tmr_n),
+      .rst_ni               (rst_n),
+      .tags_i               (crossing_tags),
+      .front_stats_i        (front_stats),
+      .front_stats_valid_i  (front_stats_valid),
+      .cluster_stats_i      (cluster_stats),
+      .cluster_stats_valid_i(cluster_stats_valid),
+      .store_stats_i        (store_stats),
+      .store_stats_valid_i  (store_stats_valid),
+      .stub_valid_i         (packed_valid),
+      .stub_i               (packed_stub),
+      .stub_ready_o         (packed_ready),
+      .end_valid_i          (packed_end_valid),
+      .end_i                (packed_end),
+      .end_ready_o          (packed_end_ready),
+      .out_data_o           (out_data_o),
+      .out_ctrl_o           (out_ctrl_o),
+      .frame_sent_o         (frame_sent),
+      .seu_o                (seu[7])
   );
 
   // Gather counter events

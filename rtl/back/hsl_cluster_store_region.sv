@@ -292,10 +292,20 @@ module hsl_cluster_store_region
   else
     $error(
         "%m: %s cluster at col_half %0d arrives more than %0d half-pixels behind %0d",
-        $sampled(stage_edge_q) ? "edge" : "body",
-        $sampled(write_col),
+        $sampled(
+            stage_edge_q
+        ) ? "edge" : "body",
+        $sampled(
+            write_col
+        ),
         OrderSlack,
-        $sampled(stage_edge_q) ? $sampled(edge_max_q) : $sampled(body_max_q)
+        $sampled(
+            stage_edge_q
+        ) ? $sampled(
+            edge_max_q
+        ) : $sampled(
+            body_max_q
+        )
     );
 `endif
 

@@ -395,8 +395,7 @@ module hsl_correlator_lane
   assign issue = active && head_valid_q && out_room &&
                  (tops_exhausted || (!top_queue_empty && !(top_col <= head_q.reach_high)));
   assign admit = active && !top_queue_empty && !top_behind && top_within_limit && free_any;
-  assign drop = active && !top_queue_empty && !top_behind && top_within_head && !free_any &&
-                !issue;
+  assign drop = active && !top_queue_empty && !top_behind && top_within_head && !free_any && !issue;
   assign top_pop = active && !top_queue_empty && (top_behind || admit || drop);
   assign drop_o = drop;
 

@@ -349,8 +349,8 @@ module hsl_framer
   logic unused_end_slot;
   assign unused_end_slot = ^end_view.slot;
 
-  assign out_data_o   = out_data_q;
-  assign out_ctrl_o   = out_ctrl_q;
+  assign out_data_o = out_data_q;
+  assign out_ctrl_o = out_ctrl_q;
   assign frame_sent_o = frame_sent_q;
 
   `HSL_ASSERT(EndInSlotOrder, end_fire |-> end_i.slot == seq_q.slot, clk_i, rst_ni)
