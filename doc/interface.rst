@@ -827,6 +827,8 @@ Where requests meet
      - Refused and flagged. Software must wait for ``STATUS.swap_pending`` to clear.
    * - Swap request while one is pending
      - Ignored and counted.
+   * - Shadow write in the same cycle as a swap request
+     - The write is taken first, so it lands in the bank that the swap makes active.
    * - Swap request in the same cycle as a crossing start
      - The request applies to the crossing that starts in that cycle.
    * - Register write in the same cycle as a crossing start
