@@ -177,22 +177,16 @@ the two stores of each merger (256 words per bank) are kept per crossing bank. T
    * - ``CrossingBanks``
      - Crossings in flight
      - Store words per merger
-   * - 4 (default)
-     - 4, one per crossing slot
-     - 2 x 1,024
-   * - 2
+   * - 2 (default)
      - 2
      - 2 x 512
+   * - 4
+     - 4, one per crossing slot
+     - 2 x 1,024
 
 Two banks are enough when crossing starts keep the 640-cycle spacing of the specification, because a
-crossing's window is at most 512 cycles and its merge ends about 210 cycles after its end. With two banks,
-each clusterer asserts ``FirstColumnBankBusy`` or ``LastColumnBankBusy`` when a crossing writes a
-boundary-column row before the scan of the crossing two slots earlier has ended, and each merger asserts
-``LeftStoreBusy`` and ``RightStoreBusy`` when a
-fragment is written before the walk of that crossing has ended.
-
-The default keeps four banks because the cluster layer unit test sends crossings closer together than 640
-cycles. With two banks, its crossing ``mid_column_end`` writes left fragments while the walk of
-``boundary_dense``, two crossings earlier, is still running, ``LeftStoreBusy`` fires and the crossing's
-clusters differ from the model. The top-level tests ``random_a`` and ``watchdog_edge`` pass with two banks and
-no assertion.
+crossing's window is at most 512 cycles and its merge ends about 210 cycles after its end. Each clusterer
+asserts ``FirstColumnBankBusy`` or ``LastColumnBankBusy`` when a crossing writes a boundary-column row before
+the scan of the crossing two banks earlier has ended, and each merger asserts ``LeftStoreBusy`` and
+``RightStoreBusy`` when a fragment is written before the walk of that crossing has ended. Four banks are
+kept as an option for traffic that breaks the spacing.

@@ -4,9 +4,9 @@ module hsl_cluster_layer
   import hsl_pkg::*;
 #(
     parameter int unsigned Layer = 0,
-    // Crossing banks of the first-column rows and the merger stores. Two are enough when
+    // Crossing banks of the boundary-column rows and the merger stores. Two are enough when
     // crossing starts keep their 640-cycle spacing, and each unit asserts it.
-    parameter int unsigned CrossingBanks = NumSlots,
+    parameter int unsigned CrossingBanks = 2,
     localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
                                      1 + RowWidth + 1 + RowWidth,
     localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
