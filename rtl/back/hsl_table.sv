@@ -46,6 +46,7 @@ module hsl_table
 
   // Bank and crossing state
   typedef struct packed {
+    logic                 run_seen;
     logic                 bank_seen;
     logic                 active_bank;
     logic [1:0]           outstanding;
@@ -284,8 +285,10 @@ module hsl_table
   end
 
   // Follow the bank of the crossing being looked up
+  // Judge a bank change by the run state of the cycle in which crossing control made it, because a
+  // crossing can start with a new bank in the last running cycle
   assign toggle = bank_select_i != bank_q.bank_seen;
-  assign immediate_swap = toggle && !run_i;
+  assign immediate_swap = toggle && !bank_q.run_seen;
   assign end_fire = end_valid_i && end_ready_o;
   assign crossing_begin = !bank_q.crossing_open && (any_fire || end_fire);
   assign begin_bank = any_fire ? lookup_bank : tags_i[end_i.slot].bank_select;
@@ -295,6 +298,7 @@ module hsl_table
   always_comb begin
     bank_d = bank_q;
     bank_d.bank_seen = bank_select_i;
+    bank_d.run_seen = run_i;
     if (immediate_swap) begin
       bank_d.active_bank = bank_select_i;
       bank_d.outstanding = '0;
