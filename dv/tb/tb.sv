@@ -449,6 +449,8 @@ module tb #(
     int number;
     int payload;
     bit closed;
+    logic [NumLayers-1:0][BusesPerLayer-1:0]       valid_next;
+    logic [NumLayers-1:0][BusesPerLayer-1:0][31:0] data_next;
     closed = 1'b0;
     for (int lane = 0; lane < NumLanes; lane++) begin
       count[lane] = hm_xing_lane_count(handle, lane);
@@ -505,15 +507,17 @@ module tb #(
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (index[lane] < count[lane] &&
             hm_xing_lane_offset(handle, lane, index[lane]) == offset) begin
-          hit_valid[lane/BusesPerLayer][lane%BusesPerLayer] <= 1'b1;
-          hit_data[lane/BusesPerLayer][lane%BusesPerLayer] <=
+          valid_next[lane/BusesPerLayer][lane%BusesPerLayer] = 1'b1;
+          data_next[lane/BusesPerLayer][lane%BusesPerLayer] =
               hm_xing_lane_word(handle, lane, index[lane]);
           index[lane]++;
         end else begin
-          hit_valid[lane/BusesPerLayer][lane%BusesPerLayer] <= 1'b0;
-          hit_data[lane/BusesPerLayer][lane%BusesPerLayer] <= $urandom;
+          valid_next[lane/BusesPerLayer][lane%BusesPerLayer] = 1'b0;
+          data_next[lane/BusesPerLayer][lane%BusesPerLayer] = $urandom;
         end
       end
+      hit_valid <= valid_next;
+      hit_data <= data_next;
     end
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (index[lane] != count[lane]) fail($sformatf("lane %0d: %0d words not sent", lane,
@@ -545,21 +549,26 @@ module tb #(
 
   // Idle cycles; stray hits are out of window while the block runs
   task automatic idle_cycles(input int cycles, input int stray_per_cycle = 0);
+    logic [NumLayers-1:0][BusesPerLayer-1:0]       valid_next;
+    logic [NumLayers-1:0][BusesPerLayer-1:0][31:0] data_next;
     next_start_cycle = -1;
     for (int offset = 0; offset < cycles; offset++) begin
       @(posedge clk);
       fast_cmd <= fcmd_word(FcmdNop, 4'd0);
-      hit_valid <= '0;
+      valid_next = '0;
+      data_next = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         int bus;
         bus = lane % BusesPerLayer;
         if ($urandom_range(0, NumLanes - 1) < stray_per_cycle) begin
-          hit_valid[lane/BusesPerLayer][bus] <= 1'b1;
-          hit_data[lane/BusesPerLayer][bus] <=
+          valid_next[lane/BusesPerLayer][bus] = 1'b1;
+          data_next[lane/BusesPerLayer][bus] =
               hm_hit_word(bus * 64 + $urandom_range(0, 63), $urandom_range(0, 255), 10, 5);
           if (rst_n === 1'b1) hm_rej_window(lane / BusesPerLayer);
         end
       end
+      hit_valid <= valid_next;
+      hit_data <= data_next;
     end
     @(posedge clk);
     hit_valid <= '0;
