@@ -42,6 +42,7 @@ module tb;
   logic seu;
 
   pixel_t bus_hits[BusesPerLayer][$];
+  pixel_t follow_hits[BusesPerLayer][$];
   expect_t expected[$];
   expect_t seen[$];
   cluster_stats_t last_stats;
@@ -105,12 +106,9 @@ module tb;
                        edge_flag});
   endfunction
 
-  // Drive the queued hits, one per bus per cycle, then wait for the crossing to leave
-  task automatic run_crossing(string name, int merged, int table_full_count);
+  // Drive the queued hits, one per bus per cycle, and the crossing end in the cycle after them
+  task automatic drive_crossing(int index);
     int busy;
-    int wide_count;
-    int timeout;
-    seen.delete();
     do begin
       busy = 0;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
@@ -130,12 +128,16 @@ module tb;
       end
       if (!busy) begin
         last <= 1'b1;
-        slot <= SlotWidth'(crossing_index);
+        slot <= SlotWidth'(index);
       end
       @(posedge clk);
     end while (busy);
     valid <= '0;
     last  <= 1'b0;
+  endtask
+
+  task automatic wait_done(string name, int index);
+    int timeout;
     timeout = 0;
     while (!done && timeout < 2000) begin
       @(posedge clk);
@@ -144,11 +146,19 @@ module tb;
     if (!done) begin
       $error("tb: %s did not finish", name);
       errors++;
-    end else if (done_slot != SlotWidth'(crossing_index)) begin
+    end else if (done_slot != SlotWidth'(index)) begin
       $error("tb: %s done for slot %0d", name, done_slot);
       errors++;
     end
     @(posedge clk);
+  endtask
+
+  // Run the queued crossing and compare what leaves with the expected clusters
+  task automatic run_crossing(string name, int merged, int table_full_count);
+    int wide_count;
+    seen.delete();
+    drive_crossing(crossing_index);
+    wait_done(name, crossing_index);
     @(posedge clk);
 
     // Compare as multisets
@@ -181,6 +191,39 @@ module tb;
     $display("tb: %s finished with %0d clusters", name, expected.size());
     expected.delete();
     crossing_index++;
+  endtask
+
+  // Two crossings, the second starting in the cycle after the first one's end
+  task automatic run_back_to_back(string name);
+    seen.delete();
+    drive_crossing(crossing_index);
+    foreach (follow_hits[bus]) begin
+      bus_hits[bus] = follow_hits[bus];
+      follow_hits[bus].delete();
+    end
+    drive_crossing(crossing_index + 1);
+    wait_done(name, crossing_index);
+    wait_done(name, crossing_index + 1);
+    @(posedge clk);
+    foreach (expected[index]) begin
+      int found = -1;
+      foreach (seen[other]) if (found < 0 && seen[other] == expected[index]) found = other;
+      if (found < 0) begin
+        $error("tb: %s missing cluster region %0d col_half %0d row_half %0d", name,
+               expected[index].region, expected[index].col_half, expected[index].row_half);
+        errors++;
+      end else begin
+        seen.delete(found);
+      end
+    end
+    foreach (seen[index]) begin
+      $error("tb: %s unexpected cluster region %0d col_half %0d row_half %0d", name,
+             seen[index].region, seen[index].col_half, seen[index].row_half);
+      errors++;
+    end
+    $display("tb: %s finished with %0d clusters", name, expected.size());
+    expected.delete();
+    crossing_index += 2;
   endtask
 
   initial begin
@@ -272,6 +315,16 @@ module tb;
     expect_cluster(0, 125, 9, 1, 0, 2, 0, 0, 0);
     expect_cluster(0, 126, 20, 0, 50, 1, 0, 0, 0);
     run_crossing("three_last_closes", 0, 0);
+
+    // A crossing that starts right behind the previous one's end finds nothing of it in the line
+    // buffer
+    add_hit(150, 20, 10, 1);
+    add_hit(150, 21, 10, 2);
+    follow_hits[2].push_back('{151, 21, 10, 4});
+    follow_hits[2].push_back('{151, 22, 10, 8});
+    expect_cluster(2, 300, 41, 0, 10, 3, 0, 0, 0);
+    expect_cluster(2, 302, 43, 0, 10, 12, 0, 0, 0);
+    run_back_to_back("back_to_back");
 
     if (errors == 0) begin
       $display("TEST PASSED");
