@@ -170,8 +170,10 @@ first of these events:
 * A resync command arrives. The resync cycle is outside the window.
 * The next crossing start arrives. Its cycle belongs to the new crossing.
 
-Crossing starts must be at least 640 cycles apart. Inside the block each crossing occupies one of four
-crossing slots, used in turn from slot 0 after reset. A hit word that arrives while no window is open is rejected
+Crossing starts must be at least 640 cycles apart, and ``WD_PERIOD`` must be at least 640. The one exception is
+a real start that arrives just after the guard interval of an inserted one (see `Watchdog`_), so no more than two
+crossing starts ever fall within 640 cycles. Inside the block each crossing occupies one of four crossing slots,
+used in turn from slot 0 after reset. A hit word that arrives while no window is open is rejected
 as out of window (see `Hit intake`_). It belongs to no crossing and is counted only in the layer's
 ``CNT_REJ_WINDOW`` counter.
 
@@ -343,7 +345,8 @@ has hits in the boundary column. Its time is the earliest time of those hits. At
 #. The pointer of the run with the smaller last row then advances, and both advance when the last rows are
    equal.
 
-A fragment therefore merges at most once at each boundary, and the result depends only on the hit lists. A
+A fragment can have several runs on either side. It therefore merges at most once at each boundary, an unmerged
+fragment leaves once its last run has been walked, and the result depends only on the hit lists. A
 merged cluster has the union of the two bounding boxes, the earlier time, the saturating sum of ToT and a width
 class and wide flag from its new extent. Each merge is counted in the trailer (``fragments_merged``). A
 cluster's region is the region of its center, ``col_half >> 7``.

@@ -1,0 +1,89 @@
+# Herschel-BIB
+
+Herschel-BIB is a beam-induced-background filter block for a double-layer pixel module of a muon-collider
+tracker. It takes 16 hit words per cycle at 96 MHz, clusters both layers, pairs bottom and top clusters into
+stubs, filters the stubs through a SECDED-protected acceptance table that you can refresh under traffic, and
+sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP SG13G2 process.
+
+```
+ hit buses 2 x 8 ─> intake ─> mask ─> time corr ─> clusterers ─┬─> top store ────┐
+ (one word per bus per cycle, never stalled)        16 + merge  │                 ├─> correlator ─> table ─> packer ─> framer ─> 32-bit words
+                                                                └─> bottom store ─┘    8 lanes      2 copies  1,024 stubs
+ fast commands ─> crossing control (numbers, window, watchdog, resync, swap)  ─> every unit
+ I2C ─> slow control (triplicated registers, counters, mask and table access) ─> every unit
+```
+
+## Features
+
+- Intake checks of parity, bus range, duplicate pixels (merged), order and a per-bus hit cap, with every
+  rejected word counted by cause.
+- Programmed pixel mask in SECDED SRAM per bus lane, written only between readout windows.
+- ToT time-walk and column-group time correction.
+- Column-streaming clustering at one hit per cycle per bus, with an open-cluster table of 64 entries, a flagged
+  one-pixel fallback when it is full, and a merge of fragments across the seven bus boundaries of each layer.
+- Per-region cluster stores with SECDED, double-buffered by crossing.
+- Eight correlator lanes that search their own and the neighbouring regions and keep the best two candidates of
+  each bottom cluster.
+- Acceptance table in two copies of active and shadow banks, eight region macros each, with SECDED on every
+  lookup, a programmable default decision on a double error, a scrubber, a readback CRC and a swap at a
+  requested crossing boundary.
+- Stub packer with a 1,024-stub SECDED buffer and per-crossing truncation, and a framer that sends one frame per
+  crossing with a trailer of hit and stub accounting, error flags and a CRC-16.
+- Triplicated configuration registers, state machines and crossing sequencers, a triplicated reset
+  synchronizer, and SEU and SECDED counters.
+
+The auto-mask, the raw-hit spy readout and the occupancy histograms are not built yet (see Known issues).
+
+## Documents
+
+| Document | Content |
+|---|---|
+| `doc/interface.rst` | Specification of the ports, crossings, data rules, frame, registers and reset |
+| `doc/front_end.rst`, `doc/clusterer.rst`, `doc/correlator.rst`, `doc/table_and_frame.rst`, `doc/slow_control.rst` | Design notes of the units |
+| `doc/verification.rst` | Test plan and testbench |
+| `doc/design_review.rst` | Review findings and the tests that cover them |
+| `sw/hsl_regs.h` | Register header for software |
+| `tools/README.rst` | The tools that run each step, and their versions |
+
+## Building and testing
+
+You need the tools listed in `tools/README.rst` on the path and `PDK_ROOT` set to the folder that holds the
+`ihp-sg13g2` kit. The test command is:
+
+```
+make ci
+```
+
+It runs `lint` (Verilator `-Wall` and slang on the default build and on the build without options), `elab`
+(synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net) and `test` (every
+unit and top-level test on fixed seeds with assertions on). `.ci/run` installs the packages it needs and calls
+it. The longer checks run on their own:
+
+| Target | What it runs |
+|---|---|
+| `make coverage` | Every test in Verilator with line and branch coverage of the RTL |
+| `make formal` | SymbiYosys proofs of the SECDED code, the voter, swap at a boundary and packer conservation |
+| `make mutants` | The planted one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
+
+## Measured results
+
+Each figure names the make target that measured it. Figures that are missing were not measured.
+
+| Target from the requirements | Figure | Measured by |
+|---|---|---|
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL with the file lists `hsl_default.f` and `hsl_reduced.f` |
+| `dv/` | Reference model, generator, testbenches, tests, proofs and mutants |
+| `doc/` | Specification and design notes |
+| `syn/` | Timing constraints |
+| `sw/` | Register header |
+| `tools/` | Bindings of the team's tools |
