@@ -261,7 +261,9 @@ After reset the block writes every mask word as all zeros (nothing masked). You 
 ``MASK_ADDR`` and ``MASK_DATA``. A write is held in a one-word register of the target lane and applied only
 while no window is open, and ``STATUS.mask_busy`` is set until it has been applied. A write to ``MASK_DATA``
 while any lane of the same layer still has an access waiting is refused, sets ``STATUS.mask_refused``, leaves the
-mask unchanged and does not advance ``MASK_ADDR``. A read works the same way: writing ``MASK_CMD`` fetches the
+mask unchanged and does not advance ``MASK_ADDR``. A waiting access is applied within about 530 cycles, which
+is shorter than one I2C transfer, so a refusal cannot happen at the supported I2C rates and is kept as a
+safeguard. A read works the same way: writing ``MASK_CMD`` fetches the
 word at ``MASK_ADDR`` while no window is open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A
 fetch returns the corrected word and counts single and double errors as a hit's read does. ``MASK_ADDR``
 advances as one 14-bit value, so a run of writes continues into the next bus and layer. Because the register
@@ -808,7 +810,8 @@ address incrementing after each word, including the last word, which the control
 register address is kept between transfers. ``TABLE_ADDR`` advances after every write of ``TABLE_DATA3``, even
 one that the table refuses. A STOP ends any transfer, and a
 half-written word is discarded. SCL and SDA are sampled at 96 MHz through synchronizers and a glitch filter
-that ignores pulses shorter than four clock cycles, which allows standard mode and fast mode.
+that ignores pulses shorter than four clock cycles. Standard mode and fast mode are supported, and the target
+also works with SCL half periods down to 12 clock cycles, which the testbench uses to load tables quickly.
 
 Where requests meet
 -------------------
