@@ -11,6 +11,8 @@ LINE_TYPES = ("line", "branch")
 COVER_TYPES = ("user", "covergroup")
 # Pattern that selects every point inside `ifndef SYNTHESIS
 SIMULATION_ONLY = "@simulation-only"
+# Pattern that selects the bodies of the named functions
+FUNCTION_PREFIX = "@function:"
 
 
 def parse_points(path):
@@ -45,6 +47,8 @@ def read_exclusions(path):
                 sys.exit(f"coverage: {path}:{number} needs path | type | pattern | reason")
             glob, kind, reason = parts[0], parts[1], parts[-1]
             regex = "|".join(parts[2:-1])
+            if regex.startswith("@") and regex != SIMULATION_ONLY and not regex.startswith(FUNCTION_PREFIX):
+                sys.exit(f"coverage: {path}:{number} has unknown selector {regex}")
             if kind not in LINE_TYPES + ("any",):
                 sys.exit(f"coverage: {path}:{number} has unknown type {kind}")
             if len(reason.split()) < 3:
@@ -55,7 +59,7 @@ def read_exclusions(path):
                     "glob": glob,
                     "kind": kind,
                     "pattern": regex,
-                    "regex": re.compile(regex),
+                    "regex": None if regex.startswith("@") else re.compile(regex),
                     "reason": reason,
                     "used": 0,
                 }
@@ -82,6 +86,22 @@ class Sources:
             return lines[number - 1]
         return ""
 
+    def in_function(self, path, number, names):
+        """Tell whether a line lies in the body of one of the named functions."""
+        self.line(path, 1)
+        inside = False
+        for index, text in enumerate(self.files[path], 1):
+            match = re.search(r"\bfunction\b.*?(\w+)\s*\(", text)
+            if match and match.group(1) in names:
+                inside = True
+            if inside and index == number:
+                return True
+            if inside and re.search(r"\bendfunction\b", text):
+                inside = False
+            if index >= number:
+                return False
+        return False
+
     def simulation_only(self, path, number):
         """Tell whether a line lies inside `ifndef SYNTHESIS."""
         if path not in self.regions:
@@ -102,6 +122,17 @@ class Sources:
                     inside.add(index)
             self.regions[path] = inside
         return number in self.regions[path]
+
+
+def matches(rule, sources, path, number, text):
+    """Tell whether an exclusion takes the point that starts on a line."""
+    pattern = rule["pattern"]
+    if pattern == SIMULATION_ONLY:
+        return sources.simulation_only(path, number)
+    if pattern.startswith(FUNCTION_PREFIX):
+        names = set(pattern[len(FUNCTION_PREFIX):].replace(",", " ").split())
+        return sources.in_function(path, number, names)
+    return bool(rule["regex"].search(text))
 
 
 def percent(hit, total):
@@ -166,11 +197,7 @@ def main():
                 for rule in rules
                 if fnmatch.fnmatch(path, rule["glob"])
                 and rule["kind"] in (kind, "any")
-                and (
-                    sources.simulation_only(path, number)
-                    if rule["pattern"] == SIMULATION_ONLY
-                    else rule["regex"].search(text)
-                )
+                and matches(rule, sources, path, number, text)
             ),
             None,
         )
