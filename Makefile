@@ -142,6 +142,12 @@ $(BUILD)/formal/%: FORCE
 	  tail -30 $@.log; echo "formal: $* FAILED"; exit 1; \
 	fi
 
+.PHONY: seu-full
+
+# The full upset run of 20,000 flips, too long for CI
+seu-full: tools-check
+	@CASE_DIR=dv/tests/cases/long SIM_TIMEOUT=$${SIM_TIMEOUT:-7200} dv/run_tests.sh top/seu_full
+
 .PHONY: mutants
 
 # Planted one-line RTL faults, each run against its test (MUTANTS="M01 M02" picks some)

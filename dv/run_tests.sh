@@ -85,7 +85,7 @@ for dir in dv/unit/*/; do
   done
 done
 
-for case_file in dv/tests/cases/*.test; do
+for case_file in "${CASE_DIR:-dv/tests/cases}"/*.test; do
   [[ -f $case_file ]] || continue
   case_name=$(basename "$case_file" .test)
   name="top/$case_name"
