@@ -45,6 +45,30 @@ row ``y - 1`` already holds column ``x``, its column ``x - 1`` content is found 
 Because every stage reads state written by the hit before it and forwards that hit, the pipeline accepts one
 hit per cycle through any merge pattern.
 
+The clusterer is split into the submodules below. ``hsl_clusterer`` keeps the input, bounds and label
+stages, the open table with its emission select, and the crossing sequencing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``hsl_cluster_line_buffer``
+     - Line buffer, saved overwritten row, neighbour read with forwarding, relabel on merge.
+   * - ``hsl_cluster_close_keys``
+     - Close key of every entry, the last-column key fold and the forwarded close compares.
+   * - ``hsl_cluster_records``
+     - Cluster records and the record fold of the record stage, with the read port of the emission.
+   * - ``hsl_cluster_emitter``
+     - ToT sum pipeline, ToT accumulators, the three emission stages and the fragment counters.
+   * - ``hsl_cluster_edge_rows``
+     - First-column or last-column rows of every bank, written, relabelled, finalized and cleared. It is
+       placed once for each edge column that the bus has.
+   * - ``hsl_cluster_first_scan``
+     - Run scan of the first-column rows. Its control state is part of the clusterer's own triplicated state.
+   * - ``hsl_cluster_last_scan``
+     - Run scan of the last-column rows, with its own triplicated control state.
+
 ToT sums
 ~~~~~~~~
 

@@ -17,6 +17,13 @@ rtl/front/hsl_hit_stats.sv
 rtl/front/hsl_intake.sv
 rtl/front/hsl_mask.sv
 rtl/front/hsl_time_corr.sv
+rtl/cluster/hsl_cluster_close_keys.sv
+rtl/cluster/hsl_cluster_edge_rows.sv
+rtl/cluster/hsl_cluster_emitter.sv
+rtl/cluster/hsl_cluster_first_scan.sv
+rtl/cluster/hsl_cluster_last_scan.sv
+rtl/cluster/hsl_cluster_line_buffer.sv
+rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_layer.sv
 rtl/cluster/hsl_clusterer.sv

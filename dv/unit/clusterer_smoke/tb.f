@@ -5,6 +5,13 @@ rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/common/hsl_ram_sp_macro.sv
 rtl/common/hsl_ram_sp_tile.sv
+rtl/cluster/hsl_cluster_close_keys.sv
+rtl/cluster/hsl_cluster_edge_rows.sv
+rtl/cluster/hsl_cluster_emitter.sv
+rtl/cluster/hsl_cluster_first_scan.sv
+rtl/cluster/hsl_cluster_last_scan.sv
+rtl/cluster/hsl_cluster_line_buffer.sv
+rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_clusterer.sv
 rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_layer.sv

@@ -1,0 +1,189 @@
+// First-column run scan
+
+module hsl_cluster_first_scan
+  import hsl_pkg::*;
+#(
+    parameter  int unsigned NumBanks   = NumSlots,
+    localparam int unsigned BankWidth  = $clog2(NumBanks),
+    localparam int unsigned FragWidth  = RowWidth,
+    localparam int unsigned EntryWidth = 2 + TimeWidth + FragWidth,
+    localparam int unsigned RunWidth   = 3 * RowWidth + TimeWidth + 1
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic [ NumBanks-1:0][NumRows-1:0][EntryWidth-1:0] rows_i,
+    input  logic [SlotWidth-1:0]                              scan_tag_i,
+    input  logic                                              active_i,
+    input  logic                                              started_i,
+    input  logic                                              loading_i,
+    input  logic                                              ending_i,
+    output logic                                              close_o,
+    output logic                                              load_o,
+    output logic                                              advance_o,
+    output logic                                              found_o,
+    output logic                                              found_final_o,
+    output logic                                              run_valid_o,
+    output logic [ RunWidth-1:0]                              run_o,
+    output logic [SlotWidth-1:0]                              run_tag_o,
+    input  logic                                              run_ready_i
+);
+
+  `include "hsl_assert.svh"
+
+  typedef struct packed {
+    logic                 present;
+    logic                 final_label;
+    logic [TimeWidth-1:0] time_rel;
+    logic [FragWidth-1:0] label;
+  } entry_t;
+
+  typedef struct packed {
+    logic [RowWidth-1:0]  first;
+    logic [RowWidth-1:0]  last;
+    logic [TimeWidth-1:0] time_min;
+    logic                 eoc;
+    logic [FragWidth-1:0] frag;
+  } run_t;
+
+  typedef struct packed {
+    logic                 valid;
+    run_t                 run;
+    logic [SlotWidth-1:0] tag;
+  } run_out_t;
+
+  function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
+                                                    input logic [TimeWidth-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  entry_t   [ NumBanks-1:0][NumRows-1:0] rows;
+  run_out_t                              run_q;
+  logic     [ RowWidth-1:0]              scan_row_q;
+  logic     [ RowWidth-1:0]              scan_next_q;
+  logic     [ RowWidth-1:0]              scan_first_q;
+  logic     [TimeWidth-1:0]              scan_time_q;
+  logic     [BankWidth-1:0]              scan_index;
+  logic                                  scan_free;
+  logic     [  NumRows-1:0]              bank_present;
+  logic                                  next_found;
+  logic     [ RowWidth-1:0]              next_row;
+  logic                                  continues;
+  entry_t                                entry_here;
+  entry_t                                entry_next;
+  entry_t                                entry_found;
+  logic                                  scan_seek;
+  logic                                  scan_load;
+  logic                                  scan_extend;
+  logic                                  scan_break;
+  logic                                  scan_close;
+
+  assign rows       = rows_i;
+  assign scan_index = scan_tag_i[BankWidth-1:0];
+  assign scan_free  = !run_q.valid || run_ready_i;
+
+  // Find the next present row below the scan position
+  always_comb begin
+    logic searching;
+    searching = !started_i && !loading_i;
+    for (int row = 0; row < NumRows; row++) begin
+      bank_present[row] = rows[scan_index][row].present &&
+                          (searching || RowWidth'(row) > scan_row_q);
+    end
+    next_found = 1'b0;
+    next_row   = '0;
+    for (int row = NumRows - 1; row >= 0; row--) begin
+      if (bank_present[row]) begin
+        next_found = 1'b1;
+        next_row   = RowWidth'(row);
+      end
+    end
+    entry_here = rows[scan_index][scan_row_q];
+    entry_next = rows[scan_index][scan_next_q];
+    entry_found = rows[scan_index][next_row];
+    // A row whose fragment is still open belongs to another fragment than the closed one above it
+    continues = (scan_row_q != '1) && entry_next.present && entry_next.final_label &&
+                entry_next.label == entry_here.label;
+  end
+
+  // Scan actions of this cycle
+  always_comb begin
+    scan_seek   = 1'b0;
+    scan_load   = 1'b0;
+    scan_extend = 1'b0;
+    scan_break  = 1'b0;
+    scan_close  = 1'b0;
+    if (active_i) begin
+      if (ending_i) begin
+        scan_close = scan_free;
+      end else if (loading_i) begin
+        scan_load = entry_here.final_label;
+      end else if (!started_i) begin
+        scan_seek = 1'b1;
+      end else if (continues) begin
+        scan_extend = 1'b1;
+      end else begin
+        scan_break = scan_free;
+      end
+    end
+  end
+
+  // Run register and scan position
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      scan_row_q <= '0;
+      scan_next_q <= RowWidth'(1);
+      scan_first_q <= '0;
+      scan_time_q <= '0;
+    end else begin
+      if (run_q.valid && run_ready_i) run_q.valid <= 1'b0;
+      if (scan_close) begin
+        run_q.valid <= 1'b1;
+        run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
+        run_q.tag   <= scan_tag_i;
+      end
+      if (scan_break) begin
+        run_q.valid <= 1'b1;
+        run_q.run <= '{
+            first: scan_first_q,
+            last: scan_row_q,
+            time_min: scan_time_q,
+            eoc: 1'b0,
+            frag: entry_here.label
+        };
+        run_q.tag <= scan_tag_i;
+      end
+      if ((scan_seek || scan_break) && next_found) begin
+        scan_row_q   <= next_row;
+        scan_next_q  <= next_row + 1'b1;
+        scan_first_q <= next_row;
+        scan_time_q  <= entry_found.time_rel;
+      end
+      if (scan_load) begin
+        scan_first_q <= scan_row_q;
+        scan_time_q  <= entry_here.time_rel;
+      end
+      if (scan_extend) begin
+        scan_row_q  <= scan_next_q;
+        scan_next_q <= scan_next_q + 1'b1;
+        scan_time_q <= min_time(scan_time_q, entry_next.time_rel);
+      end
+    end
+  end
+
+  assign close_o = scan_close;
+  assign load_o = scan_load;
+  assign advance_o = scan_seek || scan_break;
+  assign found_o = next_found;
+  assign found_final_o = entry_found.final_label;
+  assign run_valid_o = run_q.valid;
+  assign run_o = run_q.run;
+  assign run_tag_o = run_q.tag;
+
+  logic unused;
+  assign unused = ^{entry_here, entry_next, entry_found};
+
+  `HSL_ASSERT_NEVER(RunRowStillOpen, scan_break && !entry_here.final_label, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(RunKnown, run_valid_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,224 @@
+// Last-column run scan
+
+module hsl_cluster_last_scan
+  import hsl_pkg::*;
+#(
+    parameter  int unsigned NumBanks   = NumSlots,
+    localparam int unsigned BankWidth  = $clog2(NumBanks),
+    localparam int unsigned FragWidth  = RowWidth,
+    localparam int unsigned EntryWidth = 2 + TimeWidth + FragWidth,
+    localparam int unsigned RunWidth   = 3 * RowWidth + TimeWidth + 1
+) (
+    input  logic                                              clk_i,
+    input  logic [          2:0]                              rst_tmr_ni,
+    input  logic                                              rst_ni,
+    input  logic [ NumBanks-1:0][NumRows-1:0][EntryWidth-1:0] rows_i,
+    input  logic [SlotWidth-1:0]                              in_tag_i,
+    output logic                                              clear_o,
+    output logic [BankWidth-1:0]                              clear_bank_o,
+    output logic [SlotWidth-1:0]                              scan_tag_o,
+    output logic                                              run_valid_o,
+    output logic [ RunWidth-1:0]                              run_o,
+    output logic [SlotWidth-1:0]                              run_tag_o,
+    input  logic                                              run_ready_i,
+    output logic                                              seu_o
+);
+
+  `include "hsl_assert.svh"
+
+  typedef struct packed {
+    logic                 present;
+    logic                 final_label;
+    logic [TimeWidth-1:0] time_rel;
+    logic [FragWidth-1:0] label;
+  } entry_t;
+
+  typedef struct packed {
+    logic [RowWidth-1:0]  first;
+    logic [RowWidth-1:0]  last;
+    logic [TimeWidth-1:0] time_min;
+    logic                 eoc;
+    logic [FragWidth-1:0] frag;
+  } run_t;
+
+  typedef struct packed {
+    logic                 valid;
+    run_t                 run;
+    logic [SlotWidth-1:0] tag;
+  } run_out_t;
+
+  // Control state, triplicated
+  typedef struct packed {
+    logic [SlotWidth-1:0] scan_tag;
+    logic [RowWidth:0]    floor;
+    logic                 loading;
+    logic                 running;
+    logic                 ending;
+  } last_ctrl_t;
+
+  function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
+                                                    input logic [TimeWidth-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  entry_t     [ NumBanks-1:0][NumRows-1:0] rows;
+  last_ctrl_t                              last_ctrl_q;
+  last_ctrl_t                              last_ctrl_d;
+  run_out_t                                last_run_q;
+  logic       [ RowWidth-1:0]              last_row_q;
+  logic       [ RowWidth-1:0]              last_next_q;
+  logic       [ RowWidth-1:0]              last_first_q;
+  logic       [TimeWidth-1:0]              last_time_q;
+  logic       [BankWidth-1:0]              last_index;
+  logic       [  NumRows-1:0]              eligible;
+  logic                                    found;
+  logic       [ RowWidth-1:0]              found_row;
+  logic                                    last_continues;
+  logic                                    last_free;
+  logic                                    all_swept;
+  entry_t                                  here;
+  entry_t                                  below;
+  entry_t                                  found_entry;
+  logic                                    last_seek;
+  logic                                    last_load;
+  logic                                    last_extend;
+  logic                                    last_break;
+  logic                                    last_close;
+
+  assign rows = rows_i;
+
+  hsl_tmr_reg #(
+      .Width($bits(last_ctrl_t))
+  ) u_last_ctrl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (last_ctrl_d),
+      .q_o       (last_ctrl_q),
+      .mismatch_o(seu_o)
+  );
+
+  assign last_index = last_ctrl_q.scan_tag[BankWidth-1:0];
+  assign all_swept  = (last_ctrl_q.scan_tag != in_tag_i);
+  assign last_free  = !last_run_q.valid || run_ready_i;
+
+  // Find the next present row at or below the floor
+  always_comb begin
+    for (int row = 0; row < NumRows; row++) begin
+      eligible[row] = rows[last_index][row].present && (RowWidth + 1)'(row) >= last_ctrl_q.floor;
+    end
+    found = 1'b0;
+    found_row = '0;
+    for (int row = NumRows - 1; row >= 0; row--) begin
+      if (eligible[row]) begin
+        found = 1'b1;
+        found_row = RowWidth'(row);
+      end
+    end
+    here = rows[last_index][last_row_q];
+    below = rows[last_index][last_next_q];
+    found_entry = rows[last_index][found_row];
+    last_continues = (last_row_q != '1) && below.present && below.final_label &&
+                     below.label == here.label;
+  end
+
+  // Scan actions of this cycle
+  always_comb begin
+    last_seek   = 1'b0;
+    last_load   = 1'b0;
+    last_extend = 1'b0;
+    last_break  = 1'b0;
+    last_close  = 1'b0;
+    if (last_ctrl_q.ending) begin
+      last_close = last_free;
+    end else if (last_ctrl_q.loading) begin
+      last_load = here.final_label;
+    end else if (!last_ctrl_q.running) begin
+      last_seek = 1'b1;
+    end else if (last_continues) begin
+      last_extend = 1'b1;
+    end else begin
+      last_break = last_free;
+    end
+  end
+
+  // Next control state
+  always_comb begin
+    last_ctrl_d = last_ctrl_q;
+    if (last_seek || last_break) begin
+      last_ctrl_d.running = found && found_entry.final_label;
+      last_ctrl_d.loading = found && !found_entry.final_label;
+      // The column ends only once the crossing has left the input
+      last_ctrl_d.ending  = !found && all_swept;
+      if (found) last_ctrl_d.floor = {1'b0, found_row} + 1'b1;
+    end
+    if (last_load) begin
+      last_ctrl_d.loading = 1'b0;
+      last_ctrl_d.running = 1'b1;
+    end
+    if (last_extend) last_ctrl_d.floor = {1'b0, last_next_q} + 1'b1;
+    if (last_close) begin
+      last_ctrl_d.ending = 1'b0;
+      last_ctrl_d.floor = '0;
+      last_ctrl_d.scan_tag = last_ctrl_q.scan_tag + 1'b1;
+    end
+  end
+
+  // Run register and scan position
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_run_q   <= '0;
+      last_row_q   <= '0;
+      last_next_q  <= RowWidth'(1);
+      last_first_q <= '0;
+      last_time_q  <= '0;
+    end else begin
+      if (last_run_q.valid && run_ready_i) last_run_q.valid <= 1'b0;
+      if (last_close) begin
+        last_run_q.valid <= 1'b1;
+        last_run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
+        last_run_q.tag   <= last_ctrl_q.scan_tag;
+      end
+      if (last_break) begin
+        last_run_q.valid <= 1'b1;
+        last_run_q.run <= '{
+            first: last_first_q,
+            last: last_row_q,
+            time_min: last_time_q,
+            eoc: 1'b0,
+            frag: here.label
+        };
+        last_run_q.tag <= last_ctrl_q.scan_tag;
+      end
+      if ((last_seek || last_break) && found) begin
+        last_row_q   <= found_row;
+        last_next_q  <= found_row + 1'b1;
+        last_first_q <= found_row;
+        last_time_q  <= found_entry.time_rel;
+      end
+      if (last_load) begin
+        last_first_q <= last_row_q;
+        last_time_q  <= here.time_rel;
+      end
+      if (last_extend) begin
+        last_row_q  <= last_next_q;
+        last_next_q <= last_next_q + 1'b1;
+        last_time_q <= min_time(last_time_q, below.time_rel);
+      end
+    end
+  end
+
+  assign clear_o = last_close;
+  assign clear_bank_o = last_index;
+  assign scan_tag_o = last_ctrl_q.scan_tag;
+  assign run_valid_o = last_run_q.valid;
+  assign run_o = last_run_q.run;
+  assign run_tag_o = last_run_q.tag;
+
+  logic unused;
+  assign unused = ^{here, found_entry};
+
+  `HSL_ASSERT_NEVER(LastRunRowStillOpen, last_break && !here.final_label, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(LastRunKnown, run_valid_o, clk_i, rst_ni)
+
+endmodule
