@@ -71,11 +71,29 @@ Each figure names the make target that measured it. Figures that are missing wer
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
+| 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer and no correlation is aborted | `make test` (`top/full_load`) |
+| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met: 676 cycles with 504 stubs passed in regions 0 to 3 and a rejected second candidate per bottom cluster, 650 to 652 cycles under full load | `make test` (`top/latency`, `top/full_load`) |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model | `make seu-full` |
+| Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction; four forced single errors were repaired within 4,200 cycles under lookup load | `make test` (`unit/table_lookup`) |
+| Clustering throughput | 8.00 hits per cycle per layer under full load | `make test` (`unit/cluster_layer`) |
+| Both corners close at 96 MHz | Not measured: the full design has not been synthesized or laid out | none |
+
+Latency is counted from the cycle in which the last hit of the crossing is on the pins to the last trailer word,
+with `IDLE_CLOSE` set to 8. The CI-sized upset test (`top/seu`, 1,000 upsets) runs in `make test`.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| Auto-mask not built | Its rule is in the specification. The occupancy counters and the 64 entries per layer are later work. |
+| Spy readout not built | `SpyEnable` is accepted and has no effect yet, so the spy segments of the frame format do not appear. |
+| Occupancy histograms not built | `HistogramEnable` is accepted and has no effect yet. |
+| Timing at 96 MHz not shown | The full design has not been synthesized (`make synth`), laid out (`make pnr`) or checked for equivalence, and no gate-level upset test was run. These targets do not exist yet. |
+| Boundary merger queue checks | Each adds up to three in-flight entries to a 4-bit count before its compare, which is more than one operation in that stage. |
+| Correlator bands sized for the largest reach | The head and tail bands of every region are read for the largest reach the registers allow, whatever the crossing's settings. This costs up to about 60 cycles of latency per lane at small bend windows. |
+| Correlator window under dense load | With 32 window entries, a region with about four top clusters per column drops tops at any bend window. Drops are counted and flagged, and the frame check falls back to counts and subsets. |
+| Top-level SRAM errors | Single and double errors in the mask, store and stub-buffer SRAMs, and a double error on the word the scrubber is correcting, are tested only in the unit tests or not at all. |
+| Random initial state | The simulator runs start from unknown values. Random initial values are used only in the Verilator runs of `make coverage`. |
 
 ## Layout
 
