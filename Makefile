@@ -56,6 +56,8 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 ci:
 	@$(MAKE) --no-print-directory lint
 	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory formal
+	@$(MAKE) --no-print-directory mutants
 	@$(MAKE) --no-print-directory test
 
 # Lint each shipped build, or each module until the top exists

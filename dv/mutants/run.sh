@@ -170,7 +170,9 @@ done
 
 # Plant one mutant, build it and run its test
 run_mutant() {
-  local id=$1 folder=$out/$1 start=$SECONDS verdict detail="" timeout=60 pattern
+  # A mutant that hangs its test must reach the testbench's own cycle watchdog,
+  # which can take minutes of wall time on a loaded machine
+  local id=$1 folder=$out/$1 start=$SECONDS verdict detail="" timeout=600 pattern
   local file=${row_file[$id]} line=${row_line[$id]}
   read -r -a tests <<<"${row_test[$id]}"
 
