@@ -54,16 +54,22 @@ You need the tools listed in `tools/README.rst` on the path and `PDK_ROOT` set t
 make ci
 ```
 
-It runs `lint` (Verilator `-Wall` and slang on the default build and on the build without options), `elab`
-(synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net) and `test` (every
-unit and top-level test on fixed seeds with assertions on). `.ci/run` installs the packages it needs and calls
-it. The longer checks run on their own:
+It runs these targets in turn, and `.ci/run` installs the packages it needs and calls it:
 
 | Target | What it runs |
 |---|---|
-| `make coverage` | Every test in Verilator with line and branch coverage of the RTL |
-| `make formal` | SymbiYosys proofs of the SECDED code, the voter, swap at a boundary and packer conservation |
-| `make mutants` | The planted one-line RTL faults of `dv/mutants/mutants.tsv` against their tests |
+| `make lint` | Verilator `-Wall` and slang on the default build and on the build without options |
+| `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of the SECDED code, the voter, swap at a crossing boundary and packer conservation |
+| `make mutants` | The deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
+| `make test` | Every unit and top-level test on fixed seeds with assertions on |
+
+Two longer targets run on their own:
+
+| Target | What it runs |
+|---|---|
+| `make coverage` | Every test in Verilator with line and branch coverage of the RTL against 90% |
+| `make seu-full` | The top-level upset test with 20,000 upsets |
 
 ## Measured results
 
