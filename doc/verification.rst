@@ -205,8 +205,8 @@ The following are not checked by the top-level tests:
   the word the scrubber is correcting. The unit tests of the front end, the table and the packer cover them.
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
-* The auto-mask, the scrubber, the readback CRC, the spy readout and the occupancy histograms, which are not
-  built.
+* The auto-mask, the spy readout and the occupancy histograms, which are not built. The scrubber and the
+  readback CRC are tested only in the table's unit test.
 * The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
   across crossings.
 * The 20,000-flip upset run in CI, and the synthesized netlist.
