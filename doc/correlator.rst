@@ -84,9 +84,10 @@ reads its top stream from the top store in this order:
 #. region ``r + 1`` left-edge section and head band.
 
 Lane 0 has no left source and lane 7 no right source. The search never wraps. The bottom store region is
-read only by its own lane. Each top store region is read by up to three lanes through a round-robin arbiter
-that grants one word per cycle, and a lane requests one word at a time, so a lane never waits on one SRAM
-while holding another. A word read with a double error is dropped. Every bottom read and every top read by
+read only by its own lane. Each top store region is read by up to three lanes through an arbiter that grants
+one word per cycle. The lane reading the region's tail band is granted first, because its reads come before any
+comparison in that lane, and the other two alternate. A lane requests one word at a time, so it never waits on
+one SRAM while holding another. A word read with a double error is dropped. Every bottom read and every top read by
 the region's own lane counts its single and double errors, so each stored word is counted at most once per
 crossing in ``store_double`` and in the register counters.
 
@@ -132,8 +133,11 @@ End of a crossing
 ~~~~~~~~~~~~~~~~~
 
 All lanes start together. When every lane has compared or dropped all its bottom clusters and its queue is
-empty, the block waits eight cycles for its counters to settle and then offers the end record, holding it
-until ``end_ready_i``. No lane starts the next crossing before that handshake.
+empty, the block waits four cycles for its counters to settle and then offers the end record, holding it
+until ``end_ready_i``. No lane starts the next crossing before that handshake. The lanes' settings for the next
+crossing are prepared in the three cycles after the end record, so the lanes start in the cycle in which both
+layers are done. A crossing aborted before it started counts every bottom cluster that the bottom layer stores
+for it, including those stored after the abort.
 
 Pipeline and cycle budget
 -------------------------
@@ -173,7 +177,7 @@ lane's time. The smoke test measures the worst lane with 256 tail-band tops in r
    * - first candidate offered
      - 290
    * - end record offered
-     - 574
+     - 570
 
 With a full tail band a lane needs about the tail length plus the larger of its bottom and top counts.
 
