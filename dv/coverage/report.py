@@ -3,6 +3,8 @@
 
 import argparse
 import fnmatch
+import glob
+import os
 import re
 import sys
 from collections import defaultdict
@@ -239,6 +241,16 @@ def main():
             for path, number, kind, comment, text in missed:
                 handle.write(f"{path}:{number}\t{kind}\t{comment}\t{text}\n")
         print(f"coverage: {len(missed)} points not reached, listed in {args.missed}")
+
+    # Sources that no test elaborated, or that hold no statement
+    present = {key[0] for key in points}
+    silent = sorted(
+        path
+        for path in glob.glob(os.path.join(args.prefix, "**", "*.sv"), recursive=True)
+        if path not in present
+    )
+    if silent:
+        print(f"coverage: files without any point: {' '.join(silent)}")
 
     for rule in rules:
         if not rule["used"]:
