@@ -170,7 +170,8 @@ def main():
         elif kind in COVER_TYPES:
             if kind == "user":
                 name = fields.get("h", fields.get("o", "?"))
-                module = fields.get("page", "").split("/", 1)[-1]
+                # Fold the parameter variants that Verilator names module__Rn
+                module = re.sub(r"__[A-Z]\w*$", "", fields.get("page", "").split("/", 1)[-1])
                 label = f"{module}.{fields.get('o', '?')}"
             else:
                 name = fields.get("h", "?")
