@@ -99,7 +99,9 @@ with `IDLE_CLOSE` set to 8. The CI-sized upset test (`top/seu`, 1,000 upsets) ru
 | Correlator bands sized for the largest reach | The head and tail bands of every region are read for the largest reach the registers allow, whatever the crossing's settings. This costs up to about 60 cycles of latency per lane at small bend windows. |
 | Correlator window under dense load | With 32 window entries, a region with about four top clusters per column drops tops at any bend window. Drops are counted and flagged, and the frame check falls back to counts and subsets. |
 | Top-level SRAM errors | Single and double errors in the mask, store and stub-buffer SRAMs, and a double error on the word the scrubber is correcting, are tested only in the unit tests or not at all. |
-| Random initial state | The simulator runs start from unknown values. Random initial values are used only in the Verilator runs of `make coverage`. |
+| Coverage not measured | `make coverage` does not pass yet and is not in CI. The top-level testbench fails in Verilator (an SRAM read-before-write check fires under random initial values, and the received-hit counts differ from the simulator's), and the coverage build of `unit/slow_ctrl` does not finish. The unit tests alone reached 99.2% of lines and 96.1% of branches of the files they cover, and two cover points of the table (`ReadbackRestart`, `RepairDropped`) were never hit. |
+| Random initial state | The simulator runs start from unknown values. Random initial values are used only in Verilator, whose top-level runs do not pass yet. |
+| Surviving mutants | M26, M28, M29, M37 and M40 survive their tests and are listed with their reasons in `dv/tests/known_failures.txt`. M13 is proved equivalent and waived. |
 
 ## Layout
 
