@@ -11,3 +11,15 @@ SYNTH_LINT := $(TOOLS_DIR)/synth_lint.sh
 
 # Commands that CI expects on PATH
 TEAM_TOOLS := poppy gatesyn
+
+# Synthesis of the full design into a folder: synth.sh OUT_DIR
+SYNTH_RUN := $(TOOLS_DIR)/synth.sh
+
+# Timing of a netlist at one corner: sta.sh CORNER REPORT
+STA_RUN := $(TOOLS_DIR)/sta.sh
+
+# Summary of the synthesis and timing reports: synth_report.py OUT_DIR CORNERS...
+SYNTH_REPORT := $(TOOLS_DIR)/synth_report.py
+
+# Commands that the synthesis and gate-level targets need on PATH
+SYNTH_TOOLS := gatesyn laypnr iverilog

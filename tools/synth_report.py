@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+"""Summary of the synthesis and timing reports; fails on a missing or unreadable report."""
+
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+MACRO_PREFIX = "RM_IHPSG13_"
+FLOP_CELL = re.compile(r"^sg13g2_(s?df|dl)")
+CLOCK_PORTS = {"clk_i"}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file() or path.stat().st_size == 0:
+        raise ReportError(f"{path}: missing or empty")
+    return path.read_text().splitlines()
+
+
+def parse_results(path):
+    """Figures of the synthesis run."""
+    figures = {}
+    for line in read_lines(path):
+        if not line.strip() or line.startswith("#") or line.startswith("slacks are by"):
+            continue
+        match = re.match(r"^(cells|registers|area|worst slack|total negative slack|cpu|peak memory) "
+                         r"(\S+)(?: \w+)?$", line)
+        if not match:
+            raise ReportError(f"{path}: unparsed line: {line}")
+        figures[match.group(1)] = match.group(2)
+    for key in ("cells", "registers", "area", "worst slack", "total negative slack"):
+        if key not in figures:
+            raise ReportError(f"{path}: no '{key}' line")
+    return figures
+
+
+def parse_cells(path):
+    """Cell counts and areas of the flat netlist."""
+    cells = {}
+    area = None
+    sequential = None
+    for line in read_lines(path):
+        text = line.strip()
+        if not text or text.startswith("==="):
+            continue
+        match = re.match(r"^(\d+)\s+-\s+(ports|port bits)$", text)
+        if match:
+            continue
+        match = re.match(r"^(\d+)\s+([\d.]+)\s+cells$", text)
+        if match:
+            area = float(match.group(2))
+            continue
+        match = re.match(r"^(\d+)\s+([\d.]+)\s+(\S+)$", text)
+        if match:
+            cells[match.group(3)] = (int(match.group(1)), float(match.group(2)))
+            continue
+        match = re.match(r"^Chip area for module '.*': ([\d.]+)$", text)
+        if match:
+            continue
+        match = re.match(r"^of which used for sequential elements: ([\d.]+) \(([\d.]+)%\)$", text)
+        if match:
+            sequential = float(match.group(1))
+            continue
+        raise ReportError(f"{path}: unparsed line: {line}")
+    if area is None or not cells:
+        raise ReportError(f"{path}: no cell table")
+    return cells, area, sequential
+
+
+def parse_timing(path):
+    """Sections of one corner's timing report."""
+    sections = {}
+    current = None
+    for line in read_lines(path):
+        if line.startswith("== "):
+            current = line[3:].split()[0]
+            sections[current] = []
+            continue
+        if current is None:
+            raise ReportError(f"{path}: line before the first section: {line}")
+        sections[current].append(line)
+    for name in ("corner", "setup", "hold", "setup_paths", "hold_paths", "ports"):
+        if name not in sections:
+            raise ReportError(f"{path}: no section '{name}'")
+
+    result = {"ports": {"input": [], "output": []}, "setup_paths": [], "hold_paths": []}
+    for kind in ("setup", "hold"):
+        values = {}
+        for line in sections[kind]:
+            match = re.match(r"^(worst_slack|total_negative_slack) (-?[\d.]+(?:e[-+]?\d+)?)$", line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line in {kind}: {line}")
+            values[match.group(1)] = float(match.group(2))
+        if len(values) != 2:
+            raise ReportError(f"{path}: {kind} lacks a figure")
+        result[kind] = values
+    for kind in ("setup_paths", "hold_paths"):
+        for line in sections[kind]:
+            match = re.match(r"^path (-?[\d.]+) (\S+) (\S+)$", line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line in {kind}: {line}")
+            result[kind].append((float(match.group(1)), match.group(2), match.group(3)))
+    for line in sections["ports"]:
+        match = re.match(r"^(input|output) (\S+)$", line)
+        if not match:
+            raise ReportError(f"{path}: unparsed line in ports: {line}")
+        result["ports"][match.group(1)].append(match.group(2))
+    return result
+
+
+def check_port_delays(sdc_path, ports):
+    """Every input but the clock and every output has a minimum and a maximum delay."""
+    delays = defaultdict(set)
+    text = "\n".join(read_lines(sdc_path)).replace("\\\n", " ")
+    for line in text.splitlines():
+        match = re.match(r"^set_(input|output)_delay\s+\S+\s+(.*)\[get_ports \{(.+)\}\]\s*$", line)
+        if not match:
+            continue
+        options = match.group(2)
+        limits = {"min", "max"}
+        if "-min" in options.split():
+            limits = {"min"}
+        elif "-max" in options.split():
+            limits = {"max"}
+        for port in match.group(3).split():
+            delays[(match.group(1), port)] |= limits
+    missing = []
+    for direction in ("input", "output"):
+        for port in ports[direction]:
+            if port in CLOCK_PORTS:
+                continue
+            have = delays.get((direction, port), set())
+            if have != {"min", "max"}:
+                missing.append(f"{port} ({direction}, has {sorted(have) or 'none'})")
+    return missing
+
+
+def unit_of(pin):
+    """Top-level instance that holds a path end, or 'ports'."""
+    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    if "/" not in pin:
+        return "ports"
+    return name.split(".", 1)[0] if "." in name else "top"
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: synth_report.py OUT_DIR CORNER...", file=sys.stderr)
+        return 2
+    out_dir = Path(sys.argv[1])
+    corners = sys.argv[2:]
+    try:
+        results = parse_results(out_dir / "results.rpt")
+        cells, area, sequential = parse_cells(out_dir / "cells.rpt")
+        timing = {corner: parse_timing(out_dir / f"timing_{corner}.rpt") for corner in corners}
+        missing = {corner: check_port_delays(out_dir / f"timing_{corner}.sdc", timing[corner]["ports"])
+                   for corner in corners}
+    except ReportError as error:
+        print(f"synth: FAILED: {error}")
+        return 1
+
+    flops = sum(count for name, (count, _) in cells.items() if FLOP_CELL.match(name))
+    macros = sum(count for name, (count, _) in cells.items() if name.startswith(MACRO_PREFIX))
+    macro_area = sum(cell_area for name, (_, cell_area) in cells.items() if name.startswith(MACRO_PREFIX))
+    print(f"synth: cells {results['cells']}, area {area:.0f} um2 "
+          f"({macro_area:.0f} um2 in macros, {sequential or 0:.0f} um2 in flops)")
+    print(f"synth: flops {flops}, macros {macros}")
+    print(f"synth: estimate at the mapping corner: worst slack {results['worst slack']} ns, "
+          f"total negative slack {results['total negative slack']} ns")
+
+    status = 0
+    for corner in corners:
+        setup = timing[corner]["setup"]
+        hold = timing[corner]["hold"]
+        print(f"timing {corner}: setup worst {setup['worst_slack']:.3f} ns, "
+              f"total {setup['total_negative_slack']:.3f} ns; hold worst {hold['worst_slack']:.3f} ns, "
+              f"total {hold['total_negative_slack']:.3f} ns")
+        if missing[corner]:
+            status = 1
+            print(f"timing {corner}: FAILED: {len(missing[corner])} ports lack a minimum or maximum delay")
+            for port in missing[corner][:10]:
+                print(f"timing {corner}:   {port}")
+
+    # Worst setup paths by unit at each corner
+    for corner in corners:
+        for kind in ("setup_paths", "hold_paths"):
+            units = defaultdict(list)
+            for slack, start, end in timing[corner][kind]:
+                if slack < 0:
+                    units[unit_of(end)].append((slack, start, end))
+            if not units:
+                continue
+            label = kind.split("_")[0]
+            print(f"timing {corner}: failing {label} ends by unit (of the {len(timing[corner][kind])} worst)")
+            for unit, paths in sorted(units.items(), key=lambda item: min(item[1])[0]):
+                slack, start, end = min(paths)
+                print(f"  {unit:24s} {len(paths):4d} ends, worst {slack:.3f} ns: {start} -> {end}")
+
+    for corner in corners:
+        setup = timing[corner]["setup"]["worst_slack"]
+        hold = timing[corner]["hold"]["worst_slack"]
+        verdict = "met" if setup >= 0 and hold >= 0 else "NOT met"
+        print(f"timing {corner}: 96 MHz {verdict} before placement")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
