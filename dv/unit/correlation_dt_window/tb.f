@@ -11,4 +11,4 @@ rtl/back/hsl_cluster_store.sv
 rtl/back/hsl_correlator_rank.sv
 rtl/back/hsl_correlator_lane.sv
 rtl/back/hsl_correlation.sv
-dv/unit/correlation_mutant_M30/tb.sv
+dv/unit/correlation_dt_window/tb.sv
