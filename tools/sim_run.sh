@@ -3,6 +3,8 @@
 # Usage: sim_run.sh TOP SEED LOG -- SIMULATOR_ARGUMENTS...
 # The arguments after -- are file lists (-f), sources, C models, defines and plusargs.
 # Assertions stay on. The exit status is the simulator's, or 124 on a time-out.
+# SIM_RANDOM_SCOPE names an instance (tb.u_dut) whose variables start from random
+# two-state values drawn from the seed instead of from X.
 set -euo pipefail
 
 top=$1
@@ -15,6 +17,11 @@ cache_dir=${SIM_CACHE:-}
 # Tests run side by side, so each simulation keeps to one thread by default
 threads=${SIM_THREADS:-1}
 
+random_args=()
+if [[ -n ${SIM_RANDOM_SCOPE:-} ]]; then
+  random_args=(--two-state="random:$seed" --two-state-scope "$SIM_RANDOM_SCOPE")
+fi
+
 cache_args=()
 if [[ -n "$cache_dir" ]]; then
   mkdir -p "$cache_dir"
@@ -23,7 +30,7 @@ fi
 
 mkdir -p "$(dirname "$log")"
 set +e
-timeout "$timeout_s" poppy sim "${cache_args[@]}" --threads "$threads" --top "$top" --seed "$seed" "$@" \
+timeout "$timeout_s" poppy sim "${cache_args[@]}" "${random_args[@]}" --threads "$threads" --top "$top" --seed "$seed" "$@" \
   >"$log" 2>&1
 status=$?
 set -e
