@@ -10,8 +10,10 @@ lint_off -rule PINCONNECTEMPTY
 // synchronous use of the asynchronous reset net
 lint_off -rule SYNCASYNCNET
 
-// The record of written words is a simulation-only checker, cleared at declaration
+// The record of written words and the first-edge flag are a simulation-only
+// checker, set at declaration
 lint_off -rule PROCASSINIT -file "*rtl/common/hsl_ram_sp.sv" -match "*written_q*"
+lint_off -rule PROCASSINIT -file "*rtl/common/hsl_ram_sp.sv" -match "*first_edge_q*"
 
 // The SRAM macro models come from the PDK and are not ours to lint
 lint_off -file "*sg13g2_sram/verilog/*"

@@ -54,7 +54,16 @@ module hsl_ram_sp #(
     end
   end
 
-  ReadAfterWrite: assert property (@(posedge clk_i) (req_i && !we_i) |-> written_q[addr_i])
+  // Skip the first clock edge. A register whose asynchronous reset net starts low from a random
+  // initial value sees no falling edge in simulation, so it keeps its random value until that
+  // edge, where silicon would hold it in reset, and a read there is an artifact.
+  logic first_edge_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_edge_q <= 1'b0;
+  end
+
+  ReadAfterWrite: assert property (@(posedge clk_i) (!first_edge_q && req_i && !we_i) |-> written_q[addr_i])
     else $error("%m: read of a word never written, address %0d", addr_i);
   KnownRequest: assert property (@(posedge clk_i) !$isunknown(req_i))
     else $error("%m: unknown request");
