@@ -6,6 +6,8 @@
 #                simulator named by SIM_RUN; COVERAGE=1 adds line and branch
 #                coverage, written to $BUILD/coverage/
 #   PATTERN      run only the tests whose name contains one of the patterns
+#   RANDOM_INIT=0 starts the design of the top-level tests from X in the
+#                simulator instead of from random values drawn from the seed
 #
 # Unit tests are the folders dv/unit/NAME/ that hold a tb.f. Top-level tests
 # are the files dv/tests/cases/NAME.test. See dv/tests/README.rst.
@@ -16,6 +18,7 @@ cd "$(dirname "$0")/.."
 BUILD=${BUILD:-build}
 JOBS=${JOBS:-$(nproc)}
 COVERAGE=${COVERAGE:-0}
+RANDOM_INIT=${RANDOM_INIT:-1}
 TOP_TB_LIST=dv/tb/tb.f
 KNOWN_FAILURES=dv/tests/known_failures.txt
 
@@ -66,7 +69,7 @@ selected() {
 
 # Collect tests: name, testbench key, seed, extra arguments
 names=()
-declare -A bench_list bench_c test_bench test_seed test_args
+declare -A bench_list bench_c bench_scope test_bench test_seed test_args
 
 for dir in dv/unit/*/; do
   dir=${dir%/}
@@ -74,6 +77,7 @@ for dir in dv/unit/*/; do
   unit=$(basename "$dir")
   bench="unit_$unit"
   bench_list[$bench]=$dir/tb.f
+  bench_scope[$bench]=""
   bench_c[$bench]=$(find "$dir" -maxdepth 1 -name '*.c' | sort | tr '\n' ' ')
   for seed in $(unit_seeds "$dir"); do
     name="unit/$unit:$seed"
@@ -106,6 +110,8 @@ for case_file in "${CASE_DIR:-dv/tests/cases}"/*.test; do
   done
   bench="top_$build_name"
   bench_list[$bench]="$TOP_TB_LIST rtl/hsl_$build_name.f"
+  # The design starts from random values; the testbench keeps its X checks
+  bench_scope[$bench]=$([[ $RANDOM_INIT -eq 1 ]] && echo tb.u_dut || true)
   bench_c[$bench]=""
   names+=("$name")
   test_bench[$name]=$bench
@@ -194,7 +200,8 @@ run_test() {
       reason="file list missing"
     else
       set +e
-      "$SIM_RUN" tb "$seed" "$log" -- -f "$out_dir/$bench.args" "${plusargs[@]}"
+      SIM_RANDOM_SCOPE=${bench_scope[$bench]} "$SIM_RUN" tb "$seed" "$log" -- \
+        -f "$out_dir/$bench.args" "${plusargs[@]}"
       status=$?
       set -e
     fi
@@ -255,7 +262,12 @@ else
   done
 fi
 
-pool run_test "${names[@]}"
+# Start the long top-level tests first, so that the short unit tests fill the
+# gaps at the end instead of leaving one long test running alone
+ordered=()
+for name in "${names[@]}"; do [[ $name == top/* ]] && ordered+=("$name"); done
+for name in "${names[@]}"; do [[ $name == top/* ]] || ordered+=("$name"); done
+pool run_test "${ordered[@]}"
 
 # Summarize
 passed=0

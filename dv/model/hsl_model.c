@@ -34,6 +34,7 @@ typedef struct {
   uint32_t *stubs;
   int tolerant;
   long long last_hit_cycle;
+  int buffer_loose, buffer_double;
   int nclusters[HM_LAYERS];
   hm_cluster_t *clusters[HM_LAYERS];
 } expect_t;
@@ -61,6 +62,12 @@ static int parse_state; /* 0 idle, 1 stubs, 2 trailer body */
 static uint32_t frame_words[2 + HM_MAX_STUBS + HM_TRAILER_WORDS];
 static int frame_len, body_count;
 static int errors, frames_checked, latency_max, passed_max, tolerant_all, idle_fill, aborted_frames;
+
+/* SRAM errors planted by the testbench: kind 1 single, 2 double */
+static unsigned char mask_error[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
+static int store_error_kind[HM_LAYERS], store_error_col[HM_LAYERS], store_error_row[HM_LAYERS];
+static int stub_buffer_error;
+static int buffer_loose, buffer_truncated_frames, buffer_double_dropped;
 
 /* Scratch for one crossing */
 static hm_hit_t hit_buf[HM_LAYERS][HM_BUSES][2048];
@@ -142,6 +149,10 @@ void hm_model_reset(int twe) {
   memset(counters, 0, sizeof(counters));
   parse_state = 0;
   frame_len = body_count = 0;
+  memset(mask_error, 0, sizeof(mask_error));
+  memset(store_error_kind, 0, sizeof(store_error_kind));
+  buffer_double_dropped = 0;
+  stub_buffer_error = 0;
 }
 
 static void counter_inc(int index) {
@@ -196,7 +207,11 @@ void hm_reg_write(int addr, int data) {
     mask_addr = data & 0x3FFF;
   } else if (addr == 0x0301) {
     live.mask[(mask_addr >> 13) & 1][(mask_addr >> 10) & 7][mask_addr & 0x3FF] = (uint16_t)data;
+    mask_error[(mask_addr >> 13) & 1][(mask_addr >> 10) & 7][mask_addr & 0x3FF] = 0;
     mask_addr = (mask_addr + 1) & 0x3FFF;
+  } else if (addr == 0x0302 && (data & 1)) {
+    int planted = mask_error[(mask_addr >> 13) & 1][(mask_addr >> 10) & 7][mask_addr & 0x3FF];
+    if (planted) counter_inc(planted == 1 ? 0x20 : 0x21);
   } else if (addr == 0x0400) {
     table_addr = data & 0x7FF;
   } else if (addr >= 0x0401 && addr <= 0x0404) {
@@ -411,7 +426,7 @@ static int compare_pixels(int col_a, int row_a, int col_b, int row_b) {
 
 /* Intake, masking and time correction of one lane */
 static void lane_front(const xing_t *xing, int layer, int bus, int end, hm_layer_counts_t *counts,
-                       int *nhits, int *cap_reached) {
+                       int *nhits, int *cap_reached, int *mask_double) {
   const hm_config_t *cfg = &xing->cfg;
   const sched_t *words = xing->lane[layer * HM_BUSES + bus];
   int count = xing->n[layer * HM_BUSES + bus];
@@ -461,7 +476,16 @@ static void lane_front(const xing_t *xing, int layer, int bus, int end, hm_layer
   *nhits = 0;
   for (int index = 0; index < accepted; index++) {
     int local = acc_col[index] - HM_COLS_PER_BUS * bus;
-    int mask_word = cfg->mask[layer][bus][(local << 4) | (acc_row[index] >> 4)];
+    int mask_index = (local << 4) | (acc_row[index] >> 4);
+    int mask_word = cfg->mask[layer][bus][mask_index];
+    /* a corrected word masks as written, an uncorrectable one masks nothing */
+    if (mask_error[layer][bus][mask_index] == 1) {
+      counter_inc(0x20);
+    } else if (mask_error[layer][bus][mask_index] == 2) {
+      counter_inc(0x21);
+      mask_word = 0;
+      *mask_double = 1;
+    }
     if ((mask_word >> (acc_row[index] & 15)) & 1) {
       counts->masked++;
       continue;
@@ -499,6 +523,8 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   hm_cluster_stats_t cstats[HM_LAYERS];
   hm_pair_stats_t pstats;
   int cap_reached = 0;
+  int mask_double = 0;
+  int store_double = 0;
   int end;
   long long last_hit = -1;
 
@@ -522,12 +548,36 @@ void hm_xing_close(int handle, int close_offset, int resync) {
     const hm_hit_t *hits[HM_BUSES];
     int nhits[HM_BUSES];
     for (int bus = 0; bus < HM_BUSES; bus++) {
-      lane_front(xing, layer, bus, end, &counts[layer], &nhits[bus], &cap_reached);
+      lane_front(xing, layer, bus, end, &counts[layer], &nhits[bus], &cap_reached, &mask_double);
       hits[bus] = hit_buf[layer][bus];
     }
     memset(&cstats[layer], 0, sizeof(cstats[layer]));
     nclusters[layer] = hm_cluster_layer(hits, nhits, xing->cfg.toa_window, cluster_buf[layer],
                                         HM_MAX_CLUSTERS, &cstats[layer]);
+  }
+
+  /* A planted store error hits the cluster with the given center */
+  for (int layer = 0; layer < HM_LAYERS; layer++) {
+    int found = -1;
+    if (!store_error_kind[layer]) continue;
+    for (int index = 0; index < nclusters[layer] && found < 0; index++) {
+      if (cluster_buf[layer][index].col_half == store_error_col[layer] &&
+          cluster_buf[layer][index].row_half == store_error_row[layer]) {
+        found = index;
+      }
+    }
+    if (found < 0) {
+      fail("planted store error matches no cluster");
+    } else if (store_error_kind[layer] == 1) {
+      counter_inc(0x22);
+    } else {
+      memmove(&cluster_buf[layer][found], &cluster_buf[layer][found + 1],
+              sizeof(hm_cluster_t) * (size_t)(nclusters[layer] - found - 1));
+      nclusters[layer]--;
+      store_double++;
+      counter_inc(0x23);
+    }
+    store_error_kind[layer] = 0;
   }
 
   memset(&pstats, 0, sizeof(pstats));
@@ -539,6 +589,8 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   int emitted = passed < kept_limit ? passed : kept_limit;
   int truncated = passed - emitted;
   int stored = passed < HM_MAX_STUBS ? passed : HM_MAX_STUBS;
+  expect.buffer_double = stub_buffer_error == 2;
+  stub_buffer_error = 0;
 
   expect.number = xing->number;
   expect.header = (1u << 28) | ((uint32_t)xing->bank << 21) | ((uint32_t)xing->calibration << 20) |
@@ -561,7 +613,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.field[20] = cstats[0].table_full_clusters + cstats[1].table_full_clusters;
   expect.field[21] = pstats.clusters_discarded;
   expect.field[22] = pstats.store_region_full;
-  expect.field[23] = 0;
+  expect.field[23] = store_double;
   expect.field[24] = pstats.window_dropped;
   expect.field[25] = 0;
   expect.field[26] = passed;
@@ -570,6 +622,9 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.field[29] = pstats.table_double;
   int flags = 0;
   if (truncated) flags |= HM_FLAG_STUB_TRUNCATED;
+  if (expect.buffer_double) flags |= HM_FLAG_STUB_BUFFER_DOUBLE | HM_FLAG_STUB_TRUNCATED;
+  if (mask_double) flags |= HM_FLAG_MASK_DOUBLE;
+  if (store_double) flags |= HM_FLAG_STORE_DOUBLE;
   if (pstats.table_double) flags |= HM_FLAG_TABLE_DOUBLE;
   if (pstats.window_dropped) flags |= HM_FLAG_WINDOW_OVERFLOW;
   if (pstats.store_region_full) flags |= HM_FLAG_STORE_REGION_FULL;
@@ -581,6 +636,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.stubs = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(stored + 1));
   for (int index = 0; index < stored; index++) expect.stubs[index] = stub_buf[index].word;
   expect.tolerant = pstats.capacity_limited || tolerant_all;
+  expect.buffer_loose = buffer_loose;
   for (int layer = 0; layer < HM_LAYERS; layer++) {
     int count = nclusters[layer] < HM_MAX_CLUSTERS ? nclusters[layer] : HM_MAX_CLUSTERS;
     expect.nclusters[layer] = count;
@@ -590,6 +646,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.last_hit_cycle = last_hit >= 0 ? xing->start_cycle + last_hit : xing->start_cycle;
   if (passed > passed_max) passed_max = passed;
   for (int index = 0; index < pstats.table_double; index++) counter_inc(0x25);
+  for (int index = 0; index < expect.field[20]; index++) counter_inc(0x2A);
   expect_push(&expect);
 
   printf("model: crossing %d closed at offset %d: received %d/%d clustered %d/%d clusters %d/%d "
@@ -753,7 +810,32 @@ static void check_frame(long long cycle) {
            field[25]);
     tolerant = 1;
   }
-  int truncating = expect->field[28] > 0;
+  int truncating = expect->field[28] > 0 || ((expect->buffer_loose || expect->buffer_double) && field[28] > 0);
+  /* A double error drops the unsent stubs of one buffer word, one to four of them */
+  if (expect->buffer_double) {
+    int dropped = field[28] - expect->field[28];
+    if (dropped < 1 || dropped > 4 || field[27] != expect->field[27] - dropped) {
+      snprintf(text, sizeof(text), "frame %d: emitted %d truncated %d, expected %d and %d with one to four "
+               "stubs of a word dropped", expect->number, field[27], field[28], expect->field[27],
+               expect->field[28]);
+      fail(text);
+    }
+    buffer_double_dropped += dropped;
+  }
+  /* A full buffer truncates stubs the model cannot pick; the flag must follow the count */
+  if (expect->buffer_loose) {
+    if (field[27] > expect->field[27]) {
+      snprintf(text, sizeof(text), "frame %d: emitted %d, more than the %d the stub limit keeps",
+               expect->number, field[27], expect->field[27]);
+      fail(text);
+    }
+    if (((field[30] & HM_FLAG_STUB_TRUNCATED) != 0) != (field[28] > 0)) {
+      snprintf(text, sizeof(text), "frame %d: stub_truncated flag does not match %d truncated",
+               expect->number, field[28]);
+      fail(text);
+    }
+    if (field[28] > expect->field[28]) buffer_truncated_frames++;
+  }
   for (int index = 0; index < 31; index++) {
     int got = field[index], want = expect->field[index];
     int loose = 0;
@@ -762,11 +844,13 @@ static void check_frame(long long cycle) {
       loose = 1;
     }
     if (aborted && index == 25) loose = 1;
+    if ((expect->buffer_loose || expect->buffer_double) && (index == 27 || index == 28)) loose = 1;
     if (index == 30) {
       int free_bits = tolerant ? (HM_FLAG_WINDOW_OVERFLOW | HM_FLAG_STORE_REGION_FULL |
                                   HM_FLAG_STUB_TRUNCATED | HM_FLAG_TABLE_DOUBLE |
                                   HM_FLAG_CORRELATION_ABORTED)
                                : 0;
+      if (expect->buffer_loose) free_bits |= HM_FLAG_STUB_TRUNCATED;
       got &= ~free_bits;
       want &= ~free_bits;
     }
@@ -825,7 +909,7 @@ int hm_out_word(long long cycle, unsigned int data, int ctrl) {
       break;
     case 1:
       if (ctrl && data == HM_IDLE_WORD) {
-        /* idle fill while the framer waits for stubs; not part of the frame or its CRC */
+        /* idle words may fill any gap inside a frame and are not part of its CRC */
         idle_fill++;
       } else if (!ctrl) {
         if (frame_len < 1 + HM_MAX_STUBS) {
@@ -847,6 +931,10 @@ int hm_out_word(long long cycle, unsigned int data, int ctrl) {
       }
       break;
     default:
+      if (ctrl && data == HM_IDLE_WORD) {
+        idle_fill++;
+        break;
+      }
       if (ctrl) {
         snprintf(text, sizeof(text), "cycle %lld: control word 0x%08x in a trailer body", cycle,
                  data);
@@ -881,6 +969,24 @@ int hm_passed_max(void) { return passed_max; }
 int hm_expected_rej_total(int layer, int cause) { return counters[layer * 8 + cause]; }
 
 void hm_set_tolerant(int on) { tolerant_all = on; }
+
+void hm_mask_error(int layer, int bus, int word, int kind) {
+  mask_error[layer & 1][bus & 7][word & 0x3FF] = (unsigned char)kind;
+}
+
+void hm_store_error(int layer, int col_half, int row_half, int kind) {
+  store_error_kind[layer & 1] = kind;
+  store_error_col[layer & 1] = col_half;
+  store_error_row[layer & 1] = row_half;
+}
+
+void hm_stub_buffer_error(int kind) { stub_buffer_error = kind; }
+
+void hm_set_buffer_loose(int on) { buffer_loose = on; }
+
+int hm_buffer_truncated_frames(void) { return buffer_truncated_frames; }
+
+int hm_buffer_double_dropped(void) { return buffer_double_dropped; }
 
 void hm_note(const char *text) {
   printf("model: %s\n", text);

@@ -89,6 +89,12 @@ int hm_aborted_frames(void);
 int hm_passed_max(void);
 int hm_expected_rej_total(int layer, int cause);
 void hm_set_tolerant(int on);
+void hm_mask_error(int layer, int bus, int word, int kind);
+void hm_store_error(int layer, int col_half, int row_half, int kind);
+void hm_stub_buffer_error(int kind);
+void hm_set_buffer_loose(int on);
+int hm_buffer_truncated_frames(void);
+int hm_buffer_double_dropped(void);
 void hm_note(const char *text);
 
 /* Frame helpers */

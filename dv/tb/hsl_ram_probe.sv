@@ -6,20 +6,62 @@ module hsl_ram_probe #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 48
 ) (
-  input logic clk_i
+  input logic        clk_i,
+  input logic        req_i,
+  input logic        we_i,
+  input logic [31:0] addr_i
 );
 
   import hsl_tb_pkg::*;
 
-  // Flip the requested bits of one word in every RAM of the requested shape
+  string path;
+
+  function automatic bit selected();
+    if (ram_target_width != 0 && ram_target_width != Width) return 1'b0;
+    if (ram_target_depth != 0 && ram_target_depth != Depth) return 1'b0;
+    if (ram_target_word >= int'(Depth)) return 1'b0;
+    return ram_path_matches(path, ram_target_path);
+  endfunction
+
+  // Flip the requested bits of one word, counted against the request's limit
+  task automatic flip(input int index);
+    if (ram_limit > 0 && ram_applied >= ram_limit) return;
+    hsl_ram_sp.mem[index] = hsl_ram_sp.mem[index] ^ Width'(ram_target_mask);
+    ram_applied++;
+    if (ram_verbose) $display("tb: RAM error 0x%0h in word %0d of %s", Width'(ram_target_mask), index, path);
+  endtask
+
+  // Wait for the next matching access of this request, then flip the word it uses: before a
+  // read, so that the read sees the error, or after the access, so that it lands in the array
+  task automatic watch(input int mine, input ram_mode_e mode, input int target);
+    int index;
+    forever begin
+      @(negedge clk_i);
+      if (ram_generation != mine) return;
+      if (req_i === 1'b1 && we_i === (mode == RamFlipAfterWrite) &&
+          (target < 0 || addr_i == 32'(target))) begin
+        index = int'(addr_i);
+        if (mode != RamFlipBeforeRead) @(negedge clk_i);
+        if (ram_generation == mine) flip(index);
+        return;
+      end
+    end
+  endtask
+
+  // Register, then serve each request: flip at once, or after the next matching write or read
   initial begin
-    ram_register();
+    path = $sformatf("%m");
+    ram_register(path, Depth, Width);
     forever begin
       @(ram_fire);
-      if (ram_target_width == Width && ram_target_depth == Depth && ram_target_word < Depth) begin
+      if (!selected()) continue;
+      if (ram_mode == RamFlipNow) begin
         @(negedge clk_i);
-        hsl_ram_sp.mem[ram_target_word] = hsl_ram_sp.mem[ram_target_word] ^ Width'(ram_target_mask);
-        ram_applied++;
+        flip(ram_target_word);
+      end else begin
+        fork
+          watch(ram_generation, ram_mode, ram_target_word);
+        join_none
       end
     end
   end
@@ -30,5 +72,8 @@ bind hsl_ram_sp hsl_ram_probe #(
   .Depth(Depth),
   .Width(Width)
 ) u_ram_probe (
-  .clk_i(clk_i)
+  .clk_i (clk_i),
+  .req_i (req_i),
+  .we_i  (we_i),
+  .addr_i(32'(addr_i))
 );

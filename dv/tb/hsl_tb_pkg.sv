@@ -48,6 +48,14 @@ package hsl_tb_pkg;
   import "DPI-C" function int hm_expected_rej_total(input int layer, input int cause);
   import "DPI-C" function void hm_set_tolerant(input int on);
   import "DPI-C" function void hm_note(input string text);
+  import "DPI-C" function void hm_mask_error(input int layer, input int bus, input int word,
+                                             input int kind);
+  import "DPI-C" function void hm_store_error(input int layer, input int col_half, input int row_half,
+                                              input int kind);
+  import "DPI-C" function void hm_stub_buffer_error(input int kind);
+  import "DPI-C" function void hm_set_buffer_loose(input int on);
+  import "DPI-C" function int hm_buffer_truncated_frames();
+  import "DPI-C" function int hm_buffer_double_dropped();
 
   import "DPI-C" function int unsigned hm_hit_word(input int col, input int row, input int toa,
                                                    input int tot);
@@ -122,21 +130,36 @@ package hsl_tb_pkg;
   localparam int RegCntShadowRefused = 'h0815;
   localparam int RegCntSeu = 'h0816;
   localparam int RegCntFrames = 'h0817;
+  localparam int RegReadbackCrc0 = 'h0405;
+  localparam int RegReadbackCrc1 = 'h0406;
+  localparam int RegCntMaskSingle = 'h0820;
+  localparam int RegCntMaskDouble = 'h0821;
+  localparam int RegCntStoreSingle = 'h0822;
+  localparam int RegCntStoreDouble = 'h0823;
   localparam int RegCntTableSingle = 'h0824;
   localparam int RegCntTableDouble = 'h0825;
+  localparam int RegCntScrubSingle = 'h0826;
+  localparam int RegCntScrubDouble = 'h0827;
+  localparam int RegCntStubBufferSingle = 'h0828;
+  localparam int RegCntStubBufferDouble = 'h0829;
+  localparam int RegCntClusterTableFull = 'h082A;
 
   // Control and status bits
   localparam int ControlRunEnable = 0;
   localparam int ControlWatchdogEnable = 1;
   localparam int ControlSwapRequest = 2;
   localparam int ControlClearCounters = 3;
+  localparam int ControlReadbackStart = 4;
   localparam int StatusInitDone = 0;
   localparam int StatusRunning = 1;
   localparam int StatusSwapPending = 2;
   localparam int StatusBankSelect = 3;
   localparam int StatusMaskBusy = 4;
   localparam int StatusShadowRefused = 6;
+  localparam int StatusReadbackBusy = 5;
   localparam int StatusMaskRefused = 7;
+  localparam int StatusReadbackSingle = 8;
+  localparam int StatusReadbackDouble = 9;
 
   // Upset injection: every bound injector registers here at time zero
   int seu_registered = 0;
@@ -152,17 +175,51 @@ package hsl_tb_pkg;
     seu_registered++;
   endfunction
 
-  // RAM error injection: every bound probe of the requested shape flips the mask in one word
-  int ram_registered = 0;
-  int ram_applied = 0;
-  int ram_target_width = 0;
-  int ram_target_depth = 0;
-  int ram_target_word = 0;
-  logic [127:0] ram_target_mask;
-  event ram_fire;
+  // RAM error injection: every bound probe whose RAM matches the request flips the mask in one word
+  typedef enum int {
+    RamFlipNow,
+    RamFlipAfterWrite,
+    RamFlipAfterRead,
+    RamFlipBeforeRead
+  } ram_mode_e;
 
-  function automatic void ram_register();
+  int           ram_registered = 0;
+  string        ram_paths[$];
+  int           ram_applied = 0;
+  int           ram_limit = 0;
+  int           ram_generation = 0;
+  int           ram_target_width = 0;
+  int           ram_target_depth = 0;
+  int           ram_target_word = 0;
+  string        ram_target_path = "";
+  ram_mode_e    ram_mode = RamFlipNow;
+  bit           ram_verbose = 1'b1;
+  logic [511:0] ram_target_mask;
+  event         ram_fire;
+
+  function automatic void ram_register(input string path, input int depth, input int width);
     ram_registered++;
+    ram_paths.push_back($sformatf("%0d x %0d %s", depth, width, path));
+  endfunction
+
+  // A path matches when it holds every comma-separated part of the pattern
+  function automatic bit ram_path_matches(input string path, input string pattern);
+    int start;
+    start = 0;
+    for (int index = 0; index <= pattern.len(); index++) begin
+      if (index == pattern.len() || pattern[index] == ",") begin
+        if (index > start && !contains(path, pattern.substr(start, index - 1))) return 1'b0;
+        start = index + 1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit contains(input string text, input string part);
+    for (int index = 0; index + part.len() <= text.len(); index++) begin
+      if (text.substr(index, index + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
 endpackage

@@ -76,6 +76,7 @@ module tb #(
 
   // Per-cycle figures
   longint   reset_release_cycle = 0;
+  longint   i2c_data_cycle = 0;
 
   task automatic fail(input string text);
     errors++;
@@ -251,6 +252,7 @@ module tb #(
       i2c_byte_out({I2cAddress, 1'b1}, ack);
       if (!ack) fail("I2C NACK on read address");
       acked = ack;
+      i2c_data_cycle = cycle;
       for (int index = 0; index < count; index++) begin
         i2c_byte_in(high, 1'b0);
         i2c_byte_in(low, index == count - 1);
@@ -368,6 +370,30 @@ module tb #(
     fail($sformatf("STATUS bit %0d did not become %0d", bit_index, value));
   endtask
 
+  // Plant an error in RAMs through the bound probes: at once, or after the next matching
+  // write or read. The path is a comma-separated list of parts that the instance path holds.
+  task automatic ram_error(input string path, input int depth, input int width, input int word,
+                           input logic [511:0] mask, input ram_mode_e mode = RamFlipNow,
+                           input int limit = 0);
+    ram_generation++;
+    ram_target_path = path;
+    ram_target_depth = depth;
+    ram_target_width = width;
+    ram_target_word = word;
+    ram_target_mask = mask;
+    ram_mode = mode;
+    ram_limit = limit;
+    ram_applied = 0;
+    ->ram_fire;
+    if (mode == RamFlipNow) repeat (2) @(posedge clk);
+  endtask
+
+  // Withdraw a request that waits for an access
+  task automatic ram_cancel();
+    ram_generation++;
+    @(negedge clk);
+  endtask
+
   // Start-up: reset, table load, swap, run
 
   task automatic load_table(input int bends);
@@ -402,6 +428,7 @@ module tb #(
       set_control(1'b1, 1'b0);
       wait_status_bit(StatusRunning, 1'b1);
     end
+    $display("tb: bring-up took %0d cycles", cycle - reset_release_cycle);
   endtask
 
   // Crossing driver
@@ -643,6 +670,10 @@ module tb #(
     sda_drive_low = 1'b0;
     rst_n = 1'b1;
     #1ns rst_n = 1'b0;
+    if ($test$plusargs("ram_list")) begin
+      #2ns;
+      foreach (ram_paths[index]) $display("tb: RAM %s", ram_paths[index]);
+    end
     run_test(test_name);
     end_test();
   end

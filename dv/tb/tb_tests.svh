@@ -1,5 +1,7 @@
 // Top-level test cases, included in module tb
 
+`include "tb_tests_errors.svh"
+
   // Crafted words
 
   function automatic int lane_of(input int layer, input int col);
@@ -814,6 +816,10 @@
       "seu": test_seu();
       "table_double": test_table_double();
       "close_order": test_close_order();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_error_test(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
