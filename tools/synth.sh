@@ -4,7 +4,8 @@
 # Settings come from the environment (see tools/README.rst): SYNTH_TOP,
 # SYNTH_FILELIST, SYNTH_DEFINES, SYNTH_SDC, SYNTH_LIBS, SYNTH_LEFS,
 # SYNTH_DONT_USE, SYNTH_THREADS, SYNTH_EFFORT (low to max), SYNTH_STAGES (1
-# writes the inner stages for the equivalence check) and SYNTH_CACHE.
+# writes the inner stages for the equivalence check), SYNTH_KEEP_MODULES
+# (modules built apart) and SYNTH_CACHE.
 set -euo pipefail
 
 out_dir=$1
@@ -43,6 +44,7 @@ settings=$out_dir/settings.tcl
   echo "set threads ${SYNTH_THREADS:-2}"
   echo "set effort ${SYNTH_EFFORT:-medium}"
   echo "set stages ${SYNTH_STAGES:-0}"
+  echo "set keep_modules {${SYNTH_KEEP_MODULES:-}}"
   echo "set cache_dir {${SYNTH_CACHE:-$out_dir/cache}}"
   echo "set out_dir {$out_dir}"
 } >"$settings"

@@ -25,6 +25,11 @@ foreach param $params {
 }
 read_rtl {*}$read_args {*}$sources
 
+# Build the units apart, each place once, to bound the memory of one build
+if {[llength $keep_modules]} {
+  set_keep_hierarchy -ports $keep_modules
+}
+
 # Registers hold the value of the text, so that netlist names match the RTL
 set_design_rules -same_polarity
 read_sdc $sdc
@@ -40,4 +45,4 @@ report_results > $out_dir/results.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
 report_checks -path_count 200 -format end > $out_dir/estimate_paths.rpt
 write_register_record -flat $out_dir/registers.tsv
-write_netlist $out_dir/$top.v
+write_netlist -flat -paths $out_dir/$top.v
