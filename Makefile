@@ -168,3 +168,41 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+include syn/synth.mk
+
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_NETLIST := $(SYNTH_DIR)/$(SYNTH_TOP).v
+SYNTH_THREADS ?= 2
+
+.PHONY: synth synth-timing synth-tools-check
+
+# Synthesis of the default build, timed at both corners. It runs for tens of
+# minutes, so it stays outside the per-landing CI.
+synth: tools-check synth-tools-check
+	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILELIST=$(SYNTH_FILELIST) SYNTH_DEFINES="$(SYNTH_DEFINES)" \
+	  SYNTH_SDC=$(SYNTH_SDC) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_STAGES=$(SYNTH_STAGES) \
+	  SYNTH_KEEP_MODULES="$(SYNTH_KEEP_MODULES)" \
+	  SYNTH_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
+	  SYNTH_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS)" \
+	  $(SYNTH_RUN) $(SYNTH_DIR)
+	@$(MAKE) --no-print-directory synth-timing
+
+# Timing of the synthesized netlist at every corner, and the summary
+synth-timing: synth-tools-check
+	@test -s $(SYNTH_NETLIST) || { echo "synth: no netlist in $(SYNTH_DIR); run make synth"; exit 1; }
+	@$(foreach corner,$(SYNTH_CORNERS),\
+	  TIMING_TOP=$(SYNTH_TOP) TIMING_NETLIST=$(SYNTH_NETLIST) TIMING_SDC=$(SYNTH_SDC) \
+	  TIMING_SCRIPT=$(SYNTH_TIMING_TCL) \
+	  TIMING_LIBS="$(SYNTH_CELL_LIB_$(corner)) $(SYNTH_MACRO_LIBS_$(corner))" \
+	  $(STA_RUN) $(corner) $(SYNTH_DIR)/timing_$(corner).rpt;)
+	@$(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_CORNERS)
+
+synth-tools-check:
+	@for tool in $(SYNTH_TOOLS); do \
+	  command -v $$tool >/dev/null \
+	    || { echo "$$tool is not on PATH; it comes with the machine image"; exit 1; }; \
+	done
+	@test -d "$(PDK_ROOT)/ihp-sg13g2" \
+	  || { echo "PDK_ROOT must name the folder that holds the ihp-sg13g2 kit"; exit 1; }

@@ -23,6 +23,13 @@ set_input_delay -clock clk -max 3.5 [get_ports rst_ni]
 set_input_delay -clock clk -min 0.5 [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
 
+# Before placement the synchronized reset is one unbuffered net to thousands of
+# asynchronous pins, so only data pins are timed. Once the layout has built the
+# reset tree, HSL_RESET_TREE_BUILT=1 times recovery and removal as well.
+if {![info exists ::env(HSL_RESET_TREE_BUILT)] || !$::env(HSL_RESET_TREE_BUILT)} {
+  set_false_path -to [all_registers -async_pins]
+}
+
 # Output word to the serializer and the I2C data driver. The negative minimum
 # delay leaves the serializer 0.5 ns of hold after the edge.
 set outputs [list out_data_o* out_ctrl_o i2c_sda_oe_o]

@@ -1,0 +1,57 @@
+# Timing of the synthesized netlist at one corner, before placement
+#
+# Environment: TIMING_TOP, TIMING_NETLIST, TIMING_SDC, TIMING_LIBS,
+# TIMING_CORNER, TIMING_REPORT. Clocks are ideal and wires are not
+# estimated, so these slacks only rank the paths the RTL must fix.
+
+set report $::env(TIMING_REPORT)
+set corner $::env(TIMING_CORNER)
+set path_limit 400
+
+foreach lib $::env(TIMING_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(TIMING_NETLIST)
+link_design $::env(TIMING_TOP)
+read_sdc $::env(TIMING_SDC)
+
+set out [open $report w]
+
+# Write one section marker
+proc section {out name} {
+  puts $out "== $name"
+}
+
+section $out "corner $corner"
+
+# Summary figures
+section $out "setup"
+puts $out "worst_slack [sta::format_time [sta::worst_slack_cmd max] 4]"
+puts $out "total_negative_slack [sta::format_time [sta::total_negative_slack_cmd max] 4]"
+section $out "hold"
+puts $out "worst_slack [sta::format_time [sta::worst_slack_cmd min] 4]"
+puts $out "total_negative_slack [sta::format_time [sta::total_negative_slack_cmd min] 4]"
+
+# Worst paths, one per endpoint
+foreach {kind delay} {setup_paths max hold_paths min} {
+  section $out $kind
+  set paths [find_timing_paths -path_delay $delay -group_path_count $path_limit \
+               -endpoint_path_count 1 -sort_by_slack]
+  foreach path $paths {
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts $out "path [format %.4f [get_property $path slack]] $start $end"
+  }
+}
+
+# Port constraints as the timer holds them
+section $out "ports"
+foreach port [all_inputs] {
+  puts $out "input [get_full_name $port]"
+}
+foreach port [all_outputs] {
+  puts $out "output [get_full_name $port]"
+}
+close $out
+
+write_sdc -no_timestamp [file rootname $report].sdc

@@ -1,0 +1,51 @@
+# Synthesis and timing settings of the full design
+
+SYNTH_TOP := hsl_top
+SYNTH_FILELIST := rtl/hsl_default.f
+SYNTH_DEFINES := HSL_RAM_MACROS
+SYNTH_SDC := syn/hsl_top.sdc
+SYNTH_TIMING_TCL := syn/hsl_timing.tcl
+SYNTH_EFFORT ?= low
+# The units are built apart, each place once, which bounds the memory of one
+# build. Paths across their ports are still timed in the flat netlist.
+SYNTH_KEEP_MODULES := hsl_front_layer hsl_cluster_layer hsl_clusterer hsl_boundary_merger \
+  hsl_cluster_store hsl_correlation hsl_table hsl_packer hsl_framer hsl_slow_ctrl \
+  hsl_crossing_ctrl
+# Inner stages are written only for the equivalence check
+SYNTH_STAGES ?= 0
+
+KIT_REF := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_TECH_LEF := $(KIT_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef
+SYNTH_CELL_LEF := $(KIT_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+
+# Cells the layout platform keeps out of designs
+SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+
+# Every single-port macro that the RAM wrapper can pick
+SYNTH_MACROS := \
+  RM_IHPSG13_1P_256x8_c3_bm_bist \
+  RM_IHPSG13_1P_256x16_c2_bm_bist \
+  RM_IHPSG13_1P_256x32_c2_bm_bist \
+  RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x8_c3_bm_bist \
+  RM_IHPSG13_1P_512x16_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_1P_4096x8_c3_bm_bist \
+  RM_IHPSG13_1P_4096x16_c3_bm_bist
+
+SYNTH_MACRO_LEFS := $(foreach macro,$(SYNTH_MACROS),$(KIT_REF)/sg13g2_sram/lef/$(macro).lef)
+
+# Corners: synthesis maps at the slow one, and the netlist is timed at both
+SYNTH_CORNERS := slow fast
+SYNTH_MAP_CORNER := slow
+SYNTH_CELL_LIB_slow := $(KIT_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYNTH_CELL_LIB_fast := $(KIT_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
+SYNTH_MACRO_LIBS_slow := $(foreach macro,$(SYNTH_MACROS),$(KIT_REF)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+SYNTH_MACRO_LIBS_fast := $(foreach macro,$(SYNTH_MACROS),$(KIT_REF)/sg13g2_sram/lib/$(macro)_fast_1p32V_m55C.lib)
