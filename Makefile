@@ -206,3 +206,18 @@ synth-tools-check:
 	done
 	@test -d "$(PDK_ROOT)/ihp-sg13g2" \
 	  || { echo "PDK_ROOT must name the folder that holds the ihp-sg13g2 kit"; exit 1; }
+
+.PHONY: gate-tmr gate-seu gate-reset
+
+# Every copy bit of the triplicated registers against its flop in the netlist
+gate-tmr: tools-check synth-tools-check
+	@NETLIST=$(SYNTH_NETLIST) dv/gate/run.sh tmr
+
+# Replay of one recorded top-level case on the synthesized netlist with upsets
+# in triplicated flops, outside the per-landing CI
+gate-seu: tools-check synth-tools-check
+	@NETLIST=$(SYNTH_NETLIST) dv/gate/run.sh seu
+
+# The synthesized netlist started from unknown state through reset
+gate-reset: tools-check synth-tools-check
+	@NETLIST=$(SYNTH_NETLIST) dv/gate/run.sh reset

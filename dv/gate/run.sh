@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# Gate-level runs of the synthesized netlist in Icarus Verilog.
+# Usage: dv/gate/run.sh tmr|seu|reset
+#   tmr    checks that every copy bit of the triplicated registers has a flop
+#   seu    replays a recorded top-level case with upsets in triplicated flops
+#   reset  starts from unknown state and checks the outputs after reset
+# Environment: BUILD, SIM_RUN, PDK_ROOT; NETLIST (default BUILD/synth/hsl_top.v),
+# GATE_UPSETS (200), GATE_SEED (1).
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+mode=${1:-}
+BUILD=${BUILD:-build}
+netlist=${NETLIST:-$BUILD/synth/hsl_top.v}
+upsets=${GATE_UPSETS:-200}
+gate_seed=${GATE_SEED:-1}
+out_dir=$BUILD/gate
+kit=$PDK_ROOT/ihp-sg13g2/libs.ref
+
+# Recorded case: random crossings with a small table, so the I2C load stays short
+case_seed=21
+case_args=(+test=random +crossings=3 +table_bends=0)
+
+case $mode in
+  tmr | seu | reset) ;;
+  *) echo "gate: usage: run.sh tmr|seu|reset" >&2; exit 2 ;;
+esac
+if [[ -z "${SIM_RUN:-}" ]]; then
+  echo "gate: SIM_RUN is not set; run through make gate-$mode" >&2
+  exit 2
+fi
+if [[ ! -s $netlist ]]; then
+  echo "gate: no netlist at $netlist; run make synth first" >&2
+  exit 1
+fi
+mkdir -p "$out_dir"
+
+# Record the pins and the checked output words of the RTL run
+pins=$out_dir/pins.txt
+rtl_log=$out_dir/rtl.log
+args_file=$out_dir/rtl.args
+perl -pe 's/\$\{(\w+)\}/$ENV{$1}/ge' dv/tb/tb.f rtl/hsl_default.f >"$args_file"
+echo "gate: recording the RTL run (seed $case_seed ${case_args[*]})"
+if ! "$SIM_RUN" tb "$case_seed" "$rtl_log" -- -f "$args_file" dv/gate/hsl_gate_recorder.sv \
+    "${case_args[@]}" "+gate_dump=$pins"; then
+  tail -20 "$rtl_log"
+  echo "gate: the RTL run failed, so there is nothing to replay"
+  exit 1
+fi
+if ! grep -q '^TEST PASSED' "$rtl_log"; then
+  echo "gate: the RTL run did not pass"
+  exit 1
+fi
+cycles=$(wc -l <"$pins")
+echo "gate: $cycles cycles recorded, every frame checked against the model"
+
+# Traffic runs from the first crossing start to the last trailer word
+first=$(awk '$4 != "00" {print NR; exit}' "$pins")
+last=$(awk '$8 == "1" && substr($7, 1, 1) == "2" {line = NR} END {print line}' "$pins")
+if [[ -z $first || -z $last ]]; then
+  echo "gate: no traffic found in the recording"
+  exit 1
+fi
+
+# Check the triplication and draw the upsets
+defines=()
+tmr_args=(--netlist "$netlist" --rtl-log "$rtl_log")
+if [[ $mode == seu ]]; then
+  tmr_args+=(--upsets "$upsets" --seed "$gate_seed" --first "$first" --last "$last"
+             --out "$out_dir/hsl_gate_upsets.svh")
+  defines=(-DHSL_GATE_UPSETS)
+fi
+python3 dv/gate/tmr_targets.py "${tmr_args[@]}"
+[[ $mode == tmr ]] && exit 0
+
+# Build the netlist with the kit's cell models and the SRAM macros' functional models
+sram_models=("$kit/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v")
+for macro in $(grep -oE 'RM_IHPSG13_1P_[0-9]+x[0-9]+_c[0-9]_bm_bist' "$netlist" | sort -u); do
+  sram_models+=("$kit/sg13g2_sram/verilog/$macro.v")
+done
+echo "gate: compiling the netlist"
+iverilog -g2012 -gno-specify -DFUNCTIONAL "${defines[@]}" -I "$out_dir" -s hsl_gate_tb \
+  -o "$out_dir/gate_$mode.vvp" dv/gate/hsl_gate_tb.sv "$netlist" \
+  "$kit/sg13g2_stdcell/verilog/sg13g2_stdcell.v" "$kit/sg13g2_stdcell/verilog/sg13g2_udp.v" \
+  "${sram_models[@]}" >"$out_dir/compile_$mode.log" 2>&1 \
+  || { tail -20 "$out_dir/compile_$mode.log"; echo "gate: compile failed"; exit 1; }
+
+# Replay
+run_args=("+pins=$pins")
+[[ $mode == reset ]] && run_args+=(+reset_only)
+echo "gate: replaying in $mode mode"
+log=$out_dir/gate_$mode.log
+vvp -n "$out_dir/gate_$mode.vvp" "${run_args[@]}" 2>&1 | tee "$log" | grep --line-buffered '^gate:\|TEST'
+if grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+  echo "gate: $mode passed"
+else
+  echo "gate: $mode FAILED"
+  exit 1
+fi
