@@ -35,15 +35,18 @@ Environment
    * - ``dv/tb/tb.sv``
      - Testbench ``tb``: clock, reset, the design, the hit and fast-command drivers, the I2C controller with an
        open-drain SDA and pull-up, the output monitor and a cycle watchdog.
-   * - ``dv/tb/tb_tests.svh``
-     - The test cases, selected by ``+test=NAME``.
+   * - ``dv/tb/tb_tests.svh``, ``dv/tb/tb_tests_errors.svh``
+     - The test cases, selected by ``+test=NAME``. The second file holds the SRAM error, readback, start-up
+       and open-cluster table cases.
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
    * - ``dv/tb/hsl_ram_probe.sv``
-     - RAM error injector, bound into every ``hsl_ram_sp``. On request it flips chosen bits of one word in
-       every RAM of a given depth and width. Only the acceptance table uses 256 x 72 RAMs, so the test needs
-       no instance path.
+     - RAM error injector, bound into every ``hsl_ram_sp``. A request selects RAMs by depth, width and parts of
+       the instance path, and flips chosen bits of one word at once, after the next write or read of it, or
+       just before the next read. Waiting for an access lets a test hit a word whose address it cannot know,
+       such as the first store word of a crossing or a buffer word on its way out. ``+ram_list`` prints
+       every RAM with its shape and path.
 
 Checks
 ------
@@ -68,12 +71,35 @@ which bottom clusters were reached depends on timing. The number of such frames 
 
 When stubs differ, the checker prints the stub fields and the model's clusters of both layers around it.
 
-Idle words between the header and the trailer header are accepted and left out of the CRC. The specification
-does not yet say whether the framer may insert them there.
+Idle words are accepted anywhere between the header and the last trailer body word, as the specification
+allows, and are left out of the CRC. Any other control word inside a frame is an error.
+
+The model knows the SRAM errors that a test plants. A corrected error must leave every frame unchanged and
+is counted. A double error in a mask word unmasks that word for the crossing and sets ``mask_double``, one in a
+store word drops that cluster and counts ``store_double``, and one in a stub buffer word drops one to four
+stubs of that word, which must appear as truncated with ``stub_buffer_double`` set. Where a full stub buffer
+may truncate a crossing, its emitted and truncated counts are left free, but they must add up to the passed
+count, the emitted count must not exceed the stub limit's and ``stub_truncated`` must follow the truncated
+count.
 
 At the end of most tests the testbench reads the per-layer reject counters and other counters over I2C and
 compares them with the model's running totals. The output must be idle during reset and free of unknown values
 after it.
+
+Initial state
+-------------
+
+In both simulators the design of a top-level test starts from random values drawn from the test's seed:
+Verilator with ``+verilator+rand+reset+2``, the simulator through the runner's random start of ``tb.u_dut``.
+A test therefore cannot pass on an initial value that the design does not set itself. ``RANDOM_INIT=0`` starts
+the design from X in the simulator instead, which is the way to look for an output that stays unknown after
+reset.
+
+The RAM model reports a read of a word that was never written, except at the first clock edge. A register
+whose asynchronous reset net starts low from a random value sees no falling edge in simulation, so it keeps
+its random value until that edge, where silicon would already hold it in reset. Under random initial values
+the mask RAMs, the fragment stores and the stub buffer were read at that edge, while ``rst_ni`` was low, and
+the check counted this simulation artifact as a design fault.
 
 Tests
 -----
@@ -165,6 +191,40 @@ review.
      - 1,000 upsets in random copies of random triplicated registers under traffic. Every frame must match the
        model, and ``CNT_SEU`` must have counted.
      - Upset target, CI size
+   * - ``init_order``
+     - A ``STATUS`` read that starts in the first cycle after reset release is sampled about 920 cycles later
+       and must show ``init_done`` clear, because the 1,024 words of a mask RAM cannot be written sooner.
+     - Reset and start-up
+   * - ``cluster_table_full``
+     - 128 one-pixel clusters in one column of a bus on both layers, then on the top layer alone.
+       ``table_full_clusters`` in every trailer and ``CNT_CLUSTER_TABLE_FULL``.
+     - Open-cluster table
+   * - ``cluster_last_column``
+     - Clusters that reach the last column of every bus from the column before it, with the largest row in
+       either column, a merge in the last column, and the same shapes in the middle of the bus.
+     - Close rule of the last column
+   * - ``mask_errors``
+     - A single error in one mask word of each layer (hits stay masked and a fetch returns the corrected
+       word), a second error in each (the word masks nothing and ``mask_double`` is set), then the words
+       rewritten. ``CNT_MASK_SINGLE`` and ``CNT_MASK_DOUBLE`` after every crossing.
+     - Pixel masking, no silent corruption
+   * - ``sram_errors``
+     - Single and double errors in the store word of a lone bottom cluster and of a lone top cluster, and in
+       stub buffer words on their way out. Frames, ``CNT_STORE_*`` and ``CNT_STUB_BUFFER_*``.
+     - Cluster stores, stub packing, no silent corruption
+   * - ``table_scrub``
+     - A single error in an unused word of every active table macro, and a second error in that word right
+       after the scrubber has read it. The repair must leave the word clean, so after further sweeps
+       ``CNT_SCRUB_SINGLE`` is 16 and ``CNT_SCRUB_DOUBLE`` 0. Readback CRCs and ``STATUS.readback_single`` and
+       ``readback_double`` for an all-zero bank, a loaded bank, a single and a double error. A swap during a
+       readback restarts it on the new shadow bank. An uncorrectable active word is counted by the scrubber
+       and never written back.
+     - Table scrub and readback, requirement corner case
+   * - ``stub_buffer_full``
+     - Four crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024, so that the
+       buffer fills across crossings. Every trailer balances, and at least one crossing must be truncated by
+       the full buffer.
+     - Stub packing
 
 The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
 ``dv/tests/README.rst``).
@@ -201,12 +261,10 @@ Not covered
 
 The following are not checked by the top-level tests:
 
-* Single and double errors in the mask, store and stub buffer SRAMs at the top level, and a double error on
-  the word the scrubber is correcting. The unit tests of the front end, the table and the packer cover them.
+* Errors in the fragment stores of the boundary mergers, which no test injects.
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
-* The auto-mask, the spy readout and the occupancy histograms, which are not built. The scrubber and the
-  readback CRC are tested only in the table's unit test.
-* The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
-  across crossings.
+* The auto-mask, the spy readout and the occupancy histograms, which are not built.
+* The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
+  truncates.
 * The 20,000-flip upset run in CI, and the synthesized netlist.

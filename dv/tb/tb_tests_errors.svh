@@ -253,12 +253,8 @@
   task automatic test_table_scrub();
     int    active;
     string active_path;
-    int    addrs[$];
-    string names[$];
     int    value;
 
-    addrs = {RegCntScrubSingle, RegCntTableDouble};
-    names = {"CNT_SCRUB_SINGLE", "CNT_TABLE_DOUBLE"};
     bring_up();
     active = hm_bank_select();
     active_path = $sformatf("u_table.,g_bank[%0d].", active);
@@ -278,15 +274,6 @@
     reg_check(RegCntTableSingle, 0, "CNT_TABLE_SINGLE");
     reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
 
-    $display("tb: double error in word 125 of every active macro, never written back");
-    ram_error(active_path, 256, 72, 125, (512'(1) << 3) | (512'(1) << 40));
-    run_random(8);
-    drain();
-    reg_read(RegCntScrubDouble, value);
-    $display("tb: CNT_SCRUB_DOUBLE = %0d", value);
-    if (value < 16) fail($sformatf("CNT_SCRUB_DOUBLE = %0d, expected at least one per macro", value));
-    reg_check(RegCntScrubSingle, 16, "CNT_SCRUB_SINGLE after the double errors");
-
     $display("tb: readback of the all-zero shadow bank");
     readback_check(0, 0);
 
@@ -300,6 +287,11 @@
               (512'(1) << 1) | (512'(1) << 2));
     readback_check(1, 1, 1'b0);
 
+    // Errors in every word keep a repair pending in every macro when the swap comes
+    $display("tb: single errors in every word of every active macro, then a swap during a readback");
+    ram_verbose = 1'b0;
+    for (int word = 0; word < 256; word++) ram_error(active_path, 256, 72, word, 512'(1) << (word % 72));
+    ram_verbose = 1'b1;
     $display("tb: a swap during the readback restarts it on the new shadow bank");
     hm_table_set_double(active ^ 1, (5 << 8) | 9, 1);
     begin
@@ -313,8 +305,25 @@
     wait_status_bit(StatusReadbackBusy, 1'b0);
     reg_check(RegReadbackCrc0, int'(table_crc(hm_bank_select() ^ 1)), "READBACK_CRC0 after the restart");
     reg_check(RegReadbackCrc1, int'(table_crc(hm_bank_select() ^ 1)), "READBACK_CRC1 after the restart");
-    run_random(2);
+    reg_read(RegStatus, value);
+    if (((value >> StatusReadbackSingle) & 3) != 1) begin
+      fail($sformatf("STATUS 0x%04h after the restart, expected readback_single alone for the unrepaired words",
+                     value));
+    end
+    $display("tb: double error in word 125 of every active macro, never written back");
+    active = hm_bank_select();
+    ram_error($sformatf("u_table.,g_bank[%0d].", active), 256, 72, 125, (512'(1) << 3) | (512'(1) << 40));
+    if (ram_applied != 16) fail($sformatf("%0d active table RAMs changed, expected 16", ram_applied));
+    run_random(8);
     drain();
+    reg_read(RegCntScrubDouble, value);
+    $display("tb: CNT_SCRUB_DOUBLE = %0d", value);
+    if (value < 16) fail($sformatf("CNT_SCRUB_DOUBLE = %0d, expected at least one per macro", value));
+    reg_read(RegCntScrubSingle, value);
+    $display("tb: CNT_SCRUB_SINGLE = %0d", value);
+    if (value < 17) fail($sformatf("CNT_SCRUB_SINGLE = %0d, expected the 16 repairs, word 7 of region 2 and more",
+                                   value));
+
     reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
   endtask
 
