@@ -661,7 +661,10 @@ module tb #(
     void'($value$plusargs("i2c_half=%d", i2c_half));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     void'($value$plusargs("table_bends=%d", table_bends));
+    // Take the generator seed from the case file, so that every simulator drives the same crossings.
+    // The draw is kept so that the later draws of this process stay as they were.
     seed_value = $urandom;
+    void'($value$plusargs("gen_seed=%d", seed_value));
     hm_gen_seed(seed_value);
     $display("tb: test %s, build spy %0d time walk %0d histograms %0d, generator seed %0d",
              test_name, SpyEnable, TimeWalkEnable, HistogramEnable, seed_value);
