@@ -156,3 +156,82 @@ Second review
      - Both candidates of a bottom cluster are looked up in one cycle, the second in the other table copy, so a
        lane processes one bottom cluster per cycle after its tail band.
      - ``latency``, ``correlation`` (worst lane)
+
+Row-band window
+---------------
+
+The correlator window was redesigned after the 32-entry window was found to drop top clusters well inside the
+store's capacity. The cases below were worked through the plan of the new window before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - With two top clusters per column (about 1,000 per layer), a bottom's reach widened by six half-pixels holds
+       about 43 tops over all 256 rows, so the 32-entry window drops tops and the frame is checked only as a
+       subset.
+     - High
+     - The window is split by row into four bands of 64 rows with 32 entries each, and a bottom cluster is
+       compared with its own band. The 32 comparators are shared by the bands.
+     - ``latency``, ``mask_traffic``, ``resync_hot`` (exact frames), ``correlation``
+   * - W2
+     - 256 clusters per region spread evenly, bend window 15, ``ROW_TOLERANCE`` 511. A top that enters every
+       band its row tolerance reaches enters all four, so a band needs about 86 entries. Even a larger window
+       cannot compare the 62 tops of one bend window with 32 comparators in one cycle.
+     - High
+     - Above a row tolerance of 8, a top enters its own band only, and a bottom is compared with each band its
+       row range reaches, one band per cycle, with the best two kept across the passes. A band then holds about
+       25 tops. Such crossings take up to four cycles per bottom cluster, which the specification states.
+     - Top-level test of 256 evenly spread clusters per region, ``correlation``
+   * - W3
+     - A top at ``row_half`` 127 within row tolerance of bottoms at 125 (band 0) and 130 (band 1). If a top
+       could both enter two bands and be compared with both, it would fill both candidate slots of one bottom.
+     - High
+     - At a row tolerance of 8 or less the top enters both bands and each bottom reads its own band once.
+       Above 8 the top is held in band 0 only and the bottom at 130 reads bands 0 and 1. The two rules never
+       apply together.
+     - ``correlation`` (band edges)
+   * - W4
+     - Bottoms at rows 0 and 255 (``row_half`` 0 and 510) with a row tolerance of 20 reach below band 0 and
+       above band 3.
+     - Medium
+     - The first and last band of a bottom are clamped to 0 and 3, and a top near row 0 or 255 enters no band
+       outside the sensor.
+     - ``correlation`` (band edges)
+   * - W5
+     - 40 tops in one column and one band. A top near a band edge targets two bands, one of them full with tops
+       that only a later bottom needs, while the bottom at the head needs the top. Waiting for both bands would
+       hang the lane.
+     - High
+     - When the head needs a top, the top enters every band with room, is counted once in ``window_dropped``
+       and the crossing is flagged. Otherwise a top waits until all its bands have room. The specification
+       defines a window-limited crossing from the data alone, and only such a crossing can drop a top.
+     - Top-level test past the window capacity, ``correlation``
+   * - W6
+     - With the eviction compares registered to keep one compare per stage, an entry behind the new bound still
+       reads as occupied in the cycle after a bottom reaches the head, so a top could be dropped while a place
+       was about to free.
+     - Medium
+     - A top is dropped only after the eviction bound has been unchanged for a cycle, so every entry behind it
+       is already free. Otherwise it waits a cycle.
+     - ``correlation`` (dense bottoms)
+   * - W7
+     - After its first band is compared, the bottom at the head can see the top queue run empty while the next
+       top is still being read, and a readiness test on the queue alone would stall it between passes.
+     - Low
+     - Readiness is held from the first pass until the bottom leaves the head.
+     - ``correlation``
+   * - W8
+     - Head and tail bands marked for the largest reach (31 half-pixels) cost up to about 60 cycles per lane at
+       small bend windows. With ``REGION_OFFSET`` -16 and a bend window of 0 no bottom reaches the neighbour at
+       all.
+     - Medium
+     - The store marks the bands from the bend window and the neighbour's region offset of the crossing being
+       written, taken from its configuration set. A band can be empty.
+     - ``corr_smoke`` (sensor edges with offsets), ``config_change``, ``latency``

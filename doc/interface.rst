@@ -369,11 +369,13 @@ applies even while other regions have room.
 The store is double-buffered by crossing. If a crossing's first cluster needs the buffer of a crossing that is
 still being correlated, the correlation of the older crossing stops at once. Its bottom clusters not yet
 processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set exactly when
-that count is not zero. A bottom cluster counts as processed once it has been compared, so the stored bottom
+that count is not zero. A bottom cluster counts as processed once it has been compared with its last band, so the stored bottom
 clusters of an aborted crossing equal the processed ones plus ``bottoms_unprocessed``. Bottom clusters already
 compared still give their stubs. An abort that comes after every bottom cluster has been compared counts zero
 and never affects the next crossing. Both layers end a crossing within a few hundred cycles of each other, so
-one layer never runs two crossings ahead of the other.
+one layer never runs two crossings ahead of the other. A lane compares one bottom cluster per cycle, but with
+``ROW_TOLERANCE`` above 8 a bottom cluster takes one cycle for each band it is compared with, up to four, so a
+dense crossing then takes longer to correlate and is stopped sooner by the crossing after next.
 
 A double error is counted once per stored word that is read: every bottom cluster is read once, and a top
 cluster is counted by the lane of its own region. A top cluster whose own lane has no bottom cluster to process
@@ -399,11 +401,27 @@ neighbour, and the search never wraps. Each bottom cluster keeps its best two ca
 ``|bend|``, then smaller ``|dt|``, then smaller ``bend``, then smaller ``dt``. Candidates that are equal in all
 four give identical stubs, so which one is kept does not matter.
 
-Each bottom cluster's lane compares it against a window of at most 32 top clusters around its reach. The
-clusters of a region arrive in closing order, which can trail center order by up to six half-pixels, so the
-window holds the tops within the reach widened by six half-pixels on each side. A top is dropped only when more
-than 32 tops lie in that widened reach of one bottom cluster. Drops are counted in ``window_dropped`` and flagged
-(``window_overflow``), and which tops are dropped is not specified.
+Each lane compares a bottom cluster with a window of top clusters held in four row bands of 32 entries. Band
+``b`` (0 to 3) is the band of the clusters with ``row_half >> 7 = b``. When ``ROW_TOLERANCE`` is 8 or less, a top
+cluster enters every band ``b`` with ``128b - ROW_TOLERANCE <= T.row_half <= 128b + 127 + ROW_TOLERANCE``, and
+each bottom cluster is compared with its own band only. When ``ROW_TOLERANCE`` is above 8, a top cluster enters
+its own band only, and each bottom cluster is compared with every band that the rows ``B.row_half -
+ROW_TOLERANCE`` to ``B.row_half + ROW_TOLERANCE`` reach, one band per cycle. Either way every top cluster that can
+pair with ``B`` is compared with it exactly once.
+
+The clusters of a region arrive in closing order, which can trail center order by up to six half-pixels, so a
+band also holds top clusters a little outside the bend window. A crossing is window limited when, for some stored
+bottom cluster ``B`` of region ``r`` and some band ``b``, more than 32 stored top clusters of regions ``r - 1`` to
+``r + 1`` enter band ``b`` and have ``T.col_half - B.col_half - REGION_OFFSET[r]`` from ``-BEND_WINDOW - 6`` to
+``BEND_WINDOW + 12``. The window capacity is therefore 32 such top clusters per band. When no region holds more
+than 256 clusters and they are spread evenly over the region's columns and rows (four per column, 64 rows apart),
+a band holds about 25 of them, so no crossing is window limited at any bend window with ``ROW_TOLERANCE`` above
+8. At 8 or less, a top cluster within ``ROW_TOLERANCE`` of a band edge counts in both bands.
+
+A top cluster is dropped from the window only in a window-limited crossing. Every dropped top cluster is counted
+once in ``window_dropped``, even when it misses several bands, and the crossing is flagged (``window_overflow``).
+In a window-limited crossing, which top clusters are dropped, and whether any are, is not specified. In any other
+crossing ``window_dropped`` is zero and every candidate is formed.
 
 Acceptance table
 ----------------
