@@ -30,6 +30,8 @@ rtl/cluster/hsl_clusterer.sv
 rtl/back/hsl_cluster_store.sv
 rtl/back/hsl_cluster_store_region.sv
 rtl/back/hsl_correlation.sv
+rtl/back/hsl_correlator_window.sv
+rtl/back/hsl_correlator_compare.sv
 rtl/back/hsl_correlator_lane.sv
 rtl/back/hsl_correlator_rank.sv
 rtl/back/hsl_framer.sv

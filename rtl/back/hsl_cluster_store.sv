@@ -125,6 +125,44 @@ module hsl_cluster_store
     end
   end
 
+  // Head and tail band marks per crossing slot. The head band of region r holds what the bottoms
+  // of region r - 1 can reach, and its tail band what those of region r + 1 can reach, widened
+  // by the order slack. Only the top store's bands are read.
+  typedef logic signed [BandThresholdWidth-1:0] threshold_t;
+
+  band_limits_t [NumSlots-1:0][NumRegions-1:0] band_limits_q;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_band_slot
+    for (genvar region = 0; region < NumRegions; region++) begin : g_band_region
+      if (IsTop && (region > 0)) begin : g_head
+        threshold_t head_reach_q;
+
+        always_ff @(posedge clk_i) begin
+          head_reach_q <= threshold_t'($signed(
+              cfg_back_i[slot].region_offset[region-1]
+          )) + threshold_t'(cfg_back_i[slot].bend_window);
+          band_limits_q[slot][region].head_above <= head_reach_q + threshold_t'(OrderSlack - 1);
+        end
+      end else begin : g_no_head
+        assign band_limits_q[slot][region].head_above = threshold_t'(StoreEntriesPerRegion);
+      end
+
+      if (IsTop && (region < NumRegions - 1)) begin : g_tail
+        threshold_t tail_reach_q;
+
+        always_ff @(posedge clk_i) begin
+          tail_reach_q <= threshold_t'($signed(
+              cfg_back_i[slot].region_offset[region+1]
+          )) - threshold_t'(cfg_back_i[slot].bend_window);
+          band_limits_q[slot][region].tail_below <= tail_reach_q +
+                                                    threshold_t'(RegionCols - OrderSlack);
+        end
+      end else begin : g_no_tail
+        assign band_limits_q[slot][region].tail_below = '0;
+      end
+    end
+  end
+
   // Write sequencing
   store_ctrl_t ctrl_q;
   store_ctrl_t ctrl_d;
@@ -183,6 +221,7 @@ module hsl_cluster_store
         .in_edge_i     (in_edge_q[region]),
         .keep_low_i    (keep_low_q[ctrl_q.write_slot]),
         .keep_high_i   (keep_high_q[ctrl_q.write_slot]),
+        .band_limits_i (band_limits_q[ctrl_q.write_slot][region]),
         .claim_i       (claim),
         .write_buffer_i(write_buffer),
         .store_o       (region_store[region]),

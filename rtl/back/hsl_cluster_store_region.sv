@@ -14,6 +14,7 @@ module hsl_cluster_store_region
     input  logic                              in_edge_i,
     input  logic signed  [TimeBoundWidth-1:0] keep_low_i,
     input  logic signed  [TimeBoundWidth-1:0] keep_high_i,
+    input  band_limits_t                      band_limits_i,
     input  logic                              claim_i,
     input  logic                              write_buffer_i,
     output logic                              store_o,
@@ -31,10 +32,6 @@ module hsl_cluster_store_region
 );
 
   `include "hsl_assert.svh"
-
-  // Body positions that close the head band and move the tail band start
-  localparam int unsigned HeadLimit = 128 * Region + ReachMax - 1 + OrderSlack;
-  localparam int unsigned TailLimit = 128 * Region + 128 - ReachMax - OrderSlack;
 
   typedef logic [StoreWordWidth-1:0] store_word_t;
 
@@ -61,7 +58,12 @@ module hsl_cluster_store_region
   );
 
   assign in_time = $signed({3'b000, in_cluster_i.time_min});
-  assign in_keep = !in_cluster_i.wide && (in_time >= keep_low_i) && (in_time <= keep_high_i);
+
+  // A body cluster lies in this region, so its column within the region is the low bits
+  logic signed [BandThresholdWidth-1:0] in_column;
+
+  assign in_column = $signed({2'b00, in_cluster_i.col_half[RegionColShift-1:0]});
+  assign in_keep   = !in_cluster_i.wide && (in_time >= keep_low_i) && (in_time <= keep_high_i);
 
   // Write stage registers
   logic        stage_valid_q;
@@ -83,8 +85,8 @@ module hsl_cluster_store_region
 
   always_ff @(posedge clk_i) begin
     stage_edge_q <= in_edge_i;
-    stage_head_over_q <= (32'(in_cluster_i.col_half) > HeadLimit);
-    stage_tail_under_q <= (32'(in_cluster_i.col_half) < TailLimit);
+    stage_head_over_q <= (in_column > band_limits_i.head_above);
+    stage_tail_under_q <= (in_column < band_limits_i.tail_below);
     stage_word_q <= {in_check, in_data};
   end
 
@@ -254,6 +256,8 @@ module hsl_cluster_store_region
                 clk_i, rst_ni)
   end
   `HSL_ASSERT_KNOWN(ReadKnown, read_req_i, clk_i, running_q)
+  `HSL_ASSERT(OwnRegion, in_valid_i |-> (32'(in_cluster_i.col_half >> RegionColShift) == Region),
+              clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Check the closing-order slack that the band marks rely on

@@ -89,8 +89,18 @@ module hsl_correlation
   end
 
   // Per-crossing lane settings
-  cfg_back_t                  cfg_q;
-  lane_cfg_t [NumRegions-1:0] lane_cfg_q;
+  cfg_back_t                    cfg_q;
+  lane_cfg_t [  NumRegions-1:0] lane_cfg_q;
+  logic                         scan_q;
+  logic      [RowHalfWidth-1:0] entry_tolerance_q;
+
+  // Tops enter every band within the row tolerance up to ReplicateTolerance, and only their own
+  // band above it
+  always_ff @(posedge clk_i) begin
+    scan_q <= (cfg_q.row_tolerance > RowHalfWidth'(ReplicateTolerance));
+    entry_tolerance_q <= (cfg_q.row_tolerance > RowHalfWidth'(ReplicateTolerance)) ? '0 :
+                                                                                    cfg_q.row_tolerance;
+  end
 
   always_ff @(posedge clk_i) begin
     cfg_q <= cfg_back_i[seq_q.slot];
@@ -99,6 +109,13 @@ module hsl_correlation
       lane_cfg_q[region].bend_window <= cfg_q.bend_window;
       lane_cfg_q[region].bend_reach <= 5'(cfg_q.bend_window) + 5'(OrderSlack);
       lane_cfg_q[region].row_tolerance <= cfg_q.row_tolerance;
+      lane_cfg_q[region].scan <= scan_q;
+      for (int band = 0; band < NumBands; band++) begin
+        lane_cfg_q[region].band_low[band] <= (band == 0) ? '0 :
+            RowBoundWidth'(band * BandRows) - RowBoundWidth'(entry_tolerance_q);
+        lane_cfg_q[region].band_high[band] <= (band == NumBands - 1) ? '1 :
+            RowBoundWidth'(band * BandRows + BandRows - 1) + RowBoundWidth'(entry_tolerance_q);
+      end
       lane_cfg_q[region].dt_min <= cfg_q.dt_min;
       lane_cfg_q[region].dt_max <= (TimeWidth + 2)'(cfg_q.dt_min) + $signed(
           (TimeWidth + 2)'((8 << cfg_q.dt_shift) - 1)

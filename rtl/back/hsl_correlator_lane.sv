@@ -45,11 +45,11 @@ module hsl_correlator_lane
   localparam int unsigned BottomQueueDepth = 8;
   localparam int unsigned TopQueueDepth = 8;
   localparam int unsigned OutQueueDepth = 16;
-  localparam int unsigned EvalDepth = 1 + RankLevels;
-  localparam int unsigned WindowIndexWidth = $clog2(CorrelatorWindow);
+  localparam int unsigned EvalDepth = CompareStages + RankLevels;
+  localparam int unsigned OutRoomLimit = OutQueueDepth - EvalDepth;
 
-  localparam int unsigned BottomQueueCountWidth = $clog2(BottomQueueDepth + 1);
-  localparam int unsigned TopQueueCountWidth = $clog2(TopQueueDepth + 1);
+  localparam int unsigned BottomCreditWidth = $clog2(BottomQueueDepth + 1) + 1;
+  localparam int unsigned TopCreditWidth = $clog2(TopQueueDepth + 1) + 1;
   localparam int unsigned OutQueueCountWidth = $clog2(OutQueueDepth + 1);
 
   // Control state
@@ -61,35 +61,24 @@ module hsl_correlator_lane
   assign active = ctrl_q.run && !ctrl_q.aborted && !abort_i;
 
   // Bottom read pointer: left-edge section, then body
-  logic [      StoreCountWidth-1:0] bottom_limit;
-  logic                             bottom_at_end;
-  logic                             bottom_credit;
-  logic [BottomQueueCountWidth-1:0] bottom_queue_count;
-  logic                             bottom_req;
+  logic [  StoreCountWidth-1:0] bottom_limit;
+  logic                         bottom_at_end;
+  logic [BottomCreditWidth-1:0] bottom_credit_q;
+  logic                         bottom_req;
 
-  assign bottom_limit  = ctrl_q.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
+  assign bottom_limit = ctrl_q.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
   assign bottom_at_end = (ctrl_q.bottom_index >= bottom_limit);
-  logic [StoreReadLatency-1:0] bottom_inflight_q;
-  logic                        prepare_valid_q;
-  logic                        bounds_valid_q;
-  logic [StoreReadLatency-1:0] top_inflight_q;
-
-  // Count every bottom read that has not yet reached the queue
-  assign bottom_credit = (32'(bottom_queue_count) + 32'($countones(
-      bottom_inflight_q
-  )) + 32'(prepare_valid_q) + 32'(bounds_valid_q) < BottomQueueDepth);
-  assign bottom_req = active && (ctrl_q.remaining != '0) && !bottom_at_end && bottom_credit;
+  assign bottom_req = active && (ctrl_q.remaining != '0) && !bottom_at_end && (bottom_credit_q != '0);
   assign bottom_req_o = bottom_req;
   assign bottom_addr_o = ctrl_q.bottom_body ? ctrl_q.bottom_index[StoreAddrWidth-1:0] :
                                               ~ctrl_q.bottom_index[StoreAddrWidth-1:0];
 
   // Top read pointer: left tail band, own sections, right edge section and head band
-  logic       [   StoreCountWidth-1:0] top_limit;
-  logic                                top_at_end;
-  logic                                top_credit;
-  logic       [TopQueueCountWidth-1:0] top_queue_count;
-  logic                                top_req;
-  top_phase_e                          top_next_phase;
+  logic       [StoreCountWidth-1:0] top_limit;
+  logic                             top_at_end;
+  logic       [ TopCreditWidth-1:0] top_credit_q;
+  logic                             top_req;
+  top_phase_e                       top_next_phase;
 
   always_comb begin
     case (ctrl_q.top_phase)
@@ -127,20 +116,19 @@ module hsl_correlator_lane
   end
 
   assign top_at_end = (ctrl_q.top_index >= top_limit);
-  assign top_credit = (32'(top_queue_count) + 32'($countones(top_inflight_q)) < TopQueueDepth);
   assign top_req = active && (ctrl_q.remaining != '0) && (ctrl_q.top_phase != TopDone) &&
-                   !top_at_end && top_credit;
+                   !top_at_end && (top_credit_q != '0);
   assign top_req_o = top_req;
   assign top_addr_o = ((ctrl_q.top_phase == TopOwnEdge) || (ctrl_q.top_phase == TopRightEdge)) ?
                       ~ctrl_q.top_index[StoreAddrWidth-1:0] : ctrl_q.top_index[StoreAddrWidth-1:0];
 
-  // Bottoms consumed this cycle
-  logic       issue;
+  // Bottoms finished this cycle
+  logic       head_done;
   logic       bottom_dropped;
   logic [1:0] consumed;
 
   assign bottom_dropped = active && bottom_valid_i && bottom_double_i;
-  assign consumed = 2'(issue) + 2'(bottom_dropped);
+  assign consumed = 2'(head_done) + 2'(bottom_dropped);
 
   always_comb begin
     ctrl_d = ctrl_q;
@@ -192,7 +180,9 @@ module hsl_correlator_lane
   assign remaining_o = ctrl_q.remaining;
 
   // Reads in flight
-  logic flush;
+  logic                        flush;
+  logic [StoreReadLatency-1:0] bottom_inflight_q;
+  logic [StoreReadLatency-1:0] top_inflight_q;
 
   assign flush = start_i || abort_i;
 
@@ -211,6 +201,8 @@ module hsl_correlator_lane
   bottom_t prepare_d;
   bottom_t bounds_q;
   bottom_t bounds_d;
+  logic    prepare_valid_q;
+  logic    bounds_valid_q;
   logic    bottom_accept;
 
   assign bottom_accept = active && bottom_valid_i && !bottom_double_i;
@@ -239,8 +231,21 @@ module hsl_correlator_lane
     prepare_d.time_high = $signed({3'b000, bottom_data_i.time_min}) + TimeBoundWidth'(cfg_i.dt_max);
   end
 
+  // In scan mode the bands run from the lowest to the highest row in reach, clipped to the sensor
   always_comb begin
+    logic [BandWidth-1:0] own_band;
+    logic [BandWidth-1:0] low_band;
+    logic [BandWidth-1:0] high_band;
+
+    own_band = prepare_q.row_half[RowHalfWidth-1-:BandWidth];
+    low_band = prepare_q.row_low[RowBoundWidth-1] ? '0 :
+                                                    prepare_q.row_low[RowHalfWidth-1-:BandWidth];
+    high_band = (prepare_q.row_high[RowBoundWidth-1:RowHalfWidth] != '0) ? '1 :
+                                                    prepare_q.row_high[RowHalfWidth-1-:BandWidth];
+
     bounds_d = prepare_q;
+    bounds_d.first_band = cfg_i.scan ? low_band : own_band;
+    bounds_d.last_band = cfg_i.scan ? high_band : own_band;
     bounds_d.col_low = prepare_q.col_key - $signed({8'd0, cfg_i.bend_window});
     bounds_d.col_high = prepare_q.col_key + $signed({8'd0, cfg_i.bend_window});
     bounds_d.reach_low = prepare_q.col_key - $signed({7'd0, cfg_i.bend_reach});
@@ -266,12 +271,15 @@ module hsl_correlator_lane
   end
 
   // Bottom queue and the bottom at the head
-  logic    bottom_queue_empty;
-  logic    bottom_queue_full;
-  bottom_t next_bottom;
-  logic    head_load;
-  logic    head_valid_q;
-  bottom_t head_q;
+  logic                                     bottom_queue_empty;
+  logic                                     bottom_queue_full;
+  logic    [$clog2(BottomQueueDepth+1)-1:0] bottom_queue_count;
+  bottom_t                                  next_bottom;
+  logic                                     head_load;
+  logic                                     head_valid_q;
+  logic                                     head_ready_q;
+  logic    [                 BandWidth-1:0] head_band_q;
+  bottom_t                                  head_q;
 
   hsl_fifo #(
       .Width($bits(bottom_t)),
@@ -289,41 +297,53 @@ module hsl_correlator_lane
       .count_o(bottom_queue_count)
   );
 
-  assign head_load = active && (!head_valid_q || issue) && !bottom_queue_empty;
+  // Free places for bottom reads: taken by a read, given back when a bottom leaves the queue
+  // or its read returns nothing usable
+  logic bottom_unused;
+
+  assign bottom_unused = bottom_inflight_q[StoreReadLatency-1] && !(bottom_valid_i && !bottom_double_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (flush) begin
-      head_valid_q <= 1'b0;
-    end else if (head_load) begin
-      head_valid_q <= 1'b1;
-    end else if (issue) begin
-      head_valid_q <= 1'b0;
+      bottom_credit_q <= BottomCreditWidth'(BottomQueueDepth);
+    end else if (start_i) begin
+      bottom_credit_q <= BottomCreditWidth'(BottomQueueDepth);
+    end else begin
+      case ({
+        bottom_req, head_load, bottom_unused
+      })
+        3'b100: bottom_credit_q <= bottom_credit_q - 1'b1;
+        3'b010, 3'b001: bottom_credit_q <= bottom_credit_q + 1'b1;
+        3'b011: bottom_credit_q <= bottom_credit_q + BottomCreditWidth'(2);
+        3'b111: bottom_credit_q <= bottom_credit_q + 1'b1;
+        default: bottom_credit_q <= bottom_credit_q;
+      endcase
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (head_load) begin
-      head_q <= next_bottom;
+  // Top queue, with the bands each top enters
+  logic                                     top_queue_empty;
+  logic                                     top_queue_full;
+  logic       [$clog2(TopQueueDepth+1)-1:0] top_queue_count;
+  top_entry_t                               top_in;
+  top_entry_t                               top_head;
+  logic                                     top_pop;
+  logic                                     top_returned_empty;
+
+  always_comb begin
+    top_in.top = '{
+        col_half: top_data_i.col_half,
+        row_half: top_data_i.row_half,
+        time_min: top_data_i.time_min
+    };
+    for (int band = 0; band < NumBands; band++) begin
+      top_in.bands[band] = (RowBoundWidth'(top_data_i.row_half) >= cfg_i.band_low[band]) &&
+                           (RowBoundWidth'(top_data_i.row_half) <= cfg_i.band_high[band]);
     end
   end
-
-  // Top queue
-  logic top_queue_empty;
-  logic top_queue_full;
-  top_t top_in;
-  top_t top_head;
-  logic top_pop;
-
-  assign top_in = '{
-          col_half: top_data_i.col_half,
-          row_half: top_data_i.row_half,
-          time_min: top_data_i.time_min
-      };
 
   hsl_fifo #(
-      .Width($bits(top_t)),
+      .Width($bits(top_entry_t)),
       .Depth(TopQueueDepth)
   ) u_top_queue (
       .clk_i  (clk_i),
@@ -338,71 +358,131 @@ module hsl_correlator_lane
       .count_o(top_queue_count)
   );
 
-  // Window of top clusters
-  logic        [CorrelatorWindow-1:0] window_valid_q;
-  logic        [CorrelatorWindow-1:0] entry_behind;
-  top_t        [CorrelatorWindow-1:0] window_top_q;
-  logic        [CorrelatorWindow-1:0] window_free;
-  logic                               free_any;
-  logic        [WindowIndexWidth-1:0] free_index;
-  logic signed [   ColBoundWidth-1:0] evict_below_q;
+  // A granted read that returns nothing (a double error) gives its place back
+  assign top_returned_empty = top_inflight_q[StoreReadLatency-1] && !top_valid_i;
 
-  // An entry that no later bottom can reach is free in the cycle the bound passes it. The
-  // bottom entering the head raises the bound in the same cycle, so that a top can take its
-  // place while the previous head is compared; that compare still sees the old contents.
-  always_comb begin
-    for (int entry = 0; entry < CorrelatorWindow; entry++) begin
-      logic signed [ColBoundWidth-1:0] col;
-      col = $signed({2'b00, window_top_q[entry].col_half});
-      entry_behind[entry] = (col < evict_below_q) || (head_load && (col < next_bottom.reach_low));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_credit_q <= TopCreditWidth'(TopQueueDepth);
+    end else if (start_i) begin
+      top_credit_q <= TopCreditWidth'(TopQueueDepth);
+    end else begin
+      case ({
+        top_req && top_grant_i, top_pop, top_returned_empty
+      })
+        3'b100: top_credit_q <= top_credit_q - 1'b1;
+        3'b010, 3'b001: top_credit_q <= top_credit_q + 1'b1;
+        3'b011: top_credit_q <= top_credit_q + TopCreditWidth'(2);
+        3'b111: top_credit_q <= top_credit_q + 1'b1;
+        default: top_credit_q <= top_credit_q;
+      endcase
     end
   end
 
-  assign window_free = ~window_valid_q | entry_behind;
+  // Window
+  logic                               window_write;
+  logic signed [   ColBoundWidth-1:0] evict_below;
+  logic        [        NumBands-1:0] band_free;
+  logic                               window_settled;
+  logic        [CorrelatorWindow-1:0] band_valid;
+  top_t        [CorrelatorWindow-1:0] band_top;
 
-  always_comb begin
-    free_any   = 1'b0;
-    free_index = '0;
-    for (int entry = CorrelatorWindow - 1; entry >= 0; entry--) begin
-      if (window_free[entry]) begin
-        free_any   = 1'b1;
-        free_index = WindowIndexWidth'(entry);
-      end
-    end
-  end
+  hsl_correlator_window u_window (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .write_i      (window_write),
+      .write_bands_i(top_head.bands),
+      .write_top_i  (top_head.top),
+      .bound_load_i (head_load),
+      .bound_i      (next_bottom.reach_low),
+      .evict_below_o(evict_below),
+      .free_any_o   (band_free),
+      .settled_o    (window_settled),
+      .read_band_i  (head_band_q),
+      .read_valid_o (band_valid),
+      .read_top_o   (band_top)
+  );
 
   // Decide what the top at the head of the queue and the bottom at the head do
   logic signed [     ColBoundWidth-1:0] top_col;
   logic signed [     ColBoundWidth-1:0] admit_limit_q;
-  logic                                 top_within_head;
-  logic                                 top_within_limit;
+  logic                                 top_ready;
+  logic                                 top_beyond_head;
   logic                                 top_behind;
+  logic                                 top_in_limit;
+  logic                                 top_bands_free;
+  logic                                 head_needs_top;
   logic                                 tops_exhausted;
+  logic                                 head_ready;
   logic                                 out_room;
+  logic                                 issue;
+  logic                                 last_pass;
   logic                                 admit;
   logic                                 drop;
   logic        [OutQueueCountWidth-1:0] out_queue_count;
 
-  assign top_col = $signed({2'b00, top_head.col_half});
-  assign top_within_head = head_valid_q && (top_col <= head_q.reach_high);
-  assign top_within_limit = (top_col <= admit_limit_q);
-  assign top_behind = (top_col < evict_below_q);
+  assign top_col = $signed({2'b00, top_head.top.col_half});
+  assign top_ready = active && !top_queue_empty;
+  assign top_beyond_head = (top_col > head_q.reach_high);
+  assign top_behind = (top_col < evict_below);
+  assign top_in_limit = (top_col <= admit_limit_q);
+  assign top_bands_free = &(band_free | ~top_head.bands);
   assign tops_exhausted = (ctrl_q.top_phase == TopDone) && (top_inflight_q == '0) && top_queue_empty;
-  assign out_room = (32'(out_queue_count) + EvalDepth < OutQueueDepth);
+  assign out_room = (out_queue_count < OutQueueCountWidth'(OutRoomLimit));
 
-  // A top may enter for any bottom already read, but only one that the head needs is ever
-  // dropped. Tops enter in stream order, so the head's own tops are always in first.
-  assign issue = active && head_valid_q && out_room &&
-                 (tops_exhausted || (!top_queue_empty && !(top_col <= head_q.reach_high)));
-  assign admit = active && !top_queue_empty && !top_behind && top_within_limit && free_any;
-  assign drop = active && !top_queue_empty && !top_behind && top_within_head && !free_any && !issue;
-  assign top_pop = active && !top_queue_empty && (top_behind || admit || drop);
+  // The head is ready once every top in its reach has been taken in. It stays ready through
+  // its passes, because a later top can be admitted and leave the queue empty in between.
+  assign head_ready = head_ready_q || tops_exhausted || (!top_queue_empty && top_beyond_head);
+  assign issue = active && head_valid_q && head_ready && out_room;
+  assign last_pass = (head_band_q == head_q.last_band);
+  assign head_done = issue && last_pass;
+  assign head_load = active && (!head_valid_q || head_done) && !bottom_queue_empty;
+
+  // A top enters for any bottom already read once all its bands have room. Only a top that
+  // the head still needs is ever dropped, and only from a band that is full once the
+  // eviction bound has settled. Tops enter in stream order, so the head's own tops are in first.
+  assign head_needs_top = head_valid_q && !head_ready_q && !top_beyond_head;
+  assign admit = top_ready && !top_behind && top_in_limit && top_bands_free;
+  assign drop = top_ready && !top_behind && head_needs_top && !top_bands_free && window_settled;
+  assign top_pop = top_ready && (top_behind || admit || drop);
+  assign window_write = admit || drop;
   assign drop_o = drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_ready_q <= 1'b0;
+      head_band_q  <= '0;
+    end else if (flush) begin
+      head_valid_q <= 1'b0;
+      head_ready_q <= 1'b0;
+      head_band_q  <= '0;
+    end else if (head_load) begin
+      head_valid_q <= 1'b1;
+      head_ready_q <= 1'b0;
+      head_band_q  <= next_bottom.first_band;
+    end else if (head_done) begin
+      head_valid_q <= 1'b0;
+      head_ready_q <= 1'b0;
+    end else begin
+      head_ready_q <= head_valid_q && head_ready;
+      if (issue) begin
+        head_band_q <= head_band_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= next_bottom;
+    end
+  end
 
   // Track the furthest reach of the bottoms read so far
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      admit_limit_q <= '0;
+      admit_limit_q <= {1'b1, {(ColBoundWidth - 1) {1'b0}}};
     end else if (flush) begin
       admit_limit_q <= {1'b1, {(ColBoundWidth - 1) {1'b0}}};
     end else if (bounds_valid_q && (bounds_q.reach_high > admit_limit_q)) begin
@@ -410,99 +490,27 @@ module hsl_correlator_lane
     end
   end
 
-  // Update the window, raising the eviction bound as a bottom reaches the head
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_valid_q <= '0;
-      evict_below_q  <= '0;
-    end else if (flush) begin
-      window_valid_q <= '0;
-      evict_below_q  <= {1'b1, {(ColBoundWidth - 1) {1'b0}}};
-    end else begin
-      for (int entry = 0; entry < CorrelatorWindow; entry++) begin
-        window_valid_q[entry] <= (admit && (free_index == WindowIndexWidth'(entry))) ||
-                                 (window_valid_q[entry] && !entry_behind[entry]);
-      end
-      if (head_load && (next_bottom.reach_low > evict_below_q)) begin
-        evict_below_q <= next_bottom.reach_low;
-      end
-    end
-  end
+  // Compare the bottom at the head with its band
+  logic                               compare_valid;
+  rank_entry_t [CorrelatorWindow-1:0] compare_entries;
+  bottom_tag_t                        compare_tag;
+  logic                               compare_busy;
 
-  always_ff @(posedge clk_i) begin
-    if (admit) begin
-      window_top_q[free_index] <= top_head;
-    end
-  end
-
-  // Compare the bottom at the head with every window entry
-  rank_entry_t [CorrelatorWindow-1:0] compare_d;
-  rank_entry_t [CorrelatorWindow-1:0] compare_q;
-  logic                               compare_valid_q;
-  bottom_tag_t                        compare_tag_q;
-
-  always_comb begin
-    for (int entry = 0; entry < CorrelatorWindow; entry++) begin
-      logic signed [ ColBoundWidth-1:0] col;
-      logic signed [ RowBoundWidth-1:0] row;
-      logic signed [TimeBoundWidth-1:0] time_signed;
-      logic        [     TimeWidth-1:0] top_time;
-      logic                             in_window;
-      logic        [     BendWidth-1:0] bend_up;
-      logic        [  BendAbsWidth-1:0] bend_down;
-      logic        [     TimeWidth-1:0] dt_up;
-      logic        [     TimeWidth-1:0] dt_down;
-      logic        [               5:0] dt_offset;
-
-      col = $signed({2'b00, window_top_q[entry].col_half});
-      row = $signed({2'b00, window_top_q[entry].row_half});
-      top_time = window_top_q[entry].time_min;
-      time_signed = $signed({3'b000, top_time});
-
-      in_window = window_valid_q[entry] &&
-                  (col >= head_q.col_low) && (col <= head_q.col_high) &&
-                  (row >= head_q.row_low) && (row <= head_q.row_high) &&
-                  (time_signed >= head_q.time_low) && (time_signed <= head_q.time_high);
-
-      bend_up = BendWidth'(col - head_q.col_key);
-      bend_down = BendAbsWidth'(head_q.col_key - col);
-      dt_up = top_time - head_q.time_min;
-      dt_down = head_q.time_min - top_time;
-      dt_offset = 6'(time_signed - head_q.time_low);
-
-      // Give an entry outside the window a fixed key so that stale fields never reach the tree
-      if (in_window) begin
-        compare_d[entry].key.invalid = 1'b0;
-        compare_d[entry].key.bend_positive = (col >= head_q.col_key);
-        compare_d[entry].key.bend_abs = (col >= head_q.col_key) ? bend_up[BendAbsWidth-1:0] :
-                                                                 bend_down;
-        compare_d[entry].key.dt_positive = (top_time >= head_q.time_min);
-        compare_d[entry].key.dt_abs = (top_time >= head_q.time_min) ? dt_up : dt_down;
-        compare_d[entry].bend = bend_up;
-        compare_d[entry].dt_bin = DtBinWidth'(dt_offset >> cfg_i.dt_shift);
-      end else begin
-        compare_d[entry] = '1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      compare_valid_q <= 1'b0;
-    end else begin
-      compare_valid_q <= issue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    compare_q <= compare_d;
-    compare_tag_q <= '{
-        col_half: head_q.col_half,
-        row_half: head_q.row_half,
-        width_class: head_q.width_class,
-        rt_bin: head_q.rt_bin
-    };
-  end
+  hsl_correlator_compare u_compare (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (issue),
+      .bottom_i     (head_q),
+      .first_pass_i (head_band_q == head_q.first_band),
+      .last_pass_i  (last_pass),
+      .entry_valid_i(band_valid),
+      .entry_i      (band_top),
+      .dt_shift_i   (cfg_i.dt_shift),
+      .valid_o      (compare_valid),
+      .entries_o    (compare_entries),
+      .tag_o        (compare_tag),
+      .busy_o       (compare_busy)
+  );
 
   // Rank and keep the best two
   logic        rank_valid;
@@ -514,9 +522,10 @@ module hsl_correlator_lane
   hsl_correlator_rank u_rank (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (compare_valid_q),
-      .entries_i(compare_q),
-      .tag_i    (compare_tag_q),
+      .clear_i  (start_i),
+      .valid_i  (compare_valid),
+      .entries_i(compare_entries),
+      .tag_i    (compare_tag),
       .valid_o  (rank_valid),
       .best_o   (rank_best),
       .second_o (rank_second),
@@ -525,19 +534,16 @@ module hsl_correlator_lane
   );
 
   // Form the candidates
-  function automatic candidate_t make_candidate(input logic [BendWidth-1:0] bend,
-                                                input logic [DtBinWidth-1:0] dt_bin,
-                                                input bottom_tag_t tag);
-    candidate_t cand;
-    cand.addr.region = RegionWidth'(Region);
-    cand.addr.bend = bend;
-    cand.addr.dt_bin = dt_bin;
-    cand.addr.rt_bin = tag.rt_bin;
-    cand.addr.width_class = tag.width_class;
-    cand.col_half = tag.col_half;
-    cand.row_half = tag.row_half;
-    return cand;
-  endfunction
+  candidate_t cand_base;
+
+  always_comb begin
+    cand_base = '0;
+    cand_base.addr.region = RegionWidth'(Region);
+    cand_base.addr.rt_bin = rank_tag.rt_bin;
+    cand_base.addr.width_class = rank_tag.width_class;
+    cand_base.col_half = rank_tag.col_half;
+    cand_base.row_half = rank_tag.row_half;
+  end
 
   cand_pair_t out_in;
   cand_pair_t out_head;
@@ -547,8 +553,13 @@ module hsl_correlator_lane
   logic       out_full;
 
   assign out_in.second_valid = !rank_second.key.invalid;
-  assign out_in.cand[0] = make_candidate(rank_best.bend, rank_best.dt_bin, rank_tag);
-  assign out_in.cand[1] = make_candidate(rank_second.bend, rank_second.dt_bin, rank_tag);
+  always_comb begin
+    out_in.cand = {cand_base, cand_base};
+    out_in.cand[0].addr.bend = rank_best.bend;
+    out_in.cand[0].addr.dt_bin = rank_best.dt_bin;
+    out_in.cand[1].addr.bend = rank_second.bend;
+    out_in.cand[1].addr.dt_bin = rank_second.dt_bin;
+  end
   assign out_push = rank_valid && !rank_best.key.invalid;
 
   hsl_fifo #(
@@ -573,7 +584,7 @@ module hsl_correlator_lane
 
   // Lane is done once its last candidates are accepted
   assign done_o = ctrl_q.run && (ctrl_q.aborted || (ctrl_q.remaining == '0)) &&
-                  !compare_valid_q && !rank_busy && out_empty;
+                  !compare_busy && !rank_busy && out_empty;
 
   // Sink fields that this lane does not use
   logic unused_inputs;
@@ -589,7 +600,8 @@ module hsl_correlator_lane
                            rank_best.key.bend_positive, rank_best.key.dt_positive,
                            rank_second.key.bend_abs, rank_second.key.dt_abs,
                            rank_second.key.bend_positive, rank_second.key.dt_positive,
-                           bottom_marks_i.body_count[0], head_q.reach_low};
+                           bottom_marks_i.body_count[0], head_q.reach_low, rank_tag.first_pass,
+                           rank_tag.last_pass, bottom_queue_count, top_queue_count};
 
   // Assertions
   `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && bottom_queue_full && !head_load, clk_i,
@@ -601,7 +613,14 @@ module hsl_correlator_lane
                     clk_i, rst_ni)
   `HSL_ASSERT(CandidatesHeld, (|cand_valid_o && !cand_ready_i) |=> (cand_o == $past(cand_o)),
               clk_i, rst_ni)
+  `HSL_ASSERT(BottomCreditKept,
+              active |-> (32'(bottom_credit_q) + 32'(bottom_queue_count) + 32'($countones
+              (bottom_inflight_q)
+              ) + 32'(prepare_valid_q) + 32'(bounds_valid_q) == BottomQueueDepth), clk_i, rst_ni)
+  `HSL_ASSERT(TopCreditKept, active |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'($countones
+                             (top_inflight_q)) == TopQueueDepth), clk_i, rst_ni)
   `HSL_COVER(WindowDrop, drop, clk_i, rst_ni)
+  `HSL_COVER(SeveralPasses, issue && !last_pass, clk_i, rst_ni)
   `HSL_COVER(TwoCandidates, cand_valid_o == 2'b11, clk_i, rst_ni)
 
 endmodule

@@ -4,13 +4,22 @@ package hsl_correlator_pkg;
 
   import hsl_pkg::*;
 
-  // Reach of a bottom cluster
-  localparam int unsigned MaxRegionOffset = 16;
-  localparam int unsigned ReachMax = MaxBendWindow + MaxRegionOffset;
-
   // A cluster of one store section never lies more than this many half-pixels left of an
   // earlier one. Closing order gives up to five, so six leaves one in hand.
   localparam int unsigned OrderSlack = 6;
+
+  // Half-pixel columns of one region
+  localparam int unsigned RegionColShift = ColHalfWidth - RegionWidth;
+  localparam int unsigned RegionCols = 1 << RegionColShift;
+
+  // Row bands of the correlator window
+  localparam int unsigned NumBands = 4;
+  localparam int unsigned BandWidth = $clog2(NumBands);
+  localparam int unsigned BandShift = RowHalfWidth - BandWidth;
+  localparam int unsigned BandRows = 1 << BandShift;
+  // Up to this row tolerance a top enters every band it reaches; above it, a bottom reads
+  // every band it reaches instead
+  localparam int unsigned ReplicateTolerance = 8;
 
   // Widths
   localparam int unsigned StoreCountWidth = StoreAddrWidth + 1;
@@ -20,11 +29,14 @@ package hsl_correlator_pkg;
   localparam int unsigned TimeBoundWidth = 11;
   localparam int unsigned CrossingCountWidth = 3;
   localparam int unsigned BendAbsWidth = 4;
+  localparam int unsigned DtOffsetWidth = 6;
+  localparam int unsigned BandThresholdWidth = 9;
 
   // Pipeline depths
   localparam int unsigned StoreReadLatency = 3;
   localparam int unsigned StoreSumLatency = 3;
-  localparam int unsigned RankLevels = 5;
+  localparam int unsigned CompareStages = 2;
+  localparam int unsigned RankLevels = $clog2(CorrelatorWindow);
   localparam int unsigned RankPairs = CorrelatorWindow - 1;
 
   // Section counts and band marks of one region buffer
@@ -37,16 +49,25 @@ package hsl_correlator_pkg;
     logic [StoreCountWidth-1:0] tail_start;
   } store_marks_t;
 
+  // Band marks of one region for a crossing, against the column within the region
+  typedef struct packed {
+    logic signed [BandThresholdWidth-1:0] head_above;
+    logic signed [BandThresholdWidth-1:0] tail_below;
+  } band_limits_t;
+
   // Per-crossing settings of one lane
   typedef struct packed {
-    logic signed [BendWidth-1:0] offset;
-    logic [3:0]                  bend_window;
-    logic [4:0]                  bend_reach;
-    logic [RowHalfWidth-1:0]     row_tolerance;
-    logic signed [TimeWidth:0]   dt_min;
-    logic signed [TimeWidth+1:0] dt_max;
-    logic [1:0]                  dt_shift;
-    logic [2:0][TimeWidth-1:0]   rt_edge;
+    logic signed [BendWidth-1:0]            offset;
+    logic [3:0]                             bend_window;
+    logic [4:0]                             bend_reach;
+    logic [RowHalfWidth-1:0]                row_tolerance;
+    logic                                   scan;
+    logic [NumBands-1:0][RowBoundWidth-1:0] band_low;
+    logic [NumBands-1:0][RowBoundWidth-1:0] band_high;
+    logic signed [TimeWidth:0]              dt_min;
+    logic signed [TimeWidth+1:0]            dt_max;
+    logic [1:0]                             dt_shift;
+    logic [2:0][TimeWidth-1:0]              rt_edge;
   } lane_cfg_t;
 
   // Top cluster as held in the window
@@ -56,6 +77,12 @@ package hsl_correlator_pkg;
     logic [TimeWidth-1:0]    time_min;
   } top_t;
 
+  // Top cluster waiting to enter the window, with the bands it enters
+  typedef struct packed {
+    logic [NumBands-1:0] bands;
+    top_t                top;
+  } top_entry_t;
+
   // Bottom cluster with its candidate bounds
   typedef struct packed {
     logic [ColHalfWidth-1:0]          col_half;
@@ -63,6 +90,8 @@ package hsl_correlator_pkg;
     logic [TimeWidth-1:0]             time_min;
     logic [WidthClassWidth-1:0]       width_class;
     logic [RtBinWidth-1:0]            rt_bin;
+    logic [BandWidth-1:0]             first_band;
+    logic [BandWidth-1:0]             last_band;
     logic signed [ColBoundWidth-1:0]  col_key;
     logic signed [ColBoundWidth-1:0]  col_low;
     logic signed [ColBoundWidth-1:0]  col_high;
@@ -74,12 +103,22 @@ package hsl_correlator_pkg;
     logic signed [TimeBoundWidth-1:0] time_high;
   } bottom_t;
 
+  // First comparison stage result of one window entry
+  typedef struct packed {
+    logic                     in_window;
+    logic [BendWidth-1:0]     bend;
+    logic [TimeWidth:0]       dt;
+    logic [DtOffsetWidth-1:0] dt_offset;
+  } compare_raw_t;
+
   // Bottom fields that ride along the ranking tree
   typedef struct packed {
     logic [ColHalfWidth-1:0]    col_half;
     logic [RowHalfWidth-1:0]    row_half;
     logic [WidthClassWidth-1:0] width_class;
     logic [RtBinWidth-1:0]      rt_bin;
+    logic                       first_pass;
+    logic                       last_pass;
   } bottom_tag_t;
 
   // Ranking key: smaller is better, an invalid entry sorts last

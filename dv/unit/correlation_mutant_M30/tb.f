@@ -9,6 +9,8 @@ rtl/common/hsl_ram_sp.sv
 rtl/back/hsl_cluster_store_region.sv
 rtl/back/hsl_cluster_store.sv
 rtl/back/hsl_correlator_rank.sv
+rtl/back/hsl_correlator_window.sv
+rtl/back/hsl_correlator_compare.sv
 rtl/back/hsl_correlator_lane.sv
 rtl/back/hsl_correlation.sv
 dv/unit/correlation_mutant_M30/tb.sv
