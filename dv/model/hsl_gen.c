@@ -173,3 +173,157 @@ int hm_gen_table_address(int index) { return table_address[index]; }
 unsigned int hm_gen_table_half(int index, int half) {
   return (unsigned)(table_value[index] >> (16 * half)) & 0xFFFF;
 }
+
+/* Cluster shapes of two to four pixels, as column and row offsets */
+typedef struct {
+  int pixels, width, height;
+  int col[4], row[4];
+} shape_t;
+
+static const shape_t shapes[] = {
+    {2, 1, 2, {0, 0}, {0, 1}},
+    {2, 2, 1, {0, 1}, {0, 0}},
+    {2, 2, 2, {0, 1}, {0, 1}},
+    {3, 1, 3, {0, 0, 0}, {0, 1, 2}},
+    {3, 3, 1, {0, 1, 2}, {0, 0, 0}},
+    {3, 2, 2, {0, 0, 1}, {0, 1, 1}},
+    {3, 2, 2, {0, 1, 1}, {0, 0, 1}},
+    {4, 2, 2, {0, 0, 1, 1}, {0, 1, 0, 1}},
+    {4, 1, 4, {0, 0, 0, 0}, {0, 1, 2, 3}},
+    {4, 4, 1, {0, 1, 2, 3}, {0, 0, 0, 0}},
+    {4, 2, 3, {0, 0, 0, 1}, {0, 1, 2, 2}},
+};
+
+#define SHAPE_COUNT ((int)(sizeof shapes / sizeof shapes[0]))
+
+static const shape_t *random_shape(int pixels) {
+  int matches = 0;
+  for (int index = 0; index < SHAPE_COUNT; index++) matches += shapes[index].pixels == pixels;
+  int pick = hm_gen_random(matches);
+  for (int index = 0; index < SHAPE_COUNT; index++) {
+    if (shapes[index].pixels != pixels) continue;
+    if (pick-- == 0) return &shapes[index];
+  }
+  return &shapes[0];
+}
+
+/* The shape fits inside one bus, off its first and last column, with no pixel next to it */
+static int shape_fits(int layer, int col, int row, const shape_t *shape) {
+  int bus = col >> 6;
+  if (col < bus * 64 + 1 || col + shape->width - 1 > bus * 64 + 62) return 0;
+  if (row < 0 || row + shape->height - 1 >= ROWS) return 0;
+  for (int index = 0; index < shape->pixels; index++) {
+    for (int dc = -1; dc <= 1; dc++) {
+      for (int dr = -1; dr <= 1; dr++) {
+        int c = col + shape->col[index] + dc;
+        int r = row + shape->row[index] + dr;
+        if (c < 0 || c >= COLS || r < 0 || r >= ROWS) continue;
+        if (pixel_toa[layer][c][r] >= 0) return 0;
+      }
+    }
+  }
+  return 1;
+}
+
+/* The first pixel carries the cluster's time exactly and the others trail it by up to one */
+static void shape_place(int layer, int col, int row, const shape_t *shape, int toa) {
+  for (int index = 0; index < shape->pixels; index++) {
+    place(layer, col + shape->col[index], row + shape->row[index], toa + (index ? hm_gen_random(2) : 0),
+          random_in(2, 31));
+  }
+}
+
+/*
+ * Full-rate clustered crossing: signal pairs of two to four pixels spread over every region, then
+ * background clusters of the same sizes until every bus of both layers holds hits_per_bus hits. No
+ * cluster touches another or a bus boundary, so a region never holds more than hits_per_bus / 2
+ * clusters. Returns the number of signal pairs placed.
+ */
+int hm_gen_cluster_fill(int hits_per_bus, int signals_per_region) {
+  int placed = 0;
+
+  /* Place the signal pairs region by region */
+  for (int region = 0; region < HM_BUSES; region++) {
+    for (int index = 0; index < signals_per_region; index++) {
+      for (int tries = 0; tries < 1000; tries++) {
+        const shape_t *shape = random_shape(random_in(2, 4));
+        int bend = random_in(-1, 1);
+        int col = random_in(region * 64 + 2, region * 64 + 61 - shape->width);
+        int row = random_in(0, ROWS - shape->height);
+        int toa = random_in(8, 100);
+        if (!shape_fits(0, col, row, shape) || !shape_fits(1, col + bend, row, shape)) continue;
+        shape_place(0, col, row, shape, toa);
+        shape_place(1, col + bend, row, shape, toa);
+        placed++;
+        break;
+      }
+    }
+  }
+
+  /* Fill every bus with background clusters to the exact hit count */
+  for (int layer = 0; layer < HM_LAYERS; layer++) {
+    for (int bus = 0; bus < HM_BUSES; bus++) {
+      int failures = 0;
+      while (bus_count[layer][bus] + 2 <= hits_per_bus && failures < 100000) {
+        int remaining = hits_per_bus - bus_count[layer][bus];
+        int pixels = remaining <= 4 ? remaining : random_in(2, remaining - 2 < 4 ? remaining - 2 : 4);
+        const shape_t *shape = random_shape(pixels);
+        int col = random_in(bus * 64 + 1, bus * 64 + 63 - shape->width);
+        int row = random_in(0, ROWS - shape->height);
+        if (!shape_fits(layer, col, row, shape)) {
+          failures++;
+          continue;
+        }
+        shape_place(layer, col, row, shape, hm_gen_random(256));
+      }
+    }
+  }
+  return placed;
+}
+
+/*
+ * Even load: per_column one-pixel clusters in every column of both layers, 256 / per_column rows apart and
+ * skewed by five rows per column so that no two touch. Each top lies top_row_shift rows from a bottom in
+ * the same column. Top times step through dt_span values of Δt from dt_min, so every bottom has many
+ * candidates and only some of them pass the default table.
+ */
+int hm_gen_even_grid(int per_column, int top_row_shift, int bottom_toa, int dt_min, int dt_span) {
+  int pitch = ROWS / per_column;
+  int clusters = 0;
+  for (int col = 0; col < COLS; col++) {
+    for (int index = 0; index < per_column; index++) {
+      int row = (col * 5 + index * pitch) % ROWS;
+      int dt = dt_min + (col * 3 + index * 5) % (dt_span > 0 ? dt_span : 1);
+      place(0, col, row, bottom_toa, 6);
+      place(1, col, (row + top_row_shift + ROWS) % ROWS, bottom_toa + dt, 6);
+      clusters++;
+    }
+  }
+  return clusters;
+}
+
+/*
+ * Default table plus every bend of Δt bin 4 in the regions of region_mask, so pairs at the sensor edges
+ * pass whatever bend the region offset leaves them.
+ */
+int hm_gen_table_wide(int bend_max, int region_mask) {
+  hm_gen_table(bend_max);
+  for (int region = 0; region < 8; region++) {
+    if (!((region_mask >> region) & 1)) continue;
+    for (int bend = -16; bend <= 15; bend++) {
+      int address = (region << 8) | ((bend & 0x1F) << 3) | 4;
+      int known = 0;
+      for (int index = 0; index < table_count; index++) known |= table_address[index] == address;
+      if (known || table_count >= MAX_TABLE_WORDS) continue;
+      unsigned long long word = 0;
+      for (int entry = 0; entry < 16; entry++) {
+        unsigned quality = (unsigned)(entry ^ (bend & 7) ^ 4) & 7;
+        word |= (unsigned long long)(8u | quality) << (4 * entry);
+      }
+      table_address[table_count] = address;
+      table_value[table_count] = word;
+      table_count++;
+    }
+  }
+  return table_count;
+}

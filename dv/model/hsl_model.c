@@ -32,11 +32,23 @@ typedef struct {
   int field[TRAILER_FIELDS];
   int nstubs;
   uint32_t *stubs;
-  int tolerant;
+  int limits;                    /* LIMIT_* bits the model found for this crossing */
+  int window_band_max;
+  int store_lanes;
   long long last_hit_cycle;
   int nclusters[HM_LAYERS];
   hm_cluster_t *clusters[HM_LAYERS];
+  hm_back_cfg_t back;
+  unsigned long long *table;
+  unsigned char *table_double;
 } expect_t;
+
+/* Why a frame may differ from the model's exact answer */
+#define LIMIT_STORE 1     /* a store region overflows */
+#define LIMIT_WINDOW 2    /* a bottom needs more tops in its band than the window holds */
+#define LIMIT_TEST 4      /* the test asked for the loose check */
+#define LIMIT_ABORT 8     /* the trailer reports bottoms_unprocessed */
+#define LIMIT_TRUNCATE 16 /* the model truncates stubs */
 
 /* Register mirror and carried state */
 static hm_config_t live;
@@ -61,6 +73,8 @@ static int parse_state; /* 0 idle, 1 stubs, 2 trailer body */
 static uint32_t frame_words[2 + HM_MAX_STUBS + HM_TRAILER_WORDS];
 static int frame_len, body_count;
 static int errors, frames_checked, latency_max, passed_max, tolerant_all, idle_fill, aborted_frames;
+static int exact_required, exact_frames, loose_frames, window_drop_frames, window_drop_total;
+static int band_load_max;
 
 /* Scratch for one crossing */
 static hm_hit_t hit_buf[HM_LAYERS][HM_BUSES][2048];
@@ -123,6 +137,8 @@ void hm_model_reset(int twe) {
     free(queue[index].stubs);
     free(queue[index].clusters[0]);
     free(queue[index].clusters[1]);
+    free(queue[index].table);
+    free(queue[index].table_double);
   }
   memset(queue, 0, sizeof(queue));
   queue_head = queue_count = 0;
@@ -486,6 +502,8 @@ static void expect_push(const expect_t *expect) {
   free(slot->stubs);
   free(slot->clusters[0]);
   free(slot->clusters[1]);
+  free(slot->table);
+  free(slot->table_double);
   *slot = *expect;
   queue_count++;
 }
@@ -580,7 +598,16 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.nstubs = stored;
   expect.stubs = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(stored + 1));
   for (int index = 0; index < stored; index++) expect.stubs[index] = stub_buf[index].word;
-  expect.tolerant = pstats.capacity_limited || tolerant_all;
+  expect.limits = (pstats.store_limited ? LIMIT_STORE : 0) | (pstats.window_limited ? LIMIT_WINDOW : 0) |
+                  (tolerant_all ? LIMIT_TEST : 0) | (truncated ? LIMIT_TRUNCATE : 0);
+  expect.window_band_max = pstats.window_band_max;
+  expect.store_lanes = pstats.store_lanes;
+  if (pstats.window_band_max > band_load_max) band_load_max = pstats.window_band_max;
+  expect.back = xing->cfg.back;
+  expect.table = (unsigned long long *)malloc(sizeof(unsigned long long) * HM_TABLE_WORDS);
+  expect.table_double = (unsigned char *)malloc(HM_TABLE_WORDS);
+  memcpy(expect.table, bank_word[xing->bank], sizeof(unsigned long long) * HM_TABLE_WORDS);
+  memcpy(expect.table_double, bank_double[xing->bank], HM_TABLE_WORDS);
   for (int layer = 0; layer < HM_LAYERS; layer++) {
     int count = nclusters[layer] < HM_MAX_CLUSTERS ? nclusters[layer] : HM_MAX_CLUSTERS;
     expect.nclusters[layer] = count;
@@ -593,10 +620,11 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect_push(&expect);
 
   printf("model: crossing %d closed at offset %d: received %d/%d clustered %d/%d clusters %d/%d "
-         "passed %d%s\n",
+         "passed %d, band load %d of %d%s%s\n",
          xing->number, end, counts[0].received, counts[1].received, counts[0].clustered,
-         counts[1].clustered, cstats[0].clusters, cstats[1].clusters, passed,
-         expect.tolerant ? " (capacity limited)" : "");
+         counts[1].clustered, cstats[0].clusters, cstats[1].clusters, passed, pstats.window_band_max,
+         HM_BAND_ENTRIES, pstats.store_limited ? ", store overflow" : "",
+         pstats.window_limited ? ", window capacity exceeded" : "");
   fflush(stdout);
   xing->used = 0;
   xing->started = 0;
@@ -745,57 +773,168 @@ static void check_frame(long long cycle) {
              expect->header);
     fail(text);
   }
-  int tolerant = expect->tolerant;
-  int aborted = field[25] > 0;
-  if (aborted) {
+  int limits = expect->limits;
+  if (field[25] > 0) {
     aborted_frames++;
     printf("model: frame %d: correlation aborted with %d bottoms unprocessed\n", expect->number,
            field[25]);
-    tolerant = 1;
+    limits |= LIMIT_ABORT;
   }
-  int truncating = expect->field[28] > 0;
+  /* A window-limited crossing may drop tops in any lane, but only a counted drop can cost a
+     candidate; a store overflow cuts the lanes that read the full region */
+  int lanes_cut = 0;
+  if ((limits & LIMIT_TEST) || ((limits & LIMIT_WINDOW) && field[24] > 0)) {
+    lanes_cut = 0xFF;
+  } else if (limits & LIMIT_STORE) {
+    lanes_cut = expect->store_lanes;
+  }
+  int loose_counts = lanes_cut || (limits & LIMIT_ABORT);
+  int window_free = limits & (LIMIT_WINDOW | LIMIT_TEST);
+
+  /* Trailer fields; the stub counts are free only where clusters or bottoms may be lost */
   for (int index = 0; index < 31; index++) {
     int got = field[index], want = expect->field[index];
     int loose = 0;
-    if (tolerant && (index == 22 || index == 24 || index == 26 || index == 27 || index == 28 ||
-                     index == 29)) {
-      loose = 1;
-    }
-    if (aborted && index == 25) loose = 1;
+    if (loose_counts && (index == 26 || index == 27 || index == 28 || index == 29)) loose = 1;
+    if (index == 24 && window_free) loose = 1;
+    if (index == 22 && (limits & LIMIT_TEST)) loose = 1;
+    if (index == 25 && (limits & LIMIT_ABORT)) loose = 1;
     if (index == 30) {
-      int free_bits = tolerant ? (HM_FLAG_WINDOW_OVERFLOW | HM_FLAG_STORE_REGION_FULL |
-                                  HM_FLAG_STUB_TRUNCATED | HM_FLAG_TABLE_DOUBLE |
-                                  HM_FLAG_CORRELATION_ABORTED)
-                               : 0;
+      int free_bits = 0;
+      if (loose_counts) free_bits |= HM_FLAG_STUB_TRUNCATED | HM_FLAG_TABLE_DOUBLE;
+      if (window_free) free_bits |= HM_FLAG_WINDOW_OVERFLOW;
+      if (limits & LIMIT_TEST) free_bits |= HM_FLAG_STORE_REGION_FULL;
+      if (limits & LIMIT_ABORT) free_bits |= HM_FLAG_CORRELATION_ABORTED;
       got &= ~free_bits;
       want &= ~free_bits;
     }
     if (!loose && got != want) {
-      snprintf(text, sizeof(text), "frame %d: trailer %s = %d, expected %d", expect->number,
-               field_names[index], got, want);
+      if (index == 24) {
+        snprintf(text, sizeof(text),
+                 "frame %d: window_dropped = %d where no drop is allowed (at most %d tops in one band, "
+                 "%d entries)",
+                 expect->number, got, expect->window_band_max, HM_BAND_ENTRIES);
+      } else {
+        snprintf(text, sizeof(text), "frame %d: trailer %s = %d, expected %d", expect->number,
+                 field_names[index], got, want);
+      }
       fail(text);
     }
   }
-  if (tolerant || truncating) {
-    int missing = stubs_subset(stubs, nstubs, expect->stubs, expect->nstubs);
-    if (missing) {
-      snprintf(text, sizeof(text), "frame %d: %d stubs not in the model's passed set",
-               expect->number, missing);
-      fail(text);
+
+  /* Every flag follows its count */
+  {
+    static const struct {
+      int flag, field;
+      const char *name;
+    } follows[] = {{HM_FLAG_WINDOW_OVERFLOW, 24, "window_overflow"},
+                   {HM_FLAG_STORE_REGION_FULL, 22, "store_region_full"},
+                   {HM_FLAG_CORRELATION_ABORTED, 25, "correlation_aborted"},
+                   {HM_FLAG_STUB_TRUNCATED, 28, "stub_truncated"},
+                   {HM_FLAG_TABLE_DOUBLE, 29, "table_double"}};
+    for (int index = 0; index < (int)(sizeof follows / sizeof follows[0]); index++) {
+      int flag = (field[30] & follows[index].flag) != 0;
+      int count = field[follows[index].field] != 0;
+      if (flag != count) {
+        snprintf(text, sizeof(text), "frame %d: flag %s is %d with its count %d", expect->number,
+                 follows[index].name, flag, field[follows[index].field]);
+        fail(text);
+      }
     }
+  }
+  if (field[24] > 0) {
+    window_drop_frames++;
+    window_drop_total += field[24];
+  }
+
+  /* Stubs, lane by lane of the bottom cluster: exact, a subset where only truncation or an abort
+     cut them, and each a real pair in a lane that a store or window limit touches */
+  int lost = 0, unexpected = 0, bad = 0, subset_lanes = 0;
+  uint32_t *lane_seen = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(nstubs + 1));
+  uint32_t *lane_want = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)(expect->nstubs + 1));
+  for (int lane = 0; lane < HM_REGIONS; lane++) {
+    int nseen = 0, nwant = 0;
+    for (int index = 0; index < nstubs; index++) {
+      if ((int)(stubs[index] >> 29) == lane) lane_seen[nseen++] = stubs[index];
+    }
+    for (int index = 0; index < expect->nstubs; index++) {
+      if ((int)(expect->stubs[index] >> 29) == lane) lane_want[nwant++] = expect->stubs[index];
+    }
+    int lane_lost = stubs_subset(lane_want, nwant, lane_seen, nseen);
+    lost += lane_lost;
+    if ((lanes_cut >> lane) & 1) {
+      for (int index = 0; index < nseen; index++) {
+        if (!hm_stub_possible(expect->clusters[0], expect->nclusters[0], expect->clusters[1],
+                              expect->nclusters[1], &expect->back, expect->table, expect->table_double,
+                              lane_seen[index])) {
+          if (bad < 4) {
+            printf("model:   stub 0x%08x comes from no stored pair\n", lane_seen[index]);
+            print_neighbourhood(lane_seen[index]);
+          }
+          bad++;
+        }
+      }
+    } else if (limits & (LIMIT_ABORT | LIMIT_TRUNCATE)) {
+      subset_lanes |= 1 << lane;
+      unexpected += stubs_subset(lane_seen, nseen, lane_want, nwant);
+    } else {
+      int lane_unexpected = stubs_subset(lane_seen, nseen, lane_want, nwant);
+      unexpected += lane_unexpected;
+      if (lane_lost || lane_unexpected) {
+        snprintf(text, sizeof(text), "frame %d lane %d: %d stubs, expected %d (%d unexpected, %d missing)",
+                 expect->number, lane, nseen, nwant, lane_unexpected, lane_lost);
+        fail(text);
+      }
+    }
+  }
+  free(lane_seen);
+  free(lane_want);
+  if (bad) {
+    snprintf(text, sizeof(text), "frame %d: %d stubs come from no stored pair", expect->number, bad);
+    fail(text);
+  }
+  if (subset_lanes && unexpected) {
+    snprintf(text, sizeof(text), "frame %d: %d stubs not in the model's passed set", expect->number,
+             unexpected);
+    fail(text);
+  }
+  char mode[64];
+  char reasons[96];
+  if (lanes_cut == 0xFF) {
+    snprintf(mode, sizeof(mode), "as real pairs");
+  } else if (lanes_cut) {
+    snprintf(mode, sizeof(mode), "as real pairs in lanes 0x%02x", lanes_cut);
   } else {
-    int missing = stubs_subset(stubs, nstubs, expect->stubs, expect->nstubs);
-    int lost = stubs_subset(expect->stubs, expect->nstubs, stubs, nstubs);
-    if (missing || lost || nstubs != expect->nstubs) {
-      snprintf(text, sizeof(text), "frame %d: %d stubs, expected %d (%d unexpected, %d missing)",
-               expect->number, nstubs, expect->nstubs, missing, lost);
+    snprintf(mode, sizeof(mode), subset_lanes ? "as a subset" : "exactly");
+  }
+  snprintf(reasons, sizeof(reasons), "%s%s%s%s%s", limits & LIMIT_STORE ? ", store overflow" : "",
+           limits & LIMIT_WINDOW ? ", window capacity" : "", limits & LIMIT_ABORT ? ", aborted" : "",
+           limits & LIMIT_TRUNCATE ? ", truncated" : "", limits & LIMIT_TEST ? ", loose test" : "");
+
+  /* A lost stub must show in the trailer, unless truncation explains it */
+  if (lost && !(limits & (LIMIT_TRUNCATE | LIMIT_TEST)) && field[28] == 0 && field[22] == 0 &&
+      field[24] == 0 && field[25] == 0) {
+    snprintf(text, sizeof(text), "frame %d: %d of the model's stubs missing with no drop counted",
+             expect->number, lost);
+    fail(text);
+  }
+
+  if (mode[0] == 'e') {
+    exact_frames++;
+  } else {
+    loose_frames++;
+    if (exact_required) {
+      snprintf(text, sizeof(text), "frame %d: checked %s, but this test requires the exact check",
+               expect->number, mode);
       fail(text);
     }
   }
+
   int latency = (int)(cycle - expect->last_hit_cycle);
   if (field[26] <= 512 && latency > latency_max) latency_max = latency;
-  printf("model: frame %d checked: %d stubs, latency %d cycles%s\n", expect->number, nstubs,
-         latency, errors == before ? "" : ", MISMATCH");
+  printf("model: frame %d checked %s%s: %d stubs of %d, window_dropped %d, latency %d cycles%s\n",
+         expect->number, mode, reasons, nstubs, expect->nstubs, field[24], latency,
+         errors == before ? "" : ", MISMATCH");
   fflush(stdout);
   counter_inc(0x17);
   free(expect->stubs);
@@ -881,6 +1020,18 @@ int hm_passed_max(void) { return passed_max; }
 int hm_expected_rej_total(int layer, int cause) { return counters[layer * 8 + cause]; }
 
 void hm_set_tolerant(int on) { tolerant_all = on; }
+
+void hm_require_exact(int on) { exact_required = on; }
+
+int hm_exact_frames(void) { return exact_frames; }
+
+int hm_loose_frames(void) { return loose_frames; }
+
+int hm_window_drop_frames(void) { return window_drop_frames; }
+
+int hm_window_drop_total(void) { return window_drop_total; }
+
+int hm_band_load_max(void) { return band_load_max; }
 
 void hm_note(const char *text) {
   printf("model: %s\n", text);

@@ -89,6 +89,12 @@ int hm_aborted_frames(void);
 int hm_passed_max(void);
 int hm_expected_rej_total(int layer, int cause);
 void hm_set_tolerant(int on);
+void hm_require_exact(int on);
+int hm_exact_frames(void);
+int hm_loose_frames(void);
+int hm_window_drop_frames(void);
+int hm_window_drop_total(void);
+int hm_band_load_max(void);
 void hm_note(const char *text);
 
 /* Frame helpers */
@@ -110,6 +116,9 @@ void hm_gen_pairs(int count, int col_low, int col_high, int second);
 int hm_gen_crossing(int handle, int signals, int out_of_time, int steep, int wide, int noise,
                     int fill_per_bus, int spread);
 int hm_gen_table(int bend_max);
+int hm_gen_table_wide(int bend_max, int region_mask);
+int hm_gen_cluster_fill(int hits_per_bus, int signals_per_region);
+int hm_gen_even_grid(int per_column, int top_row_shift, int bottom_toa, int dt_min, int dt_span);
 int hm_gen_table_count(void);
 int hm_gen_table_address(int index);
 unsigned int hm_gen_table_half(int index, int half);

@@ -4,7 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define REACH_SLACK 6
+#define REACH_SLACK HM_REACH_LOW
 
 static int pair_abs(int value) { return value < 0 ? -value : value; }
 
@@ -27,6 +27,35 @@ static int rt_bin(int time, const hm_back_cfg_t *cfg) {
     if (cfg->rt_edge[k] <= time) return k;
   }
   return -1;
+}
+
+/* A top enters band b: every band its row tolerance reaches while the tolerance is at most
+   HM_BAND_SPREAD_LIMIT, only its own band above that */
+static int enters_band(const hm_cluster_t *top, int band, const hm_back_cfg_t *cfg) {
+  if (cfg->row_tolerance <= HM_BAND_SPREAD_LIMIT) {
+    return top->row_half >= band * HM_BAND_ROW_HALF - cfg->row_tolerance &&
+           top->row_half <= band * HM_BAND_ROW_HALF + HM_BAND_ROW_HALF - 1 + cfg->row_tolerance;
+  }
+  return top->row_half / HM_BAND_ROW_HALF == band;
+}
+
+/* Most tops of one band that a bottom's widened reach holds */
+static int band_load(const hm_cluster_t *bc, const hm_cluster_t *top, const unsigned char *top_ok, int nt,
+                     const hm_back_cfg_t *cfg) {
+  int most = 0;
+  for (int band = 0; band < HM_WINDOW_BANDS; band++) {
+    int count = 0;
+    for (int t = 0; t < nt; t++) {
+      const hm_cluster_t *tc = &top[t];
+      int reach;
+      if (!top_ok[t] || pair_abs(tc->region - bc->region) > 1) continue;
+      reach = tc->col_half - bc->col_half - cfg->region_offset[bc->region];
+      if (reach < -cfg->bend_window - HM_REACH_LOW || reach > cfg->bend_window + HM_REACH_HIGH) continue;
+      if (enters_band(tc, band, cfg)) count++;
+    }
+    if (count > most) most = count;
+  }
+  return most;
 }
 
 /* Ranking key: smaller |bend|, then |dt|, then bend, then dt */
@@ -75,7 +104,13 @@ int hm_candidates(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, i
       if (stats->region_stored[layer][region] > HM_REGION_CAPACITY) {
         stats->store_region_full += stats->region_stored[layer][region] - HM_REGION_CAPACITY;
         stats->region_limited[layer] = 1;
+        stats->store_limited = 1;
         stats->capacity_limited = 1;
+        if (layer == 0) {
+          stats->store_lanes |= 1 << region;
+        } else {
+          stats->store_lanes |= (7 << region >> 1) & 0xFF;
+        }
       }
     }
   }
@@ -89,7 +124,7 @@ int hm_candidates(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, i
     int best_top[2] = {-1, -1};
     int best_bend[2] = {0, 0};
     int best_dt[2] = {0, 0};
-    int in_window = 0, in_reach = 0;
+    int in_window = 0, in_reach = 0, in_band;
     int rank;
 
     if (!bottom_stored(bc, cfg)) continue;
@@ -122,7 +157,12 @@ int hm_candidates(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, i
 
     if (in_window > stats->window_max) stats->window_max = in_window;
     if (in_reach > stats->window_reach_max) stats->window_reach_max = in_reach;
-    if (in_reach > HM_CORRELATOR_WINDOW) stats->capacity_limited = 1;
+    in_band = band_load(bc, top, top_ok, nt, cfg);
+    if (in_band > stats->window_band_max) stats->window_band_max = in_band;
+    if (in_band > HM_BAND_ENTRIES) {
+      stats->window_limited = 1;
+      stats->capacity_limited = 1;
+    }
 
     for (rank = 0; rank < 2; rank++) {
       hm_cand_t cand;
@@ -213,6 +253,43 @@ int hm_pair_exists(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, 
       if (dt < cfg->dt_min || dt > dt_max(cfg)) continue;
       if (((dt - cfg->dt_min) >> cfg->dt_shift) != cand->dt_bin) continue;
       return 1;
+    }
+  }
+  return 0;
+}
+
+int hm_stub_possible(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                     const hm_back_cfg_t *cfg, const unsigned long long table_words[2048],
+                     const unsigned char table_double[2048], unsigned word) {
+  int col_half = (int)(word >> 22) & 0x3FF;
+  int row_half = (int)(word >> 13) & 0x1FF;
+  int bend = (int)((word >> 8) & 0x1F) - (((word >> 12) & 1) ? 32 : 0);
+  int dt_bin = (int)(word >> 5) & 7;
+  int bin = (int)(word >> 3) & 3;
+  int quality = (int)word & 7;
+  int b, t;
+  for (b = 0; b < nb; b++) {
+    const hm_cluster_t *bc = &bottom[b];
+    int r = bc->region;
+    if (!bottom_stored(bc, cfg) || bc->col_half != col_half || bc->row_half != row_half) continue;
+    if (rt_bin(bc->time_min, cfg) != bin) continue;
+    for (t = 0; t < nt; t++) {
+      const hm_cluster_t *tc = &top[t];
+      int dt;
+      unsigned address, entry;
+      if (!top_stored(tc, cfg) || pair_abs(tc->region - r) > 1) continue;
+      if (tc->col_half - bc->col_half - cfg->region_offset[r] != bend || pair_abs(bend) > cfg->bend_window) continue;
+      if (pair_abs(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
+      dt = tc->time_min - bc->time_min;
+      if (dt < cfg->dt_min || dt > dt_max(cfg) || ((dt - cfg->dt_min) >> cfg->dt_shift) != dt_bin) continue;
+      address = ((unsigned)r << 12) | ((unsigned)(bend & 0x1f) << 7) | ((unsigned)dt_bin << 4) |
+                ((unsigned)bin << 2) | (unsigned)bc->width_class;
+      if (table_double && table_double[address >> 4]) {
+        entry = (unsigned)cfg->default_decision & 0xf;
+      } else {
+        entry = (unsigned)(table_words[address >> 4] >> (4 * (address & 0xf))) & 0xf;
+      }
+      if ((entry & 8) && (int)(entry & 7) == quality) return 1;
     }
   }
   return 0;

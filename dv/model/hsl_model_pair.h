@@ -11,6 +11,12 @@ extern "C" {
 #define HM_REGIONS 8
 #define HM_REGION_CAPACITY 256
 #define HM_CORRELATOR_WINDOW 32
+#define HM_WINDOW_BANDS 4
+#define HM_BAND_ROW_HALF 128
+#define HM_BAND_ENTRIES 32
+#define HM_BAND_SPREAD_LIMIT 8   /* row tolerance up to which a top enters every band it reaches */
+#define HM_REACH_LOW 6           /* widened reach of a band: -BEND_WINDOW - 6 to BEND_WINDOW + 12 */
+#define HM_REACH_HIGH 12
 #define HM_TABLE_WORDS 2048
 
 /* Correlator settings of one crossing; dt_min and region_offset are signed */
@@ -27,6 +33,10 @@ typedef struct {
 typedef struct {
   int clusters_discarded, store_region_full, window_dropped, table_double, stubs_passed;
   int capacity_limited;          /* a region or a window limit may have cut the result */
+  int store_limited;             /* a store region of either layer holds more than 256 */
+  int window_limited;            /* some band holds more tops in a bottom's reach than its entries */
+  int window_band_max;           /* most stored tops of one band in one bottom's widened reach */
+  int store_lanes;               /* lanes, one bit each, whose bottoms or tops a store overflow can cut */
   int discarded[2];              /* per layer, 0 bottom, 1 top */
   int region_stored[2][8];       /* clusters that pass the discard rules, per layer and region */
   int region_limited[2];         /* a region of this layer holds more than 256 */
@@ -57,6 +67,11 @@ int hm_correlate(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, in
    rt_bin, width_class, col_half, row_half, region), ranked or not */
 int hm_pair_exists(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
                    const hm_back_cfg_t *cfg, const hm_cand_t *cand);
+
+/* A stored bottom and top pair of these clusters gives this stub word with this table */
+int hm_stub_possible(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                     const hm_back_cfg_t *cfg, const unsigned long long table_words[2048],
+                     const unsigned char table_double[2048], unsigned word);
 
 /* 32-bit stub word from its fields */
 unsigned hm_stub_word(int col_half, int row_half, int bend, int dt_bin, int rt_bin, int quality);

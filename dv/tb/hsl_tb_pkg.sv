@@ -47,6 +47,12 @@ package hsl_tb_pkg;
   import "DPI-C" function int hm_passed_max();
   import "DPI-C" function int hm_expected_rej_total(input int layer, input int cause);
   import "DPI-C" function void hm_set_tolerant(input int on);
+  import "DPI-C" function void hm_require_exact(input int on);
+  import "DPI-C" function int hm_exact_frames();
+  import "DPI-C" function int hm_loose_frames();
+  import "DPI-C" function int hm_window_drop_frames();
+  import "DPI-C" function int hm_window_drop_total();
+  import "DPI-C" function int hm_band_load_max();
   import "DPI-C" function void hm_note(input string text);
 
   import "DPI-C" function int unsigned hm_hit_word(input int col, input int row, input int toa,
@@ -66,6 +72,12 @@ package hsl_tb_pkg;
                                               input int wide, input int noise,
                                               input int fill_per_bus, input int spread);
   import "DPI-C" function int hm_gen_table(input int bend_max);
+  import "DPI-C" function int hm_gen_table_wide(input int bend_max, input int region_mask);
+  import "DPI-C" function int hm_gen_cluster_fill(input int hits_per_bus,
+                                                  input int signals_per_region);
+  import "DPI-C" function int hm_gen_even_grid(input int per_column, input int top_row_shift,
+                                               input int bottom_toa, input int dt_min,
+                                               input int dt_span);
   import "DPI-C" function int hm_gen_table_count();
   import "DPI-C" function int hm_gen_table_address(input int index);
   import "DPI-C" function int unsigned hm_gen_table_half(input int index, input int half);
