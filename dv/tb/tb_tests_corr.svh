@@ -1,0 +1,251 @@
+// Correlator capacity and corner-case tests, included in module tb
+
+  // Table with every bend of the regions in region_mask
+  task automatic load_table_wide(input int bends, input int region_mask);
+    int count;
+    count = hm_gen_table_wide(bends, region_mask);
+    $display("tb: loading %0d table words, every bend in regions 0x%02h", count, region_mask);
+    for (int index = 0; index < count; index++) begin
+      int words[$];
+      bit acked;
+      words = {hm_gen_table_address(index)};
+      for (int half = 0; half < 4; half++) words.push_back(int'(hm_gen_table_half(index, half)));
+      i2c_write(RegTableAddr, words, acked);
+      if (!acked) fail("table write not acknowledged");
+    end
+  endtask
+
+  task automatic bring_up_wide(input int region_mask);
+    apply_reset();
+    wait_status_bit(StatusInitDone, 1'b1);
+    load_table_wide(table_bends, region_mask);
+    set_control(1'b0, 1'b0, 1'b1);
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+  endtask
+
+  // Signed 5-bit region offset as a register value
+  function automatic int offset_value(input int offset);
+    return offset & 'h1F;
+  endfunction
+
+  task automatic set_offsets(input int offsets[8]);
+    int words[$];
+    foreach (offsets[region]) words.push_back(offset_value(offsets[region]));
+    burst_write(RegRegionOffset0, words);
+  endtask
+
+  // Pixels of one cluster in one row, first to last column
+  function automatic void row_cluster(input int layer, input int first, input int last, input int row,
+                                      input int toa);
+    for (int col = first; col <= last; col++) hm_gen_pixel(layer, col, row, toa, 6);
+  endfunction
+
+  task automatic report_checks(input string name);
+    $display("tb: %s: %0d frames checked exactly, %0d checked loosely, %0d frames with window_dropped (%0d tops), largest band load %0d",
+             name, hm_exact_frames(), hm_loose_frames(), hm_window_drop_frames(),
+             hm_window_drop_total(), hm_band_load_max());
+  endtask
+
+  // Full-rate crossings of small clusters, no region over its store capacity
+  task automatic test_cluster_rate();
+    int crossings;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 3;
+    bring_up();
+    hm_require_exact(1);
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      int signals;
+      handle = hm_xing_new();
+      hm_gen_clear();
+      signals = hm_gen_cluster_fill(512, 60);
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
+      $display("tb: crossing %0d: %0d words at full rate, %0d signal pairs of two to four pixels",
+               index, hm_xing_total(handle), signals);
+      run_crossing(handle, xing_defaults(640));
+    end
+    drain();
+    check_reject_counters();
+    report_checks("cluster_rate");
+    $display("tb: most stubs passed in one crossing: %0d", hm_passed_max());
+    if (hm_passed_max() > 512) fail($sformatf("%0d stubs passed, over the 512 of the target", hm_passed_max()));
+    check_latency(700);
+  endtask
+
+  // 256 top and 256 bottom clusters in every region, widest bend window and row tolerance
+  task automatic test_even_regions();
+    int tolerances[3] = '{511, 511, 8};
+    int shifts[3] = '{1, 3, 1};
+    int spans[3] = '{16, 16, 8};
+    int offsets[8];
+
+    bring_up();
+    reg_write(RegBendWindow, 15);
+    hm_require_exact(1);
+    for (int index = 0; index < 3; index++) begin
+      int handle;
+      reg_write(RegRowTolerance, tolerances[index]);
+      offsets = index == 1 ? '{0, 4, -4, 10, -10, 15, -16, 0} : '{0, 0, 0, 0, 0, 0, 0, 0};
+      set_offsets(offsets);
+      handle = hm_xing_new();
+      hm_gen_clear();
+      void'(hm_gen_even_grid(4, shifts[index], 40, -4, spans[index]));
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 500));
+      $display("tb: crossing %0d: 256 clusters per region and layer, tops %0d rows off, row tolerance %0d",
+               index, shifts[index], tolerances[index]);
+      run_crossing(handle, xing_defaults(1200));
+    end
+    drain();
+    report_checks("even_regions");
+  endtask
+
+  // Tops crowded into one band of one lane, far past the window capacity
+  task automatic test_window_overflow();
+    int handle;
+
+    bring_up();
+    reg_write(RegBendWindow, 15);
+    $display("tb: 240 tops within the reach of a column of bottoms in region 3");
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int col = 206; col <= 234; col += 2) begin
+      for (int row = 80; row <= 110; row += 2) begin
+        hm_gen_pixel(1, col, row, col == 220 && row % 4 == 0 ? 40 : 41, 6);
+      end
+    end
+    for (int row = 80; row <= 110; row += 4) hm_gen_pixel(0, 220, row, 40, 6);
+    for (int index = 0; index < 40; index++) hm_gen_pixel(0, 20 + index * 8, 200, 40, 6);
+    for (int index = 0; index < 40; index++) hm_gen_pixel(1, 20 + index * 8, 200, 40, 6);
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+    run_crossing(handle, xing_defaults(640));
+
+    $display("tb: the same crowd at a band boundary with a wide row tolerance");
+    reg_write(RegRowTolerance, 40);
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int col = 206; col <= 234; col += 2) begin
+      for (int row = 50; row <= 78; row += 2) begin
+        hm_gen_pixel(1, col, row, col == 220 && row % 4 == 0 ? 40 : 41, 6);
+      end
+    end
+    for (int row = 52; row <= 76; row += 4) hm_gen_pixel(0, 220, row, 40, 6);
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+    run_crossing(handle, xing_defaults(640));
+
+    $display("tb: normal traffic afterwards");
+    reg_write(RegRowTolerance, 4);
+    reg_write(RegBendWindow, 8);
+    run_random(2);
+    drain();
+    report_checks("window_overflow");
+    if (hm_window_drop_frames() == 0) fail("no frame reported window_dropped for a crowd past the window capacity");
+  endtask
+
+  // Clusters merged across a bus boundary whose top lies in the neighbour region
+  task automatic test_boundary_neighbour();
+    int settings[3][8] = '{'{0, 0, 0, 0, 0, 0, 0, 0}, '{4, -4, 4, -4, 4, -4, 4, -4},
+                           '{-4, 4, -4, 4, -4, 4, -4, 4}};
+
+    bring_up();
+    hm_require_exact(1);
+    for (int pass = 0; pass < 3; pass++) begin
+      int handle;
+      int offsets[8];
+      offsets = settings[pass];
+      if (pass > 0) begin
+        $display("tb: region offsets of four half-pixels, alternating from %0d", offsets[0]);
+        set_offsets(offsets);
+      end
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int boundary = 1; boundary < 8; boundary++) begin
+        int first_col;
+        int left;
+        int right;
+        first_col = boundary * 64;
+        // The top moves by the offset of the bottom's region, half-pixels to columns
+        left = offsets[boundary-1] / 2;
+        right = offsets[boundary] / 2;
+        // Two-column bottom in region b - 1, top in region b
+        row_cluster(0, first_col - 1, first_col, 10, 40);
+        row_cluster(1, first_col + left, first_col + 1 + left, 10, 40);
+        // Three-column bottom in region b, top across the boundary in region b - 1
+        row_cluster(0, first_col - 1, first_col + 1, 40, 50);
+        row_cluster(1, first_col - 2 + right, first_col + right, 40, 50);
+        // Four-column bottom in region b - 1, four-column top in region b
+        row_cluster(0, first_col - 2, first_col + 1, 70, 60);
+        row_cluster(1, first_col - 1 + left, first_col + 2 + left, 70, 60);
+        // Two-row bottom on both sides, top one row up in region b
+        row_cluster(0, first_col - 1, first_col, 100, 45);
+        row_cluster(0, first_col - 1, first_col, 101, 45);
+        row_cluster(1, first_col + left, first_col + 1 + left, 101, 45);
+        row_cluster(1, first_col + left, first_col + 1 + left, 102, 45);
+        // One-pixel bottom in the last column of region b - 1, three-column top centred in region b
+        hm_gen_pixel(0, first_col - 1, 130, 70, 6);
+        row_cluster(1, first_col - 1 + left, first_col + 1 + left, 130, 70);
+        // One-pixel bottom in the first column of region b, top across the boundary in region b - 1
+        hm_gen_pixel(0, first_col, 160, 80, 6);
+        row_cluster(1, first_col - 2 + right, first_col + right, 160, 80);
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+      run_crossing(handle, xing_defaults(640));
+    end
+    drain();
+    report_checks("boundary_neighbour");
+  endtask
+
+  // Bend windows past both sensor edges, pushed further out by the region offsets
+  task automatic test_sensor_edge();
+    int settings[3][2] = '{'{-16, 15}, '{15, -16}, '{0, 0}};
+
+    bring_up_wide(8'h81);
+    reg_write(RegBendWindow, 15);
+    reg_write(RegRowTolerance, 8);
+    hm_require_exact(1);
+    for (int pass = 0; pass < 3; pass++) begin
+      int handle;
+      int offsets[8];
+      offsets = '{settings[pass][0], 0, 0, 0, 0, 0, 0, settings[pass][1]};
+      set_offsets(offsets);
+      $display("tb: region offset %0d in region 0 and %0d in region 7", settings[pass][0],
+               settings[pass][1]);
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int index = 0; index < 14; index++) begin
+        int row;
+        int toa;
+        int inner;
+        row = 4 + 9 * index;
+        toa = 30 + index;
+        // Bottoms counted in from each first_col
+        hm_gen_pixel(0, index, row, toa, 6);
+        hm_gen_pixel(0, 511 - index, row, toa, 6);
+        // Tops on the first_col side and the inner side of each bottom, clipped to the sensor
+        inner = index - 1 - index % 5;
+        hm_gen_pixel(1, inner < 0 ? 0 : inner, row, toa, 6);
+        hm_gen_pixel(1, index + index % 6, row + 2, toa, 6);
+        inner = 511 - index + index % 5;
+        hm_gen_pixel(1, inner > 511 ? 511 : inner, row, toa, 6);
+        hm_gen_pixel(1, 511 - index - index % 6, row + 2, toa, 6);
+        // Tops at the far first_col, within row tolerance, that a wrapped search would reach
+        hm_gen_pixel(1, 511 - index % 3, row + 4, toa, 6);
+        hm_gen_pixel(1, index % 3, row + 4, toa, 6);
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+      run_crossing(handle, xing_defaults(640));
+    end
+    drain();
+    report_checks("sensor_edge");
+  endtask
+
+  task automatic run_test_corr(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "cluster_rate": test_cluster_rate();
+      "even_regions": test_even_regions();
+      "window_overflow": test_window_overflow();
+      "boundary_neighbour": test_boundary_neighbour();
+      "sensor_edge": test_sensor_edge();
+      default: found = 1'b0;
+    endcase
+  endtask
