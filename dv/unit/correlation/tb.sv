@@ -64,6 +64,10 @@ module tb;
     input string name
   );
   import "DPI-C" function void tbp_set_limited(input int slot);
+  import "DPI-C" function void tbp_set_dropped(
+    input int slot,
+    input int window_dropped
+  );
 
   localparam int unsigned ModelSlots = 8;
   localparam int unsigned EndTimeout = 20000;
@@ -80,6 +84,7 @@ module tb;
   localparam int KindEmpty = 7;
   localparam int KindWorstLane = 8;
   localparam int KindWindowFull = 9;
+  localparam int KindBandEdge = 10;
 
   typedef struct {
     string name;
@@ -360,12 +365,13 @@ module tb;
     end
     if (!current.limited && !current.abort_expected && end_stats.window_dropped != '0) begin
       fail($sformatf(
-           "%s end record window_dropped %0d with at most %0d tops in any bottom's reach",
+           "%s end record window_dropped %0d with at most %0d tops of one band in any bottom's reach",
            current.name,
            end_stats.window_dropped,
            current.reach_max
            ));
     end
+    tbp_set_dropped(current.index % ModelSlots, int'(end_stats.window_dropped));
     differences = tbp_compare(current.index % ModelSlots, current.name);
     if (differences != 0) begin
       fail($sformatf("%s has %0d candidate differences", current.name, differences));
@@ -376,7 +382,7 @@ module tb;
       lane_cycles_max_name = current.name;
     end
     $display(
-        "tb: %s ended: %0d candidates in the model, window %0d (reach %0d), discarded %0d/%0d, region full %0d/%0d, window_dropped %0d, bottoms_unprocessed %0d, %0d cycles after the last done%s",
+        "tb: %s ended: %0d candidates in the model, window %0d (band load %0d), discarded %0d/%0d, region full %0d/%0d, window_dropped %0d, bottoms_unprocessed %0d, %0d cycles after the last done%s",
         current.name, current.candidates, current.window_max, current.reach_max,
         current.discarded[0], current.discarded[1], current.full[0], current.full[1],
         end_stats.window_dropped, end_stats.bottoms_unprocessed, lane_cycles,
@@ -593,6 +599,10 @@ module tb;
     jobs.push_back(make_job("worst_lane", KindWorstLane, 0, 0, 100));
     jobs.push_back(make_job("window_32_tops", KindWindowFull, 32, 0, 100));
     jobs.push_back(make_job("window_33_tops", KindWindowFull, 33, 0, 100));
+    jobs.push_back(make_job("band_edges_tolerance_8", KindBandEdge, 8, 0, 100));
+    jobs.push_back(make_job("band_edges_tolerance_1", KindBandEdge, 1, 10, 80));
+    jobs.push_back(make_job("band_edges_tolerance_9", KindBandEdge, 9, 0, 100));
+    jobs.push_back(make_job("band_edges_tolerance_140", KindBandEdge, 140, 20, 70));
     jobs.push_back(make_job("random_default_cfg", KindRandom, 0, 20, 50));
 
     // Random crossings with random settings

@@ -25,7 +25,8 @@ enum {
   KIND_REGION_EDGES,
   KIND_EMPTY,
   KIND_WORST_LANE,
-  KIND_WINDOW_FULL
+  KIND_WINDOW_FULL,
+  KIND_BAND_EDGE
 };
 
 typedef struct {
@@ -44,6 +45,8 @@ typedef struct {
   hm_pair_stats_t stats;
   seen_t seen[MAX_CANDIDATES + 256];
   int nseen;
+  int window_dropped; /* as the end record reports it */
+  int aborted;
 } crossing_t;
 
 static crossing_t crossings[SLOTS];
@@ -272,19 +275,54 @@ static void make_worst_lane(crossing_t *crossing) {
   for (k = 0; k < 100; k++) add_cluster(crossing, 1, 64 * 3 - 5 - (k % 14), (k * 7) % 256, 1, 1, 41);
 }
 
-/* One bottom per region with exactly param tops in its widened reach, and more just outside it */
+/* One bottom per region with exactly param tops of one band in its widened reach, and more just
+   outside it */
 static void make_window_full(crossing_t *crossing, int tops) {
   int region, k;
   for (region = 0; region < 8; region++) {
     int col = region * 64 + 30;
     add_cluster(crossing, 0, col, 100, 1, 1, 40);
-    /* Widened reach: |bend| up to 8 + 6 half-pixels, columns col - 7 to col + 7 */
+    /* Widened reach from -8 - 6 to 8 + 12 half-pixels; these span columns col - 7 to col + 7 of band 1 */
     for (k = 0; k < tops; k++) add_cluster(crossing, 1, col - 7 + (k % 15), 96 + 2 * (k / 15) + (k % 2), 1, 1, 41);
-    /* Bend of 15 and 16 half-pixels, outside the widened reach */
+    /* Bends of -15 and 22 half-pixels, outside the widened reach */
     for (k = 0; k < 12; k++) {
       add_cluster(crossing, 1, col - 8, 90 + k, 2, 1, 41);
-      add_cluster(crossing, 1, col + 8, 90 + k, 1, 1, 41);
+      add_cluster(crossing, 1, col + 11, 90 + k, 1, 1, 41);
     }
+  }
+}
+
+/* Cluster of one column whose row centre is row_half */
+static void add_at_row_half(crossing_t *crossing, int layer, int col, int row_half, int time) {
+  if (row_half < 0 || row_half > 510) return;
+  add_cluster(crossing, layer, col, row_half >> 1, 1, 1 + (row_half & 1), time);
+}
+
+/* Tops on each row-band boundary, with bottoms in both bands at exactly the row tolerance and one
+   half-pixel beyond it; param is the row tolerance */
+static void make_band_edge(crossing_t *crossing, int tolerance) {
+  int region, boundary, side;
+  crossing->cfg.row_tolerance = tolerance;
+  for (region = 0; region < 8; region++) {
+    for (boundary = 1; boundary < 4; boundary++) {
+      for (side = 0; side < 2; side++) {
+        /* The top sits on the last row of the lower band or the first of the upper one */
+        int top_half = boundary * 128 - 1 + side;
+        int col = region * 64 + 4 + 20 * (boundary - 1) + 8 * side;
+        int time = 40 + boundary;
+        add_at_row_half(crossing, 1, col, top_half, time + 1);
+        add_at_row_half(crossing, 0, col, top_half - tolerance, time);
+        add_at_row_half(crossing, 0, col, top_half + tolerance, time);
+        /* Just outside the tolerance, one column over, so they cannot touch */
+        add_at_row_half(crossing, 0, col + 2, top_half - tolerance - 1, time);
+        add_at_row_half(crossing, 0, col + 2, top_half + tolerance + 1, time);
+      }
+    }
+    /* Bottoms on the first and last sensor rows, whose tolerance reaches past bands 0 and 3 */
+    add_at_row_half(crossing, 0, region * 64 + 62, 0, 50);
+    add_at_row_half(crossing, 1, region * 64 + 62, 2, 51);
+    add_at_row_half(crossing, 0, region * 64 + 62, 510, 50);
+    add_at_row_half(crossing, 1, region * 64 + 62, 507, 51);
   }
 }
 
@@ -351,6 +389,9 @@ int tbp_generate(int slot, int kind, int seed, int param) {
     case KIND_WINDOW_FULL:
       make_window_full(crossing, param);
       break;
+    case KIND_BAND_EDGE:
+      make_band_edge(crossing, param);
+      break;
     default:
       fprintf(stderr, "tbp_generate: unknown kind %d\n", kind);
       return -1;
@@ -407,7 +448,7 @@ void tbp_model_stats(int slot, int *discarded_bottom, int *discarded_top, int *f
   *discarded_top = stats->discarded[1];
   *limited = stats->capacity_limited;
   *window_max = stats->window_max;
-  *reach_max = stats->window_reach_max;
+  *reach_max = stats->window_band_max;
   *candidates = stats->candidates;
 }
 
@@ -459,7 +500,9 @@ int tbp_compare(int slot, const char *name) {
       }
     }
   }
-  if (crossing->stats.capacity_limited) {
+  /* Only a store overflow, a counted window drop or an abort lets candidates go missing */
+  if (crossing->stats.store_limited || crossing->aborted ||
+      (crossing->stats.window_limited && crossing->window_dropped > 0)) {
     for (k = 0; k < crossing->nseen; k++) {
       const seen_t *s = &crossing->seen[k];
       hm_cand_t probe;
@@ -522,7 +565,13 @@ int tbp_compare(int slot, const char *name) {
 }
 
 /* Take the crossing as cut short, so its candidates are checked as a subset */
-void tbp_set_limited(int slot) { crossings[slot % SLOTS].stats.capacity_limited = 1; }
+void tbp_set_limited(int slot) {
+  crossings[slot % SLOTS].stats.capacity_limited = 1;
+  crossings[slot % SLOTS].aborted = 1;
+}
+
+/* The end record's window_dropped, before the compare */
+void tbp_set_dropped(int slot, int window_dropped) { crossings[slot % SLOTS].window_dropped = window_dropped; }
 
 int tbp_limited(int slot) { return crossings[slot % SLOTS].stats.capacity_limited; }
 
