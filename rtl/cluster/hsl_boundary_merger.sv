@@ -53,6 +53,8 @@ module hsl_boundary_merger
   localparam int unsigned RecentDepth = 4;
   localparam int unsigned RightDepth = 6;
   localparam int unsigned OutDepth = 8;
+  localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned OutCreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned OutWidth = $bits(cluster_t) + 1 + SlotWidth;
 
   typedef struct packed {
@@ -212,6 +214,9 @@ module hsl_boundary_merger
   logic                                   right_has_next;
   logic                                   right_eoc_q;
   logic                                   left_eoc_q;
+  logic        [         CreditWidth-1:0] left_credit_q;
+  logic        [         CreditWidth-1:0] right_credit_q;
+  logic        [      OutCreditWidth-1:0] out_credit_q;
 
   // Walk items come from the store, or straight from the input when the run is the one the walk needs
   left_word_t                             left_word;
@@ -292,26 +297,47 @@ module hsl_boundary_merger
   assign right_head = right_queue_q[0];
   assign right_next = right_queue_q[1];
 
+  // Shift out the popped runs and append the fetched one. Every count the shift can give is
+  // formed from the register, so the pop count only selects.
+  logic [$clog2(RightDepth+1)-1:0] right_kept;
+  logic [$clog2(RightDepth+1)-1:0] right_kept_plus;
+
+  always_comb begin
+    case (right_pops)
+      2'd1: begin
+        right_kept = right_count - 1'b1;
+        right_kept_plus = right_count;
+      end
+      2'd2: begin
+        right_kept = right_count - 2'd2;
+        right_kept_plus = right_count - 1'b1;
+      end
+      default: begin
+        right_kept = right_count;
+        right_kept_plus = right_count + 1'b1;
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       right_queue_q <= '0;
       right_count   <= '0;
     end else begin
       right_item_t [RightDepth-1:0] queue;
-      logic [$clog2(RightDepth+1)-1:0] count;
       queue = right_queue_q;
-      count = right_count - ($clog2(RightDepth + 1))'(right_pops);
       for (int index = 0; index < RightDepth; index++) begin
-        if (32'(index) + 32'(right_pops) < RightDepth) begin
-          queue[index] = right_queue_q[32'(index)+32'(right_pops)];
-        end
+        case (right_pops)
+          2'd1: if (index + 1 < RightDepth) queue[index] = right_queue_q[index+1];
+          2'd2: if (index + 2 < RightDepth) queue[index] = right_queue_q[index+2];
+          default: queue[index] = right_queue_q[index];
+        endcase
       end
       if (right_push) begin
-        queue[count] = right_item;
-        count = count + 1'b1;
+        queue[right_kept] = right_item;
       end
       right_queue_q <= queue;
-      right_count   <= count;
+      right_count   <= right_push ? right_kept_plus : right_kept;
     end
   end
 
@@ -355,8 +381,7 @@ module hsl_boundary_merger
     end
   end
 
-  assign left_run_ready_o = left_run_valid_i &&
-                            (32'(left_count) + 32'(left_inflight_q) < FifoDepth - 1) &&
+  assign left_run_ready_o = left_run_valid_i && (left_credit_q != '0) &&
                             (left_run_is_eoc || left_recent_hit || !left_valid_i);
   assign left_read = left_run_ready_o && !left_run_is_eoc && !left_recent_hit;
 
@@ -400,9 +425,34 @@ module hsl_boundary_merger
     end
   end
 
-  assign run_ready_o = run_valid_i && (32'(right_count) + 32'(right_inflight_q) < RightDepth - 1) &&
+  assign run_ready_o = run_valid_i && (right_credit_q != '0) &&
                        (run_is_eoc || recent_hit || !right_valid_i);
   assign right_read = run_ready_o && !run_is_eoc && !recent_hit;
+
+  // Places left in the walk queues, less one, taken by a fetch and given back by a pop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_credit_q  <= CreditWidth'(FifoDepth - 1);
+      right_credit_q <= CreditWidth'(RightDepth - 1);
+    end else begin
+      case ({
+        left_run_ready_o, left_pop
+      })
+        2'b10:   left_credit_q <= left_credit_q - 1'b1;
+        2'b01:   left_credit_q <= left_credit_q + 1'b1;
+        default: left_credit_q <= left_credit_q;
+      endcase
+      case ({
+        run_ready_o, right_pops
+      })
+        {1'b1, 2'd0} : right_credit_q <= right_credit_q - 1'b1;
+        {1'b0, 2'd1} : right_credit_q <= right_credit_q + 1'b1;
+        {1'b0, 2'd2} : right_credit_q <= right_credit_q + CreditWidth'(2);
+        {1'b1, 2'd2} : right_credit_q <= right_credit_q + 1'b1;
+        default:       right_credit_q <= right_credit_q;
+      endcase
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,7 +560,10 @@ module hsl_boundary_merger
   assign step = out_room && !second_q.valid;
   assign walk_done = step && left_at_end && right_at_end && !pipe_busy;
   assign left_pop = (step && advance_left) || walk_done;
-  assign right_pops = 2'(step && skip) + 2'(step && advance_right) + 2'(walk_done);
+  // The end of a walk never meets a skip or a right advance, which both need a ready right run
+  assign right_pops = {
+    step && skip && advance_right, (step && (skip ^ advance_right)) || walk_done
+  };
 
   always_comb begin
     logic lone_left;
@@ -679,8 +732,34 @@ module hsl_boundary_merger
       .count_o(out_count)
   );
 
-  assign out_room = (32'(out_count) + 32'(m1_q.valid) + 32'(m2_q.valid) + 32'(m3_valid_q) <
-                     OutDepth - 1);
+  // Places in the output queue. Every cycle with room reserves one for the emission stage, and
+  // the reservation is given back a cycle later when that stage turns out empty, so the room
+  // check never waits on the walk's compares.
+  logic out_reserved_q;
+  logic out_unused;
+  logic out_popped;
+
+  assign out_room   = (out_credit_q != '0);
+  assign out_unused = out_reserved_q && !m1_q.valid;
+  assign out_popped = out_pop_i && !out_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_credit_q   <= OutCreditWidth'(OutDepth);
+      out_reserved_q <= 1'b0;
+    end else begin
+      out_reserved_q <= out_room;
+      case ({
+        out_room, out_unused, out_popped
+      })
+        3'b100:         out_credit_q <= out_credit_q - 1'b1;
+        3'b010, 3'b001: out_credit_q <= out_credit_q + 1'b1;
+        3'b011:         out_credit_q <= out_credit_q + OutCreditWidth'(2);
+        3'b111:         out_credit_q <= out_credit_q + 1'b1;
+        default:        out_credit_q <= out_credit_q;
+      endcase
+    end
+  end
   assign out_valid_o = !out_empty;
   assign {out_cluster_o, out_upper_o, out_tag_o} = out_word;
 
@@ -694,6 +773,19 @@ module hsl_boundary_merger
                     right_valid_i && 32'(SlotWidth'(right_tag_i - ctrl_q.walk_tag)) >= NumBanks,
                     clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LeftPastEnd, left_pop && left_empty, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(DoneWithRightStep, walk_done && step && (skip || advance_right), clk_i, rst_ni)
+  `HSL_ASSERT(LeftCreditKept,
+              32'(left_credit_q) + 32'(left_count) + 32'(left_inflight_q) == FifoDepth - 1, clk_i,
+              rst_ni)
+  `HSL_ASSERT(RightCreditKept,
+              32'(right_credit_q) + 32'(right_count) + 32'(right_inflight_q) == RightDepth - 1,
+              clk_i, rst_ni)
+  `HSL_ASSERT(
+      OutCreditKept,
+      32'(out_credit_q) + 32'(out_count) + 32'(out_reserved_q) + 32'(m2_q.valid) + 32'(m3_valid_q) == OutDepth,
+      clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(OutQueueOverflow, m3_valid_q && (32'(out_count) == OutDepth) && !out_pop_i,
+                    clk_i, rst_ni)
   `HSL_ASSERT_NEVER(
       OutputOutsideBoundary,
       m3_valid_q && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary) && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary - 1),
