@@ -295,6 +295,7 @@ module hsl_correlation
   typedef struct packed {
     logic                          valid;
     logic [CrossingCountWidth-1:0] victim;
+    logic [CrossingCountWidth-1:0] victim_previous;
   } conflict_t;
 
   conflict_t [NumLayers-1:0] conflict_d;
@@ -307,6 +308,7 @@ module hsl_correlation
     for (int layer = 0; layer < NumLayers; layer++) begin
       conflict_d[layer].valid  = claim[layer];
       conflict_d[layer].victim = done_count[layer] - CrossingCountWidth'(2);
+      conflict_d[layer].victim_previous = done_count[layer] - CrossingCountWidth'(3);
     end
   end
 
@@ -328,8 +330,7 @@ module hsl_correlation
       if (conflict_q[layer].valid && (conflict_q[layer].victim == seq_q.crossing)) begin
         conflict_current = 1'b1;
       end
-      if (conflict_q[layer].valid &&
-          (conflict_q[layer].victim == seq_q.crossing + CrossingCountWidth'(1))) begin
+      if (conflict_q[layer].valid && (conflict_q[layer].victim_previous == seq_q.crossing)) begin
         conflict_next = 1'b1;
       end
     end
@@ -343,7 +344,8 @@ module hsl_correlation
     assign ahead_of[layer] = done_count[layer] - seq_q.crossing;
   end
 
-  assign both_done = (ahead_of[LayerBottom] != '0) && (ahead_of[LayerTop] != '0);
+  assign both_done = (done_count[LayerBottom] != seq_q.crossing) &&
+                     (done_count[LayerTop] != seq_q.crossing);
 
   always_comb begin
     seq_d = seq_q;
