@@ -39,14 +39,20 @@ Each region buffer keeps these counts, triplicated:
    * - ``body_count``
      - body clusters, at addresses 0 to ``body_count - 1``
    * - ``head_end``
-     - body clusters before the first one whose ``col_half`` exceeds ``128r + 36``
+     - body clusters before the first one whose column in the region exceeds ``REGION_OFFSET[r-1] +
+       BEND_WINDOW + 5``
    * - ``tail_start``
-     - one past the last body cluster whose ``col_half`` is below ``128r + 91``
+     - one past the last body cluster whose column in the region is below ``122 + REGION_OFFSET[r+1] -
+       BEND_WINDOW``
 
-A bottom cluster reaches at most 31 half-pixels from its own center (a bend window of 15 plus a region
-offset of 16). The bands are marked for that largest reach whatever the settings, widened by the order
-slack described below, so a neighbour lane reads exactly ``[0, head_end)`` of the region to its right and
-``[tail_start, body_count)`` of the region to its left.
+The head band of region ``r`` holds the tops that the bottom clusters of region ``r - 1`` can reach, and its
+tail band those that the bottom clusters of region ``r + 1`` can reach, each widened by the order slack
+described below. Both marks use the bend window and the neighbour's region offset of the crossing being
+written, from its configuration set, so a neighbour lane reads exactly ``[0, head_end)`` of the region to its
+right and ``[tail_start, body_count)`` of the region to its left. The thresholds are prepared per crossing slot
+in two register stages, one add each, and a body cluster is compared against them by its column within the
+region (``col_half`` bits 6 to 0). A band can be empty, for example with ``REGION_OFFSET`` -16 and a bend
+window of 0.
 
 Input order
 ~~~~~~~~~~~
@@ -95,39 +101,52 @@ Window
 ~~~~~~
 
 Each bottom cluster ``B`` gets its bounds when it is read: the key ``c = B.col_half + REGION_OFFSET[r]``, the
-bend range ``[c - BEND_WINDOW, c + BEND_WINDOW]``, the row and time ranges of the candidate test, and the
-widened reach ``[c - BEND_WINDOW - 6, c + BEND_WINDOW + 6]``. The window holds 32 top clusters in flops.
+bend range ``[c - BEND_WINDOW, c + BEND_WINDOW]``, the row and time ranges of the candidate test, the widened
+reach ``[c - BEND_WINDOW - 6, c + BEND_WINDOW + 6]`` and the row bands it is compared with.
 
-* A top enters once some bottom already read reaches it (its ``col_half`` is at most the largest widened
-  upper bound so far).
-* A top leaves, or is skipped without entering, once its ``col_half`` is below the largest widened lower
-  bound of the bottoms that have reached the head, because no later bottom can reach it.
-* The bottom at the head is compared with all 32 entries in one cycle once the next top in the stream lies
-  beyond its widened upper bound, or the top stream has ended. Every top that it can pair with has then
-  entered.
-* A top is dropped only when the bottom at the head needs it and every entry holds a top that cannot yet
-  leave. It is counted in ``window_dropped``.
+The window holds the top clusters in flops, in four row bands of 32 entries (``hsl_correlator_window``). Band
+``b`` holds the tops with ``row_half >> 7 = b``, and with a row tolerance ``t`` of 8 or less also the tops
+within ``t`` of its rows, so a top near a band edge is held twice. A bottom is then compared with its own band
+in one cycle. Above 8 a top is held in its own band only, and a bottom is compared with each band from that of
+``row_half - t`` to that of ``row_half + t``, one band per cycle, with the best two kept across the passes.
+The two rules never apply together, so no top is seen twice by one bottom. The bands of each top are found
+when it enters the top queue, by comparing its ``row_half`` with per-crossing band limits.
 
-Because tops enter in stream order, the window then holds only tops within the widened reach of the head or
-of bottoms before it. A drop therefore needs more than 32 tops within a bottom's reach widened by 6
-half-pixels on each side. This is a wider condition than the specification's, and you should treat any
-crossing with ``window_dropped`` above zero as capacity limited when you check its candidates.
+* A top enters once some bottom already read reaches it (its ``col_half`` is at most the largest widened upper
+  bound so far) and every band it belongs to has a free entry.
+* A top leaves, or is skipped without entering, once its ``col_half`` is below the largest widened lower bound
+  of the bottoms that have reached the head, because no later bottom can reach it. The comparison of every
+  entry with that bound is registered, so an entry is freed in the second cycle after the bound moves.
+* The bottom at the head is ready once the next top in the stream lies beyond its widened upper bound, or the
+  top stream has ended. Every top that it can pair with has then entered. It stays ready through its passes.
+* A top is dropped only when the bottom at the head still needs it, one of its bands has no free entry and the
+  bound has not moved in the previous cycle. It enters the bands that have room and is counted once in
+  ``window_dropped``.
+
+Because tops enter in stream order, a full band then holds only tops between the head's widened lower bound
+and six half-pixels past the dropped top. A drop therefore needs more than 32 tops of one band from
+``c - BEND_WINDOW - 6`` to ``c + BEND_WINDOW + 12``, which is the specification's window-limited condition.
+The upper end is six half-pixels past the widened reach because tops for later bottoms can already be in the
+band when the head needs a top that arrived out of order.
 
 Candidates
 ~~~~~~~~~~
 
-The comparison stage computes, for each entry, the three range checks against the bounds prepared for the
-bottom, ``|bend|`` and ``|dt|`` from a pair of subtractions and a compare, and the Δt bin
-``(dt - DT_MIN) >> DT_SHIFT``. The ranking key is ``{invalid, |bend|, |dt|, bend >= 0, dt >= 0}``, smaller
-is better, which gives the specification's order of smaller ``|bend|``, then ``|dt|``, then ``bend``, then
-``dt``. A five-level tree keeps the best two, and entries that are equal in all four fields give identical
-stubs. The relative-time bin is the highest ``k`` with ``RT_EDGE[k] <= B.time`` for ``k`` from 1 to 3,
-which matches the specification when the edges increase.
+The comparison takes two stages (``hsl_correlator_compare``). The first makes, for each of the 32 entries of
+the band, the six range checks against the bounds prepared for the bottom and three subtractions: ``bend``,
+``dt`` and ``dt - DT_MIN``. The second negates ``bend`` and ``dt`` where they are negative and shifts
+``dt - DT_MIN`` by ``DT_SHIFT`` to give the bin. The ranking key is ``{invalid, |bend|, |dt|, bend >= 0, dt >=
+0}``, smaller is better, which gives the specification's order of smaller ``|bend|``, then ``|dt|``, then
+``bend``, then ``dt``. A five-level tree keeps the best two. Each level makes its three key compares side by
+side and then selects, and a last merge, with the same form, combines the passes of one bottom. Entries that
+are equal in all four fields give identical stubs. The relative-time bin is the highest ``k`` with ``RT_EDGE[k]
+<= B.time`` for ``k`` from 1 to 3, which matches the specification when the edges increase.
 
 A bottom with at least one candidate gives one entry of the lane's 16-entry output queue, offered as
 ``cand_valid_o[r] = 2'b01`` or ``2'b11`` with the better candidate in position 0. A bottom is compared only
-while the queue has room for every bottom already in the pipeline, so a stalled table stalls the lane and
-loses nothing.
+while the queue has room for every pass already in the pipeline, so a stalled table stalls the lane and
+loses nothing. The bottom and top read pointers keep credit counters of the places left in their queues, taken
+by a read and given back when an entry leaves or a read returns nothing, so no request waits on a sum.
 
 End of a crossing
 ~~~~~~~~~~~~~~~~~
@@ -155,19 +174,22 @@ Pipeline and cycle budget
      - 3
    * - bottom bounds
      - 2
-   * - comparison with the window
-     - 1
-   * - ranking tree
+   * - comparison with a band
+     - 2
+   * - ranking tree and merge of the passes
      - 5
    * - candidate offered
      - 1 after ranking
 
-Every stage holds at most one add or compare of up to 16 bits, with its muxes. A lane takes in one top and compares one
-bottom per cycle when both are ready.
+Every stage holds at most one add or compare of up to 16 bits, with its muxes. A lane takes in one top and
+compares one band per cycle when both are ready, so one bottom per cycle at a row tolerance of 8 or less. Above
+that, a bottom takes one cycle for each band its row range reaches.
 
 The tail band of the left neighbour is read before the first comparison, so its length adds directly to a
-lane's time. The smoke test measures the worst lane with 256 tail-band tops in region 0, then 192 tops and
-256 bottom clusters in region 1, each bottom with two candidates and the table always ready:
+lane's time. The smoke test runs a dense lane with 256 tops near the right edge of region 0, then 192 tops and
+256 bottom clusters in region 1, each bottom with two candidates, a bend window of 2, a row tolerance of 511
+and the table always ready. At that bend window the tops of region 0 lie outside the tail band, so the lane
+reads none of them:
 
 .. list-table::
    :header-rows: 1
@@ -175,11 +197,13 @@ lane's time. The smoke test measures the worst lane with 256 tail-band tops in r
    * - Figure
      - Cycles after the crossing starts
    * - first candidate offered
-     - 290
+     - 38
    * - end record offered
-     - 570
+     - 1,064
 
-With a full tail band a lane needs about the tail length plus the larger of its bottom and top counts.
+At a row tolerance of 511 every bottom is compared with all four bands, so the lane needs about four cycles
+per bottom cluster. At 8 or less a lane needs about the tail length plus the larger of its bottom and top
+counts.
 
 Testing
 -------
