@@ -179,7 +179,7 @@ store's capacity. The cases below were worked through the plan of the new window
      - High
      - The window is split by row into four bands of 64 rows with 32 entries each, and a bottom cluster is
        compared with its own band. The 32 comparators are shared by the bands.
-     - ``latency``, ``mask_traffic``, ``resync_hot`` (exact frames), ``correlation``
+     - ``cluster_rate``, ``latency``, ``mask_traffic``, ``resync_hot`` (exact frames), ``correlation``
    * - W2
      - 256 clusters per region spread evenly, bend window 15, ``ROW_TOLERANCE`` 511. A top that enters every
        band its row tolerance reaches enters all four, so a band needs about 86 entries. Even a larger window
@@ -188,7 +188,7 @@ store's capacity. The cases below were worked through the plan of the new window
      - Above a row tolerance of 8, a top enters its own band only, and a bottom is compared with each band its
        row range reaches, one band per cycle, with the best two kept across the passes. A band then holds about
        25 tops. Such crossings take up to four cycles per bottom cluster, which the specification states.
-     - Top-level test of 256 evenly spread clusters per region, ``correlation``
+     - ``even_regions``, ``correlation``
    * - W3
      - A top at ``row_half`` 127 within row tolerance of bottoms at 125 (band 0) and 130 (band 1). If a top
        could both enter two bands and be compared with both, it would fill both candidate slots of one bottom.
@@ -212,7 +212,7 @@ store's capacity. The cases below were worked through the plan of the new window
      - When the head needs a top, the top enters every band with room, is counted once in ``window_dropped``
        and the crossing is flagged. Otherwise a top waits until all its bands have room. The specification
        defines a window-limited crossing from the data alone, and only such a crossing can drop a top.
-     - Top-level test past the window capacity, ``correlation``
+     - ``window_overflow``, ``correlation``
    * - W6
      - With the eviction compares registered to keep one compare per stage, an entry behind the new bound still
        reads as occupied in the cycle after a bottom reaches the head, so a top could be dropped while a place
