@@ -29,14 +29,18 @@ Environment
        error at the data widths in use.
    * - ``dv/model/hsl_gen.c``
      - Crossing generator on a seed: in-time signal pairs with a bend of at most one pixel, out-of-time pairs,
-       steep pairs, wide clusters, uniform noise, and a fill to a given number of hits per bus. It also makes
-       the acceptance table, which accepts small even bends in the central time bin with a quality that
-       depends on the entry, so a wrong entry index shows up in the stub words.
+       steep pairs, wide clusters, uniform noise, and a fill to a given number of hits per bus. Two further
+       modes load the correlator: clusters of two to four pixels that fill every bus to an exact hit count
+       without touching each other or a bus boundary, and an even grid of four one-pixel clusters per column
+       in both layers. It also makes the acceptance table, which accepts small even bends in the central time
+       bin with a quality that depends on the entry, so a wrong entry index shows up in the stub words, and
+       optionally every bend in chosen regions.
    * - ``dv/tb/tb.sv``
      - Testbench ``tb``: clock, reset, the design, the hit and fast-command drivers, the I2C controller with an
        open-drain SDA and pull-up, the output monitor and a cycle watchdog.
-   * - ``dv/tb/tb_tests.svh``
-     - The test cases, selected by ``+test=NAME``.
+   * - ``dv/tb/tb_tests.svh``, ``dv/tb/tb_tests_corr.svh``
+     - The test cases, selected by ``+test=NAME``. The second file holds the correlator capacity and corner
+       cases.
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
@@ -58,13 +62,26 @@ Every frame is checked on its own and against the model:
   crossing is looked up in a bank other than the one the model assigns.
 * Every trailer field and flag equals the model's, and the stub words equal the model's as a multiset.
 
-Where a capacity limit of the specification was reached (a store region over 256 clusters, more than 32 tops
-in one reach) the model cannot know which clusters the design kept. The model marks such a crossing, and the
-check then requires that the emitted stubs are a subset of the model's passed set, with the counts related as
-above, and leaves ``store_region_full``, ``window_dropped``, the stub counts, ``table_double`` and their flags
-free. When stubs are truncated, the emitted stubs must be a subset of the passed set. A frame whose trailer
-reports ``bottoms_unprocessed`` (correlation aborted by the next crossing) is checked the same way, because
-which bottom clusters were reached depends on timing. The number of such frames is printed.
+The specification leaves the exact stubs of a crossing open in three cases only, and only these loosen the
+check:
+
+* A store region receives more than 256 clusters. Which clusters are lost depends on arrival order, so the
+  stubs of the lanes that read that region are checked one by one: each must come from a stored pair whose
+  table entry passes with the quality in the stub. A bottom region touches its own lane and a top region the
+  lane and its two neighbours. Every other lane is checked exactly, and ``store_region_full`` is always exact.
+* The crossing is window limited, as Stub formation defines it, and its trailer reports ``window_dropped``
+  above zero. Every lane is then checked as real pairs. A window-limited crossing that reports no drop has
+  lost nothing and is checked exactly. In any other crossing ``window_dropped`` must be zero.
+* The trailer reports ``bottoms_unprocessed`` (correlation aborted by the next crossing but one), or stubs
+  are truncated. The stubs must then be a subset of the model's passed set.
+
+In a loose check ``stubs_passed``, ``stubs_emitted``, ``stubs_truncated`` and ``table_double`` are free, but
+every flag must still follow its count (``window_overflow``, ``store_region_full``, ``correlation_aborted``,
+``stub_truncated``, ``table_double``). A stub of the model that does not arrive must be explained by
+truncation, ``store_region_full``, ``window_dropped`` or ``bottoms_unprocessed``, or the frame fails as a silent
+loss. Each frame prints the check it got (exactly, as a subset, or as real pairs) and the reason, and the tests
+``cluster_rate``, ``even_regions``, ``boundary_neighbour`` and ``sensor_edge`` fail any frame that does not get
+the exact check.
 
 When stubs differ, the checker prints the stub fields and the model's clusters of both layers around it.
 
@@ -165,6 +182,40 @@ review.
      - 1,000 upsets in random copies of random triplicated registers under traffic. Every frame must match the
        model, and ``CNT_SEU`` must have counted.
      - Upset target, CI size
+   * - ``cluster_rate``
+     - Three crossings of 512 hits on every bus at full rate and 640-cycle spacing, all in clusters of two to
+       four pixels, so that no region holds more than 256 clusters, with 60 signal pairs in every region. Every
+       frame must be exact, at most 512 stubs pass, and the latency from the last hit to the last trailer word
+       must not exceed 700 cycles.
+     - Throughput and latency targets, W1
+   * - ``even_regions``
+     - 256 top and 256 bottom clusters in every region, four per column 64 rows apart, at a bend window of 15:
+       two crossings at a row tolerance of 511 (one with region offsets from -16 to 15) and one at 8, where
+       tops near a band edge enter both bands. Every frame must be exact.
+     - Window capacity, W2
+   * - ``window_overflow``
+     - 240 tops crowded into one band of region 3 around a column of bottoms, then the same crowd across the
+       boundary of bands 0 and 1 at a row tolerance of 40, then random crossings. The crowded crossings are
+       window limited. A counted drop loosens their check, and a missing stub without one fails.
+     - Window capacity, W5
+   * - ``boundary_neighbour``
+     - At every bus boundary, bottom clusters merged across it (one to four columns, one or two rows) whose top
+       match lies in the neighbouring region, some of them merged too, without and with region offsets of
+       four half-pixels in both directions. Every frame must be exact.
+     - Requirement corner case
+   * - ``sensor_edge``
+     - Bottom clusters in the 14 columns next to each sensor edge at a bend window of 15, with region offsets
+       of -16 and 15 that push the window past column 0 or 511, then the opposite signs, then no offset. Tops
+       at the far edge lie within row tolerance, so a wrapped search would pair them. The table accepts every
+       bend in regions 0 and 7. Every frame must be exact.
+     - Requirement corner case
+
+The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
+Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
+each of the three band boundaries of every region, with bottom clusters in both bands at exactly the row
+tolerance and one half-pixel beyond it, and bottom clusters on the first and last sensor rows. They run at row
+tolerances of 1 and 8, where a top enters both bands, and of 9 and 140, where a bottom is compared with
+several bands. Its window crossings place 32 and 33 tops of one band in one bottom's widened reach.
 
 The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
 ``dv/tests/README.rst``).
@@ -182,16 +233,47 @@ Every test except those below passed, with every frame equal to the model's.
    * - Measurement
      - Result
    * - Latency, 504 passing stubs in regions 0 to 3 (``latency``)
-     - 676 cycles from the last hit to the last trailer word, both crossings
+     - 616 cycles from the last hit to the last trailer word, both crossings, every frame exact
    * - Latency, signal-rich random crossings (``latency``)
-     - 259 to 276 cycles with 151 to 165 stubs
+     - 252 to 266 cycles with 151 to 165 stubs
    * - Full load, 4,096 hits per layer at 640-cycle spacing (``full_load``)
-     - every hit accounted for, no correlation aborted, 650 to 652 cycles from the last hit to the last trailer
-       word
+     - every hit accounted for, no correlation aborted, no top dropped by the window, 519 to 532 cycles from
+       the last hit to the last trailer word
+   * - Full rate in clusters of two to four pixels, 4,096 hits per layer (``cluster_rate``)
+     - every frame exact with 480 stubs passed, no top dropped, 575 to 581 cycles from the last hit to the last
+       trailer word
+   * - 256 clusters per region and layer, bend window 15 (``even_regions``)
+     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 1,203 and 1,257 cycles from
+       the last hit to the last trailer word with 512 and 448 stubs at a row tolerance of 511, and 692 cycles
+       with 505 stubs at 8
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
      - 276 frames, no frame difference, ``CNT_SEU`` 39,995
+
+Frames checked loosely
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame of ``latency``, ``mask_traffic``, ``cluster_rate``, ``even_regions``, ``boundary_neighbour`` and
+``sensor_edge`` was checked exactly. The other tests below still check some frames loosely, each for a reason
+that the specification allows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Loose frames and reason
+   * - ``full_load``
+     - Every frame, because 512 random pixels per bus give about 490 clusters per region and every store region
+       overflows. Lanes whose regions did not overflow are checked exactly. No top was dropped by the window.
+   * - ``resync_hot``
+     - The crossing with a fully hot column of alternating times, which puts 256 one-pixel clusters into one
+       column and overflows its store region. It is window limited as well, and 135 dropped tops were counted.
+       All other frames are exact.
+   * - ``window_overflow``
+     - The two crowded crossings, which are window limited on purpose. The random crossings after them are
+       exact.
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds.
@@ -210,3 +292,5 @@ The following are not checked by the top-level tests:
 * The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
   across crossings.
 * The 20,000-flip upset run in CI, and the synthesized netlist.
+* The latency target at a row tolerance above 8. ``even_regions`` prints the latency of its crossings but does
+  not fail on it, and at a row tolerance of 511 it is above 700 cycles (see Results).
