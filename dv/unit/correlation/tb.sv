@@ -85,6 +85,7 @@ module tb;
   localparam int KindWorstLane = 8;
   localparam int KindWindowFull = 9;
   localparam int KindBandEdge = 10;
+  localparam int KindReachEdge = 11;
 
   typedef struct {
     string name;
@@ -599,6 +600,8 @@ module tb;
     jobs.push_back(make_job("worst_lane", KindWorstLane, 0, 0, 100));
     jobs.push_back(make_job("window_32_tops", KindWindowFull, 32, 0, 100));
     jobs.push_back(make_job("window_33_tops", KindWindowFull, 33, 0, 100));
+    jobs.push_back(make_job("reach_ends_32_tops", KindReachEdge, 32, 0, 100));
+    jobs.push_back(make_job("reach_ends_33_tops", KindReachEdge, 33, 0, 100));
     jobs.push_back(make_job("band_edges_tolerance_8", KindBandEdge, 8, 0, 100));
     jobs.push_back(make_job("band_edges_tolerance_1", KindBandEdge, 1, 10, 80));
     jobs.push_back(make_job("band_edges_tolerance_9", KindBandEdge, 9, 0, 100));

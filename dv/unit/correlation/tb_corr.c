@@ -26,7 +26,8 @@ enum {
   KIND_EMPTY,
   KIND_WORST_LANE,
   KIND_WINDOW_FULL,
-  KIND_BAND_EDGE
+  KIND_BAND_EDGE,
+  KIND_REACH_EDGE
 };
 
 typedef struct {
@@ -292,6 +293,31 @@ static void make_window_full(crossing_t *crossing, int tops) {
   }
 }
 
+/* One bottom per region with param tops of band 1 in its widened reach, most of them on its two ends
+   (-BEND_WINDOW - 6 and BEND_WINDOW + 12), and as many one half-pixel outside each end */
+static void make_reach_edge(crossing_t *crossing, int tops) {
+  int region, k;
+  for (region = 0; region < 8; region++) {
+    int offset = (region & 1) ? 6 : -6;
+    int col = region * 64 + 24;
+    int shifted = col + offset / 2;
+    int low = (tops - 1) / 2;
+    crossing->cfg.region_offset[region] = offset;
+    add_cluster(crossing, 0, col, 80, 1, 1, 40);
+    /* In-time partner at bend 0 */
+    add_cluster(crossing, 1, shifted, 80, 1, 1, 40);
+    /* Ends of the reach: columns shifted - 7 and shifted + 10 */
+    for (k = 0; k < tops - 1; k++) {
+      add_cluster(crossing, 1, k < low ? shifted - 7 : shifted + 10, 66 + 2 * (k < low ? k : k - low), 1, 1, 41);
+    }
+    /* Two-column tops at -15 and +21 half-pixels, just outside */
+    for (k = 0; k < 16; k++) {
+      add_cluster(crossing, 1, shifted - 8, 67 + 2 * k, 2, 1, 41);
+      add_cluster(crossing, 1, shifted + 10, 67 + 2 * k, 2, 1, 41);
+    }
+  }
+}
+
 /* Cluster of one column whose row centre is row_half */
 static void add_at_row_half(crossing_t *crossing, int layer, int col, int row_half, int time) {
   if (row_half < 0 || row_half > 510) return;
@@ -391,6 +417,9 @@ int tbp_generate(int slot, int kind, int seed, int param) {
       break;
     case KIND_BAND_EDGE:
       make_band_edge(crossing, param);
+      break;
+    case KIND_REACH_EDGE:
+      make_reach_edge(crossing, param);
       break;
     default:
       fprintf(stderr, "tbp_generate: unknown kind %d\n", kind);
