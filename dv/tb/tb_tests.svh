@@ -794,6 +794,8 @@
     drain();
   endtask
 
+  `include "tb_tests_corr.svh"
+
   task automatic run_test(input string name);
     case (name)
       "startup": test_startup();
@@ -819,6 +821,7 @@
       default: begin
         bit found;
         run_error_test(name, found);
+        if (!found) run_test_corr(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase

@@ -89,8 +89,18 @@ module hsl_correlation
   end
 
   // Per-crossing lane settings
-  cfg_back_t                  cfg_q;
-  lane_cfg_t [NumRegions-1:0] lane_cfg_q;
+  cfg_back_t                    cfg_q;
+  lane_cfg_t [  NumRegions-1:0] lane_cfg_q;
+  logic                         scan_q;
+  logic      [RowHalfWidth-1:0] entry_tolerance_q;
+
+  // Tops enter every band within the row tolerance up to ReplicateTolerance, and only their own
+  // band above it
+  always_ff @(posedge clk_i) begin
+    scan_q <= (cfg_q.row_tolerance > RowHalfWidth'(ReplicateTolerance));
+    entry_tolerance_q <= (cfg_q.row_tolerance > RowHalfWidth'(ReplicateTolerance)) ? '0 :
+                                                                                    cfg_q.row_tolerance;
+  end
 
   always_ff @(posedge clk_i) begin
     cfg_q <= cfg_back_i[seq_q.slot];
@@ -99,6 +109,13 @@ module hsl_correlation
       lane_cfg_q[region].bend_window <= cfg_q.bend_window;
       lane_cfg_q[region].bend_reach <= 5'(cfg_q.bend_window) + 5'(OrderSlack);
       lane_cfg_q[region].row_tolerance <= cfg_q.row_tolerance;
+      lane_cfg_q[region].scan <= scan_q;
+      for (int band = 0; band < NumBands; band++) begin
+        lane_cfg_q[region].band_low[band] <= (band == 0) ? '0 :
+            RowBoundWidth'(band * BandRows) - RowBoundWidth'(entry_tolerance_q);
+        lane_cfg_q[region].band_high[band] <= (band == NumBands - 1) ? '1 :
+            RowBoundWidth'(band * BandRows + BandRows - 1) + RowBoundWidth'(entry_tolerance_q);
+      end
       lane_cfg_q[region].dt_min <= cfg_q.dt_min;
       lane_cfg_q[region].dt_max <= (TimeWidth + 2)'(cfg_q.dt_min) + $signed(
           (TimeWidth + 2)'((8 << cfg_q.dt_shift) - 1)
@@ -278,6 +295,7 @@ module hsl_correlation
   typedef struct packed {
     logic                          valid;
     logic [CrossingCountWidth-1:0] victim;
+    logic [CrossingCountWidth-1:0] victim_previous;
   } conflict_t;
 
   conflict_t [NumLayers-1:0] conflict_d;
@@ -290,6 +308,7 @@ module hsl_correlation
     for (int layer = 0; layer < NumLayers; layer++) begin
       conflict_d[layer].valid  = claim[layer];
       conflict_d[layer].victim = done_count[layer] - CrossingCountWidth'(2);
+      conflict_d[layer].victim_previous = done_count[layer] - CrossingCountWidth'(3);
     end
   end
 
@@ -311,8 +330,7 @@ module hsl_correlation
       if (conflict_q[layer].valid && (conflict_q[layer].victim == seq_q.crossing)) begin
         conflict_current = 1'b1;
       end
-      if (conflict_q[layer].valid &&
-          (conflict_q[layer].victim == seq_q.crossing + CrossingCountWidth'(1))) begin
+      if (conflict_q[layer].valid && (conflict_q[layer].victim_previous == seq_q.crossing)) begin
         conflict_next = 1'b1;
       end
     end
@@ -326,7 +344,8 @@ module hsl_correlation
     assign ahead_of[layer] = done_count[layer] - seq_q.crossing;
   end
 
-  assign both_done = (ahead_of[LayerBottom] != '0) && (ahead_of[LayerTop] != '0);
+  assign both_done = (done_count[LayerBottom] != seq_q.crossing) &&
+                     (done_count[LayerTop] != seq_q.crossing);
 
   always_comb begin
     seq_d = seq_q;
