@@ -269,13 +269,101 @@ fetch returns the corrected word and counts single and double errors as a hit's 
 advances as one 14-bit value, so a run of writes continues into the next bus and layer. Because the register
 address of a transfer also advances after each word, a write to ``MASK_DATA`` needs a transfer of its own.
 
-The auto-mask is not yet built. It will hold eight entries per bus, 64 per layer, fed by candidate slots
-that count the crossings in which their pixel fired. A candidate counts its own window of ``N`` crossings from
-the crossing in which it took its slot, enters the auto-mask when it reaches ``T``, and is released once it
-cannot reach ``T`` in its window or has seen no hit for four crossings in a row. Free slots are taken by the
-first unmasked hits of a crossing counted from a starting column that advances by one column per crossing, so
-that a busy bus cannot keep its slots filled by its low columns. A newly masked pixel takes effect from the next
-crossing.
+Auto-mask
+~~~~~~~~~
+
+Each lane also has an auto-mask of eight entries, 64 per layer, that masks pixels found to fire too often.
+Eight candidate slots per lane watch pixels that might qualify. A candidate counts the crossings in which its
+pixel fired within a window of ``N`` crossings (``AUTOMASK_N``), and its pixel enters the auto-mask once it
+has fired in ``T`` of them (``AUTOMASK_T``). A pixel is identified within its lane by its local column
+(``column - 64b``) and its row, and pixels are ordered by column, then row, as on the bus.
+
+The auto-mask works only in crossings whose configuration set has ``AUTOMASK_CONTROL.enable`` set. ``enable``,
+``N`` and ``T`` belong to the configuration set taken at each crossing start. ``N`` of 0 is taken as 1. ``T``
+of 0 is taken as 1 and ``T`` larger than ``N`` is taken as ``N``. In a crossing with ``enable`` clear, no entry
+masks, no hit reaches a candidate, and the end-of-crossing step below is skipped, so that crossing does not
+count for any candidate. Entries, candidates and the pointer keep their state.
+
+A lane holds this state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Content
+   * - Entry (8)
+     - Free, pending or active, and a pixel. A pending entry masks nothing yet.
+   * - Candidate slot (8)
+     - Free or in use. In use: a pixel, the hits still needed, the crossings it may still miss (slack), the
+       count of crossings missed in a row (0 to 3), a repeat flag that is set once the pixel has fired in a
+       crossing after the one in which it took its slot, and a flag that it fired in the current crossing.
+   * - Pointer
+     - Clear, or the pixel that last took a candidate slot.
+
+Hits of an enabled crossing are taken one at a time in the order of the bus. Only a hit that the intake accepted
+and that the programmed mask lets pass takes part (a merged duplicate is one hit, and a hit that passed a mask
+word with a double error takes part). Because the intake accepts every pixel at most once per crossing, a
+pixel fires at most once per crossing in its lane. Each such hit takes the first of these steps that applies:
+
+#. Entry. The hit's pixel equals the pixel of an active entry. The hit is masked. It is counted as masked in the
+   crossing's accounting and in ``CNT_AUTOMASK_MASKED``, and it goes no further.
+#. Candidate. The hit's pixel equals the pixel of a candidate in use. The hits still needed decrease by one, the
+   candidate is marked as fired in this crossing and its repeat flag is set. When the hits still needed reach
+   zero the candidate qualifies (see below).
+#. New candidate. The pointer is clear or the hit's pixel comes after the pointer, and a candidate slot is free.
+   The hit takes a free slot with hits still needed ``T - 1``, slack ``N - T``, no crossing missed, the repeat
+   flag clear, and marked as fired in this crossing. The pointer is set to the hit's pixel. With ``T`` of 1
+   the candidate qualifies at once.
+#. Otherwise the hit is left alone.
+
+The hit passes on to the clusterer in steps 2 to 4, including the hit that makes its candidate qualify.
+
+A candidate that qualifies leaves its slot at once, so the slot is free for the following hits. If the lane has
+a free entry, the lowest-numbered free entry becomes pending with the candidate's pixel and
+``CNT_AUTOMASK_ENTERED`` increments. If all eight entries are in use, no entry changes and
+``CNT_AUTOMASK_FULL`` increments. The pixel can then take a candidate slot again and qualify again, and each time
+it is counted.
+
+At the end of every enabled crossing, after its last hit, the lane takes these steps in order:
+
+#. If a candidate slot is free, the pointer is cleared, so the next search starts again at the first pixel of
+   the bus.
+#. Every pending entry becomes active. It masks from the next crossing on.
+#. A candidate that fired in this crossing sets its missed count to zero. A candidate that did not fire is
+   released (its slot becomes free) if its repeat flag is clear, its slack is zero or its missed count is 3.
+   Otherwise its slack decreases by one and its missed count increases by one. Every fired mark is then cleared.
+
+As a result, a candidate can miss ``N - T`` of the ``N`` crossings counted from the one in which it took its
+slot, and it is released as soon as it can no longer reach ``T`` in them. It is also released after four
+crossings in a row without a hit, and after the first crossing without a hit that follows its allocation, so a
+pixel that fired only once holds a slot for two crossings. An entry is never released by traffic.
+
+Because the pointer moves past every pixel that takes a slot and returns to the start only when slots are left
+over, the slots sweep a busy bus from column 0 to column 63 and low columns cannot keep them filled. A pixel that
+fires in every crossing of a quiet bus takes a slot in the first or second crossing in which it fires, so it is
+masked from the ``T``-th or the ``(T + 1)``-th crossing after the first in which it fired. On a bus with 200
+other hits per crossing spread evenly, the sweep takes about 50 crossings, so with ``N`` of 16 and ``T`` of 8
+such a pixel is masked within 100 crossings.
+
+``AUTOMASK_CONTROL.clear`` frees every entry and candidate slot of both layers and clears the pointers. It is
+held until no window has been open for 16 cycles, like a mask write, and ``AUTOMASK_STATUS.clear_pending`` is
+set until it has been applied, so a clear never falls within a crossing. A clear written during a window applies
+from the first crossing that starts at least 30 cycles after that window's last cycle, and a clear written while
+no window is open applies from the first crossing that starts at least 4 cycles after the write. Counters are
+not cleared. A change of
+``N`` or ``T`` applies to candidates that take a slot in crossings started after the write, and candidates in
+use keep their counts. Reset frees every entry and candidate, clears the pointers and sets ``enable`` to 0,
+``N`` to 1000 and ``T`` to 500.
+
+``AUTOMASK_USED0`` and ``AUTOMASK_USED1`` give the number of pending and active entries of each layer, and
+``AUTOMASK_CANDIDATES0`` and ``AUTOMASK_CANDIDATES1`` the number of candidate slots in use. ``AUTOMASK_ENTRY``
+registers read each entry. These registers follow the state within a few cycles, so a read during traffic can
+show any state between two hits.
+
+The entries, the candidate slots, the pointers, the per-crossing settings and the compare results of the
+auto-mask are triplicated and correct themselves like the configuration registers, so one upset in them
+changes no decision. The lane registers that carry a hit to the compare are shared with the data path and,
+like every data pipeline, are not triplicated. An upset there can change the decision for that one hit only.
 
 Time correction
 ~~~~~~~~~~~~~~~
@@ -689,6 +777,47 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      - the same for copy 1
+   * - 0x0500
+     - ``AUTOMASK_CONTROL``
+     - RW/W1
+     - 0x0000
+     - [0] enable (RW), [1] clear (W1)
+   * - 0x0501
+     - ``AUTOMASK_STATUS``
+     - RO
+     - 0x0000
+     - [0] clear_pending
+   * - 0x0502
+     - ``AUTOMASK_N``
+     - RW
+     - 1000
+     - [9:0], crossings counted per candidate. Zero is taken as 1.
+   * - 0x0503
+     - ``AUTOMASK_T``
+     - RW
+     - 500
+     - [9:0], crossings with a hit that qualify a pixel. Zero is taken as 1 and values over ``N`` as ``N``.
+   * - 0x0504, 0x0505
+     - ``AUTOMASK_USED0``, ``1``
+     - RO
+     - 0
+     - [6:0], pending and active entries of layer 0 and layer 1
+   * - 0x0506, 0x0507
+     - ``AUTOMASK_CANDIDATES0``, ``1``
+     - RO
+     - 0
+     - [6:0], candidate slots in use in layer 0 and layer 1
+   * - 0x0580 to 0x05BF
+     - ``AUTOMASK_ENTRY0[0..63]``
+     - RO
+     - 0
+     - layer 0 entry ``8b + i`` (bus ``b``, entry ``i``): [15] in use, [14] active, [13:8] local column,
+       [7:0] row. A free entry reads 0.
+   * - 0x05C0 to 0x05FF
+     - ``AUTOMASK_ENTRY1[0..63]``
+     - RO
+     - 0
+     - layer 1, as above
    * - 0x0800 to 0x0805
      - ``CNT_REJ_*`` layer 0
      - RO
@@ -794,6 +923,21 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      -
+   * - 0x0830, 0x0831
+     - ``CNT_AUTOMASK_FULL0``, ``1``
+     - RO
+     - 0
+     - candidates of layer 0 and layer 1 that qualified while their lane had no free entry
+   * - 0x0832, 0x0833
+     - ``CNT_AUTOMASK_ENTERED0``, ``1``
+     - RO
+     - 0
+     - entries written in layer 0 and layer 1
+   * - 0x0834, 0x0835
+     - ``CNT_AUTOMASK_MASKED0``, ``1``
+     - RO
+     - 0
+     - hits of layer 0 and layer 1 masked by an auto-mask entry
 
 Counters are 16 bits wide and saturate at 65,535. ``CONTROL.clear_counters`` clears them all. Registers read
 back the value written. The limits on ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` apply to their use,
@@ -872,4 +1016,5 @@ SECDED protected and every corrected or detected error is counted.
 Not yet built
 -------------
 
-The auto-mask, the spy readout and the occupancy histograms are not yet built. The build parameters ``SpyEnable`` and ``HistogramEnable`` are accepted and have no effect yet.
+The spy readout and the occupancy histograms are not yet built. The build parameters ``SpyEnable`` and
+``HistogramEnable`` are accepted and have no effect yet.
