@@ -11,6 +11,7 @@ rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_sync.sv
 rtl/common/hsl_tmr_reg.sv
+rtl/front/hsl_automask.sv
 rtl/front/hsl_crossing_ctrl.sv
 rtl/front/hsl_front_layer.sv
 rtl/front/hsl_hit_stats.sv

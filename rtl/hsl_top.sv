@@ -25,103 +25,106 @@ module hsl_top
   localparam int unsigned NumSeuSources = 8;
 
   // Resets
-  logic            [              2:0]                          rst_tmr_n;
-  logic                                                         rst_n;
+  logic             [              2:0]                          rst_tmr_n;
+  logic                                                          rst_n;
 
   // Configuration and control
-  cfg_front_t                                                   cfg_front_live;
-  cfg_back_t                                                    cfg_back_live;
-  watchdog_cfg_t                                                watchdog_cfg;
-  logic                                                         run_enable;
-  logic                                                         run;
-  logic                                                         init_done;
-  logic                                                         swap_request;
+  cfg_front_t                                                    cfg_front_live;
+  cfg_back_t                                                     cfg_back_live;
+  watchdog_cfg_t                                                 watchdog_cfg;
+  logic                                                          run_enable;
+  logic                                                          run;
+  logic                                                          init_done;
+  logic                                                          swap_request;
 
   // Crossing control
-  front_slot_t                                                  front_slot;
-  crossing_tag_t   [     NumSlots-1:0]                          crossing_tags;
-  cfg_front_t                                                   cfg_front;
-  cfg_back_t       [     NumSlots-1:0]                          cfg_back;
-  logic                                                         window_idle;
-  logic                                                         swap_pending;
-  logic                                                         bank_select;
+  front_slot_t                                                   front_slot;
+  crossing_tag_t    [     NumSlots-1:0]                          crossing_tags;
+  cfg_front_t                                                    cfg_front;
+  cfg_back_t        [     NumSlots-1:0]                          cfg_back;
+  logic                                                          window_idle;
+  logic                                                          swap_pending;
+  logic                                                          bank_select;
 
   // Slow-control access ports
-  mask_access_t                                                 mask_access;
-  logic            [    NumLayers-1:0]                          mask_busy;
-  logic            [    NumLayers-1:0][MaskWordPixels-1:0]      mask_rdata;
-  tc_access_t                                                   tc_access;
-  logic            [    NumLayers-1:0][               7:0]      tc_rdata;
-  table_access_t                                                table_access;
-  table_status_t                                                table_status;
+  mask_access_t                                                  mask_access;
+  logic             [    NumLayers-1:0]                          mask_busy;
+  logic             [    NumLayers-1:0][MaskWordPixels-1:0]      mask_rdata;
+  tc_access_t                                                    tc_access;
+  logic             [    NumLayers-1:0][               7:0]      tc_rdata;
+  table_access_t                                                 table_access;
+  table_status_t                                                 table_status;
+  automask_access_t                                              automask_access;
+  automask_status_t [    NumLayers-1:0]                          automask_status;
+  automask_events_t [    NumLayers-1:0]                          automask_events;
 
   // Front end to clusterers
-  logic            [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_valid;
-  timed_hit_t      [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_hit;
-  logic            [    NumLayers-1:0]                          lane_last;
-  logic            [    NumLayers-1:0][     SlotWidth-1:0]      lane_slot;
-  front_stats_t    [    NumLayers-1:0]                          front_stats;
-  logic            [    NumLayers-1:0]                          front_stats_valid;
-  logic            [    NumLayers-1:0]                          front_init_done;
+  logic             [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_valid;
+  timed_hit_t       [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_hit;
+  logic             [    NumLayers-1:0]                          lane_last;
+  logic             [    NumLayers-1:0][     SlotWidth-1:0]      lane_slot;
+  front_stats_t     [    NumLayers-1:0]                          front_stats;
+  logic             [    NumLayers-1:0]                          front_stats_valid;
+  logic             [    NumLayers-1:0]                          front_init_done;
 
   // Clusterers to stores
-  logic            [    NumLayers-1:0][    NumRegions-1:0]      cluster_valid;
-  cluster_t        [    NumLayers-1:0][    NumRegions-1:0]      cluster;
-  logic            [    NumLayers-1:0][    NumRegions-1:0]      cluster_edge;
-  logic            [    NumLayers-1:0]                          cluster_done;
-  logic            [    NumLayers-1:0][     SlotWidth-1:0]      cluster_done_slot;
-  cluster_stats_t  [    NumLayers-1:0]                          cluster_stats;
-  logic            [    NumLayers-1:0]                          cluster_stats_valid;
+  logic             [    NumLayers-1:0][    NumRegions-1:0]      cluster_valid;
+  cluster_t         [    NumLayers-1:0][    NumRegions-1:0]      cluster;
+  logic             [    NumLayers-1:0][    NumRegions-1:0]      cluster_edge;
+  logic             [    NumLayers-1:0]                          cluster_done;
+  logic             [    NumLayers-1:0][     SlotWidth-1:0]      cluster_done_slot;
+  cluster_stats_t   [    NumLayers-1:0]                          cluster_stats;
+  logic             [    NumLayers-1:0]                          cluster_stats_valid;
 
   // Correlation to table
-  logic            [   NumRegions-1:0][               1:0]      cand_valid;
-  candidate_t      [   NumRegions-1:0][               1:0]      cand;
-  logic            [   NumRegions-1:0]                          cand_ready;
-  logic            [    SlotWidth-1:0]                          cand_slot;
-  logic                                                         corr_end_valid;
-  back_stats_t                                                  corr_end;
-  logic                                                         corr_end_ready;
-  store_stats_t    [    NumLayers-1:0]                          store_stats;
-  logic            [    NumLayers-1:0]                          store_stats_valid;
+  logic             [   NumRegions-1:0][               1:0]      cand_valid;
+  candidate_t       [   NumRegions-1:0][               1:0]      cand;
+  logic             [   NumRegions-1:0]                          cand_ready;
+  logic             [    SlotWidth-1:0]                          cand_slot;
+  logic                                                          corr_end_valid;
+  back_stats_t                                                   corr_end;
+  logic                                                          corr_end_ready;
+  store_stats_t     [    NumLayers-1:0]                          store_stats;
+  logic             [    NumLayers-1:0]                          store_stats_valid;
 
   // Table to packer
-  logic            [   NumRegions-1:0][               1:0]      accepted_valid;
-  stub_t           [   NumRegions-1:0][               1:0]      accepted_stub;
-  logic            [   NumRegions-1:0]                          accepted_ready;
-  logic                                                         table_end_valid;
-  back_stats_t                                                  table_end;
-  logic                                                         table_end_ready;
+  logic             [   NumRegions-1:0][               1:0]      accepted_valid;
+  stub_t            [   NumRegions-1:0][               1:0]      accepted_stub;
+  logic             [   NumRegions-1:0]                          accepted_ready;
+  logic                                                          table_end_valid;
+  back_stats_t                                                   table_end;
+  logic                                                          table_end_ready;
 
   // Packer to framer
-  logic                                                         packed_valid;
-  stub_t                                                        packed_stub;
-  logic                                                         packed_ready;
-  logic                                                         packed_end_valid;
-  back_stats_t                                                  packed_end;
-  logic                                                         packed_end_ready;
+  logic                                                          packed_valid;
+  stub_t                                                         packed_stub;
+  logic                                                          packed_ready;
+  logic                                                          packed_end_valid;
+  back_stats_t                                                   packed_end;
+  logic                                                          packed_end_ready;
 
   // Events and upsets
-  counter_events_t                                              events;
-  logic            [NumSeuSources-1:0]                          seu;
-  logic            [    NumLayers-1:0][               5:0][3:0] front_rejects;
-  logic            [    NumLayers-1:0][               2:0]      front_mask_single;
-  logic            [    NumLayers-1:0][               2:0]      front_mask_double;
-  logic            [    NumLayers-1:0][               3:0]      cluster_table_full;
-  logic            [              4:0]                          store_single;
-  logic            [              4:0]                          store_double;
-  logic            [              4:0]                          table_single;
-  logic            [              4:0]                          table_double;
-  logic            [              4:0]                          scrub_single;
-  logic            [              4:0]                          scrub_double;
-  logic                                                         shadow_write_refused;
-  logic            [              1:0]                          stub_buffer_single;
-  logic            [              1:0]                          stub_buffer_double;
-  logic                                                         fcmd_invalid;
-  logic                                                         watchdog_inserted;
-  logic                                                         late_start;
-  logic                                                         id_mismatch;
-  logic                                                         swap_ignored;
-  logic                                                         frame_sent;
+  counter_events_t                                               events;
+  logic             [NumSeuSources-1:0]                          seu;
+  logic             [    NumLayers-1:0][               5:0][3:0] front_rejects;
+  logic             [    NumLayers-1:0][               2:0]      front_mask_single;
+  logic             [    NumLayers-1:0][               2:0]      front_mask_double;
+  logic             [    NumLayers-1:0][               3:0]      cluster_table_full;
+  logic             [              4:0]                          store_single;
+  logic             [              4:0]                          store_double;
+  logic             [              4:0]                          table_single;
+  logic             [              4:0]                          table_double;
+  logic             [              4:0]                          scrub_single;
+  logic             [              4:0]                          scrub_double;
+  logic                                                          shadow_write_refused;
+  logic             [              1:0]                          stub_buffer_single;
+  logic             [              1:0]                          stub_buffer_double;
+  logic                                                          fcmd_invalid;
+  logic                                                          watchdog_inserted;
+  logic                                                          late_start;
+  logic                                                          id_mismatch;
+  logic                                                          swap_ignored;
+  logic                                                          frame_sent;
 
   // Synchronize reset release
   hsl_reset_sync u_reset_sync (
@@ -138,29 +141,32 @@ module hsl_top
       .HistogramEnable(HistogramEnable),
       .I2cAddress     (I2cAddress)
   ) u_slow_ctrl (
-      .clk_i         (clk_i),
-      .rst_tmr_ni    (rst_tmr_n),
-      .rst_ni        (rst_n),
-      .i2c_scl_i     (i2c_scl_i),
-      .i2c_sda_i     (i2c_sda_i),
-      .i2c_sda_oe_o  (i2c_sda_oe_o),
-      .cfg_front_o   (cfg_front_live),
-      .cfg_back_o    (cfg_back_live),
-      .watchdog_cfg_o(watchdog_cfg),
-      .run_enable_o  (run_enable),
-      .swap_request_o(swap_request),
-      .init_done_i   (init_done),
-      .swap_pending_i(swap_pending),
-      .bank_select_i (bank_select),
-      .mask_access_o (mask_access),
-      .mask_busy_i   (mask_busy),
-      .mask_rdata_i  (mask_rdata),
-      .tc_access_o   (tc_access),
-      .tc_rdata_i    (tc_rdata),
-      .table_access_o(table_access),
-      .table_status_i(table_status),
-      .events_i      (events),
-      .seu_o         (seu[0])
+      .clk_i            (clk_i),
+      .rst_tmr_ni       (rst_tmr_n),
+      .rst_ni           (rst_n),
+      .i2c_scl_i        (i2c_scl_i),
+      .i2c_sda_i        (i2c_sda_i),
+      .i2c_sda_oe_o     (i2c_sda_oe_o),
+      .cfg_front_o      (cfg_front_live),
+      .cfg_back_o       (cfg_back_live),
+      .watchdog_cfg_o   (watchdog_cfg),
+      .run_enable_o     (run_enable),
+      .swap_request_o   (swap_request),
+      .init_done_i      (init_done),
+      .swap_pending_i   (swap_pending),
+      .bank_select_i    (bank_select),
+      .mask_access_o    (mask_access),
+      .mask_busy_i      (mask_busy),
+      .mask_rdata_i     (mask_rdata),
+      .tc_access_o      (tc_access),
+      .tc_rdata_i       (tc_rdata),
+      .table_access_o   (table_access),
+      .table_status_i   (table_status),
+      .events_i         (events),
+      .automask_access_o(automask_access),
+      .automask_status_i(automask_status),
+      .automask_events_i(automask_events),
+      .seu_o            (seu[0])
   );
 
   assign init_done = (&front_init_done) && table_status.init_done;
@@ -202,30 +208,33 @@ module hsl_top
         .Layer         (layer),
         .TimeWalkEnable(TimeWalkEnable)
     ) u_front (
-        .clk_i        (clk_i),
-        .rst_tmr_ni   (rst_tmr_n),
-        .rst_ni       (rst_n),
-        .hit_valid_i  (hit_valid_i[layer]),
-        .hit_data_i   (hit_data_i[layer]),
-        .slot_i       (front_slot),
-        .cfg_front_i  (cfg_front),
-        .window_idle_i(window_idle),
-        .mask_access_i(mask_access),
-        .mask_busy_o  (mask_busy[layer]),
-        .mask_rdata_o (mask_rdata[layer]),
-        .tc_access_i  (tc_access),
-        .tc_rdata_o   (tc_rdata[layer]),
-        .valid_o      (lane_valid[layer]),
-        .hit_o        (lane_hit[layer]),
-        .last_o       (lane_last[layer]),
-        .slot_o       (lane_slot[layer]),
-        .stats_o      (front_stats[layer]),
-        .stats_valid_o(front_stats_valid[layer]),
-        .rejects_o    (front_rejects[layer]),
-        .mask_single_o(front_mask_single[layer]),
-        .mask_double_o(front_mask_double[layer]),
-        .init_done_o  (front_init_done[layer]),
-        .seu_o        (front_seu[layer])
+        .clk_i            (clk_i),
+        .rst_tmr_ni       (rst_tmr_n),
+        .rst_ni           (rst_n),
+        .hit_valid_i      (hit_valid_i[layer]),
+        .hit_data_i       (hit_data_i[layer]),
+        .slot_i           (front_slot),
+        .cfg_front_i      (cfg_front),
+        .window_idle_i    (window_idle),
+        .mask_access_i    (mask_access),
+        .mask_busy_o      (mask_busy[layer]),
+        .mask_rdata_o     (mask_rdata[layer]),
+        .automask_access_i(automask_access),
+        .automask_status_o(automask_status[layer]),
+        .automask_events_o(automask_events[layer]),
+        .tc_access_i      (tc_access),
+        .tc_rdata_o       (tc_rdata[layer]),
+        .valid_o          (lane_valid[layer]),
+        .hit_o            (lane_hit[layer]),
+        .last_o           (lane_last[layer]),
+        .slot_o           (lane_slot[layer]),
+        .stats_o          (front_stats[layer]),
+        .stats_valid_o    (front_stats_valid[layer]),
+        .rejects_o        (front_rejects[layer]),
+        .mask_single_o    (front_mask_single[layer]),
+        .mask_double_o    (front_mask_double[layer]),
+        .init_done_o      (front_init_done[layer]),
+        .seu_o            (front_seu[layer])
     );
 
     hsl_cluster_layer #(

@@ -3,12 +3,13 @@
 module hsl_counter_bank
   import hsl_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               clear_i,
-    input  counter_events_t                    events_i,
-    input  logic            [RegAddrWidth-1:0] addr_i,
-    output logic            [RegDataWidth-1:0] rdata_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                clear_i,
+    input  counter_events_t                     events_i,
+    input  automask_events_t [   NumLayers-1:0] automask_events_i,
+    input  logic             [RegAddrWidth-1:0] addr_i,
+    output logic             [RegDataWidth-1:0] rdata_o
 );
 
   `include "hsl_assert.svh"
@@ -37,31 +38,38 @@ module hsl_counter_bank
   localparam int unsigned SlotStubBufferSingle = SlotMaskSingle + 8;
   localparam int unsigned SlotStubBufferDouble = SlotMaskSingle + 9;
   localparam int unsigned SlotClusterTableFull = SlotMaskSingle + 10;
-  localparam int unsigned NumCounters = SlotClusterTableFull + 1;
+  localparam int unsigned SlotAutomask = SlotClusterTableFull + 1;
+  localparam int unsigned AutomaskCounters = 3 * NumLayers;
+  localparam int unsigned NumCounters = SlotAutomask + AutomaskCounters;
   localparam int unsigned IndexWidth = $clog2(NumCounters);
 
   // Register pages of the counters
   localparam logic [11:0] PageRejects = 12'h080;
   localparam logic [11:0] PageControl = 12'h081;
   localparam logic [11:0] PageMemory = 12'h082;
+  localparam logic [11:0] PageAutomask = 12'h083;
   localparam int unsigned ControlCounters = SlotMaskSingle - SlotFcmdInvalid;
-  localparam int unsigned MemoryCounters = NumCounters - SlotMaskSingle;
+  localparam int unsigned MemoryCounters = SlotAutomask - SlotMaskSingle;
 
-  counter_events_t                                           events_q;
-  logic            [    NumCounters-1:0][IncrementWidth-1:0] increment;
-  logic            [    NumCounters-1:0][    CountWidth-1:0] count_q;
-  logic            [(1<<IndexWidth)-1:0][    CountWidth-1:0] read_table;
-  logic                                                      read_hit;
-  logic            [     IndexWidth-1:0]                     read_slot;
+  counter_events_t                                            events_q;
+  automask_events_t [      NumLayers-1:0]                     automask_events_q;
+  logic             [    NumCounters-1:0][IncrementWidth-1:0] increment;
+  logic             [    NumCounters-1:0][    CountWidth-1:0] count_q;
+  logic             [(1<<IndexWidth)-1:0][    CountWidth-1:0] read_table;
+  logic                                                       read_hit;
+  logic             [     IndexWidth-1:0]                     read_slot;
 
   // Register the events; a clear drops the events of its own cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
+      automask_events_q <= '0;
     end else if (clear_i) begin
       events_q <= '0;
+      automask_events_q <= '0;
     end else begin
       events_q <= events_i;
+      automask_events_q <= automask_events_i;
     end
   end
 
@@ -92,6 +100,11 @@ module hsl_counter_bank
     increment[SlotStubBufferSingle] = IncrementWidth'(events_q.stub_buffer_single);
     increment[SlotStubBufferDouble] = IncrementWidth'(events_q.stub_buffer_double);
     increment[SlotClusterTableFull] = events_q.cluster_table_full;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      increment[SlotAutomask+layer] = IncrementWidth'(automask_events_q[layer].full);
+      increment[SlotAutomask+NumLayers+layer] = IncrementWidth'(automask_events_q[layer].entered);
+      increment[SlotAutomask+2*NumLayers+layer] = IncrementWidth'(automask_events_q[layer].masked);
+    end
   end
 
   // Count and saturate
@@ -133,6 +146,10 @@ module hsl_counter_bank
       PageMemory: begin
         read_hit  = addr_i[3:0] < 4'(MemoryCounters);
         read_slot = IndexWidth'(SlotMaskSingle) + IndexWidth'(addr_i[3:0]);
+      end
+      PageAutomask: begin
+        read_hit  = addr_i[3:0] < 4'(AutomaskCounters);
+        read_slot = IndexWidth'(SlotAutomask) + IndexWidth'(addr_i[3:0]);
       end
       default: ;
     endcase

@@ -7,30 +7,32 @@ module hsl_regbank
     parameter bit TimeWalkEnable = 1'b1,
     parameter bit HistogramEnable = 1'b1
 ) (
-    input  logic                                                 clk_i,
-    input  logic          [             2:0]                     rst_tmr_ni,
-    input  logic                                                 rst_ni,
-    input  logic          [RegAddrWidth-1:0]                     addr_i,
-    input  logic                                                 write_i,
-    input  logic          [RegDataWidth-1:0]                     wdata_i,
-    output logic          [RegDataWidth-1:0]                     rdata_o,
-    output cfg_front_t                                           cfg_front_o,
-    output cfg_back_t                                            cfg_back_o,
-    output watchdog_cfg_t                                        watchdog_cfg_o,
-    output logic                                                 run_enable_o,
-    output logic                                                 swap_request_o,
-    output logic                                                 clear_counters_o,
-    input  logic                                                 init_done_i,
-    input  logic                                                 swap_pending_i,
-    input  logic                                                 bank_select_i,
-    output mask_access_t                                         mask_access_o,
-    input  logic          [   NumLayers-1:0]                     mask_busy_i,
-    input  logic          [   NumLayers-1:0][MaskWordPixels-1:0] mask_rdata_i,
-    output tc_access_t                                           tc_access_o,
-    input  logic          [   NumLayers-1:0][               7:0] tc_rdata_i,
-    output table_access_t                                        table_access_o,
-    input  table_status_t                                        table_status_i,
-    output logic                                                 seu_o
+    input  logic                                                    clk_i,
+    input  logic             [             2:0]                     rst_tmr_ni,
+    input  logic                                                    rst_ni,
+    input  logic             [RegAddrWidth-1:0]                     addr_i,
+    input  logic                                                    write_i,
+    input  logic             [RegDataWidth-1:0]                     wdata_i,
+    output logic             [RegDataWidth-1:0]                     rdata_o,
+    output cfg_front_t                                              cfg_front_o,
+    output cfg_back_t                                               cfg_back_o,
+    output watchdog_cfg_t                                           watchdog_cfg_o,
+    output logic                                                    run_enable_o,
+    output logic                                                    swap_request_o,
+    output logic                                                    clear_counters_o,
+    input  logic                                                    init_done_i,
+    input  logic                                                    swap_pending_i,
+    input  logic                                                    bank_select_i,
+    output mask_access_t                                            mask_access_o,
+    input  logic             [   NumLayers-1:0]                     mask_busy_i,
+    input  logic             [   NumLayers-1:0][MaskWordPixels-1:0] mask_rdata_i,
+    output tc_access_t                                              tc_access_o,
+    input  logic             [   NumLayers-1:0][               7:0] tc_rdata_i,
+    output table_access_t                                           table_access_o,
+    input  table_status_t                                           table_status_i,
+    output automask_access_t                                        automask_access_o,
+    input  automask_status_t [   NumLayers-1:0]                     automask_status_i,
+    output logic                                                    seu_o
 );
 
   `include "hsl_assert.svh"
@@ -63,6 +65,13 @@ module hsl_regbank
   localparam logic [15:0] AddrTableData0 = 16'h0401;
   localparam logic [15:0] AddrReadbackCrc0 = 16'h0405;
   localparam logic [15:0] AddrReadbackCrc1 = 16'h0406;
+  localparam logic [15:0] AddrAutomaskControl = 16'h0500;
+  localparam logic [15:0] AddrAutomaskStatus = 16'h0501;
+  localparam logic [15:0] AddrAutomaskCrossings = 16'h0502;
+  localparam logic [15:0] AddrAutomaskThreshold = 16'h0503;
+  localparam logic [15:0] AddrAutomaskUsed0 = 16'h0504;
+  localparam logic [15:0] AddrAutomaskCandidates0 = 16'h0506;
+  localparam logic [15:0] AddrAutomaskEntry0 = 16'h0580;
 
   localparam logic [15:0] ChipId = 16'h4842;
   localparam logic [15:0] Version = 16'h0100;
@@ -79,6 +88,10 @@ module hsl_regbank
   localparam int unsigned CtrlReadbackStart = 4;
   localparam int unsigned StatusShadowRefused = 6;
   localparam int unsigned StatusMaskRefused = 7;
+  localparam int unsigned AutomaskCtrlEnable = 0;
+  localparam int unsigned AutomaskCtrlClear = 1;
+  localparam int unsigned AutomaskDefaultCrossings = 1000;
+  localparam int unsigned AutomaskDefaultThreshold = 500;
 
   typedef struct packed {
     logic                                 run_enable;
@@ -103,6 +116,9 @@ module hsl_regbank
     logic [TableDataWords-1:0][15:0]      table_data;
     logic                                 shadow_refused;
     logic                                 mask_refused;
+    logic                                 automask_enable;
+    logic [AutomaskCountWidth-1:0]        automask_crossings;
+    logic [AutomaskCountWidth-1:0]        automask_threshold;
   } reg_file_t;
 
   localparam reg_file_t RegReset = '{
@@ -117,17 +133,20 @@ module hsl_regbank
       dt_min: 9'h1FC,
       rt_edge: {8'd128, 8'd96, 8'd64, 8'd32, 8'd0},
       stub_limit: StubLimitWidth'(600),
+      automask_crossings: AutomaskCountWidth'(AutomaskDefaultCrossings),
+      automask_threshold: AutomaskCountWidth'(AutomaskDefaultThreshold),
       default: '0
   };
 
   // One-cycle requests to the rest of the chip
   typedef struct packed {
-    logic         swap_request;
-    logic         clear_counters;
-    logic         readback_start;
-    logic         table_write;
-    mask_access_t mask_access;
-    tc_access_t   tc_access;
+    logic             swap_request;
+    logic             clear_counters;
+    logic             readback_start;
+    logic             table_write;
+    mask_access_t     mask_access;
+    tc_access_t       tc_access;
+    automask_access_t automask_access;
   } request_t;
 
   reg_file_t        regs_q;
@@ -150,23 +169,39 @@ module hsl_regbank
   assign tc_offset   = addr_i[15:7] == 9'(16'h0200 >> 7);
   assign tc_layer    = addr_i[9] ? addr_i[6] : addr_i[5];
 
+  // Auto-mask entries occupy the upper half of their page
+  logic                 automask_entry_read;
+  logic [NumLayers-1:0] automask_clear_pending;
+
+  assign automask_entry_read = addr_i[15:7] == 9'(AddrAutomaskEntry0 >> 7);
+
+  always_comb begin
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      automask_clear_pending[layer] = automask_status_i[layer].clear_pending;
+    end
+  end
+
   // Update registers and requests
   always_comb begin
-    regs_d                    = regs_q;
-    req_d                     = '0;
+    regs_d                      = regs_q;
+    req_d                       = '0;
 
     // Present the time-correction index of the current address
-    req_d.tc_access.layer     = tc_layer;
-    req_d.tc_access.is_offset = addr_i[9];
-    req_d.tc_access.index     = addr_i[9] ? addr_i[5:0] : {1'b0, addr_i[4:0]};
-    req_d.tc_access.wdata     = wdata_i[7:0];
-    req_d.tc_access.we        = write_i && (tc_timewalk || tc_offset);
+    req_d.tc_access.layer       = tc_layer;
+    req_d.tc_access.is_offset   = addr_i[9];
+    req_d.tc_access.index       = addr_i[9] ? addr_i[5:0] : {1'b0, addr_i[4:0]};
+    req_d.tc_access.wdata       = wdata_i[7:0];
+    req_d.tc_access.we          = write_i && (tc_timewalk || tc_offset);
+
+    // Present the auto-mask entry of the current address
+    req_d.automask_access.layer = addr_i[6];
+    req_d.automask_access.index = addr_i[AutomaskRegIndexWidth-1:0];
 
     // Hold the mask target of the next request
-    req_d.mask_access.layer   = mask_layer;
-    req_d.mask_access.bus     = regs_q.mask_addr[MaskAddrWidth+:LaneWidth];
-    req_d.mask_access.addr    = regs_q.mask_addr[MaskAddrWidth-1:0];
-    req_d.mask_access.wdata   = wdata_i;
+    req_d.mask_access.layer     = mask_layer;
+    req_d.mask_access.bus       = regs_q.mask_addr[MaskAddrWidth+:LaneWidth];
+    req_d.mask_access.addr      = regs_q.mask_addr[MaskAddrWidth-1:0];
+    req_d.mask_access.wdata     = wdata_i;
 
     // Advance the staging addresses the cycle after their request
     if (req_q.table_write) begin
@@ -229,6 +264,12 @@ module hsl_regbank
           end
         end
         AddrTableAddr: regs_d.table_addr = wdata_i[TableWordAddrWidth-1:0];
+        AddrAutomaskControl: begin
+          regs_d.automask_enable = wdata_i[AutomaskCtrlEnable];
+          req_d.automask_access.clear = wdata_i[AutomaskCtrlClear];
+        end
+        AddrAutomaskCrossings: regs_d.automask_crossings = wdata_i[AutomaskCountWidth-1:0];
+        AddrAutomaskThreshold: regs_d.automask_threshold = wdata_i[AutomaskCountWidth-1:0];
         default: begin
           for (int edge_index = 0; edge_index < NumRtEdges; edge_index++) begin
             if (addr_i == AddrRtEdge0 + 16'(edge_index)) begin
@@ -287,6 +328,17 @@ module hsl_regbank
       cfg_front_o.window_length = WindowLenWidth'(MaxWindowLength);
     end
     cfg_front_o.idle_close = regs_q.idle_close;
+    cfg_front_o.automask.enable = regs_q.automask_enable;
+    cfg_front_o.automask.crossings = regs_q.automask_crossings;
+    cfg_front_o.automask.threshold = regs_q.automask_threshold;
+    if (regs_q.automask_crossings == '0) begin
+      cfg_front_o.automask.crossings = AutomaskCountWidth'(1);
+    end
+    if ((regs_q.automask_crossings == '0) || (regs_q.automask_threshold == '0)) begin
+      cfg_front_o.automask.threshold = AutomaskCountWidth'(1);
+    end else if (regs_q.automask_threshold > regs_q.automask_crossings) begin
+      cfg_front_o.automask.threshold = regs_q.automask_crossings;
+    end
     cfg_front_o.hit_cap = regs_q.hit_cap;
     if (regs_q.hit_cap > WindowLenWidth'(MaxHitCap)) begin
       cfg_front_o.hit_cap = WindowLenWidth'(MaxHitCap);
@@ -321,6 +373,7 @@ module hsl_regbank
   assign clear_counters_o = req_q.clear_counters;
   assign mask_access_o = req_q.mask_access;
   assign tc_access_o = req_q.tc_access;
+  assign automask_access_o = req_q.automask_access;
   assign table_access_o = '{
           write: req_q.table_write,
           addr: regs_q.table_addr,
@@ -372,6 +425,10 @@ module hsl_regbank
       AddrTableAddr: rdata_o = 16'(regs_q.table_addr);
       AddrReadbackCrc0: rdata_o = table_status_i.readback_crc[0];
       AddrReadbackCrc1: rdata_o = table_status_i.readback_crc[1];
+      AddrAutomaskControl: rdata_o[AutomaskCtrlEnable] = regs_q.automask_enable;
+      AddrAutomaskStatus: rdata_o[0] = |automask_clear_pending;
+      AddrAutomaskCrossings: rdata_o = 16'(regs_q.automask_crossings);
+      AddrAutomaskThreshold: rdata_o = 16'(regs_q.automask_threshold);
       default: begin
         for (int edge_index = 0; edge_index < NumRtEdges; edge_index++) begin
           if (addr_i == AddrRtEdge0 + 16'(edge_index)) begin
@@ -391,6 +448,21 @@ module hsl_regbank
         if (tc_timewalk || tc_offset) begin
           rdata_o = 16'(tc_rdata_i[tc_layer]);
         end
+        for (int layer = 0; layer < NumLayers; layer++) begin
+          if (addr_i == AddrAutomaskUsed0 + 16'(layer)) begin
+            rdata_o = 16'(automask_status_i[layer].used);
+          end
+          if (addr_i == AddrAutomaskCandidates0 + 16'(layer)) begin
+            rdata_o = 16'(automask_status_i[layer].candidates);
+          end
+        end
+        if (automask_entry_read) begin
+          rdata_o = {
+            automask_status_i[addr_i[6]].entry.valid,
+            automask_status_i[addr_i[6]].entry.active,
+            automask_status_i[addr_i[6]].entry.pixel
+          };
+        end
       end
     endcase
   end
@@ -404,6 +476,12 @@ module hsl_regbank
   `HSL_ASSERT(TableWritePulse, table_access_o.write |=> !table_access_o.write, clk_i, rst_ni)
   `HSL_ASSERT(MaskRequestPulse, mask_access_o.req |=> !mask_access_o.req, clk_i, rst_ni)
   `HSL_ASSERT(TcWritePulse, tc_access_o.we |=> !tc_access_o.we, clk_i, rst_ni)
+  `HSL_ASSERT(AutomaskClearPulse, automask_access_o.clear |=> !automask_access_o.clear, clk_i,
+              rst_ni)
+  `HSL_ASSERT(
+      AutomaskThresholdInRange,
+      (cfg_front_o.automask.threshold != '0) && (cfg_front_o.automask.threshold <= cfg_front_o.automask.crossings),
+      clk_i, rst_ni)
   `HSL_ASSERT(NoMaskRequestWhileBusy, mask_access_o.req |-> !$past(mask_busy), clk_i, rst_ni)
   `HSL_ASSERT(
       WindowLengthInRange,

@@ -6,30 +6,33 @@ module hsl_front_layer
     parameter int unsigned Layer = 0,
     parameter bit TimeWalkEnable = 1'b1
 ) (
-    input  logic                                   clk_i,
-    input  logic         [               2:0]      rst_tmr_ni,
-    input  logic                                   rst_ni,
-    input  logic         [ BusesPerLayer-1:0]      hit_valid_i,
-    input  hit_word_t    [ BusesPerLayer-1:0]      hit_data_i,
-    input  front_slot_t                            slot_i,
-    input  cfg_front_t                             cfg_front_i,
-    input  logic                                   window_idle_i,
-    input  mask_access_t                           mask_access_i,
-    output logic                                   mask_busy_o,
-    output logic         [MaskWordPixels-1:0]      mask_rdata_o,
-    input  tc_access_t                             tc_access_i,
-    output logic         [               7:0]      tc_rdata_o,
-    output logic         [ BusesPerLayer-1:0]      valid_o,
-    output timed_hit_t   [ BusesPerLayer-1:0]      hit_o,
-    output logic                                   last_o,
-    output logic         [     SlotWidth-1:0]      slot_o,
-    output front_stats_t                           stats_o,
-    output logic                                   stats_valid_o,
-    output logic         [               5:0][3:0] rejects_o,
-    output logic         [               2:0]      mask_single_o,
-    output logic         [               2:0]      mask_double_o,
-    output logic                                   init_done_o,
-    output logic                                   seu_o
+    input  logic                                       clk_i,
+    input  logic             [               2:0]      rst_tmr_ni,
+    input  logic                                       rst_ni,
+    input  logic             [ BusesPerLayer-1:0]      hit_valid_i,
+    input  hit_word_t        [ BusesPerLayer-1:0]      hit_data_i,
+    input  front_slot_t                                slot_i,
+    input  cfg_front_t                                 cfg_front_i,
+    input  logic                                       window_idle_i,
+    input  mask_access_t                               mask_access_i,
+    output logic                                       mask_busy_o,
+    output logic             [MaskWordPixels-1:0]      mask_rdata_o,
+    input  automask_access_t                           automask_access_i,
+    output automask_status_t                           automask_status_o,
+    output automask_events_t                           automask_events_o,
+    input  tc_access_t                                 tc_access_i,
+    output logic             [               7:0]      tc_rdata_o,
+    output logic             [ BusesPerLayer-1:0]      valid_o,
+    output timed_hit_t       [ BusesPerLayer-1:0]      hit_o,
+    output logic                                       last_o,
+    output logic             [     SlotWidth-1:0]      slot_o,
+    output front_stats_t                               stats_o,
+    output logic                                       stats_valid_o,
+    output logic             [               5:0][3:0] rejects_o,
+    output logic             [               2:0]      mask_single_o,
+    output logic             [               2:0]      mask_double_o,
+    output logic                                       init_done_o,
+    output logic                                       seu_o
 );
 
   `include "hsl_assert.svh"
@@ -39,6 +42,7 @@ module hsl_front_layer
   localparam int unsigned FlushStage = 1;
   localparam int unsigned IntakeStatsStage = 2;
   localparam int unsigned MaskStatsStage = 6;
+  localparam int unsigned AutomaskStage = MaskStatsStage - 1;
   localparam int unsigned OutputStage = 7;
 
   typedef struct packed {
@@ -66,22 +70,72 @@ module hsl_front_layer
       .mismatch_o(marker_mismatch)
   );
 
+  // Take the auto-mask set of each crossing as its first slot arrives
+  automask_set_t [NumSlots-1:0] automask_set_q;
+  automask_set_t                automask_set_taken;
+  logic          [NumSlots-1:0] automask_set_mismatch;
+
+  assign automask_set_taken = '{
+          enable: cfg_front_i.automask.enable,
+          needed: cfg_front_i.automask.threshold - 1'b1,
+          slack: cfg_front_i.automask.crossings - cfg_front_i.automask.threshold
+      };
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_automask_set
+    hsl_tmr_reg #(
+        .Width($bits(automask_set_t))
+    ) u_set (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_tmr_ni),
+        .en_i      (slot_i.first && (slot_i.index == SlotWidth'(slot))),
+        .d_i       (automask_set_taken),
+        .q_o       (automask_set_q[slot]),
+        .mismatch_o(automask_set_mismatch[slot])
+    );
+  end
+
+  // Hold a clear until the lanes are empty
+  logic automask_clear_pending_q;
+  logic automask_clear_pending_d;
+  logic automask_clear;
+  logic automask_clear_mismatch;
+
+  assign automask_clear = automask_clear_pending_q && window_idle_i;
+  assign automask_clear_pending_d = automask_access_i.clear ||
+                                    (automask_clear_pending_q && !automask_clear);
+
+  hsl_tmr_reg #(
+      .Width(1)
+  ) u_automask_clear (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (automask_clear_pending_d),
+      .q_o       (automask_clear_pending_q),
+      .mismatch_o(automask_clear_mismatch)
+  );
+
   // Build the lanes
-  logic [BusesPerLayer-1:0]                      intake_valid;
-  hit_t [BusesPerLayer-1:0]                      intake_hit;
-  logic [BusesPerLayer-1:0]                      received;
-  logic [BusesPerLayer-1:0][NumRejectCauses-1:0] reject;
-  logic [BusesPerLayer-1:0]                      lane_busy;
-  logic [BusesPerLayer-1:0]                      fetch_valid;
-  logic [BusesPerLayer-1:0][ MaskWordPixels-1:0] fetch_data;
-  logic [BusesPerLayer-1:0]                      passed;
-  logic [BusesPerLayer-1:0]                      masked;
-  hit_t [BusesPerLayer-1:0]                      passed_hit;
-  logic [BusesPerLayer-1:0]                      lookup_double;
-  logic [BusesPerLayer-1:0]                      mask_single;
-  logic [BusesPerLayer-1:0]                      mask_double;
-  logic [BusesPerLayer-1:0]                      lane_init_done;
-  logic [BusesPerLayer-1:0]                      lane_seu;
+  logic            [BusesPerLayer-1:0]                         intake_valid;
+  hit_t            [BusesPerLayer-1:0]                         intake_hit;
+  logic            [BusesPerLayer-1:0]                         received;
+  logic            [BusesPerLayer-1:0][   NumRejectCauses-1:0] reject;
+  logic            [BusesPerLayer-1:0]                         lane_busy;
+  logic            [BusesPerLayer-1:0]                         fetch_valid;
+  logic            [BusesPerLayer-1:0][    MaskWordPixels-1:0] fetch_data;
+  logic            [BusesPerLayer-1:0]                         passed;
+  logic            [BusesPerLayer-1:0]                         masked;
+  hit_t            [BusesPerLayer-1:0]                         passed_hit;
+  logic            [BusesPerLayer-1:0]                         lookup_double;
+  logic            [BusesPerLayer-1:0]                         mask_single;
+  logic            [BusesPerLayer-1:0]                         mask_double;
+  logic            [BusesPerLayer-1:0]                         lane_init_done;
+  logic            [BusesPerLayer-1:0]                         lane_seu;
+  logic            [BusesPerLayer-1:0]                         auto_masked;
+  logic            [BusesPerLayer-1:0]                         automask_entered;
+  logic            [BusesPerLayer-1:0]                         automask_full;
+  automask_entry_t [BusesPerLayer-1:0][   AutomaskEntries-1:0] automask_entries;
+  logic            [BusesPerLayer-1:0][AutomaskCandidates-1:0] automask_candidates;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_lane
     hsl_intake #(
@@ -105,24 +159,32 @@ module hsl_front_layer
         .Layer(Layer),
         .Bus  (bus)
     ) u_mask (
-        .clk_i          (clk_i),
-        .rst_tmr_ni     (rst_tmr_ni),
-        .rst_ni         (rst_ni),
-        .valid_i        (intake_valid[bus]),
-        .hit_i          (intake_hit[bus]),
-        .window_idle_i  (window_idle_i),
-        .access_i       (mask_access_i),
-        .busy_o         (lane_busy[bus]),
-        .fetch_valid_o  (fetch_valid[bus]),
-        .fetch_data_o   (fetch_data[bus]),
-        .valid_o        (passed[bus]),
-        .masked_o       (masked[bus]),
-        .hit_o          (passed_hit[bus]),
-        .lookup_double_o(lookup_double[bus]),
-        .single_o       (mask_single[bus]),
-        .double_o       (mask_double[bus]),
-        .init_done_o    (lane_init_done[bus]),
-        .seu_o          (lane_seu[bus])
+        .clk_i                (clk_i),
+        .rst_tmr_ni           (rst_tmr_ni),
+        .rst_ni               (rst_ni),
+        .valid_i              (intake_valid[bus]),
+        .hit_i                (intake_hit[bus]),
+        .window_idle_i        (window_idle_i),
+        .access_i             (mask_access_i),
+        .automask_set_i       (automask_set_q[marker_q[AutomaskStage].slot]),
+        .automask_last_i      (marker_q[AutomaskStage].last),
+        .automask_clear_i     (automask_clear),
+        .busy_o               (lane_busy[bus]),
+        .fetch_valid_o        (fetch_valid[bus]),
+        .fetch_data_o         (fetch_data[bus]),
+        .valid_o              (passed[bus]),
+        .masked_o             (masked[bus]),
+        .hit_o                (passed_hit[bus]),
+        .lookup_double_o      (lookup_double[bus]),
+        .auto_masked_o        (auto_masked[bus]),
+        .automask_entered_o   (automask_entered[bus]),
+        .automask_full_o      (automask_full[bus]),
+        .automask_entries_o   (automask_entries[bus]),
+        .automask_candidates_o(automask_candidates[bus]),
+        .single_o             (mask_single[bus]),
+        .double_o             (mask_double[bus]),
+        .init_done_o          (lane_init_done[bus]),
+        .seu_o                (lane_seu[bus])
     );
   end
 
@@ -141,6 +203,63 @@ module hsl_front_layer
 
   assign mask_busy_o = |lane_busy;
   assign init_done_o = &lane_init_done;
+
+  // Count auto-mask events and the entries and candidates in use
+  logic            [BusesPerLayer-1:0][       AutomaskEntries-1:0] entry_valid;
+  logic            [BusesPerLayer-1:0][AutomaskLaneCountWidth-1:0] lane_used_q;
+  logic            [BusesPerLayer-1:0][AutomaskLaneCountWidth-1:0] lane_candidates_q;
+  automask_entry_t                                                 automask_entry_q;
+  logic                                                            layer_selected;
+
+  always_comb begin
+    for (int bus = 0; bus < BusesPerLayer; bus++) begin
+      for (int entry = 0; entry < AutomaskEntries; entry++) begin
+        entry_valid[bus][entry] = automask_entries[bus][entry].valid;
+      end
+    end
+  end
+
+  function automatic logic [AutomaskLayerCountWidth-1:0] layer_sum(
+      input logic [BusesPerLayer-1:0][AutomaskLaneCountWidth-1:0] lane_count);
+    logic [AutomaskLayerCountWidth-1:0] sum;
+    sum = '0;
+    for (int bus = 0; bus < BusesPerLayer; bus++) begin
+      sum = sum + AutomaskLayerCountWidth'(lane_count[bus]);
+    end
+    return sum;
+  endfunction
+
+  assign layer_selected = (automask_access_i.layer == 1'(Layer));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      automask_events_o <= '0;
+      lane_used_q <= '0;
+      lane_candidates_q <= '0;
+      automask_entry_q <= '0;
+      automask_status_o <= '0;
+    end else begin
+      automask_events_o <= '{
+          full: AutomaskLaneCountWidth'($countones(automask_full)),
+          entered: AutomaskLaneCountWidth'($countones(automask_entered)),
+          masked: AutomaskLaneCountWidth'($countones(auto_masked))
+      };
+      for (int bus = 0; bus < BusesPerLayer; bus++) begin
+        lane_used_q[bus] <= AutomaskLaneCountWidth'($countones(entry_valid[bus]));
+        lane_candidates_q[bus] <= AutomaskLaneCountWidth'($countones(automask_candidates[bus]));
+      end
+      if (layer_selected) begin
+        automask_entry_q <= automask_entries[automask_access_i.index[AutomaskSlotWidth+:LaneWidth]]
+                                            [automask_access_i.index[AutomaskSlotWidth-1:0]];
+      end else begin
+        automask_entry_q <= '0;
+      end
+      automask_status_o.clear_pending <= automask_clear_pending_q;
+      automask_status_o.used <= layer_sum(lane_used_q);
+      automask_status_o.candidates <= layer_sum(lane_candidates_q);
+      automask_status_o.entry <= automask_entry_q;
+    end
+  end
 
   // Correct hit times
   logic time_seu;
@@ -187,7 +306,8 @@ module hsl_front_layer
       .mask_double_o  (mask_double_o)
   );
 
-  assign seu_o = marker_mismatch || (|lane_seu) || time_seu;
+  assign seu_o = marker_mismatch || (|lane_seu) || time_seu || (|automask_set_mismatch) ||
+                 automask_clear_mismatch;
 
   // Only the hit cap of the front set is used in the lanes
   logic unused_cfg;

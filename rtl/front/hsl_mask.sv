@@ -6,24 +6,32 @@ module hsl_mask
     parameter int unsigned Layer = 0,
     parameter int unsigned Bus   = 0
 ) (
-    input  logic                              clk_i,
-    input  logic         [               2:0] rst_tmr_ni,
-    input  logic                              rst_ni,
-    input  logic                              valid_i,
-    input  hit_t                              hit_i,
-    input  logic                              window_idle_i,
-    input  mask_access_t                      access_i,
-    output logic                              busy_o,
-    output logic                              fetch_valid_o,
-    output logic         [MaskWordPixels-1:0] fetch_data_o,
-    output logic                              valid_o,
-    output logic                              masked_o,
-    output hit_t                              hit_o,
-    output logic                              lookup_double_o,
-    output logic                              single_o,
-    output logic                              double_o,
-    output logic                              init_done_o,
-    output logic                              seu_o
+    input  logic                                     clk_i,
+    input  logic            [                   2:0] rst_tmr_ni,
+    input  logic                                     rst_ni,
+    input  logic                                     valid_i,
+    input  hit_t                                     hit_i,
+    input  logic                                     window_idle_i,
+    input  mask_access_t                             access_i,
+    input  automask_set_t                            automask_set_i,
+    input  logic                                     automask_last_i,
+    input  logic                                     automask_clear_i,
+    output logic                                     busy_o,
+    output logic                                     fetch_valid_o,
+    output logic            [    MaskWordPixels-1:0] fetch_data_o,
+    output logic                                     valid_o,
+    output logic                                     masked_o,
+    output hit_t                                     hit_o,
+    output logic                                     lookup_double_o,
+    output logic                                     single_o,
+    output logic                                     double_o,
+    output logic                                     auto_masked_o,
+    output logic                                     automask_entered_o,
+    output logic                                     automask_full_o,
+    output automask_entry_t [   AutomaskEntries-1:0] automask_entries_o,
+    output logic            [AutomaskCandidates-1:0] automask_candidates_o,
+    output logic                                     init_done_o,
+    output logic                                     seu_o
 );
 
   `include "hsl_assert.svh"
@@ -193,17 +201,49 @@ module hsl_mask
   // A word with a double error masks nothing
   assign pixel_masked = !word_double && word[read_hit_q.row[3:0]];
 
+  // Auto-mask: compare beside the SRAM read, decide beside the decode
+  logic auto_masked;
+  logic automask_entered;
+  logic automask_full;
+  logic automask_seu;
+
+  hsl_automask u_automask (
+      .clk_i          (clk_i),
+      .rst_tmr_ni     (rst_tmr_ni),
+      .rst_ni         (rst_ni),
+      .compare_valid_i(lookup_q),
+      .compare_pixel_i({lookup_hit_q.col[LocalColWidth-1:0], lookup_hit_q.row}),
+      .decide_valid_i (read_q),
+      .decide_pixel_i ({read_hit_q.col[LocalColWidth-1:0], read_hit_q.row}),
+      .decide_passed_i(!pixel_masked),
+      .last_i         (automask_last_i),
+      .set_i          (automask_set_i),
+      .clear_i        (automask_clear_i),
+      .masked_o       (auto_masked),
+      .entered_o      (automask_entered),
+      .full_o         (automask_full),
+      .entries_o      (automask_entries_o),
+      .candidates_o   (automask_candidates_o),
+      .seu_o          (automask_seu)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
       masked_o <= 1'b0;
+      auto_masked_o <= 1'b0;
+      automask_entered_o <= 1'b0;
+      automask_full_o <= 1'b0;
       hit_o <= '0;
       lookup_double_o <= 1'b0;
       single_o <= 1'b0;
       double_o <= 1'b0;
     end else begin
-      valid_o <= read_q && !pixel_masked;
-      masked_o <= read_q && pixel_masked;
+      valid_o <= read_q && !pixel_masked && !auto_masked;
+      masked_o <= read_q && (pixel_masked || auto_masked);
+      auto_masked_o <= auto_masked;
+      automask_entered_o <= automask_entered;
+      automask_full_o <= automask_full;
       hit_o <= read_hit_q;
       lookup_double_o <= read_q && word_double;
       single_o <= (read_q || access_q.returning) && word_single;
@@ -216,7 +256,7 @@ module hsl_mask
   assign fetch_data_o = word;
   assign busy_o = access_q.pending;
   assign init_done_o = init_done;
-  assign seu_o = |tmr_mismatch;
+  assign seu_o = (|tmr_mismatch) || automask_seu;
 
   `HSL_ASSERT_NEVER(LookupDuringInit, valid_i && !init_done, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LookupDuringAccess, valid_i && apply, clk_i, rst_ni)

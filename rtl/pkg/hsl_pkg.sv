@@ -133,11 +133,21 @@ package hsl_pkg;
     logic                        id_mismatch;
   } crossing_tag_t;
 
+  // Auto-mask settings as written, clamped by the register bank
+  localparam int unsigned AutomaskCountWidth = 10;
+
+  typedef struct packed {
+    logic                          enable;
+    logic [AutomaskCountWidth-1:0] crossings;
+    logic [AutomaskCountWidth-1:0] threshold;
+  } automask_cfg_t;
+
   // Configuration used by the lane pipelines inside a window
   typedef struct packed {
     logic [WindowLenWidth-1:0] window_length;
     logic [7:0]                idle_close;
     logic [WindowLenWidth-1:0] hit_cap;
+    automask_cfg_t             automask;
   } cfg_front_t;
 
   // Configuration used after the window, kept per crossing slot
@@ -435,5 +445,59 @@ package hsl_pkg;
     end
     return crc;
   endfunction
+
+  // Auto-mask
+  localparam int unsigned AutomaskEntries = 8;
+  localparam int unsigned AutomaskCandidates = 8;
+  localparam int unsigned AutomaskSlotWidth = 3;
+  localparam int unsigned AutomaskPixelWidth = LocalColWidth + RowWidth;
+  localparam int unsigned AutomaskMissedWidth = 2;
+  localparam int unsigned AutomaskLayerCountWidth = 7;
+  localparam int unsigned AutomaskLaneCountWidth = 4;
+  localparam int unsigned AutomaskRegIndexWidth = 6;
+
+  // Settings of one crossing as the lanes use them
+  typedef struct packed {
+    logic                          enable;
+    logic [AutomaskCountWidth-1:0] needed;
+    logic [AutomaskCountWidth-1:0] slack;
+  } automask_set_t;
+
+  typedef struct packed {
+    logic                          valid;
+    logic                          active;
+    logic [AutomaskPixelWidth-1:0] pixel;
+  } automask_entry_t;
+
+  typedef struct packed {
+    logic                           valid;
+    logic [AutomaskPixelWidth-1:0]  pixel;
+    logic [AutomaskCountWidth-1:0]  needed;
+    logic [AutomaskCountWidth-1:0]  slack;
+    logic [AutomaskMissedWidth-1:0] missed;
+    logic                           repeat_seen;
+    logic                           fired;
+  } automask_candidate_t;
+
+  // Register-bank access: clear request and the entry shown for reading
+  typedef struct packed {
+    logic                             clear;
+    logic                             layer;
+    logic [AutomaskRegIndexWidth-1:0] index;
+  } automask_access_t;
+
+  typedef struct packed {
+    logic                               clear_pending;
+    logic [AutomaskLayerCountWidth-1:0] used;
+    logic [AutomaskLayerCountWidth-1:0] candidates;
+    automask_entry_t                    entry;
+  } automask_status_t;
+
+  // Per-cycle counter increments of one layer
+  typedef struct packed {
+    logic [AutomaskLaneCountWidth-1:0] full;
+    logic [AutomaskLaneCountWidth-1:0] entered;
+    logic [AutomaskLaneCountWidth-1:0] masked;
+  } automask_events_t;
 
 endpackage

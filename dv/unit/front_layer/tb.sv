@@ -78,30 +78,33 @@ module tb #(
       .Layer         (Layer),
       .TimeWalkEnable(TimeWalkEnable)
   ) dut (
-      .clk_i        (clk),
-      .rst_tmr_ni   (rst_tmr_n),
-      .rst_ni       (rst_n),
-      .hit_valid_i  (hit_valid[Layer]),
-      .hit_data_i   (hit_data),
-      .slot_i       (slot),
-      .cfg_front_i  (cfg_front_slot),
-      .window_idle_i(window_idle),
-      .mask_access_i(mask_access),
-      .mask_busy_o  (mask_busy),
-      .mask_rdata_o (mask_rdata),
-      .tc_access_i  (tc_access),
-      .tc_rdata_o   (tc_rdata),
-      .valid_o      (valid),
-      .hit_o        (hit),
-      .last_o       (last),
-      .slot_o       (out_slot),
-      .stats_o      (stats),
-      .stats_valid_o(stats_valid),
-      .rejects_o    (rejects),
-      .mask_single_o(mask_single),
-      .mask_double_o(mask_double),
-      .init_done_o  (init_done),
-      .seu_o        (seu)
+      .clk_i            (clk),
+      .rst_tmr_ni       (rst_tmr_n),
+      .rst_ni           (rst_n),
+      .hit_valid_i      (hit_valid[Layer]),
+      .hit_data_i       (hit_data),
+      .slot_i           (slot),
+      .cfg_front_i      (cfg_front_slot),
+      .window_idle_i    (window_idle),
+      .mask_access_i    (mask_access),
+      .mask_busy_o      (mask_busy),
+      .mask_rdata_o     (mask_rdata),
+      .automask_access_i('0),
+      .automask_status_o(),
+      .automask_events_o(),
+      .tc_access_i      (tc_access),
+      .tc_rdata_o       (tc_rdata),
+      .valid_o          (valid),
+      .hit_o            (hit),
+      .last_o           (last),
+      .slot_o           (out_slot),
+      .stats_o          (stats),
+      .stats_valid_o    (stats_valid),
+      .rejects_o        (rejects),
+      .mask_single_o    (mask_single),
+      .mask_double_o    (mask_double),
+      .init_done_o      (init_done),
+      .seu_o            (seu)
   );
 
   // Reference state, written from the specification
@@ -567,7 +570,7 @@ module tb #(
     run = 1'b0;
     mask_access = '0;
     tc_access = '0;
-    cfg_front = '{window_length: 10'd200, idle_close: 8'd0, hit_cap: 10'd512};
+    cfg_front = '{window_length: 10'd200, idle_close: 8'd0, hit_cap: 10'd512, automask: '0};
     watchdog_cfg = '{enable: 1'b0, period: 16'd960, tolerance: 8'd16, guard: 8'd32};
     reject_expected = '{default: 0};
     reject_seen = '{default: 0};

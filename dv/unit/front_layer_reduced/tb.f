@@ -7,6 +7,7 @@ rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_ram_sp.sv
 rtl/front/hsl_crossing_ctrl.sv
 rtl/front/hsl_intake.sv
+rtl/front/hsl_automask.sv
 rtl/front/hsl_mask.sv
 rtl/front/hsl_time_corr.sv
 rtl/front/hsl_hit_stats.sv
