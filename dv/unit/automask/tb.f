@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_tmr_reg.sv
+rtl/front/hsl_automask.sv
+dv/unit/automask/tb.sv
