@@ -20,6 +20,8 @@ per-crossing hit accounting.
      - Parity, range, duplicate, order and hit-cap checks of one bus.
    * - ``hsl_mask``
      - SECDED-protected mask SRAM of one bus, its start-up sweep and its slow-control access.
+   * - ``hsl_automask``
+     - Auto-mask entries, candidate slots and pointer of one bus, with their compare and decision stages.
    * - ``hsl_time_corr``
      - Time-walk and column-group offset tables of a layer, and the subtraction and clamp of all eight lanes.
    * - ``hsl_hit_stats``
@@ -89,9 +91,9 @@ Each lane has a fixed pipeline. The cycle numbers count from the cycle ``P`` in 
    * - R + 3
      - Released hit registered, mask SRAM read.
    * - R + 4
-     - Mask word registered as it leaves the SRAM.
+     - Mask word registered as it leaves the SRAM. Auto-mask compare.
    * - R + 5
-     - SECDED decode and mask decision.
+     - SECDED decode, auto-mask decision and mask decision.
    * - R + 6
      - Time-walk term subtracted.
    * - R + 7
@@ -141,6 +143,45 @@ double error. A single error is corrected and counted. The error counts leave th
 increments of at most seven. Larger bursts are kept in a backlog and passed on in the following cycles, so no
 count is lost.
 
+Auto-mask
+---------
+
+Each ``hsl_mask`` holds an ``hsl_automask`` that works beside the SRAM read, so the lane keeps its latency. The
+compare stage (R + 4) takes the hit from the SRAM address register and compares its pixel, as a 14-bit value
+``{local column, row}``, with the eight entries and eight candidate slots, and checks it against the pointer. The
+results are registered. The decision stage (R + 5) runs in the same cycle as the SECDED decode, uses the
+decoded programmed-mask bit to decide whether the hit takes part, and applies at most one of the actions of the
+specification: mask, count a candidate, or take a slot. A qualifying candidate writes the lowest free entry in
+the same cycle, so one hit per cycle can never produce two entry writes. The stage ends with the end-of-crossing
+step when the end marker tap ``AutomaskStage`` (one ahead of the mask statistics tap) shows the last slot, which
+is the cycle of the crossing's final hit at this stage.
+
+Each compare and update is one 14-bit compare or one 10-bit decrement. The candidate keeps the hits it still
+needs and its slack as down counters, loaded with ``T - 1`` and ``N - T`` when it takes its slot, so the
+window of ``N`` crossings needs no third counter and the release test is a compare with zero.
+
+The compare of a hit runs one cycle before its decision, while the hit ahead of it is being decided. Because the
+intake passes each pixel at most once per crossing, that hit can change what the compare saw only at a crossing
+boundary, where the last hit of one crossing and the first of the next can be the same pixel. The compare stage
+therefore also compares the hit with the one being decided, and the decision stage records what it did
+(slot taken, entry written, pointer set, pointer cleared) for one cycle. The next decision uses that record
+instead of the stale compare result. Releases at the end of a crossing need no such correction, because the
+decision stage checks every candidate match against the slot's current valid bit, and a slot released in one
+cycle cannot be taken again before the next.
+
+The crossing's settings are taken from the front configuration set. When a crossing's first slot reaches the
+intake, the front layer stores ``enable``, ``T - 1`` and ``N - T`` for its crossing slot, and the decision
+stage reads them by the slot number of the end-marker tap. The register bank clamps ``N`` and ``T`` before the
+crossing controller takes the set.
+
+A clear from the register bank is held in a triplicated flag per layer until ``window_idle_i`` is set and is then
+applied to every lane at once. Because the lane pipelines are empty then, no hit sees a partial clear.
+
+The front layer counts the entries and candidate slots in use per lane and then per layer, one register stage
+each, and registers the entry that the register bank addresses, so a read sees the state two or three cycles
+old. The per-cycle counts of auto-masked hits, written entries and full events leave the layer as increments of
+at most eight for the counter bank.
+
 Time correction
 ---------------
 
@@ -171,17 +212,20 @@ Protection
 
 Every control register of the front end is an ``hsl_tmr_reg``: the whole state of the crossing controller, the
 tags and configuration sets, the end-marker line, the mask start-up counters, the pending mask and table
-accesses, and the time-correction tables. The intake registers, the lane data and the accounting counters are
+accesses, the time-correction tables, and the auto-mask entries, candidate slots, pointers, compare results,
+decision records, per-slot settings and pending clears. The intake registers, the lane data and the accounting counters are
 not triplicated. ``seu_o`` of each unit is set in every cycle in which one of its voters sees a mismatch.
 
 Tests
 -----
 
-Two unit testbenches cover the front end. ``front_crossing`` drives the crossing controller with directed
+Three unit testbenches cover the front end. ``front_crossing`` drives the crossing controller with directed
 fast-command sequences and checks every slot, tag and event against the rules of the specification.
 ``front_layer`` drives one front layer through the crossing controller with random crossings and directed
 cases, and compares every hit, end marker and accounting record with a reference model inside the
-testbench. It runs with and without the time-walk table (``front_layer_reduced``).
+testbench. It runs with and without the time-walk table (``front_layer_reduced``). ``automask`` drives one
+``hsl_automask`` directly with a cycle schedule of random crossings and compares every decision, counter pulse
+and the entries after every crossing with a reference written from the specification.
 
 .. list-table::
    :header-rows: 1
@@ -200,3 +244,9 @@ testbench. It runs with and without the time-walk table (``front_layer_reduced``
        ends, single and double errors injected into the mask SRAM, fetches, 60 bit flips in copies of
        triplicated registers under traffic with no output difference, a mask write in the first cycle
        after reset, and reset in mid-window.
+   * - ``automask``
+     - 1,500 crossings per seed on five seeds: pool pixels that fire in 95, 55 and 15 percent of crossings, noise
+       bursts that fill the slots, clamped and changing ``N`` and ``T``, disabled crossings, programmed-masked
+       hits, back-to-back crossings whose first hit repeats the last pixel of the one before, crossings that end
+       on a new pixel at the end of the bus, clears between crossings, and upsets in copies of the candidate,
+       entry and compare registers.
