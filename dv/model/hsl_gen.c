@@ -84,6 +84,15 @@ void hm_gen_pairs(int count, int col_low, int col_high, int second) {
   }
 }
 
+/* Uniform noise on one bus until it holds count hits, for a busy bus */
+void hm_gen_fill_bus(int layer, int bus, int count) {
+  int tries = 0;
+  while (bus_count[layer][bus] < count && tries++ < 1000000) {
+    place(layer, bus * 64 + hm_gen_random(64), hm_gen_random(ROWS), hm_gen_random(256),
+          random_in(1, 31));
+  }
+}
+
 int hm_gen_crossing(int handle, int signals, int out_of_time, int steep, int wide, int noise,
                     int fill_per_bus, int spread) {
   int total = 0;

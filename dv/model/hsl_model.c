@@ -142,6 +142,7 @@ void hm_model_reset(int twe) {
   memset(counters, 0, sizeof(counters));
   parse_state = 0;
   frame_len = body_count = 0;
+  hm_am_reset();
 }
 
 static void counter_inc(int index) {
@@ -154,7 +155,10 @@ void hm_reg_write(int addr, int data) {
     run_enable = data & 1;
     watchdog_enable = (data >> 1) & 1;
     if (data & 4) hm_swap_request(run_enable);
-    if (data & 8) memset(counters, 0, sizeof(counters));
+    if (data & 8) {
+      memset(counters, 0, sizeof(counters));
+      hm_am_clear_counters();
+    }
   } else if (addr == 0x0010) {
     int value = data & 0x3FF;
     live.window_length = value == 0 ? 1 : (value > 512 ? 512 : value);
@@ -212,6 +216,8 @@ void hm_reg_write(int addr, int data) {
       }
       table_addr = (table_addr + 1) & 0x7FF;
     }
+  } else if (addr >= 0x0500 && addr <= 0x05FF) {
+    hm_am_reg_write(addr, data);
   }
 }
 
@@ -241,6 +247,9 @@ int hm_reg_expect(int addr) {
   if (addr >= 0x0100 && addr <= 0x013F) return live.timewalk[(addr >> 5) & 1][addr & 31];
   if (addr >= 0x0200 && addr <= 0x027F) return live.offset[(addr >> 6) & 1][addr & 63] & 0xFF;
   if (addr >= 0x0800 && addr < 0x0830) return counters[addr - 0x0800];
+  if ((addr >= 0x0500 && addr <= 0x05FF) || (addr >= 0x0830 && addr <= 0x0837)) {
+    return hm_am_reg_expect(addr);
+  }
   return -1;
 }
 
@@ -346,6 +355,7 @@ int hm_xing_start(int handle, long long cycle, int payload, int inserted) {
   xing->inserted = inserted;
   xing->late = 0;
   xing->cfg = live;
+  hm_am_take_config(&xing->cfg.automask, cycle);
   xing->start_cycle = cycle;
   xing->started = 1;
   if (inserted) counter_inc(0x11);
@@ -466,6 +476,10 @@ static void lane_front(const xing_t *xing, int layer, int bus, int end, hm_layer
       counts->masked++;
       continue;
     }
+    if (hm_am_hit(&cfg->automask, layer, bus, local, acc_row[index])) {
+      counts->masked++;
+      continue;
+    }
     int walk = time_walk_enable ? cfg->timewalk[layer][acc_tot[index]] : 0;
     int time = acc_toa[index] - walk - cfg->offset[layer][acc_col[index] >> 3];
     hm_hit_t *hit = &hit_buf[layer][bus][(*nhits)++];
@@ -475,6 +489,7 @@ static void lane_front(const xing_t *xing, int layer, int bus, int end, hm_layer
     hit->tot = acc_tot[index];
     counts->clustered++;
   }
+  hm_am_end(&cfg->automask, layer, bus);
 }
 
 static void expect_push(const expect_t *expect) {
@@ -509,6 +524,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   memset(&expect, 0, sizeof(expect));
   memset(counts, 0, sizeof(counts));
   end = window_end(xing, close_offset);
+  hm_am_window(xing->start_cycle + end - 1);
 
   for (int lane = 0; lane < HM_LANES; lane++) {
     for (int index = 0; index < xing->n[lane]; index++) {

@@ -4,6 +4,7 @@
 
 #include <stdint.h>
 
+#include "hsl_model_automask.h"
 #include "hsl_model_cluster.h"
 #include "hsl_model_pair.h"
 
@@ -43,6 +44,7 @@ typedef struct {
   int timewalk[HM_LAYERS][32];
   int offset[HM_LAYERS][64];
   uint16_t mask[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
+  hm_am_config_t automask;
 } hm_config_t;
 
 /* Per-layer accounting of one crossing */
@@ -107,6 +109,7 @@ void hm_gen_seed(int seed);
 void hm_gen_clear(void);
 void hm_gen_pixel(int layer, int col, int row, int toa, int tot);
 void hm_gen_pairs(int count, int col_low, int col_high, int second);
+void hm_gen_fill_bus(int layer, int bus, int count);
 int hm_gen_crossing(int handle, int signals, int out_of_time, int steep, int wide, int noise,
                     int fill_per_bus, int spread);
 int hm_gen_table(int bend_max);
