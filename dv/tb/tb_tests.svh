@@ -792,6 +792,8 @@
     drain();
   endtask
 
+`include "tb_tests_automask.svh"
+
   task automatic run_test(input string name);
     case (name)
       "startup": test_startup();
@@ -814,6 +816,6 @@
       "seu": test_seu();
       "table_double": test_table_double();
       "close_order": test_close_order();
-      default: fail($sformatf("unknown test %s", name));
+      default: run_automask_test(name);
     endcase
   endtask

@@ -1,0 +1,406 @@
+// Auto-mask test cases, included in module tb
+
+  import "DPI-C" function void hm_am_now(input longint cycle);
+  import "DPI-C" function int hm_am_pixel_state(input int layer, input int col, input int row);
+  import "DPI-C" function int hm_am_used(input int layer);
+  import "DPI-C" function int hm_am_candidates(input int layer);
+  import "DPI-C" function int hm_am_clear_pending();
+  import "DPI-C" function void hm_gen_fill_bus(input int layer, input int bus, input int count);
+
+  localparam int RegAutomaskControl = 'h0500;
+  localparam int RegAutomaskStatus = 'h0501;
+  localparam int RegAutomaskN = 'h0502;
+  localparam int RegAutomaskT = 'h0503;
+  localparam int RegAutomaskUsed0 = 'h0504;
+  localparam int RegAutomaskCandidates0 = 'h0506;
+  localparam int RegAutomaskEntry0 = 'h0580;
+  localparam int RegCntAutomask = 'h0830;
+  localparam int AutomaskEnable = 1;
+  localparam int AutomaskClear = 2;
+
+  // Give the model the cycle of every register write
+  always @(negedge clk) hm_am_now(cycle);
+
+  // Pixels that fire on a schedule: from crossing first to last, in the crossings whose bit is set
+  // in a pattern that repeats every length crossings
+  typedef struct {
+    int layer;
+    int col;
+    int row;
+    int first;
+    int last;
+    int pattern;
+    int length;
+  } hot_pixel_t;
+
+  hot_pixel_t hot_pixels[$];
+  int         busy_layer[$];
+  int         busy_bus[$];
+  int         busy_hits[$];
+  int         am_crossing = 0;
+
+  localparam int Forever = 1 << 30;
+
+  function automatic void hot_add(input int layer, input int col, input int row, input int first = 0,
+                                  input int last = Forever, input int pattern = 1,
+                                  input int length = 1);
+    hot_pixel_t pixel;
+    pixel.layer = layer;
+    pixel.col = col;
+    pixel.row = row;
+    pixel.first = first;
+    pixel.last = last;
+    pixel.pattern = pattern;
+    pixel.length = length;
+    hot_pixels.push_back(pixel);
+  endfunction
+
+  function automatic void busy_add(input int layer, input int bus, input int hits);
+    busy_layer.push_back(layer);
+    busy_bus.push_back(bus);
+    busy_hits.push_back(hits);
+  endfunction
+
+  function automatic bit hot_fires(input hot_pixel_t pixel, input int crossing);
+    return crossing >= pixel.first && crossing <= pixel.last &&
+           pixel.pattern[(crossing - pixel.first) % pixel.length];
+  endfunction
+
+  // One crossing: the scheduled hot pixels, the busy buses, then the generator's background
+  function automatic int am_gen_crossing(input int signals, input int noise);
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    foreach (hot_pixels[index]) begin
+      if (hot_fires(hot_pixels[index], am_crossing)) begin
+        hm_gen_pixel(hot_pixels[index].layer, hot_pixels[index].col, hot_pixels[index].row,
+                     8 + hm_gen_random(90), 1 + hm_gen_random(31));
+      end
+    end
+    foreach (busy_bus[index]) hm_gen_fill_bus(busy_layer[index], busy_bus[index], busy_hits[index]);
+    void'(gen_keep(handle, signals, signals / 4, signals / 4, 1, noise, 0, 450));
+    return handle;
+  endfunction
+
+  task automatic am_run(input int crossings, input int signals = 20, input int noise = 40,
+                        input int spacing = 640);
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = am_gen_crossing(signals, noise);
+      run_crossing(handle, xing_defaults(spacing));
+      am_crossing++;
+    end
+  endtask
+
+  task automatic automask_setup(input bit enable, input int n, input int t);
+    burst_write(RegAutomaskN, '{n, t});
+    reg_write(RegAutomaskControl, enable ? AutomaskEnable : 0);
+  endtask
+
+  // Read a run of registers in one transfer and compare each with the model
+  task automatic am_check_run(input int addr, input int count, input string name);
+    int words[$];
+    bit acked;
+    int mismatches;
+    i2c_read(addr, count, words, acked);
+    if (!acked) fail($sformatf("I2C read of %s not acknowledged", name));
+    mismatches = 0;
+    foreach (words[index]) begin
+      int expected;
+      expected = hm_reg_expect(addr + index);
+      if (expected < 0) begin
+        fail($sformatf("model has no value for 0x%04h", addr + index));
+      end else if (words[index] != expected) begin
+        mismatches++;
+        fail($sformatf("%s: 0x%04h reads 0x%04h, expected 0x%04h", name, addr + index,
+                       words[index], expected));
+      end
+    end
+    $display("tb: %s: %0d registers from 0x%04h read, %0d differ", name, words.size(), addr,
+             mismatches);
+  endtask
+
+  task automatic am_check_summary();
+    am_check_run(RegAutomaskControl, 8, "auto-mask control, status and counts");
+    am_check_run(RegCntAutomask, 6, "auto-mask counters");
+  endtask
+
+  task automatic am_check_lane(input int layer, input int bus);
+    am_check_run(RegAutomaskEntry0 + layer * 64 + bus * 8, 8,
+                 $sformatf("auto-mask entries of layer %0d bus %0d", layer, bus));
+  endtask
+
+  task automatic am_check_all_entries();
+    am_check_run(RegAutomaskEntry0, 128, "auto-mask entries of both layers");
+  endtask
+
+  function automatic int am_pixel_state(input hot_pixel_t pixel);
+    return hm_am_pixel_state(pixel.layer, pixel.col, pixel.row);
+  endfunction
+
+  // A hot pixel on a bus with 200 other hits per crossing and one on a quiet bus
+  task automatic test_automask_hot_busy();
+    int n;
+    int t;
+    int busy_masked_at;
+    int quiet_masked_at;
+    int limit;
+
+    n = 16;
+    t = 8;
+    limit = 100;
+    bring_up();
+    automask_setup(1'b1, n, t);
+    hot_add(0, 3 * 64 + 60, 100);
+    hot_add(1, 5 * 64 + 20, 30);
+    busy_add(0, 3, 201);
+    busy_masked_at = -1;
+    quiet_masked_at = -1;
+    while (am_crossing < limit && (busy_masked_at < 0 || am_crossing < busy_masked_at + 2)) begin
+      am_run(1);
+      if (quiet_masked_at < 0 && am_pixel_state(hot_pixels[1]) == 2) begin
+        quiet_masked_at = am_crossing;
+        $display("tb: quiet-bus pixel masked from crossing %0d", quiet_masked_at);
+      end
+      if (busy_masked_at < 0 && am_pixel_state(hot_pixels[0]) == 2) begin
+        busy_masked_at = am_crossing;
+        $display("tb: busy-bus pixel masked from crossing %0d", busy_masked_at);
+      end
+      if (am_crossing % 10 == 0) begin
+        $display("tb: %0d crossings, %0d candidates in layer 0", am_crossing, hm_am_candidates(0));
+      end
+    end
+    if (quiet_masked_at < 0 || quiet_masked_at > t + 1) begin
+      fail($sformatf("quiet-bus pixel masked from crossing %0d, expected by %0d", quiet_masked_at,
+                     t + 1));
+    end
+    if (busy_masked_at < 0) fail($sformatf("busy-bus pixel not masked within %0d crossings", limit));
+    drain();
+    am_check_summary();
+    am_check_lane(0, 3);
+    am_check_lane(1, 5);
+    check_reject_counters();
+  endtask
+
+  // Hot pixels on every bus of both layers over the generator's background
+  task automatic test_automask_noisy();
+    int n;
+    int t;
+
+    n = 8;
+    t = 4;
+    bring_up();
+    automask_setup(1'b1, n, t);
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int bus = 0; bus < 8; bus++) begin
+        hot_add(layer, bus * 64 + 5 + 7 * bus, 20 + 30 * layer + bus);
+        hot_add(layer, bus * 64 + 40 + layer, 200 - bus, 1, Forever, 'b011, 3);
+      end
+    end
+    // Eleven pixels on one lane qualify against eight entries
+    for (int index = 0; index < 9; index++) hot_add(0, 2 * 64 + 10 + 5 * index, 128 + index);
+    // Candidates that go quiet: after two hits, after one hit, and one that runs out of slack
+    hot_add(1, 6 * 64 + 50, 77, 0, 1);
+    hot_add(1, 4 * 64 + 51, 78, 0, 0);
+    hot_add(0, 7 * 64 + 52, 79, 0, 7, 'b0001_0011, 8);
+    busy_add(1, 1, 120);
+
+    am_run(3, 30, 150);
+    drain();
+    $display("tb: %0d and %0d candidates in use after 3 crossings", hm_am_candidates(0),
+             hm_am_candidates(1));
+    am_check_summary();
+    am_check_lane(1, 6);
+    am_run(5, 30, 150);
+    drain();
+    am_check_summary();
+    am_check_lane(0, 2);
+    am_run(6, 30, 150);
+    drain();
+    $display("tb: %0d and %0d entries in use", hm_am_used(0), hm_am_used(1));
+    am_check_summary();
+    am_check_all_entries();
+    check_reject_counters();
+  endtask
+
+  // Clear, and changes of N, T and enable while crossings run
+  task automatic test_automask_config();
+    int done;
+    int status;
+
+    bring_up();
+    automask_setup(1'b1, 6, 3);
+    for (int bus = 0; bus < 8; bus++) begin
+      hot_add(bus % 2, bus * 64 + 3 + 6 * bus, 11 * bus);
+      hot_add(1 - bus % 2, bus * 64 + 60 - bus, 250 - bus, 0, Forever, 'b011, 3);
+    end
+    busy_add(0, 6, 200);
+    am_run(5);
+    done = 0;
+    fork
+      begin
+        while (!done) am_run(1);
+      end
+      begin
+        repeat (300) @(posedge clk);
+        $display("tb: N and T changed during a window");
+        burst_write(RegAutomaskN, '{10, 5});
+        repeat (2000) @(posedge clk);
+        $display("tb: clear during a window");
+        reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+        repeat (3000) @(posedge clk);
+        $display("tb: disabled for a while, then T of 0 and N of 0");
+        reg_write(RegAutomaskControl, 0);
+        repeat (2500) @(posedge clk);
+        burst_write(RegAutomaskN, '{0, 0});
+        reg_write(RegAutomaskControl, AutomaskEnable);
+        repeat (2500) @(posedge clk);
+        $display("tb: T larger than N");
+        burst_write(RegAutomaskN, '{4, 9});
+        repeat (2500) @(posedge clk);
+        done = 1;
+      end
+    join
+    drain();
+    am_check_summary();
+    am_check_all_entries();
+
+    $display("tb: clear while no window is open");
+    reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+    for (int poll = 0; poll < 20; poll++) begin
+      reg_read(RegAutomaskStatus, status);
+      if (status == 0) break;
+    end
+    if (status != 0) fail("AUTOMASK_STATUS.clear_pending stays set with no window open");
+    am_check_summary();
+    burst_write(RegAutomaskN, '{6, 3});
+    am_run(6);
+    drain();
+    am_check_summary();
+    am_check_all_entries();
+  endtask
+
+  // Reset in mid-traffic with entries in use, a read in the first cycle after release
+  task automatic test_automask_reset_mid();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    automask_setup(1'b1, 4, 2);
+    for (int bus = 0; bus < 8; bus++) hot_add(bus % 2, bus * 64 + 9 * bus, 3 * bus + 1);
+    am_run(4);
+    drain();
+    am_check_summary();
+    handle = am_gen_crossing(20, 40);
+    opts = xing_defaults(640);
+    opts.model = 1'b0;
+    fork
+      run_crossing(handle, opts);
+      begin
+        repeat (200) @(posedge clk);
+        #(2.1ns) rst_n = 1'b0;
+        $display("tb: reset asserted at cycle %0d in mid-crossing", cycle);
+        model_running = 1'b0;
+        hm_model_reset(int'(TimeWalkEnable));
+        repeat (12) @(posedge clk);
+        #(3.3ns) rst_n = 1'b1;
+        @(posedge clk);
+        reset_release_cycle = cycle;
+        i2c_start_now = 1'b1;
+        reg_check(RegAutomaskN, 1000, "AUTOMASK_N in the first cycle after reset");
+      end
+    join
+    hm_xing_discard(handle, 0);
+    am_check_summary();
+    am_check_all_entries();
+    wait_status_bit(StatusInitDone, 1'b1);
+    load_table(table_bends);
+    set_control(1'b0, 1'b0, 1'b1);
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+    $display("tb: traffic with the auto-mask still disabled after reset");
+    am_run(2);
+    automask_setup(1'b1, 4, 2);
+    am_run(4);
+    drain();
+    am_check_summary();
+    am_check_all_entries();
+    check_reject_counters();
+  endtask
+
+  // Short hot-pixel run for the build without options
+  task automatic test_automask_reduced();
+    bring_up();
+    automask_setup(1'b1, 4, 2);
+    hot_add(0, 64, 0);
+    hot_add(1, 7 * 64 + 63, 255);
+    hot_add(1, 300, 128, 0, Forever, 'b011, 3);
+    hot_add(0, 5 * 64 + 2, 40);
+    busy_add(0, 5, 200);
+    am_run(8);
+    drain();
+    am_check_summary();
+    am_check_lane(0, 1);
+    am_check_lane(0, 5);
+    am_check_lane(1, 4);
+    am_check_lane(1, 7);
+  endtask
+
+  // Upsets in triplicated registers while the auto-mask is busy
+  task automatic test_automask_seu();
+    int flips;
+    int done;
+    int seu_count;
+
+    if (!$value$plusargs("seu_count=%d", flips)) flips = 300;
+    bring_up();
+    automask_setup(1'b1, 6, 3);
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int bus = 0; bus < 8; bus++) begin
+        hot_add(layer, bus * 64 + 8 * layer + bus, 40 + bus);
+        hot_add(layer, bus * 64 + 33, 90 + layer, 0, Forever, 'b011, 3);
+        hot_add(layer, bus * 64 + 50, 10 * bus, 2 * bus, 2 * bus + 1);
+      end
+    end
+    busy_add(0, 4, 200);
+    $display("tb: %0d triplicated registers registered for injection", seu_registered);
+    if (seu_registered == 0) fail("no injector registered");
+    done = 0;
+    fork
+      begin
+        while (!done) am_run(1, 40, 100, 640 + hm_gen_random(100));
+      end
+      begin
+        for (int index = 0; index < flips && seu_registered > 0; index++) begin
+          int seen_before;
+          repeat ($urandom_range(3, 12)) @(posedge clk);
+          seen_before = seu_done;
+          seu_target = $urandom_range(0, seu_registered - 1);
+          seu_copy = $urandom_range(0, 2);
+          seu_bit = $urandom_range(0, 1023);
+          ->seu_fire;
+          while (seu_done == seen_before) @(posedge clk);
+        end
+        $display("tb: %0d upsets injected", flips);
+        done = 1;
+      end
+    join
+    drain();
+    reg_read(RegCntSeu, seu_count);
+    $display("tb: CNT_SEU = %0d after %0d upsets, %0d crossings", seu_count, flips, am_crossing);
+    if (seu_count == 0 && flips > 0) fail("CNT_SEU did not count any upset");
+    am_check_summary();
+    am_check_all_entries();
+  endtask
+
+  task automatic run_automask_test(input string name);
+    case (name)
+      "automask_hot_busy": test_automask_hot_busy();
+      "automask_noisy": test_automask_noisy();
+      "automask_config": test_automask_config();
+      "automask_reset_mid": test_automask_reset_mid();
+      "automask_reduced": test_automask_reduced();
+      "automask_seu": test_automask_seu();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
