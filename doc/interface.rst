@@ -350,7 +350,7 @@ held until no window has been open for 16 cycles, like a mask write, and ``AUTOM
 set until it has been applied, so a clear never falls within a crossing. A clear written while no window is open, at
 least 20 cycles after the last window closed and at least 8 cycles before the next crossing start, applies from
 that crossing on. A clear written during a window applies from the first crossing that starts at least 24
-cycles after that window's last cycle. Counters are not cleared. A change of
+cycles after the last cycle of every window that was open since the write. Counters are not cleared. A change of
 ``N`` or ``T`` applies to candidates that take a slot in crossings started after the write, and candidates in
 use keep their counts. Reset frees every entry and candidate, clears the pointers and sets ``enable`` to 0,
 ``N`` to 1000 and ``T`` to 500.
