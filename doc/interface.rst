@@ -346,14 +346,13 @@ other hits per crossing spread evenly, the sweep takes about 50 crossings, so wi
 such a pixel is masked within 100 crossings.
 
 ``AUTOMASK_CONTROL.clear`` frees every entry and candidate slot of both layers and clears the pointers. It is
-held until no window has been open for 16 cycles, like a mask write, and ``AUTOMASK_STATUS.clear_pending`` is
-set until it has been applied, so a clear never falls within a crossing. A clear written while no window is open, at
-least 20 cycles after the last window closed and at least 8 cycles before the next crossing start, applies from
-that crossing on. A clear written during a window applies from the first crossing that starts at least 24
-cycles after the last cycle of every window that was open since the write. Counters are not cleared. A change of
-``N`` or ``T`` applies to candidates that take a slot in crossings started after the write, and candidates in
-use keep their counts. Reset frees every entry and candidate, clears the pointers and sets ``enable`` to 0,
-``N`` to 1000 and ``T`` to 500.
+held until no window has been open for 16 cycles, like a mask write, and ``AUTOMASK_STATUS.clear_pending`` is set
+until it has been applied, so a clear never falls within a crossing. A clear applies from the first crossing that
+starts at least 8 cycles after the write and at least 24 cycles after the last cycle of the window before it. A
+crossing that starts less than 8 cycles after the write, or 17 to 23 cycles after the window before it, can see
+the clear or not. Counters are not cleared. A change of ``N`` or ``T`` applies to candidates that take a slot in
+crossings started after the write, and candidates in use keep their counts. Reset frees every entry and
+candidate, clears the pointers and sets ``enable`` to 0, ``N`` to 1000 and ``T`` to 500.
 
 ``AUTOMASK_USED0`` and ``AUTOMASK_USED1`` give the number of pending and active entries of each layer, and
 ``AUTOMASK_CANDIDATES0`` and ``AUTOMASK_CANDIDATES1`` the number of candidate slots in use. ``AUTOMASK_ENTRY``
