@@ -795,6 +795,7 @@
   endtask
 
   `include "tb_tests_corr.svh"
+  `include "tb_tests_automask.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -822,7 +823,8 @@
         bit found;
         run_error_test(name, found);
         if (!found) run_test_corr(name, found);
-        if (!found) fail($sformatf("unknown test %s", name));
+        // The last group fails on a name that no group knows
+        if (!found) run_automask_test(name);
       end
     endcase
   endtask
