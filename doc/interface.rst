@@ -454,11 +454,106 @@ error is dropped, counted as truncated and flagged (``stub_buffer_double``). The
 and truncated stubs, and ``stubs_emitted + stubs_truncated = stubs_passed`` always holds. Which stubs of a
 crossing are truncated is not specified.
 
+Spy readout
+-----------
+
+The spy readout copies the raw words of one bus in a sampled fraction of crossings to the output. It is present
+when ``OPTIONS.spy`` is set. With the option absent the spy registers and counters read zero and no spy segment
+is ever sent.
+
+Sampling
+~~~~~~~~
+
+A crossing is sampled when ``SPY_CONTROL.enable`` is set at its start and its crossing number ``n`` satisfies
+``n mod 2^SPY_RATIO = 0`` (``SPY_RATIO`` 0 to 15, so 0 samples every crossing). The number is the one the
+crossing takes at its start, after the id check. A late real start that changes the number of an inserted
+crossing does not change the decision, while the segments carry the final number. ``SPY_SELECT`` gives the
+spied bus, and it and ``SPY_RATIO`` are taken at the crossing start like the configuration set.
+
+A sampled crossing is captured unless it is skipped. The spy buffer holds two captures of up to 512 words each.
+A capture holds its place from its crossing start until the last word of its last segment has been sent. A
+sampled crossing that starts while two captures hold their places is skipped: it gives no segment and
+increments ``CNT_SPY_SKIPPED``. Every captured crossing increments ``CNT_SPY_CAPTURES``, so captures plus
+skips equal the sampled crossings. Whether a crossing is skipped depends on how quickly the earlier segments
+leave, which depends on the stub frames. A sampled crossing is never skipped when every segment of the
+captures before it has been sent by its start.
+
+Captured words
+~~~~~~~~~~~~~~
+
+A capture holds every word that arrives on the spied bus while the crossing's window is open, which is exactly
+the words counted as ``received`` for that bus, in arrival order and with all 32 bits as on the pins. Rejected
+words are included, whatever the cause, and so are duplicates and masked hits. Words outside the window are
+not captured. The first 512 words are kept. Later words are dropped, counted in ``CNT_SPY_DROPPED`` and
+reported in the segments as ``dropped`` with the ``truncated`` flag. Because a window is at most 512 cycles
+long, only an inserted crossing that a late real start extends can drop words.
+
+Sending
+~~~~~~~
+
+A capture of ``k`` kept words is sent as ``max(1, ceil(k / 16))`` segments once its window has closed. Segment
+``s`` holds words ``16s`` to ``min(16s + 15, k - 1)``, so a capture with no word gives one segment with
+``count`` 0. Captures are sent in crossing order and the segments of a capture in order. The segments of a
+crossing can go out before, between or after the stub frames of that and later crossings, and never inside a
+stub frame.
+
+A segment starts only in a cycle in which no stub frame is being sent or waiting to be sent, and once started
+it is sent to its end. A stub frame that becomes ready meanwhile waits, at most the 20 words of one segment
+plus idle words inside it. Each segment sent increments ``CNT_SPY_SEGMENTS``.
+
+The spy buffer is SRAM with SECDED on every word. A single error in a word read for sending is corrected and
+counted in ``CNT_SPY_SINGLE``. A word read with a double error is sent with the data bits as read, sets the
+segment's ``double_error`` flag and increments ``CNT_SPY_DOUBLE``.
+
+Clearing ``SPY_CONTROL.enable`` stops new captures. A capture in progress is completed and every held capture
+is sent. A resync or a clear of ``CONTROL.run_enable`` closes the window as usual, which ends the capture
+normally, and its segments are sent. A reset discards every capture. A segment that is being sent when the
+reset starts is cut off, and the output sends idle words from then on.
+
+Occupancy histograms
+--------------------
+
+The histograms count the hits of each column of both layers in 1,024 bins of 16 bits, one per column per
+layer. They are present when ``OPTIONS.histograms`` is set. With the option absent the histogram registers
+read zero.
+
+Counting
+~~~~~~~~
+
+A crossing is counted when at its start ``HIST_CONTROL.enable`` is set and either ``HIST_CROSSINGS`` is zero
+or ``HIST_COUNT`` is below ``HIST_CROSSINGS``. ``HIST_COUNT`` then increments, saturating at 65,535. Once
+``HIST_COUNT`` equals a non-zero ``HIST_CROSSINGS``, ``HIST_STATUS.done`` is set and no further crossing is
+counted until the histograms are cleared or ``HIST_CROSSINGS`` is raised.
+
+In a counted crossing every word that the intake accepts (see `Hit intake`_) adds one to the bin of its column
+in its layer. Rejected words, including duplicates, are not counted. Masking does not matter, so a word on a
+masked pixel is counted. A bin saturates at 65,535.
+
+``HIST_STATUS.busy`` is set from the start of a counted crossing until the last of its words has been added to
+the bins, which is a few cycles after its window closes.
+
+Reading and clearing
+~~~~~~~~~~~~~~~~~~~~
+
+Bin ``{layer, column}`` is addressed by ``HIST_ADDR``. A read of any address from 0x0680 to 0x06FF
+(``HIST_DATA``) returns the bin at ``HIST_ADDR`` and then increments ``HIST_ADDR``, wrapping from 1,023 to 0,
+so one read transfer can read up to 128 bins in turn. The value is sampled when the read of the word begins.
+
+A read while a crossing is being counted returns the bin as it stands. It contains the words of that crossing
+that have already been added, and the words of the column that a bus is still receiving are added only when the
+bus moves to another column or the window closes. To read a consistent set, clear ``HIST_CONTROL.enable`` and
+wait until ``HIST_STATUS.busy`` is clear. This freezes the bins, and a crossing already being counted is
+completed first.
+
+Writing one to ``HIST_CONTROL.clear`` sets every bin and ``HIST_COUNT`` to zero in one cycle. A clear during a
+counted crossing does not stop it. The bins then hold the words that are added after the clear, and
+``HIST_COUNT`` stays zero for that crossing.
+
 Output frames
 -------------
 
-Each crossing gives exactly one frame, in crossing order, even when it has no stub. Between frames the output
-sends idle words.
+Each crossing gives exactly one stub frame, in crossing order, even when it has no stub. Spy segments (see
+`Spy segments`_) are sent between stub frames. Between frames the output sends idle words.
 
 .. list-table::
    :header-rows: 1
@@ -472,7 +567,7 @@ sends idle words.
    * - header
      - 1
      - ``{4'h1, frame_type[3:0], 2'b00, bank_select, calibration, resync, inserted, late, id_mismatch,
-       number[15:0]}``, with frame type 0 for a stub frame
+       number[15:0]}``, with frame type 0 for a stub frame and 1 for a spy segment
    * - stub
      - 0
      - ``{col_half[9:0], row_half[8:0], bend[4:0], dt_bin[2:0], rt_bin[1:0], quality[2:0]}`` of the bottom
@@ -515,6 +610,42 @@ six zero bits. Each flag is set when the matching event happened in the crossing
 The CRC-16 uses the polynomial 0x1021 and the initial value 0xFFFF, with no reflection and no final XOR. It
 covers every word of the frame from the header to the last trailer body word, each taken most significant bit
 first, where the last word contributes only its upper 16 bits. ``out_ctrl_o`` is not covered.
+
+Spy segments
+~~~~~~~~~~~~
+
+A spy segment carries up to 16 raw hit words of one captured crossing (see `Spy readout`_). Its words are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - ``out_ctrl_o``
+     - Content
+   * - header
+     - 1
+     - ``{4'h1, 4'h1, last, layer, bus[2:0], 3'b000, number[15:0]}``
+   * - hit words
+     - 0
+     - 0 to 16 captured words, in capture order
+   * - trailer header
+     - 1
+     - ``{4'h2, 12'h000, number[15:0]}``
+   * - trailer body 1
+     - 0
+     - ``{3'b000, segment[4:0], 3'b000, count[4:0], dropped[15:0]}``
+   * - trailer body 2
+     - 0
+     - ``{flags[15:0], crc[15:0]}``
+
+``number`` is the crossing number of the captured crossing, equal to the one in its stub frame header.
+``layer`` and ``bus`` name the spied bus. ``segment`` counts the segments of the capture from 0, ``last`` is set
+on its final segment and ``count`` is the number of hit words in this segment. ``dropped`` is the number of
+words of the capture that did not fit in the spy buffer, the same in every segment of the capture. The flags
+are ``double_error`` (bit 15), set when a hit word of this segment was read from the spy buffer with a double
+error, and ``truncated`` (bit 14), set in every segment of a capture whose ``dropped`` is not zero. The other
+flag bits are zero. The CRC is computed as in a stub frame, over the header to the upper half of trailer body
+2, and idle words inside a segment are skipped by it.
 
 Registers
 ---------
@@ -689,6 +820,56 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      - the same for copy 1
+   * - 0x0600
+     - ``HIST_CONTROL``
+     - RW/W1
+     - 0x0000
+     - [0] enable (RW), [1] clear (W1). Histogram option only.
+   * - 0x0601
+     - ``HIST_CROSSINGS``
+     - RW
+     - 0
+     - [15:0], crossings to count, 0 without limit
+   * - 0x0602
+     - ``HIST_COUNT``
+     - RO
+     - 0
+     - crossings counted since the last clear
+   * - 0x0603
+     - ``HIST_STATUS``
+     - RO
+     - 0x0000
+     - [0] busy, [1] done
+   * - 0x0604
+     - ``HIST_ADDR``
+     - RW
+     - 0
+     - [9] layer, [8:0] column. Increments after each ``HIST_DATA`` read.
+   * - 0x0680 to 0x06FF
+     - ``HIST_DATA``
+     - RO
+     - 0
+     - bin at ``HIST_ADDR``
+   * - 0x0700
+     - ``SPY_CONTROL``
+     - RW
+     - 0x0000
+     - [0] enable. Spy option only.
+   * - 0x0701
+     - ``SPY_SELECT``
+     - RW
+     - 0
+     - [3] layer, [2:0] bus
+   * - 0x0702
+     - ``SPY_RATIO``
+     - RW
+     - 0
+     - [3:0], one crossing in ``2^SPY_RATIO`` is sampled
+   * - 0x0703
+     - ``SPY_STATUS``
+     - RO
+     - 0x0000
+     - [1:0] captures held (0 to 2)
    * - 0x0800 to 0x0805
      - ``CNT_REJ_*`` layer 0
      - RO
@@ -794,6 +975,36 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      -
+   * - 0x0838
+     - ``CNT_SPY_CAPTURES``
+     - RO
+     - 0
+     - sampled crossings captured
+   * - 0x0839
+     - ``CNT_SPY_SKIPPED``
+     - RO
+     - 0
+     - sampled crossings skipped
+   * - 0x083A
+     - ``CNT_SPY_DROPPED``
+     - RO
+     - 0
+     - words that did not fit in a capture
+   * - 0x083B
+     - ``CNT_SPY_SEGMENTS``
+     - RO
+     - 0
+     - spy segments sent
+   * - 0x083C
+     - ``CNT_SPY_SINGLE``
+     - RO
+     - 0
+     - corrected spy buffer words
+   * - 0x083D
+     - ``CNT_SPY_DOUBLE``
+     - RO
+     - 0
+     - spy buffer words with a double error
 
 Counters are 16 bits wide and saturate at 65,535. ``CONTROL.clear_counters`` clears them all. Registers read
 back the value written. The limits on ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` apply to their use,
@@ -839,6 +1050,13 @@ Where requests meet
      - The request applies to the crossing that starts in that cycle.
    * - Register write in the same cycle as a crossing start
      - The write takes effect from the next crossing start.
+   * - Write of ``SPY_CONTROL``, ``SPY_SELECT``, ``SPY_RATIO`` or ``HIST_CONTROL.enable`` within two cycles
+       of a crossing start
+     - The order is free. The write applies either to that crossing or from the next one.
+   * - Histogram clear in the same cycle as a bin update
+     - The clear wins and the update is lost.
+   * - Stub frame and spy segment ready in the same cycle
+     - The stub frame is sent first.
 
 Reset and start-up
 ------------------
@@ -872,4 +1090,4 @@ SECDED protected and every corrected or detected error is counted.
 Not yet built
 -------------
 
-The auto-mask, the spy readout and the occupancy histograms are not yet built. The build parameters ``SpyEnable`` and ``HistogramEnable`` are accepted and have no effect yet.
+The auto-mask is not yet built.
