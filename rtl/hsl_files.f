@@ -14,6 +14,8 @@ rtl/common/hsl_tmr_reg.sv
 rtl/front/hsl_crossing_ctrl.sv
 rtl/front/hsl_front_layer.sv
 rtl/front/hsl_hit_stats.sv
+rtl/front/hsl_histogram.sv
+rtl/front/hsl_histogram_ctrl.sv
 rtl/front/hsl_intake.sv
 rtl/front/hsl_mask.sv
 rtl/front/hsl_time_corr.sv
@@ -34,6 +36,8 @@ rtl/back/hsl_correlator_lane.sv
 rtl/back/hsl_correlator_rank.sv
 rtl/back/hsl_framer.sv
 rtl/back/hsl_packer.sv
+rtl/back/hsl_spy.sv
+rtl/back/hsl_spy_sender.sv
 rtl/back/hsl_table.sv
 rtl/back/hsl_table_lane.sv
 rtl/ctrl/hsl_counter_bank.sv

@@ -123,6 +123,24 @@ module hsl_top
   logic                                                         swap_ignored;
   logic                                                         frame_sent;
 
+  // Spy readout and histograms
+  spy_cfg_t                                                     spy_cfg;
+  spy_status_t                                                  spy_status;
+  spy_events_t                                                  spy_events;
+  logic                                                         spy_request;
+  logic                                                         spy_grant;
+  logic                                                         spy_valid;
+  logic            [             31:0]                          spy_word;
+  logic                                                         spy_ctrl;
+  logic                                                         spy_last;
+  logic            [    NumLayers-1:0][ BusesPerLayer-1:0]      spy_received;
+  hit_word_t       [    NumLayers-1:0][ BusesPerLayer-1:0]      spy_raw;
+  hist_cfg_t                                                    hist_cfg;
+  hist_status_t                                                 hist_status;
+  logic            [    NumLayers-1:0][  HistBinWidth-1:0]      hist_rdata;
+  logic                                                         hist_count_enable;
+  logic            [              1:0]                          option_seu;
+
   // Synchronize reset release
   hsl_reset_sync u_reset_sync (
       .clk_i     (clk_i),
@@ -160,7 +178,13 @@ module hsl_top
       .table_access_o(table_access),
       .table_status_i(table_status),
       .events_i      (events),
-      .seu_o         (seu[0])
+      .seu_o         (seu[0]),
+      .spy_cfg_o     (spy_cfg),
+      .spy_status_i  (spy_status),
+      .spy_events_i  (spy_events),
+      .hist_cfg_o    (hist_cfg),
+      .hist_status_i (hist_status),
+      .hist_rdata_i  (hist_rdata)
   );
 
   assign init_done = (&front_init_done) && table_status.init_done;
@@ -199,8 +223,10 @@ module hsl_top
 
   for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer
     hsl_front_layer #(
-        .Layer         (layer),
-        .TimeWalkEnable(TimeWalkEnable)
+        .Layer          (layer),
+        .TimeWalkEnable (TimeWalkEnable),
+        .SpyEnable      (SpyEnable),
+        .HistogramEnable(HistogramEnable)
     ) u_front (
         .clk_i        (clk_i),
         .rst_tmr_ni   (rst_tmr_n),
@@ -225,7 +251,12 @@ module hsl_top
         .mask_single_o(front_mask_single[layer]),
         .mask_double_o(front_mask_double[layer]),
         .init_done_o  (front_init_done[layer]),
-        .seu_o        (front_seu[layer])
+        .seu_o        (front_seu[layer]),
+        .hist_cfg_i         (hist_cfg),
+        .hist_count_enable_i(hist_count_enable),
+        .hist_rdata_o       (hist_rdata[layer]),
+        .spy_received_o     (spy_received[layer]),
+        .spy_raw_o          (spy_raw[layer])
     );
 
     hsl_cluster_layer #(
@@ -335,6 +366,58 @@ module hsl_top
       .seu_o          (seu[6])
   );
 
+  // Occupancy histogram crossing control
+  if (HistogramEnable) begin : g_histogram
+    hsl_histogram_ctrl u_histogram_ctrl (
+        .clk_i         (clk_i),
+        .rst_tmr_ni    (rst_tmr_n),
+        .rst_ni        (rst_n),
+        .slot_i        (front_slot),
+        .cfg_i         (hist_cfg),
+        .count_enable_o(hist_count_enable),
+        .status_o      (hist_status),
+        .seu_o         (option_seu[0])
+    );
+  end else begin : g_no_histogram
+    assign hist_count_enable = 1'b0;
+    assign hist_status = '0;
+    assign option_seu[0] = 1'b0;
+  end
+
+  // Raw-hit spy readout
+  if (SpyEnable) begin : g_spy
+    hsl_spy u_spy (
+        .clk_i       (clk_i),
+        .rst_tmr_ni  (rst_tmr_n),
+        .rst_ni      (rst_n),
+        .slot_i      (front_slot),
+        .tags_i      (crossing_tags),
+        .received_i  (spy_received),
+        .raw_i       (spy_raw),
+        .cfg_i       (spy_cfg),
+        .request_o   (spy_request),
+        .grant_i     (spy_grant),
+        .word_valid_o(spy_valid),
+        .word_o      (spy_word),
+        .word_ctrl_o (spy_ctrl),
+        .word_last_o (spy_last),
+        .status_o    (spy_status),
+        .events_o    (spy_events),
+        .seu_o       (option_seu[1])
+    );
+  end else begin : g_no_spy
+    logic unused_spy;
+    assign unused_spy = ^{spy_cfg, spy_grant, spy_received, spy_raw};
+    assign spy_request = 1'b0;
+    assign spy_valid = 1'b0;
+    assign spy_word = '0;
+    assign spy_ctrl = 1'b0;
+    assign spy_last = 1'b0;
+    assign spy_status = '0;
+    assign spy_events = '0;
+    assign option_seu[1] = 1'b0;
+  end
+
   // Framer
   hsl_framer u_framer (
       .clk_i                (clk_i),
@@ -353,6 +436,12 @@ module hsl_top
       .end_valid_i          (packed_end_valid),
       .end_i                (packed_end),
       .end_ready_o          (packed_end_ready),
+      .spy_request_i        (spy_request),
+      .spy_grant_o          (spy_grant),
+      .spy_valid_i          (spy_valid),
+      .spy_word_i           (spy_word),
+      .spy_ctrl_i           (spy_ctrl),
+      .spy_last_i           (spy_last),
       .out_data_o           (out_data_o),
       .out_ctrl_o           (out_ctrl_o),
       .frame_sent_o         (frame_sent),
@@ -371,7 +460,7 @@ module hsl_top
     events.id_mismatch = id_mismatch;
     events.swap_ignored = swap_ignored;
     events.shadow_write_refused = shadow_write_refused;
-    events.seu = |seu;
+    events.seu = (|seu) || (|option_seu);
     events.frame_sent = frame_sent;
     events.store_single = store_single;
     events.store_double = store_double;

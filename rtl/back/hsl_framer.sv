@@ -19,6 +19,12 @@ module hsl_framer
     input  logic                           end_valid_i,
     input  back_stats_t                    end_i,
     output logic                           end_ready_o,
+    input  logic                           spy_request_i,
+    output logic                           spy_grant_o,
+    input  logic                           spy_valid_i,
+    input  logic           [         31:0] spy_word_i,
+    input  logic                           spy_ctrl_i,
+    input  logic                           spy_last_i,
     output logic           [         31:0] out_data_o,
     output logic                           out_ctrl_o,
     output logic                           frame_sent_o,
@@ -37,7 +43,8 @@ module hsl_framer
     FrameStubs,
     FrameWait,
     FrameTrailerHeader,
-    FrameTrailerBody
+    FrameTrailerBody,
+    FrameSpy
   } frame_state_e;
 
   typedef struct packed {
@@ -88,6 +95,9 @@ module hsl_framer
   logic           [          31:0]                out_data_q;
   logic                                           out_ctrl_q;
   logic                                           frame_sent_q;
+
+  // Spy segment words bypass the frame CRC
+  logic                                           pass_spy;
 
   // Add with saturation at the counter range
   function automatic logic [CountWidth-1:0] add_sat(input logic [CountWidth-1:0] a,
@@ -249,12 +259,22 @@ module hsl_framer
     word_data = IdleWord;
     stub_ready_o = 1'b0;
     end_ready_o = 1'b0;
+    spy_grant_o = 1'b0;
     case (seq_q.state)
       FrameIdle: begin
         if (stub_valid_i || end_valid_i) begin
           word_valid  = 1'b1;
           word_data   = header;
           seq_d.state = FrameStubs;
+        end else if (spy_request_i) begin
+          spy_grant_o = 1'b1;
+          seq_d.state = FrameSpy;
+        end
+      end
+      // Pass one spy segment through; a stub frame waits for its end
+      FrameSpy: begin
+        if (spy_valid_i && spy_last_i) begin
+          seq_d.state = FrameIdle;
         end
       end
       FrameStubs: begin
@@ -302,6 +322,7 @@ module hsl_framer
     endcase
   end
 
+  assign pass_spy = (seq_q.state == FrameSpy) && spy_valid_i;
   assign stub_fire = stub_valid_i && stub_ready_o;
   assign end_fire = end_valid_i && end_ready_o;
   assign trailer_now = end_fire && records_complete;
@@ -324,8 +345,8 @@ module hsl_framer
       crc_q <= CrcInit;
       emitted_q <= '0;
     end else begin
-      out_data_q <= word_data;
-      out_ctrl_q <= word_ctrl;
+      out_data_q <= pass_spy ? spy_word_i : word_data;
+      out_ctrl_q <= pass_spy ? spy_ctrl_i : word_ctrl;
       frame_sent_q <= last_word;
       crc_q <= crc_d;
       if (seq_q.state == FrameIdle) begin
@@ -362,6 +383,7 @@ module hsl_framer
       clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StubAndEnd, stub_valid_i && end_valid_i, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o, frame_sent_o}, clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(ReadyKnown, {stub_ready_o, end_ready_o}, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(ReadyKnown, {stub_ready_o, end_ready_o, spy_grant_o}, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(SpyOutsideSegment, spy_valid_i && (seq_q.state != FrameSpy), clk_i, rst_ni)
 
 endmodule

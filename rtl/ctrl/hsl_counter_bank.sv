@@ -7,6 +7,7 @@ module hsl_counter_bank
     input  logic                               rst_ni,
     input  logic                               clear_i,
     input  counter_events_t                    events_i,
+    input  spy_events_t                        spy_events_i,
     input  logic            [RegAddrWidth-1:0] addr_i,
     output logic            [RegDataWidth-1:0] rdata_o
 );
@@ -37,7 +38,9 @@ module hsl_counter_bank
   localparam int unsigned SlotStubBufferSingle = SlotMaskSingle + 8;
   localparam int unsigned SlotStubBufferDouble = SlotMaskSingle + 9;
   localparam int unsigned SlotClusterTableFull = SlotMaskSingle + 10;
-  localparam int unsigned NumCounters = SlotClusterTableFull + 1;
+  localparam int unsigned SlotSpyCaptures = SlotClusterTableFull + 1;
+  localparam int unsigned NumSpyCounters = 6;
+  localparam int unsigned NumCounters = SlotSpyCaptures + NumSpyCounters;
   localparam int unsigned IndexWidth = $clog2(NumCounters);
 
   // Register pages of the counters
@@ -45,9 +48,12 @@ module hsl_counter_bank
   localparam logic [11:0] PageControl = 12'h081;
   localparam logic [11:0] PageMemory = 12'h082;
   localparam int unsigned ControlCounters = SlotMaskSingle - SlotFcmdInvalid;
-  localparam int unsigned MemoryCounters = NumCounters - SlotMaskSingle;
+  localparam int unsigned MemoryCounters = SlotSpyCaptures - SlotMaskSingle;
+  localparam logic [11:0] PageOptions = 12'h083;
+  localparam int unsigned SpyCounterBase = 8;
 
   counter_events_t                                           events_q;
+  spy_events_t                                               spy_events_q;
   logic            [    NumCounters-1:0][IncrementWidth-1:0] increment;
   logic            [    NumCounters-1:0][    CountWidth-1:0] count_q;
   logic            [(1<<IndexWidth)-1:0][    CountWidth-1:0] read_table;
@@ -58,10 +64,13 @@ module hsl_counter_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
+      spy_events_q <= '0;
     end else if (clear_i) begin
       events_q <= '0;
+      spy_events_q <= '0;
     end else begin
       events_q <= events_i;
+      spy_events_q <= spy_events_i;
     end
   end
 
@@ -92,6 +101,12 @@ module hsl_counter_bank
     increment[SlotStubBufferSingle] = IncrementWidth'(events_q.stub_buffer_single);
     increment[SlotStubBufferDouble] = IncrementWidth'(events_q.stub_buffer_double);
     increment[SlotClusterTableFull] = events_q.cluster_table_full;
+    increment[SlotSpyCaptures] = IncrementWidth'(spy_events_q.captured);
+    increment[SlotSpyCaptures+1] = IncrementWidth'(spy_events_q.skipped);
+    increment[SlotSpyCaptures+2] = IncrementWidth'(spy_events_q.dropped);
+    increment[SlotSpyCaptures+3] = IncrementWidth'(spy_events_q.segment_sent);
+    increment[SlotSpyCaptures+4] = IncrementWidth'(spy_events_q.single_error);
+    increment[SlotSpyCaptures+5] = IncrementWidth'(spy_events_q.double_error);
   end
 
   // Count and saturate
@@ -133,6 +148,11 @@ module hsl_counter_bank
       PageMemory: begin
         read_hit  = addr_i[3:0] < 4'(MemoryCounters);
         read_slot = IndexWidth'(SlotMaskSingle) + IndexWidth'(addr_i[3:0]);
+      end
+      PageOptions: begin
+        read_hit = (addr_i[3:0] >= 4'(SpyCounterBase))
+            && (addr_i[3:0] < 4'(SpyCounterBase + NumSpyCounters));
+        read_slot = IndexWidth'(SlotSpyCaptures) + IndexWidth'(addr_i[2:0]);
       end
       default: ;
     endcase

@@ -30,7 +30,13 @@ module hsl_regbank
     input  logic          [   NumLayers-1:0][               7:0] tc_rdata_i,
     output table_access_t                                        table_access_o,
     input  table_status_t                                        table_status_i,
-    output logic                                                 seu_o
+    output logic                                                 seu_o,
+    input  logic                                                 read_sample_i,
+    output spy_cfg_t                                             spy_cfg_o,
+    input  spy_status_t                                          spy_status_i,
+    output hist_cfg_t                                            hist_cfg_o,
+    input  hist_status_t                                         hist_status_i,
+    input  logic          [   NumLayers-1:0][  HistBinWidth-1:0] hist_rdata_i
 );
 
   `include "hsl_assert.svh"
@@ -134,7 +140,7 @@ module hsl_regbank
   reg_file_t        regs_d;
   request_t         req_q;
   request_t         req_d;
-  logic      [ 1:0] seu;
+  logic      [ 2:0] seu;
 
   logic             mask_layer;
   logic             mask_busy;
@@ -277,6 +283,108 @@ module hsl_regbank
 
   assign seu_o = |seu;
 
+  // Spy and histogram registers
+  localparam logic [15:0] AddrHistControl = 16'h0600;
+  localparam logic [15:0] AddrHistCrossings = 16'h0601;
+  localparam logic [15:0] AddrHistCount = 16'h0602;
+  localparam logic [15:0] AddrHistStatus = 16'h0603;
+  localparam logic [15:0] AddrHistAddr = 16'h0604;
+  localparam logic [8:0] PageHistData = 9'(16'h0680 >> 7);
+  localparam logic [15:0] AddrSpyControl = 16'h0700;
+  localparam logic [15:0] AddrSpySelect = 16'h0701;
+  localparam logic [15:0] AddrSpyRatio = 16'h0702;
+  localparam logic [15:0] AddrSpyStatus = 16'h0703;
+
+  typedef struct packed {
+    spy_cfg_t                 spy;
+    logic                     hist_enable;
+    logic [CountWidth-1:0]    hist_crossings;
+    logic [HistAddrWidth-1:0] hist_addr;
+    logic                     hist_clear;
+  } option_regs_t;
+
+  option_regs_t        options_q;
+  option_regs_t        options_d;
+  logic                hist_data_read;
+  logic         [15:0] option_rdata;
+
+  assign hist_data_read = addr_i[15:7] == PageHistData;
+
+  always_comb begin
+    options_d = options_q;
+    options_d.hist_clear = 1'b0;
+
+    // Step the bin address once the read has been sampled
+    if (HistogramEnable && read_sample_i && hist_data_read) begin
+      options_d.hist_addr = options_q.hist_addr + 1'b1;
+    end
+
+    if (write_i) begin
+      case (addr_i)
+        AddrHistControl: begin
+          options_d.hist_enable = HistogramEnable && wdata_i[0];
+          options_d.hist_clear  = HistogramEnable && wdata_i[1];
+        end
+        AddrHistCrossings: options_d.hist_crossings = HistogramEnable ? wdata_i : '0;
+        AddrHistAddr: options_d.hist_addr = HistogramEnable ? wdata_i[HistAddrWidth-1:0] : '0;
+        AddrSpyControl: options_d.spy.enable = SpyEnable && wdata_i[0];
+        AddrSpySelect: begin
+          options_d.spy.layer = SpyEnable && wdata_i[LaneWidth];
+          options_d.spy.bus   = SpyEnable ? wdata_i[LaneWidth-1:0] : '0;
+        end
+        AddrSpyRatio: options_d.spy.ratio = SpyEnable ? wdata_i[SpyRatioWidth-1:0] : '0;
+        default: ;
+      endcase
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(option_regs_t))
+  ) u_options (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (options_d),
+      .q_o       (options_q),
+      .mismatch_o(seu[2])
+  );
+
+  assign spy_cfg_o = options_q.spy;
+  assign hist_cfg_o = '{
+          enable: options_q.hist_enable,
+          clear: options_q.hist_clear,
+          crossings: options_q.hist_crossings,
+          addr: options_q.hist_addr
+      };
+
+  // Read the option registers; other addresses read zero here
+  always_comb begin
+    option_rdata = '0;
+    if (HistogramEnable) begin
+      case (addr_i)
+        AddrHistControl: option_rdata[0] = options_q.hist_enable;
+        AddrHistCrossings: option_rdata = options_q.hist_crossings;
+        AddrHistCount: option_rdata = hist_status_i.count;
+        AddrHistStatus: option_rdata[1:0] = {hist_status_i.done, hist_status_i.busy};
+        AddrHistAddr: option_rdata = 16'(options_q.hist_addr);
+        default: begin
+          if (hist_data_read) begin
+            option_rdata = hist_rdata_i[options_q.hist_addr[HistAddrWidth-1]];
+          end
+        end
+      endcase
+    end
+    if (SpyEnable) begin
+      case (addr_i)
+        AddrSpyControl: option_rdata[0] = options_q.spy.enable;
+        AddrSpySelect: option_rdata[LaneWidth:0] = {options_q.spy.layer, options_q.spy.bus};
+        AddrSpyRatio: option_rdata[SpyRatioWidth-1:0] = options_q.spy.ratio;
+        AddrSpyStatus: option_rdata[1:0] = spy_status_i.held;
+        default: ;
+      endcase
+    end
+  end
+
   // Drive the configuration, clamped to the supported ranges
   always_comb begin
     cfg_front_o = '0;
@@ -393,6 +501,7 @@ module hsl_regbank
         end
       end
     endcase
+    rdata_o = rdata_o | option_rdata;
   end
 
   // Keep the table status fields that the registers do not show
@@ -401,6 +510,7 @@ module hsl_regbank
 
   `HSL_ASSERT(SwapRequestPulse, swap_request_o |=> !swap_request_o, clk_i, rst_ni)
   `HSL_ASSERT(ClearPulse, clear_counters_o |=> !clear_counters_o, clk_i, rst_ni)
+  `HSL_ASSERT(HistClearPulse, hist_cfg_o.clear |=> !hist_cfg_o.clear, clk_i, rst_ni)
   `HSL_ASSERT(TableWritePulse, table_access_o.write |=> !table_access_o.write, clk_i, rst_ni)
   `HSL_ASSERT(MaskRequestPulse, mask_access_o.req |=> !mask_access_o.req, clk_i, rst_ni)
   `HSL_ASSERT(TcWritePulse, tc_access_o.we |=> !tc_access_o.we, clk_i, rst_ni)

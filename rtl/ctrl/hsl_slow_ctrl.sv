@@ -30,7 +30,13 @@ module hsl_slow_ctrl
     output table_access_t                                       table_access_o,
     input  table_status_t                                       table_status_i,
     input  counter_events_t                                     events_i,
-    output logic                                                seu_o
+    output logic                                                seu_o,
+    output spy_cfg_t                                            spy_cfg_o,
+    input  spy_status_t                                         spy_status_i,
+    input  spy_events_t                                         spy_events_i,
+    output hist_cfg_t                                           hist_cfg_o,
+    input  hist_status_t                                        hist_status_i,
+    input  logic            [NumLayers-1:0][  HistBinWidth-1:0] hist_rdata_i
 );
 
   `include "hsl_assert.svh"
@@ -101,15 +107,22 @@ module hsl_slow_ctrl
       .tc_rdata_i      (tc_rdata_i),
       .table_access_o  (table_access_o),
       .table_status_i  (table_status_i),
-      .seu_o           (seu[1])
+      .seu_o           (seu[1]),
+      .read_sample_i   (read_pipe_q[ReadSample-1]),
+      .spy_cfg_o       (spy_cfg_o),
+      .spy_status_i    (spy_status_i),
+      .hist_cfg_o      (hist_cfg_o),
+      .hist_status_i   (hist_status_i),
+      .hist_rdata_i    (hist_rdata_i)
   );
 
   // Counters
   hsl_counter_bank u_counter_bank (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear_counters),
-      .events_i(events_i),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_counters),
+      .events_i    (events_i),
+      .spy_events_i(spy_events_i),
       .addr_i  (bus_addr),
       .rdata_o (counter_rdata)
   );

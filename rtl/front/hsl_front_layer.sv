@@ -4,7 +4,9 @@ module hsl_front_layer
   import hsl_pkg::*;
 #(
     parameter int unsigned Layer = 0,
-    parameter bit TimeWalkEnable = 1'b1
+    parameter bit TimeWalkEnable = 1'b1,
+    parameter bit SpyEnable = 1'b1,
+    parameter bit HistogramEnable = 1'b1
 ) (
     input  logic                                   clk_i,
     input  logic         [               2:0]      rst_tmr_ni,
@@ -29,7 +31,12 @@ module hsl_front_layer
     output logic         [               2:0]      mask_single_o,
     output logic         [               2:0]      mask_double_o,
     output logic                                   init_done_o,
-    output logic                                   seu_o
+    output logic                                   seu_o,
+    input  hist_cfg_t                              hist_cfg_i,
+    input  logic                                   hist_count_enable_i,
+    output logic         [  HistBinWidth-1:0]      hist_rdata_o,
+    output logic         [ BusesPerLayer-1:0]      spy_received_o,
+    output hit_word_t    [ BusesPerLayer-1:0]      spy_raw_o
 );
 
   `include "hsl_assert.svh"
@@ -82,6 +89,8 @@ module hsl_front_layer
   logic [BusesPerLayer-1:0]                      mask_double;
   logic [BusesPerLayer-1:0]                      lane_init_done;
   logic [BusesPerLayer-1:0]                      lane_seu;
+  hit_word_t [BusesPerLayer-1:0]                 raw;
+  logic [BusesPerLayer-1:0]                      accepted;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_lane
     hsl_intake #(
@@ -98,7 +107,9 @@ module hsl_front_layer
         .valid_o     (intake_valid[bus]),
         .hit_o       (intake_hit[bus]),
         .received_o  (received[bus]),
-        .reject_o    (reject[bus])
+        .reject_o    (reject[bus]),
+        .raw_o       (raw[bus]),
+        .accepted_o  (accepted[bus])
     );
 
     hsl_mask #(
@@ -188,6 +199,58 @@ module hsl_front_layer
   );
 
   assign seu_o = marker_mismatch || (|lane_seu) || time_seu;
+
+  // Occupancy histograms, one per bus, fed from the intake outputs
+  if (HistogramEnable) begin : g_histogram
+    localparam int unsigned ReadBusLsb = LocalColWidth;
+
+    logic [BusesPerLayer-1:0][HistBinWidth-1:0] lane_rdata;
+
+    for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_bus
+      hsl_histogram u_histogram (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .accepted_i    (accepted[bus]),
+          .col_i         (raw[bus].col[LocalColWidth-1:0]),
+          .count_enable_i(hist_count_enable_i),
+          .flush_i       (marker_q[IntakeStatsStage].last),
+          .clear_i       (hist_cfg_i.clear),
+          .read_col_i    (hist_cfg_i.addr[LocalColWidth-1:0]),
+          .rdata_o       (lane_rdata[bus])
+      );
+    end
+
+    // The enable and limit act in the histogram control, and the layer bit in the register bank
+    logic unused_hist_cfg;
+    assign unused_hist_cfg = ^{hist_cfg_i.enable, hist_cfg_i.crossings, hist_cfg_i.addr[HistAddrWidth-1]};
+
+    // Select the addressed bus
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hist_rdata_o <= '0;
+      end else begin
+        hist_rdata_o <= lane_rdata[hist_cfg_i.addr[ReadBusLsb+:LaneWidth]];
+      end
+    end
+  end else begin : g_no_histogram
+    logic unused_histogram;
+    assign unused_histogram = ^{hist_cfg_i, hist_count_enable_i, accepted};
+    assign hist_rdata_o = '0;
+  end
+
+  // Raw words of every bus for the spy readout
+  if (SpyEnable) begin : g_spy_taps
+    assign spy_received_o = received;
+    assign spy_raw_o = raw;
+  end else begin : g_no_spy_taps
+    assign spy_received_o = '0;
+    assign spy_raw_o = '0;
+  end
+
+  if (!SpyEnable && !HistogramEnable) begin : g_no_raw
+    logic unused_raw;
+    assign unused_raw = ^raw;
+  end
 
   // Only the hit cap of the front set is used in the lanes
   logic unused_cfg;

@@ -17,7 +17,9 @@ module hsl_intake
     output logic                            valid_o,
     output hit_t                            hit_o,
     output logic                            received_o,
-    output logic      [NumRejectCauses-1:0] reject_o
+    output logic      [NumRejectCauses-1:0] reject_o,
+    output hit_word_t                       raw_o,
+    output logic                            accepted_o
 );
 
   `include "hsl_assert.svh"
@@ -40,6 +42,7 @@ module hsl_intake
   hit_t      word_q;
   logic      parity_ok_q;
   logic      range_ok_q;
+  logic [1:0] word_tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -49,6 +52,7 @@ module hsl_intake
       word_q <= '0;
       parity_ok_q <= 1'b0;
       range_ok_q <= 1'b0;
+      word_tail_q <= '0;
     end else begin
       pin_valid_q <= hit_valid_i;
       pin_word_q <= hit_data_i;
@@ -61,6 +65,7 @@ module hsl_intake
       };
       parity_ok_q <= !(^pin_word_q);
       range_ok_q <= (pin_word_q.col[ColWidth-1:LocalColWidth] == LaneWidth'(Bus));
+      word_tail_q <= {pin_word_q.parity, pin_word_q.spare};
     end
   end
 
@@ -137,11 +142,15 @@ module hsl_intake
       hit_o <= '0;
       received_o <= 1'b0;
       reject_o <= '0;
+      raw_o <= '0;
+      accepted_o <= 1'b0;
     end else begin
       valid_o <= emit;
       hit_o <= held_q;
       received_o <= received;
       reject_o <= reject;
+      raw_o <= {word_q.col, word_q.row, word_q.toa, word_q.tot, word_tail_q};
+      accepted_o <= accept;
     end
   end
 
@@ -151,5 +160,6 @@ module hsl_intake
   `HSL_ASSERT_NEVER(MergeAfterFirstSlot, merge && slot_first_i, clk_i, rst_ni)
   `HSL_ASSERT(CapRespected, accepted_count_q <= WindowLenWidth'(MaxHitCap), clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {valid_o, received_o, reject_o}, clk_i, rst_ni)
+  `HSL_ASSERT(AcceptedIsReceived, accepted_o |-> received_o, clk_i, rst_ni)
 
 endmodule

@@ -436,4 +436,60 @@ package hsl_pkg;
     return crc;
   endfunction
 
+  // Spy readout and occupancy histograms
+  localparam int unsigned SpySegmentWords = 16;
+  localparam int unsigned SpyCaptureWords = 512;
+  localparam int unsigned SpyAddrWidth = 9;
+  localparam int unsigned SpyCountWidth = SpyAddrWidth + 1;
+  localparam int unsigned SpySegmentWidth = 5;
+  localparam int unsigned SpyRatioWidth = 4;
+  localparam int unsigned SpyDataWidth = 32;
+  localparam int unsigned SpyCheckWidth = secded_check_width(SpyDataWidth);
+  localparam int unsigned SpyRamWidth = SpyDataWidth + SpyCheckWidth;
+  localparam int unsigned HistBinWidth = 16;
+  localparam int unsigned HistAddrWidth = 10;
+  localparam int unsigned HistPendingWidth = RowWidth + 1;
+
+  typedef struct packed {
+    logic                     enable;
+    logic                     layer;
+    logic [LaneWidth-1:0]     bus;
+    logic [SpyRatioWidth-1:0] ratio;
+  } spy_cfg_t;
+
+  typedef struct packed {
+    logic [1:0] held;
+  } spy_status_t;
+
+  // Closed capture, as the segment sender reads it
+  typedef struct packed {
+    logic [CrossingNumWidth-1:0] number;
+    logic                        layer;
+    logic [LaneWidth-1:0]        bus;
+    logic [SpyCountWidth-1:0]    count;
+    logic [CountWidth-1:0]       dropped;
+  } spy_record_t;
+
+  typedef struct packed {
+    logic captured;
+    logic skipped;
+    logic dropped;
+    logic segment_sent;
+    logic single_error;
+    logic double_error;
+  } spy_events_t;
+
+  typedef struct packed {
+    logic                     enable;
+    logic                     clear;
+    logic [CountWidth-1:0]    crossings;
+    logic [HistAddrWidth-1:0] addr;
+  } hist_cfg_t;
+
+  typedef struct packed {
+    logic                  busy;
+    logic                  done;
+    logic [CountWidth-1:0] count;
+  } hist_status_t;
+
 endpackage

@@ -101,7 +101,12 @@ module tb #(
       .mask_single_o(mask_single),
       .mask_double_o(mask_double),
       .init_done_o  (init_done),
-      .seu_o        (seu)
+      .seu_o        (seu),
+      .hist_cfg_i         ('0),
+      .hist_count_enable_i(1'b0),
+      .hist_rdata_o       (),
+      .spy_received_o     (),
+      .spy_raw_o          ()
   );
 
   // Reference state, written from the specification

@@ -10,5 +10,6 @@ rtl/front/hsl_intake.sv
 rtl/front/hsl_mask.sv
 rtl/front/hsl_time_corr.sv
 rtl/front/hsl_hit_stats.sv
+rtl/front/hsl_histogram.sv
 rtl/front/hsl_front_layer.sv
 dv/unit/front_layer/tb.sv

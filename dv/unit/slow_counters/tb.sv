@@ -24,6 +24,7 @@ module tb;
       .rst_ni  (rst_n),
       .clear_i (clear),
       .events_i(events),
+      .spy_events_i('0),
       .addr_i  (addr),
       .rdata_o (rdata)
   );

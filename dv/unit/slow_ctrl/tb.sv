@@ -101,7 +101,13 @@ module tb;
       .table_access_o(table_access),
       .table_status_i(table_status),
       .events_i      (events),
-      .seu_o         (seu)
+      .seu_o         (seu),
+      .spy_cfg_o     (),
+      .spy_status_i  ('0),
+      .spy_events_i  ('0),
+      .hist_cfg_o    (),
+      .hist_status_i ('0),
+      .hist_rdata_i  ('0)
   );
 
   // Reduced build on the same bus at the next address
@@ -135,7 +141,13 @@ module tb;
       .table_access_o(),
       .table_status_i('0),
       .events_i      ('0),
-      .seu_o         ()
+      .seu_o         (),
+      .spy_cfg_o     (),
+      .spy_status_i  ('0),
+      .spy_events_i  ('0),
+      .hist_cfg_o    (),
+      .hist_status_i ('0),
+      .hist_rdata_i  ('0)
   );
 
   int errors = 0;

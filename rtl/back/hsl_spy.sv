@@ -1,0 +1,263 @@
+// Raw-hit spy capture and buffer
+
+module hsl_spy
+  import hsl_pkg::*;
+(
+    input  logic                                         clk_i,
+    input  logic      [              2:0]                rst_tmr_ni,
+    input  logic                                         rst_ni,
+    input  front_slot_t                                  slot_i,
+    input  crossing_tag_t [       NumSlots-1:0]          tags_i,
+    input  logic      [    NumLayers-1:0][BusesPerLayer-1:0] received_i,
+    input  hit_word_t [    NumLayers-1:0][BusesPerLayer-1:0] raw_i,
+    input  spy_cfg_t                                     cfg_i,
+    output logic                                         request_o,
+    input  logic                                         grant_i,
+    output logic                                         word_valid_o,
+    output logic      [             31:0]                word_o,
+    output logic                                         word_ctrl_o,
+    output logic                                         word_last_o,
+    output spy_status_t                                  status_o,
+    output spy_events_t                                  events_o,
+    output logic                                         seu_o
+);
+
+  `include "hsl_assert.svh"
+
+  localparam int unsigned NumHalves = 2;
+
+  typedef enum logic [1:0] {
+    HalfFree,
+    HalfCapturing,
+    HalfReady
+  } half_state_e;
+
+  typedef struct packed {
+    front_slot_t                         slot;
+    half_state_e [NumHalves-1:0]         half;
+    logic                                next_half;
+    logic                                capturing;
+    logic                                capture_half;
+    logic                                layer;
+    logic [LaneWidth-1:0]                bus;
+    logic [SpyCountWidth-1:0]            count;
+    logic [CountWidth-1:0]               dropped;
+    spy_record_t [NumHalves-1:0]         record;
+  } capture_t;
+
+  capture_t                            cap_q;
+  capture_t                            cap_d;
+  logic      [                    1:0] mismatch;
+
+  // Segment sender handshake
+  logic                                send_half;
+  logic                                send_release;
+  logic                                send_read;
+  logic      [       SpyAddrWidth-1:0] send_addr;
+  logic      [        SpyRamWidth-1:0] send_data;
+  logic                                send_segment;
+  logic                                send_single;
+  logic                                send_double;
+
+  // Capture decisions of the current slot, which trails the front slot by one cycle
+  logic                                start;
+  logic                                sampled;
+  logic                                take;
+  logic                                active;
+  logic                                sel_layer;
+  logic      [          LaneWidth-1:0] sel_bus;
+  logic                                word_valid;
+  logic                                keep_word;
+  logic                                drop_word;
+  logic      [CrossingNumWidth-1:0]    ratio_mask;
+  crossing_tag_t                       tag;
+
+  assign tag = tags_i[cap_q.slot.index];
+  assign ratio_mask = ~({CrossingNumWidth{1'b1}} << cfg_i.ratio);
+  assign start = cap_q.slot.open && cap_q.slot.first;
+  assign sampled = start && cfg_i.enable && ((tag.number & ratio_mask) == '0);
+  assign take = sampled && (cap_q.half[cap_q.next_half] == HalfFree);
+  assign active = start ? take : cap_q.capturing;
+  assign sel_layer = start ? cfg_i.layer : cap_q.layer;
+  assign sel_bus = start ? cfg_i.bus : cap_q.bus;
+  assign word_valid = active && received_i[sel_layer][sel_bus];
+  assign keep_word = word_valid && (start || (cap_q.count < SpyCountWidth'(SpyCaptureWords)));
+  assign drop_word = word_valid && !keep_word;
+
+  always_comb begin
+    cap_d = cap_q;
+    cap_d.slot = slot_i;
+
+    // Open a capture in the half the next one takes
+    if (start) begin
+      cap_d.capturing = take;
+      cap_d.layer = cfg_i.layer;
+      cap_d.bus = cfg_i.bus;
+      cap_d.count = '0;
+      cap_d.dropped = '0;
+      if (take) begin
+        cap_d.capture_half = cap_q.next_half;
+        cap_d.next_half = !cap_q.next_half;
+        cap_d.half[cap_q.next_half] = HalfCapturing;
+      end
+    end
+
+    // Count kept and dropped words
+    if (keep_word) begin
+      cap_d.count = cap_d.count + 1'b1;
+    end
+    if (drop_word && (cap_d.dropped != '1)) begin
+      cap_d.dropped = cap_d.dropped + 1'b1;
+    end
+
+    // Close the capture with its crossing
+    if (active && cap_q.slot.last) begin
+      cap_d.capturing = 1'b0;
+      cap_d.record[cap_d.capture_half] = '{
+          number: tag.number,
+          layer: cap_d.layer,
+          bus: cap_d.bus,
+          count: cap_d.count,
+          dropped: cap_d.dropped
+      };
+      cap_d.half[cap_d.capture_half] = HalfReady;
+    end
+
+    // Free the half whose last segment has gone
+    if (send_release) begin
+      cap_d.half[send_half] = HalfFree;
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(capture_t))
+  ) u_capture (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (cap_d),
+      .q_o       (cap_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  // Encode and write the kept word
+  logic                       write_q;
+  logic                       write_half_q;
+  logic [   SpyAddrWidth-1:0] write_addr_q;
+  logic [    SpyRamWidth-1:0] write_data_q;
+  logic [  SpyCheckWidth-1:0] check;
+  hit_word_t                  sel_word;
+  logic                       read_half_q;
+
+  assign sel_word = raw_i[sel_layer][sel_bus];
+
+  hsl_secded_enc #(
+      .DataWidth(SpyDataWidth)
+  ) u_encode (
+      .data_i (sel_word),
+      .check_o(check)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_half_q <= 1'b0;
+      write_addr_q <= '0;
+      write_data_q <= '0;
+      read_half_q <= 1'b0;
+    end else begin
+      write_q <= keep_word;
+      write_half_q <= start ? cap_q.next_half : cap_q.capture_half;
+      write_addr_q <= (start ? '0 : cap_q.count[SpyAddrWidth-1:0]);
+      write_data_q <= {check, sel_word};
+      read_half_q <= send_half;
+    end
+  end
+
+  // Buffer halves, one capture each
+  logic [NumHalves-1:0][SpyRamWidth-1:0] ram_rdata;
+  logic [NumHalves-1:0]                  ram_write;
+  logic [NumHalves-1:0]                  ram_read;
+
+  for (genvar half = 0; half < NumHalves; half++) begin : g_half
+    assign ram_write[half] = write_q && (write_half_q == half[0]);
+    assign ram_read[half] = send_read && (send_half == half[0]);
+
+    hsl_ram_sp #(
+        .Depth(SpyCaptureWords),
+        .Width(SpyRamWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_write[half] || ram_read[half]),
+        .we_i   (ram_write[half]),
+        .addr_i (ram_write[half] ? write_addr_q : send_addr),
+        .wdata_i(write_data_q),
+        .rdata_o(ram_rdata[half])
+    );
+  end
+
+  assign send_data = ram_rdata[read_half_q];
+
+  // Segment sender
+  hsl_spy_sender u_sender (
+      .clk_i         (clk_i),
+      .rst_tmr_ni    (rst_tmr_ni),
+      .rst_ni        (rst_ni),
+      .ready_i       (cap_q.half[send_half] == HalfReady),
+      .record_i      (cap_q.record[send_half]),
+      .half_o        (send_half),
+      .release_o     (send_release),
+      .read_o        (send_read),
+      .read_addr_o   (send_addr),
+      .read_data_i   (send_data),
+      .request_o     (request_o),
+      .grant_i       (grant_i),
+      .word_valid_o  (word_valid_o),
+      .word_o        (word_o),
+      .word_ctrl_o   (word_ctrl_o),
+      .word_last_o   (word_last_o),
+      .segment_sent_o(send_segment),
+      .single_o      (send_single),
+      .double_o      (send_double),
+      .seu_o         (mismatch[1])
+  );
+
+  assign seu_o = |mismatch;
+
+  // Only the number of a crossing tag matters here
+  logic unused_tag;
+  assign unused_tag = ^{tag.bank_select, tag.calibration, tag.resync, tag.inserted, tag.late,
+                        tag.id_mismatch};
+
+  // Status and events
+  always_comb begin
+    status_o.held = '0;
+    for (int half = 0; half < NumHalves; half++) begin
+      status_o.held = status_o.held + 2'(cap_q.half[half] != HalfFree);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o <= '{
+          captured: take,
+          skipped: sampled && !take,
+          dropped: drop_word,
+          segment_sent: send_segment,
+          single_error: send_single,
+          double_error: send_double
+      };
+    end
+  end
+
+  `HSL_ASSERT_NEVER(ReadAndWriteOneHalf, |(ram_write & ram_read), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(ReleaseUnsent, send_release && (cap_q.half[send_half] != HalfReady), clk_i,
+                    rst_ni)
+  `HSL_ASSERT_NEVER(CaptureOverBusyHalf, start && take && (cap_q.half[cap_q.next_half] != HalfFree),
+                    clk_i, rst_ni)
+  `HSL_ASSERT(CountBounded, cap_q.count <= SpyCountWidth'(SpyCaptureWords), clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OutputKnown, {request_o, word_valid_o, word_last_o, events_o}, clk_i, rst_ni)
+
+endmodule
