@@ -1,0 +1,9 @@
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_tmr_reg.sv
+rtl/common/hsl_secded_enc.sv
+rtl/common/hsl_secded_dec.sv
+rtl/common/hsl_ram_sp.sv
+rtl/back/hsl_spy_sender.sv
+rtl/back/hsl_spy.sv
+dv/unit/spy_readout/tb.sv
