@@ -521,9 +521,9 @@ Counting
 ~~~~~~~~
 
 A crossing is counted when at its start ``HIST_CONTROL.enable`` is set and either ``HIST_CROSSINGS`` is zero
-or ``HIST_COUNT`` is below ``HIST_CROSSINGS``. ``HIST_COUNT`` then increments, saturating at 65,535. Once
-``HIST_COUNT`` equals a non-zero ``HIST_CROSSINGS``, ``HIST_STATUS.done`` is set and no further crossing is
-counted until the histograms are cleared or ``HIST_CROSSINGS`` is raised.
+or ``HIST_COUNT`` is below ``HIST_CROSSINGS``. ``HIST_COUNT`` then increments, saturating at 65,535.
+``HIST_STATUS.done`` is not sticky. It reads one whenever ``HIST_CROSSINGS`` is not zero and ``HIST_COUNT`` is at
+least ``HIST_CROSSINGS``, and no further crossing is counted while it is set.
 
 In a counted crossing every word that the intake accepts (see `Hit intake`_) adds one to the bin of its column
 in its layer. Rejected words, including duplicates, are not counted. Masking does not matter, so a word on a
@@ -545,7 +545,8 @@ bus moves to another column or the window closes. To read a consistent set, clea
 wait until ``HIST_STATUS.busy`` is clear. This freezes the bins, and a crossing already being counted is
 completed first.
 
-Writing one to ``HIST_CONTROL.clear`` sets every bin and ``HIST_COUNT`` to zero in one cycle. A clear during a
+Writing one to ``HIST_CONTROL.clear`` sets every bin and ``HIST_COUNT`` to zero in one cycle. A reset does the
+same, and ``CONTROL.clear_counters`` touches neither. A clear during a
 counted crossing does not stop it. The bins then hold the words that are added after the clear, and
 ``HIST_COUNT`` stays zero for that crossing.
 
