@@ -24,6 +24,10 @@ per-crossing hit accounting.
      - Time-walk and column-group offset tables of a layer, and the subtraction and clamp of all eight lanes.
    * - ``hsl_hit_stats``
      - Per-crossing counts of a layer and the per-cycle counter increments.
+   * - ``hsl_histogram``
+     - Occupancy bins of the 64 columns of one bus (histogram option).
+   * - ``hsl_histogram_ctrl``
+     - Decides which crossings are counted, and keeps ``HIST_COUNT`` and the busy flag (histogram option).
 
 Crossing slots
 --------------
@@ -166,6 +170,37 @@ crossing was rejected over the cap.
 
 ``rejects_o`` gives the number of words rejected per cause in each cycle, with out of window as cause 0.
 
+Occupancy histograms
+--------------------
+
+Each lane keeps the 64 bins of its bus in flops (1,024 bits per lane), because a 16-bit bin per column per
+layer is far below the size that goes to an SRAM macro. The intake passes the registered accept decision and
+the word's column to the lane's ``hsl_histogram``. The lane does not touch a bin for every hit. It counts the
+hits of the column it is receiving in a 9-bit pending count, and when the bus moves to another column, or one
+cycle after the window's last slot, it writes the pending count into the bin in the next cycle with one 16-bit
+saturating add. Accepted words of a bus rise strictly in column-then-row order, so a column is released at most
+once per cycle and a bin is never written in two neighbouring cycles from the same crossing. A new crossing
+whose first word falls in the column just released starts a fresh pending count in the same cycle.
+
+``hsl_histogram_ctrl`` sees the front slot of the intake decision stage. At the first slot of a crossing it
+decides whether the crossing is counted, from ``HIST_CONTROL.enable``, ``HIST_CROSSINGS`` and ``HIST_COUNT``,
+and it presents that decision to all 16 lanes in the next cycle, in step with the registered accept flags.
+``HIST_STATUS.busy`` covers the counted window and six cycles after its last slot, which is enough for the
+release and the bin write of the last column. The decision, the count and the busy timer are triplicated. The
+bins and pending counts are data and are not.
+
+A read of ``HIST_DATA`` selects the addressed bin in the lane and the addressed bus in the layer, each through a
+register, so the value is stable two cycles after ``HIST_ADDR`` changes. The register bank samples a read four
+cycles after it starts and steps ``HIST_ADDR`` once it has sampled, long before the next word of an I2C read
+begins. In the reduced build the lanes hold no bins and the registers read zero.
+
+Spy taps
+--------
+
+The intake also registers the raw 32-bit word of every bus, parity and spare bits included, next to its
+``received_o`` flag. Both leave the front layer as ``spy_raw_o`` and ``spy_received_o`` for the spy readout
+in the back end (see the table and frame notes). They are tied to zero when the spy option is absent.
+
 Protection
 ----------
 
@@ -181,7 +216,9 @@ Two unit testbenches cover the front end. ``front_crossing`` drives the crossing
 fast-command sequences and checks every slot, tag and event against the rules of the specification.
 ``front_layer`` drives one front layer through the crossing controller with random crossings and directed
 cases, and compares every hit, end marker and accounting record with a reference model inside the
-testbench. It runs with and without the time-walk table (``front_layer_reduced``).
+testbench. It runs with and without the time-walk table (``front_layer_reduced``). ``histogram`` drives the
+histogram control and eight lanes with accepted-word streams in column order and compares every bin with a
+reference written from the specification.
 
 .. list-table::
    :header-rows: 1
@@ -200,3 +237,7 @@ testbench. It runs with and without the time-walk table (``front_layer_reduced``
        ends, single and double errors injected into the mask SRAM, fetches, 60 bit flips in copies of
        triplicated registers under traffic with no output difference, a mask write in the first cycle
        after reset, and reset in mid-window.
+   * - ``histogram``
+     - Random crossings with counting switched on and off, back-to-back crossings whose first word repeats
+       the last column of the previous one, every bus accepting at full rate, a fully hot column, the
+       crossing limit and ``done``, saturation after 257 hot crossings, and clear.

@@ -146,6 +146,33 @@ inside a frame. Idle words are not covered by the CRC.
    * - Other flags
      - the matching count is not zero, or the end record's ``stub_buffer_double``
 
+Spy readout
+-----------
+
+``hsl_spy`` takes the raw words and received flags of all 16 buses one cycle after the intake decision, and a
+copy of the front slot delayed to match. At the first slot of a crossing it takes the sampling decision and
+latches the spied layer and bus, so a change of ``SPY_SELECT`` inside a window has no effect. The crossing
+number comes from the crossing tag of the slot, which crossing control has written by then.
+
+The buffer is two single-port RAMs of 512 words of 32 data and 7 check bits, one per capture, reached through
+``hsl_ram_sp``. A capture only writes its own half and the sender only reads a half whose capture has closed, so
+each RAM sees at most one access per cycle and the sender can stream one half while the next crossing is
+captured into the other. Each half is free, capturing or ready. A capture takes the half after the one used
+last, which is free exactly when fewer than two captures are held, because captures are sent in order. At the
+window's last slot the capture's record (crossing number, bus, word count and dropped count) is stored with the
+half. The half states, the records and the capture counters are triplicated.
+
+``hsl_spy_sender`` sends one segment per grant. Its sequencer issues the header, up to 16 buffer reads, the
+trailer header and the two body words, one per cycle. The words pass through two register stages, in which the
+buffer output is decoded, so a granted segment leaves without gaps three cycles after the grant. The CRC is
+taken over the words as they leave, and the CRC half of the last word is formed from it combinationally on the
+way out. After the last segment of a capture the sender frees its half and turns to the other one.
+
+The framer grants a segment only in its idle state and only when neither a stub nor an end record is waiting,
+which gives stub frames priority. In its spy state it passes the sender's words to the output register and
+returns to idle after the last one. A stub frame that becomes ready during a segment therefore waits at most 23
+cycles. Spy words bypass the framer's CRC and do not count as frames.
+
 Triplicated state
 -----------------
 
@@ -162,6 +189,9 @@ Triplicated state
        crossing slot, passed, admitted, truncated and dropped counts
    * - Framer
      - frame state, slot and body word index, record-arrived bits of every slot
+   * - Spy
+     - front slot copy, half states, next half, capture flag, half, bus, word and dropped counts, capture
+       records, sender state, half, segment, word index and segment counts
 
 The stub and end-record queues inside the lanes and the packer (``hsl_fifo``) are not triplicated.
 
@@ -185,3 +215,8 @@ Tests
      - Frame layout, header and trailer fields, and the CRC against a bit-serial CRC written from the
        specification, over 40 crossings with records arriving before and after the stubs, empty crossings
        and idle gaps
+   * - ``unit/spy_readout``
+     - Segments of every capture against a reference written from the specification, with sampling ratios 0 to
+       3, a disabled spy, one-cycle and empty windows, full load with a select change inside the window,
+       eight back-to-back full crossings with a busy output (skips counted), truncation at 512 words, a
+       single and a double error forced into the buffer, a reset in mid-segment, and the CRC
