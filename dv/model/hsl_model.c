@@ -5,6 +5,9 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "hsl_model_hist.h"
+#include "hsl_model_spy.h"
+
 #define MAX_XINGS 32
 #define EXPECT_QUEUE 64
 #define TRAILER_FIELDS 32
@@ -142,6 +145,8 @@ void hm_model_reset(int twe) {
   memset(counters, 0, sizeof(counters));
   parse_state = 0;
   frame_len = body_count = 0;
+  hm_spy_reset();
+  hm_hist_reset();
 }
 
 static void counter_inc(int index) {
@@ -150,6 +155,8 @@ static void counter_inc(int index) {
 
 void hm_reg_write(int addr, int data) {
   data &= 0xFFFF;
+  hm_spy_reg_write(addr, data);
+  hm_hist_reg_write(addr, data);
   if (addr == 0x0002) {
     run_enable = data & 1;
     watchdog_enable = (data >> 1) & 1;
@@ -241,6 +248,10 @@ int hm_reg_expect(int addr) {
   if (addr >= 0x0100 && addr <= 0x013F) return live.timewalk[(addr >> 5) & 1][addr & 31];
   if (addr >= 0x0200 && addr <= 0x027F) return live.offset[(addr >> 6) & 1][addr & 63] & 0xFF;
   if (addr >= 0x0800 && addr < 0x0830) return counters[addr - 0x0800];
+  if (addr >= 0x0600 && addr < 0x0700) return hm_hist_reg_expect(addr);
+  if ((addr >= 0x0700 && addr < 0x0800) || (addr >= 0x0838 && addr < 0x0840)) {
+    return hm_spy_reg_expect(addr);
+  }
   return -1;
 }
 
@@ -349,6 +360,8 @@ int hm_xing_start(int handle, long long cycle, int payload, int inserted) {
   xing->start_cycle = cycle;
   xing->started = 1;
   if (inserted) counter_inc(0x11);
+  hm_spy_xing_start(handle, number, cycle);
+  hm_hist_xing_start(handle);
   return number;
 }
 
@@ -364,6 +377,7 @@ void hm_xing_late(int handle, int payload, int restart_offset) {
     crossing_counter = (xing->number + 1) & 0xFFFF;
     counter_inc(0x13);
   }
+  hm_spy_xing_late(handle, xing->number);
 }
 
 /* End of the readout window, as an offset from the start */
@@ -457,6 +471,7 @@ static void lane_front(const xing_t *xing, int layer, int bus, int end, hm_layer
       accepted++;
     }
   }
+  hm_hist_lane((int)(xing - xings), layer, acc_col, accepted);
 
   *nhits = 0;
   for (int index = 0; index < accepted; index++) {
@@ -509,6 +524,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   memset(&expect, 0, sizeof(expect));
   memset(counts, 0, sizeof(counts));
   end = window_end(xing, close_offset);
+  hm_spy_xing_close(handle, end);
 
   for (int lane = 0; lane < HM_LANES; lane++) {
     for (int index = 0; index < xing->n[lane]; index++) {
@@ -806,6 +822,10 @@ static void check_frame(long long cycle) {
 int hm_out_word(long long cycle, unsigned int data, int ctrl) {
   int before = errors;
   char text[160];
+  if (parse_state == 0) {
+    int spy = hm_spy_out_word(cycle, data, ctrl);
+    if (spy >= 0) return spy;
+  }
   switch (parse_state) {
     case 0:
       if (ctrl && data == HM_IDLE_WORD) break;
@@ -868,7 +888,7 @@ int hm_frames_pending(void) { return queue_count; }
 
 int hm_frames_checked(void) { return frames_checked; }
 
-int hm_errors(void) { return errors; }
+int hm_errors(void) { return errors + hm_spy_errors(); }
 
 int hm_latency_max(void) { return latency_max; }
 

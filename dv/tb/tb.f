@@ -8,3 +8,5 @@ dv/model/hsl_model_secded.c
 dv/model/hsl_gen.c
 dv/model/hsl_model_cluster.c
 dv/model/hsl_model_pair.c
+dv/model/hsl_model_spy.c
+dv/model/hsl_model_hist.c
