@@ -498,8 +498,8 @@ crossing can go out before, between or after the stub frames of that and later c
 stub frame.
 
 A segment starts only in a cycle in which no stub frame is being sent or waiting to be sent, and once started
-it is sent to its end. A stub frame that becomes ready meanwhile waits, at most the 20 words of one segment
-plus idle words inside it. Each segment sent increments ``CNT_SPY_SEGMENTS``.
+it is sent to its end. A stub frame that becomes ready meanwhile waits until the segment's last word, which is
+at most 23 cycles. Each segment sent increments ``CNT_SPY_SEGMENTS``.
 
 The spy buffer is SRAM with SECDED on every word. A single error in a word read for sending is corrected and
 counted in ``CNT_SPY_SINGLE``. A word read with a double error is sent with the data bits as read, sets the
