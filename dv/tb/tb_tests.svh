@@ -792,6 +792,8 @@
     drain();
   endtask
 
+  `include "tb_tests_spy.svh"
+
   task automatic run_test(input string name);
     case (name)
       "startup": test_startup();
@@ -814,6 +816,10 @@
       "seu": test_seu();
       "table_double": test_table_double();
       "close_order": test_close_order();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_spy_test(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

@@ -1,0 +1,634 @@
+// Spy readout and histogram test cases, included in module tb
+
+  // Spy and histogram model
+  import "DPI-C" function void hm_spy_build(input int spy_enable);
+  import "DPI-C" function int hm_spy_in_segment();
+  import "DPI-C" function int hm_spy_outstanding();
+  import "DPI-C" function int hm_spy_finish();
+  import "DPI-C" function int hm_spy_segments_seen();
+  import "DPI-C" function int hm_spy_captures_seen();
+  import "DPI-C" function int hm_spy_skips_seen();
+  import "DPI-C" function int hm_spy_sampled();
+  import "DPI-C" function void hm_spy_allow_double(input int on);
+  import "DPI-C" function int hm_spy_double_segments();
+  import "DPI-C" function void hm_hist_build(input int histogram_enable);
+  import "DPI-C" function int hm_hist_bin(input int index);
+  import "DPI-C" function int hm_hist_data_read();
+  import "DPI-C" function int hm_hist_counted();
+
+  localparam int RegHistControl = 'h0600;
+  localparam int RegHistCrossings = 'h0601;
+  localparam int RegHistCount = 'h0602;
+  localparam int RegHistStatus = 'h0603;
+  localparam int RegHistAddr = 'h0604;
+  localparam int RegHistData = 'h0680;
+  localparam int RegSpyControl = 'h0700;
+  localparam int RegSpySelect = 'h0701;
+  localparam int RegSpyRatio = 'h0702;
+  localparam int RegSpyStatus = 'h0703;
+  localparam int RegCntSpy = 'h0838;
+  localparam int HistControlEnable = 1;
+  localparam int HistControlClear = 2;
+  localparam int HistStatusBusy = 0;
+  localparam int HistDataWindow = 128;
+  localparam int HistBins = 1024;
+  localparam int SpyCaptureWords = 512;
+
+  // Spy set-up and checks
+
+  task automatic options_to_model();
+    hm_spy_build(int'(SpyEnable));
+    hm_hist_build(int'(HistogramEnable));
+  endtask
+
+  task automatic spy_setup(input bit enable, input int layer, input int bus, input int ratio);
+    reg_write(RegSpySelect, (layer << 3) | bus);
+    reg_write(RegSpyRatio, ratio);
+    reg_write(RegSpyControl, int'(enable));
+    $display("tb: spy %s on layer %0d bus %0d, one crossing in %0d", enable ? "enabled" : "disabled",
+             layer, bus, 1 << ratio);
+  endtask
+
+  // Wait for the stub frames, then for every capture that must still be sent
+  task automatic spy_drain(input int max_cycles = 40000);
+    int waited;
+    drain();
+    waited = 0;
+    while (hm_spy_outstanding() > 0 && waited < max_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (hm_spy_outstanding() > 0) begin
+      fail($sformatf("%0d spy captures still unsent after %0d cycles", hm_spy_outstanding(),
+                     max_cycles));
+    end
+    // A capture that was free to be skipped would have been sent by now
+    repeat (1500) @(posedge clk);
+    void'(hm_spy_finish());
+    kick();
+    $display("tb: spy: %0d sampled, %0d captured, %0d skipped, %0d segments", hm_spy_sampled(),
+             hm_spy_captures_seen(), hm_spy_skips_seen(), hm_spy_segments_seen());
+  endtask
+
+  task automatic spy_check_registers(input bit with_errors = 1'b1);
+    string names[6] = '{"CAPTURES", "SKIPPED", "DROPPED", "SEGMENTS", "SINGLE", "DOUBLE"};
+    for (int index = 0; index < (with_errors ? 6 : 4); index++) begin
+      reg_check_model(RegCntSpy + index, $sformatf("CNT_SPY_%s", names[index]));
+    end
+    reg_check_model(RegSpyStatus, "SPY_STATUS");
+    reg_check_model(RegSpyControl, "SPY_CONTROL");
+    reg_check_model(RegSpySelect, "SPY_SELECT");
+    reg_check_model(RegSpyRatio, "SPY_RATIO");
+  endtask
+
+  // Crossing builders
+
+  // Fill one bus with words in column-then-row order, one per cycle from offset 0
+  function automatic void spy_fill_bus(input int layer, input int bus, input int words,
+                                       input int toa);
+    int per_column;
+    per_column = (words + 63) / 64;
+    if (per_column < 1) per_column = 1;
+    for (int index = 0; index < words; index++) begin
+      hm_gen_pixel(layer, bus * 64 + index / per_column, (index % per_column) * (256 / per_column),
+                   toa + index % 3, 4 + index % 20);
+    end
+  endfunction
+
+  // In-time pairs on both layers, kept off one bus
+  function automatic void spy_pairs_off_bus(input int count, input int avoid_bus);
+    for (int index = 0; index < count; index++) begin
+      int col;
+      int row;
+      int toa;
+      col = $urandom_range(4, 507);
+      if (col / 64 == avoid_bus) col = (col + 64) % 448 + 4;
+      row = $urandom_range(0, 255);
+      toa = $urandom_range(10, 90);
+      hm_gen_pixel(0, col, row, toa, 6);
+      hm_gen_pixel(1, col, row, toa, 6);
+    end
+  endfunction
+
+  // A crossing with a full spied bus and signal pairs on the other buses
+  function automatic int spy_full_bus_crossing(input int layer, input int bus, input int words,
+                                               input int pairs, input int toa = 200);
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    spy_fill_bus(layer, bus, words, toa);
+    spy_pairs_off_bus(pairs, bus);
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, words > 300 ? words : 300));
+    return handle;
+  endfunction
+
+  // Sampling ratios, spied bus selection and the enable
+  task automatic test_spy_ratio();
+    options_to_model();
+    bring_up();
+
+    spy_setup(1'b1, 0, 2, 0);
+    spy_check_registers();
+    $display("tb: every crossing sampled");
+    run_random(2);
+
+    spy_setup(1'b1, 1, 5, 1);
+    $display("tb: one crossing in two");
+    run_random(3);
+
+    spy_setup(1'b1, 0, 7, 2);
+    $display("tb: one crossing in four");
+    run_random(4);
+
+    spy_setup(1'b1, 1, 3, 15);
+    $display("tb: one crossing in 32768, none of these");
+    run_random(1);
+
+    spy_setup(1'b0, 0, 4, 0);
+    $display("tb: spy disabled");
+    run_random(1);
+    spy_drain();
+    spy_check_registers();
+    check_reject_counters();
+  endtask
+
+  // Raw words of every reject cause, segment boundaries and an empty spied bus
+  task automatic test_spy_raw_crc();
+    int handle;
+    int offset;
+
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 1, 0);
+    reg_write(RegHitCap, 20);
+    mask_write(0, 1, (3 << 4) | 0, 'h00F0);
+
+    $display("tb: words of every reject cause, a masked hit and a duplicate on the spied bus");
+    handle = hm_xing_new();
+    offset = 0;
+    push_hit(handle, 0, offset++, 64, 10, 30, 4);
+    hm_xing_push(handle, 1, offset++, hm_hit_word(65, 0, 30, 4) ^ 32'h1);
+    hm_xing_push(handle, 1, offset++, hm_hit_word(130, 0, 30, 4));
+    push_hit(handle, 0, offset++, 64, 10, 28, 9);
+    push_hit(handle, 0, offset++, 64, 5, 30, 4);
+    push_hit(handle, 0, offset++, 67, 4, 30, 4);
+    hm_xing_push(handle, 1, offset++, 32'hFFFF_FFFF);
+    hm_xing_push(handle, 1, offset++, 32'h0000_0000);
+    hm_xing_push(handle, 1, offset++, hm_hit_word(68, 255, 255, 31) ^ 32'h3);
+    for (int col = 70; col < 100; col++) push_hit(handle, 0, offset++, col, col % 7, 40, 5);
+    push_hit(handle, 1, 3, 70, 2, 40, 5);
+    run_crossing(handle, xing_defaults(640));
+
+    $display("tb: 16, 17 and 32 words on the spied bus");
+    for (int index = 0; index < 3; index++) begin
+      int words;
+      words = index == 0 ? 16 : (index == 1 ? 17 : 32);
+      handle = hm_xing_new();
+      for (int word = 0; word < words; word++) push_hit(handle, 0, 2 * word, 64 + word, 9, 35, 6);
+      for (int word = 0; word < 10; word++) push_hit(handle, 1, 2 * word, 64 + word, 9, 35, 6);
+      run_crossing(handle, xing_defaults(640));
+    end
+
+    $display("tb: empty spied bus gives one segment with count 0");
+    handle = hm_xing_new();
+    hm_gen_clear();
+    spy_pairs_off_bus(40, 1);
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 300));
+    run_crossing(handle, xing_defaults(640));
+    run_random(1);
+    reg_write(RegHitCap, 512);
+    spy_drain();
+    spy_check_registers();
+    check_reject_counters();
+  endtask
+
+  // A capture of 512 words, then back-to-back sampled crossings at full load
+  task automatic test_spy_full_load();
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 3, 0);
+    for (int index = 0; index < 3; index++) begin
+      int handle;
+      handle = gen_crossing(60, 20, 20, 6, 0, 512, 512);
+      $display("tb: sampled full-load crossing %0d with %0d words", index, hm_xing_total(handle));
+      run_crossing(handle, xing_defaults(640));
+    end
+    run_random(1);
+    spy_drain();
+    spy_check_registers();
+    check_reject_counters();
+    if (hm_spy_skips_seen() == 0) $display("tb: no sampled crossing was skipped");
+    check_latency(700);
+  endtask
+
+  // A spied full bus followed at minimum spacing by crossings with 504 passing stubs
+  task automatic test_spy_latency();
+    options_to_model();
+    bring_up();
+    reg_write(RegIdleClose, 8);
+    spy_setup(1'b1, 1, 7, 0);
+    reg_write(RegBendWindow, 1);
+    for (int round = 0; round < 2; round++) begin
+      int handle;
+      $display("tb: 512 words on the spied bus, then 504 passing stubs");
+      handle = spy_full_bus_crossing(1, 7, SpyCaptureWords, 0);
+      run_crossing(handle, xing_defaults(640));
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int col = 2; col < 254; col++) begin
+        for (int pair = 0; pair < 2; pair++) begin
+          int row;
+          row = (col * 7 + round * 3) % 120 + 128 * pair;
+          hm_gen_pixel(0, col, row, 20, 6);
+          hm_gen_pixel(1, col, row, 20, 6);
+          hm_gen_pixel(1, col, row + 2, 23, 6);
+        end
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+      run_crossing(handle, xing_defaults(640));
+    end
+    reg_write(RegBendWindow, 8);
+    for (int index = 0; index < 1; index++) begin
+      int handle;
+      handle = gen_crossing(400, 30, 30, 5, 200, 0, 400);
+      run_crossing(handle, xing_defaults(640));
+    end
+    spy_drain();
+    spy_check_registers();
+    check_latency(700);
+  endtask
+
+  // Resync closing a spied window while segments of an earlier capture are on the output
+  task automatic test_spy_resync();
+    int handle;
+    int waited;
+    xing_opts_t opts;
+
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 1, 0);
+    run_random(1);
+    handle = spy_full_bus_crossing(0, 1, SpyCaptureWords, 30, 40);
+    run_crossing(handle, xing_defaults(640));
+
+    handle = spy_full_bus_crossing(0, 1, SpyCaptureWords, 30, 40);
+    opts = xing_defaults(640);
+    opts.resync_at = 150;
+    fork
+      run_crossing(handle, opts);
+      begin
+        repeat (152) @(posedge clk);
+        $display("tb: resync %s a spy segment", hm_spy_in_segment() ? "inside" : "outside");
+      end
+    join
+    run_random(1);
+
+    $display("tb: resync with no window open while a segment is sent");
+    handle = spy_full_bus_crossing(0, 1, 200, 20, 40);
+    opts = xing_defaults(640);
+    opts.follows = 1'b0;
+    run_crossing(handle, opts);
+    waited = 0;
+    while (!hm_spy_in_segment() && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hm_spy_in_segment()) fail("no spy segment started after the capture");
+    repeat ($urandom_range(2, 10)) @(posedge clk);
+    fast_cmd <= fcmd_word(FcmdResync, 4'd0);
+    hm_fcmd_resync();
+    $display("tb: resync at cycle %0d, inside a segment: %0d", cycle, hm_spy_in_segment());
+    @(posedge clk);
+    fast_cmd <= fcmd_word(FcmdNop, 4'd0);
+    idle_cycles(300);
+    run_random(2);
+    spy_drain();
+    spy_check_registers();
+    reg_check_model(RegCntFrames, "CNT_FRAMES");
+  endtask
+
+  // Reset in the middle of a spy segment discards every capture
+  task automatic test_spy_reset();
+    int handle;
+    int waited;
+    xing_opts_t opts;
+
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 1, 2, 0);
+    run_random(1);
+    handle = spy_full_bus_crossing(1, 2, SpyCaptureWords, 20, 40);
+    opts = xing_defaults(640);
+    opts.follows = 1'b0;
+    run_crossing(handle, opts);
+    waited = 0;
+    while (!hm_spy_in_segment() && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!hm_spy_in_segment()) fail("no spy segment on the output before the reset");
+    repeat ($urandom_range(2, 12)) @(posedge clk);
+    #(2.1ns) rst_n = 1'b0;
+    $display("tb: reset asserted at cycle %0d inside a spy segment: %0d", cycle,
+             hm_spy_in_segment());
+    model_running = 1'b0;
+    hm_model_reset(int'(TimeWalkEnable));
+    repeat (12) @(posedge clk);
+    #(3.3ns) rst_n = 1'b1;
+    @(posedge clk);
+    reset_release_cycle = cycle;
+    i2c_start_now = 1'b1;
+    reg_check(RegChipId, 'h4842, "CHIP_ID in the first cycle after reset");
+    spy_check_registers();
+    wait_status_bit(StatusInitDone, 1'b1);
+    load_table(table_bends);
+    set_control(1'b0, 1'b0, 1'b1);
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+
+    $display("tb: spy after the reset");
+    spy_setup(1'b1, 1, 2, 1);
+    run_random(2);
+    handle = spy_full_bus_crossing(1, 2, 100, 20, 40);
+    run_crossing(handle, xing_defaults(640));
+    spy_drain();
+    spy_check_registers();
+  endtask
+
+  // An inserted crossing extended by a late start drops the words past 512
+  task automatic test_spy_truncate();
+    int handle;
+    int period;
+    xing_opts_t opts;
+
+    period = 960 + 16;
+    options_to_model();
+    bring_up();
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    spy_setup(1'b1, 0, 6, 1);
+    run_random(1, 960);
+    if (hm_counter() % 2 == 0) run_random(1, 960);
+
+    $display("tb: inserted crossing %0d with 542 words on the spied bus, real start at offset 30",
+             hm_counter());
+    run_random(1, period + 1);
+    if (hm_counter() % 2 != 0) fail("the inserted crossing would not be sampled");
+    handle = spy_full_bus_crossing(0, 6, SpyCaptureWords + 30, 20, 40);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.late_at = 30;
+    opts.late_payload = (hm_counter() + 1) & 15;
+    run_crossing(handle, opts);
+    random_with_write(3, 960, RegControl, 1);
+    spy_drain();
+    spy_check_registers();
+    reg_check_model(RegCntLateStart, "CNT_LATE_START");
+    reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
+  endtask
+
+  // Single and double errors planted in the first capture after reset while it waits in the buffer
+  task automatic test_spy_secded();
+    int handle;
+    int planted;
+    int doubles;
+    localparam int Words = 100;
+
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 1, 0);
+    handle = spy_full_bus_crossing(0, 1, Words, 20, 40);
+    planted = 0;
+    doubles = 0;
+    ram_target_width = 39;
+    ram_target_depth = 1024;
+    fork
+      run_crossing(handle, xing_defaults(640));
+      begin
+        // The words are written by about offset 110 and the window stays open until 512
+        repeat (130) @(posedge clk);
+        $display("tb: plant errors in words 0 to %0d of both capture places at cycle %0d", Words - 1,
+                 cycle);
+        for (int half = 0; half < 2; half++) begin
+          for (int word = 0; word < Words; word++) begin
+            bit is_double;
+            is_double = word == 20 || word == 21;
+            ram_target_word = half * 512 + word;
+            ram_target_mask = is_double ? ((128'd1 << 5) | (128'd1 << 9)) : (128'd1 << ((word * 7) % 39));
+            ram_applied = 0;
+            ->ram_fire;
+            @(posedge clk);
+            if (half == 0) begin
+              planted += ram_applied;
+              if (is_double) doubles += ram_applied;
+            end
+          end
+        end
+        $display("tb: planting done at cycle %0d, %0d words changed in the first place", cycle,
+                 planted);
+      end
+    join
+    if (planted != Words) fail($sformatf("%0d spy buffer words of 1024 x 39 changed, expected %0d", planted, Words));
+    hm_spy_allow_double(1);
+    run_random(1);
+    spy_drain();
+    spy_check_registers(1'b0);
+    reg_check(RegCntSpy + 4, Words - doubles, "CNT_SPY_SINGLE");
+    reg_check(RegCntSpy + 5, doubles, "CNT_SPY_DOUBLE");
+    if (hm_spy_double_segments() != 1) begin
+      fail($sformatf("%0d segments flagged double_error, expected 1", hm_spy_double_segments()));
+    end
+  endtask
+
+  // Reduced build: spy registers read zero and no segment is sent
+  task automatic test_spy_reduced();
+    options_to_model();
+    bring_up();
+    reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    spy_setup(1'b1, 0, 0, 0);
+    for (int index = 0; index < 2; index++) begin
+      int handle;
+      handle = gen_crossing(60, 20, 20, 6, 0, 40, 300);
+      run_crossing(handle, xing_defaults(640));
+    end
+    spy_drain();
+    spy_check_registers();
+    if (hm_spy_segments_seen() != 0) fail("spy segments from the reduced build");
+  endtask
+
+  // Histogram reads and checks
+
+  // Read bins from a first index on, in transfers of up to 128, against the model
+  task automatic hist_read_bins(input int first, input int count, input string label);
+    int done;
+    int mismatches;
+    int nonzero;
+    reg_write(RegHistAddr, first);
+    done = 0;
+    mismatches = 0;
+    nonzero = 0;
+    while (done < count) begin
+      int words[$];
+      int chunk;
+      bit acked;
+      chunk = count - done > HistDataWindow ? HistDataWindow : count - done;
+      i2c_read(RegHistData, chunk, words, acked);
+      if (!acked || words.size() != chunk) fail("histogram read not acknowledged");
+      foreach (words[index]) begin
+        int expected;
+        int bin;
+        bin = (first + done + index) % HistBins;
+        expected = hm_hist_data_read();
+        if (words[index] != 0) nonzero++;
+        if (words[index] != expected) begin
+          mismatches++;
+          if (mismatches <= 8) begin
+            fail($sformatf("%s: bin %0d (layer %0d column %0d) reads %0d, expected %0d", label,
+                           bin, bin >> 9, bin & 511, words[index], expected));
+          end
+        end
+      end
+      done += chunk;
+    end
+    $display("tb: %s: %0d bins from %0d read, %0d non-zero, %0d mismatches", label, count, first,
+             nonzero, mismatches);
+    reg_check_model(RegHistAddr, "HIST_ADDR after the reads");
+  endtask
+
+  task automatic hist_wait_idle();
+    int value;
+    for (int poll = 0; poll < 50; poll++) begin
+      reg_read(RegHistStatus, value);
+      if (((value >> HistStatusBusy) & 1) == 0) return;
+    end
+    fail("HIST_STATUS.busy did not clear");
+  endtask
+
+  // Stop counting and wait until the last counted crossing is in the bins
+  task automatic hist_freeze();
+    reg_write(RegHistControl, 0);
+    hist_wait_idle();
+    reg_check_model(RegHistStatus, "HIST_STATUS");
+    reg_check_model(RegHistCount, "HIST_COUNT");
+  endtask
+
+  // Random crossings and one at full load, every bin read, crossing limit, clear
+  task automatic test_hist_bins();
+    int handle;
+
+    options_to_model();
+    bring_up();
+    reg_check_model(RegHistControl, "HIST_CONTROL");
+    reg_check_model(RegHistCount, "HIST_COUNT");
+    reg_write(RegHistControl, HistControlEnable);
+    reg_check_model(RegHistControl, "HIST_CONTROL");
+    run_random(3);
+    hist_freeze();
+    hist_read_bins(0, 32, "after three random crossings");
+
+    $display("tb: a crossing while frozen is not counted");
+    run_random(1);
+    drain();
+    hist_read_bins(0, 16, "frozen");
+
+    $display("tb: a full-load crossing and more random crossings");
+    reg_write(RegHistControl, HistControlEnable);
+    handle = gen_crossing(60, 20, 20, 6, 0, 512, 512);
+    run_crossing(handle, xing_defaults(640));
+    mask_write(1, 4, 10 << 4, 'hFFFF);
+    run_random(2);
+    drain();
+    hist_freeze();
+    hist_read_bins(0, HistBins, "every bin");
+    hist_read_bins(1010, 24, "read across the wrap");
+
+    $display("tb: clear, then count two crossings of three");
+    reg_write(RegHistControl, HistControlClear);
+    reg_check_model(RegHistCount, "HIST_COUNT after clear");
+    hist_read_bins(512 + 300, 16, "after clear");
+    reg_write(RegHistCrossings, 2);
+    reg_write(RegHistControl, HistControlEnable);
+    run_random(3);
+    drain();
+    hist_wait_idle();
+    reg_check_model(RegHistStatus, "HIST_STATUS with the limit reached");
+    reg_check_model(RegHistCount, "HIST_COUNT with the limit reached");
+    reg_check_model(RegHistCrossings, "HIST_CROSSINGS");
+    hist_read_bins(200, 64, "two of three crossings");
+    check_reject_counters();
+  endtask
+
+  // Bins saturate at 65,535 after 257 crossings with fully hot columns
+  task automatic test_hist_saturation();
+    int crossings;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 257;
+    options_to_model();
+    bring_up();
+    reg_write(RegHistControl, HistControlEnable);
+    $display("tb: %0d crossings with columns 10, 11 and 330 fully hot", crossings);
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int row = 0; row < 256; row++) begin
+        hm_gen_pixel(0, 10, row, 150 + row % 4, 5);
+        hm_gen_pixel(0, 11, row, 150 + row % 4, 5);
+        hm_gen_pixel(1, 330, row, 150 + row % 4, 5);
+      end
+      hm_gen_pixel(1, 12, index % 256, 150, 5);
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
+      run_crossing(handle, xing_defaults(640));
+      if (index % 64 == 63) $display("tb: %0d crossings sent", index + 1);
+    end
+    drain();
+    hist_freeze();
+    if (hm_hist_bin(10) != 65535) fail("model bin of column 10 did not saturate");
+    hist_read_bins(0, 16, "layer 0 near the hot columns");
+    hist_read_bins(512 + 320, 16, "layer 1 near the hot column");
+
+    $display("tb: clear and count one more crossing");
+    reg_write(RegHistControl, HistControlClear | HistControlEnable);
+    reg_check_model(RegHistCount, "HIST_COUNT after clear");
+    run_random(1);
+    drain();
+    hist_freeze();
+    hist_read_bins(0, 16, "layer 0 after clear");
+    hist_read_bins(512 + 320, 16, "layer 1 after clear");
+  endtask
+
+  // Reduced build: histogram registers read zero
+  task automatic test_hist_reduced();
+    options_to_model();
+    bring_up();
+    reg_write(RegHistControl, HistControlEnable);
+    reg_write(RegHistCrossings, 5);
+    reg_write(RegHistAddr, 7);
+    reg_check_model(RegHistControl, "HIST_CONTROL");
+    reg_check_model(RegHistCrossings, "HIST_CROSSINGS");
+    reg_check_model(RegHistAddr, "HIST_ADDR");
+    run_random(2);
+    drain();
+    reg_check_model(RegHistCount, "HIST_COUNT");
+    reg_check_model(RegHistStatus, "HIST_STATUS");
+    hist_read_bins(0, 32, "reduced build");
+  endtask
+
+  task automatic run_spy_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "spy_ratio": test_spy_ratio();
+      "spy_raw_crc": test_spy_raw_crc();
+      "spy_full_load": test_spy_full_load();
+      "spy_latency": test_spy_latency();
+      "spy_resync": test_spy_resync();
+      "spy_reset": test_spy_reset();
+      "spy_truncate": test_spy_truncate();
+      "spy_secded": test_spy_secded();
+      "spy_reduced": test_spy_reduced();
+      "hist_bins": test_hist_bins();
+      "hist_saturation": test_hist_saturation();
+      "hist_reduced": test_hist_reduced();
+      default: found = 1'b0;
+    endcase
+  endtask
