@@ -471,8 +471,9 @@ crossing does not change the decision, while the segments carry the final number
 spied bus, and it and ``SPY_RATIO`` are taken at the crossing start like the configuration set.
 
 A sampled crossing is captured unless it is skipped. The spy buffer holds two captures of up to 512 words each.
-A capture holds its place from its crossing start until the last word of its last segment has been sent. A
-sampled crossing that starts while two captures hold their places is skipped: it gives no segment and
+A capture holds its place from its crossing start until the last word of its last segment has been sent. For
+this rule a word that is on ``out_data_o`` no later than five cycles after the crossing-start command counts as
+sent before that start. A sampled crossing that starts while two captures hold their places is skipped: it gives no segment and
 increments ``CNT_SPY_SKIPPED``. Every captured crossing increments ``CNT_SPY_CAPTURES``, so captures plus
 skips equal the sampled crossings. Whether a crossing is skipped depends on how quickly the earlier segments
 leave, which depends on the stub frames. A sampled crossing is never skipped when every segment of the
