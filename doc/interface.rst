@@ -1052,8 +1052,8 @@ Where requests meet
      - The request applies to the crossing that starts in that cycle.
    * - Register write in the same cycle as a crossing start
      - The write takes effect from the next crossing start.
-   * - Write of ``SPY_CONTROL``, ``SPY_SELECT``, ``SPY_RATIO`` or ``HIST_CONTROL.enable`` within two cycles
-       of a crossing start
+   * - Write of ``SPY_CONTROL``, ``SPY_SELECT``, ``SPY_RATIO``, ``HIST_CONTROL.enable`` or ``HIST_CROSSINGS``
+       within three cycles after a crossing-start command
      - The order is free. The write applies either to that crossing or from the next one.
    * - Histogram clear in the same cycle as a bin update
      - The clear wins and the update is lost.
