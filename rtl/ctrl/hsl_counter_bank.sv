@@ -8,6 +8,7 @@ module hsl_counter_bank
     input  logic                                clear_i,
     input  counter_events_t                     events_i,
     input  automask_events_t [   NumLayers-1:0] automask_events_i,
+    input  spy_events_t                         spy_events_i,
     input  logic             [RegAddrWidth-1:0] addr_i,
     output logic             [RegDataWidth-1:0] rdata_o
 );
@@ -40,7 +41,9 @@ module hsl_counter_bank
   localparam int unsigned SlotClusterTableFull = SlotMaskSingle + 10;
   localparam int unsigned SlotAutomask = SlotClusterTableFull + 1;
   localparam int unsigned AutomaskCounters = 3 * NumLayers;
-  localparam int unsigned NumCounters = SlotAutomask + AutomaskCounters;
+  localparam int unsigned SlotSpyCaptures = SlotAutomask + AutomaskCounters;
+  localparam int unsigned NumSpyCounters = 6;
+  localparam int unsigned NumCounters = SlotSpyCaptures + NumSpyCounters;
   localparam int unsigned IndexWidth = $clog2(NumCounters);
 
   // Register pages of the counters
@@ -50,9 +53,11 @@ module hsl_counter_bank
   localparam logic [11:0] PageAutomask = 12'h083;
   localparam int unsigned ControlCounters = SlotMaskSingle - SlotFcmdInvalid;
   localparam int unsigned MemoryCounters = SlotAutomask - SlotMaskSingle;
+  localparam int unsigned SpyCounterBase = 8;
 
   counter_events_t                                            events_q;
   automask_events_t [      NumLayers-1:0]                     automask_events_q;
+  spy_events_t                                                spy_events_q;
   logic             [    NumCounters-1:0][IncrementWidth-1:0] increment;
   logic             [    NumCounters-1:0][    CountWidth-1:0] count_q;
   logic             [(1<<IndexWidth)-1:0][    CountWidth-1:0] read_table;
@@ -64,12 +69,15 @@ module hsl_counter_bank
     if (!rst_ni) begin
       events_q <= '0;
       automask_events_q <= '0;
+      spy_events_q <= '0;
     end else if (clear_i) begin
       events_q <= '0;
       automask_events_q <= '0;
+      spy_events_q <= '0;
     end else begin
       events_q <= events_i;
       automask_events_q <= automask_events_i;
+      spy_events_q <= spy_events_i;
     end
   end
 
@@ -105,6 +113,12 @@ module hsl_counter_bank
       increment[SlotAutomask+NumLayers+layer] = IncrementWidth'(automask_events_q[layer].entered);
       increment[SlotAutomask+2*NumLayers+layer] = IncrementWidth'(automask_events_q[layer].masked);
     end
+    increment[SlotSpyCaptures]   = IncrementWidth'(spy_events_q.captured);
+    increment[SlotSpyCaptures+1] = IncrementWidth'(spy_events_q.skipped);
+    increment[SlotSpyCaptures+2] = IncrementWidth'(spy_events_q.dropped);
+    increment[SlotSpyCaptures+3] = IncrementWidth'(spy_events_q.segment_sent);
+    increment[SlotSpyCaptures+4] = IncrementWidth'(spy_events_q.single_error);
+    increment[SlotSpyCaptures+5] = IncrementWidth'(spy_events_q.double_error);
   end
 
   // Count and saturate
@@ -148,8 +162,14 @@ module hsl_counter_bank
         read_slot = IndexWidth'(SlotMaskSingle) + IndexWidth'(addr_i[3:0]);
       end
       PageAutomask: begin
-        read_hit  = addr_i[3:0] < 4'(AutomaskCounters);
-        read_slot = IndexWidth'(SlotAutomask) + IndexWidth'(addr_i[3:0]);
+        if (addr_i[3:0] < 4'(AutomaskCounters)) begin
+          read_hit  = 1'b1;
+          read_slot = IndexWidth'(SlotAutomask) + IndexWidth'(addr_i[3:0]);
+        end else begin
+          read_hit = (addr_i[3:0] >= 4'(SpyCounterBase))
+              && (addr_i[3:0] < 4'(SpyCounterBase + NumSpyCounters));
+          read_slot = IndexWidth'(SlotSpyCaptures) + IndexWidth'(addr_i[2:0]);
+        end
       end
       default: ;
     endcase

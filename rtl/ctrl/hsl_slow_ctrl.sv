@@ -33,7 +33,13 @@ module hsl_slow_ctrl
     output automask_access_t                                     automask_access_o,
     input  automask_status_t [NumLayers-1:0]                     automask_status_i,
     input  automask_events_t [NumLayers-1:0]                     automask_events_i,
-    output logic                                                 seu_o
+    output logic                                                 seu_o,
+    output spy_cfg_t                                             spy_cfg_o,
+    input  spy_status_t                                          spy_status_i,
+    input  spy_events_t                                          spy_events_i,
+    output hist_cfg_t                                            hist_cfg_o,
+    input  hist_status_t                                         hist_status_i,
+    input  logic             [NumLayers-1:0][  HistBinWidth-1:0] hist_rdata_i
 );
 
   `include "hsl_assert.svh"
@@ -106,7 +112,13 @@ module hsl_slow_ctrl
       .table_status_i   (table_status_i),
       .automask_access_o(automask_access_o),
       .automask_status_i(automask_status_i),
-      .seu_o            (seu[1])
+      .seu_o            (seu[1]),
+      .read_sample_i    (read_pipe_q[ReadSample-1]),
+      .spy_cfg_o        (spy_cfg_o),
+      .spy_status_i     (spy_status_i),
+      .hist_cfg_o       (hist_cfg_o),
+      .hist_status_i    (hist_status_i),
+      .hist_rdata_i     (hist_rdata_i)
   );
 
   // Counters
@@ -116,6 +128,7 @@ module hsl_slow_ctrl
       .clear_i (clear_counters),
       .events_i(events_i),
       .automask_events_i(automask_events_i),
+      .spy_events_i(spy_events_i),
       .addr_i  (bus_addr),
       .rdata_o (counter_rdata)
   );

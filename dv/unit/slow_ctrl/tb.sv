@@ -104,7 +104,13 @@ module tb;
       .automask_access_o(),
       .automask_status_i('0),
       .automask_events_i('0),
-      .seu_o            (seu)
+      .seu_o            (seu),
+      .spy_cfg_o        (),
+      .spy_status_i     ('0),
+      .spy_events_i     ('0),
+      .hist_cfg_o       (),
+      .hist_status_i    ('0),
+      .hist_rdata_i     ('0)
   );
 
   // Reduced build on the same bus at the next address
@@ -141,7 +147,13 @@ module tb;
       .automask_access_o(),
       .automask_status_i('0),
       .automask_events_i('0),
-      .seu_o            ()
+      .seu_o            (),
+      .spy_cfg_o        (),
+      .spy_status_i     ('0),
+      .spy_events_i     ('0),
+      .hist_cfg_o       (),
+      .hist_status_i    ('0),
+      .hist_rdata_i     ('0)
   );
 
   int errors = 0;
