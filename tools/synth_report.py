@@ -83,11 +83,11 @@ def parse_timing(path):
         if current is None:
             raise ReportError(f"{path}: line before the first section: {line}")
         sections[current].append(line)
-    for name in ("corner", "setup", "hold", "setup_paths", "hold_paths", "ports"):
+    for name in ("corner", "setup", "hold", "setup_paths", "hold_paths", "units", "ports"):
         if name not in sections:
             raise ReportError(f"{path}: no section '{name}'")
 
-    result = {"ports": {"input": [], "output": []}, "setup_paths": [], "hold_paths": []}
+    result = {"ports": {"input": [], "output": []}, "setup_paths": [], "hold_paths": [], "units": {}}
     for kind in ("setup", "hold"):
         values = {}
         for line in sections[kind]:
@@ -104,6 +104,18 @@ def parse_timing(path):
             if not match:
                 raise ReportError(f"{path}: unparsed line in {kind}: {line}")
             result[kind].append((float(match.group(1)), match.group(2), match.group(3)))
+    for line in sections["units"]:
+        match = re.match(r"^unit (\S+) (\d+) (\S+) (\d+) (\S+) (\d+)$", line)
+        if not match:
+            raise ReportError(f"{path}: unparsed line in units: {line}")
+        try:
+            setup, hold = (float(match.group(index)) for index in (3, 5))
+        except ValueError:
+            raise ReportError(f"{path}: unparsed slack in units: {line}") from None
+        result["units"][match.group(1)] = (int(match.group(2)), setup, int(match.group(4)), hold,
+                                           int(match.group(6)))
+    if not result["units"]:
+        raise ReportError(f"{path}: no unit in units")
     for line in sections["ports"]:
         match = re.match(r"^(input|output) (\S+)$", line)
         if not match:
@@ -140,11 +152,15 @@ def check_port_delays(sdc_path, ports):
 
 
 def unit_of(pin):
-    """Top-level instance that holds a path end, or 'ports'."""
-    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    """Top-level instance that holds a path end, with its generate scope, or 'ports'."""
     if "/" not in pin:
         return "ports"
-    return name.split(".", 1)[0] if "." in name else "top"
+    scope = []
+    for part in re.split(r"[./]", pin.rsplit("/", 1)[0]):
+        scope.append(part)
+        if part.startswith("u_"):
+            return ".".join(scope)
+    return "top"
 
 
 def main():
@@ -185,20 +201,22 @@ def main():
             for port in missing[corner][:10]:
                 print(f"timing {corner}:   {port}")
 
-    # Worst setup paths by unit at each corner
+    # Worst slack by unit at each corner, with the worst path of the unit where it is listed
     for corner in corners:
+        print(f"timing {corner}: by unit (ends, worst setup, failing setup ends, worst hold, failing hold ends)")
+        units = timing[corner]["units"]
+        for unit, (ends, setup, setup_fail, hold, hold_fail) in sorted(units.items(),
+                                                                         key=lambda item: item[1][1]):
+            print(f"  {unit:34s} {ends:7d} {setup:9.3f} {setup_fail:7d} {hold:9.3f} {hold_fail:7d}")
         for kind in ("setup_paths", "hold_paths"):
-            units = defaultdict(list)
+            worst = {}
             for slack, start, end in timing[corner][kind]:
-                if slack < 0:
-                    units[unit_of(end)].append((slack, start, end))
-            if not units:
-                continue
-            label = kind.split("_")[0]
-            print(f"timing {corner}: failing {label} ends by unit (of the {len(timing[corner][kind])} worst)")
-            for unit, paths in sorted(units.items(), key=lambda item: min(item[1])[0]):
-                slack, start, end = min(paths)
-                print(f"  {unit:24s} {len(paths):4d} ends, worst {slack:.3f} ns: {start} -> {end}")
+                unit = unit_of(end)
+                if slack < 0 and (unit not in worst or slack < worst[unit][0]):
+                    worst[unit] = (slack, start, end)
+            for unit, (slack, start, end) in sorted(worst.items(), key=lambda item: item[1][0]):
+                print(f"timing {corner}: worst {kind.split('_')[0]} path of {unit}: {slack:.3f} ns, "
+                      f"{start} -> {end}")
 
     for corner in corners:
         setup = timing[corner]["setup"]["worst_slack"]
