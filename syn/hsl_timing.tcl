@@ -44,6 +44,51 @@ foreach {kind delay} {setup_paths max hold_paths min} {
   }
 }
 
+# Worst slack and failing ends of each unit, the top-level instance with its
+# generate scope. Register data pins, macro inputs and output ports are ends.
+section $out "units"
+array set unit_setup {}
+array set unit_hold {}
+array set unit_setup_fail {}
+array set unit_hold_fail {}
+array set unit_ends {}
+foreach end [concat [all_registers -data_pins] [all_outputs]] {
+  set name [get_full_name $end]
+  if {![regexp {^((?:g_[^./]*[./])*u_[^./]*)} $name -> unit]} {
+    set unit [expr {[string first / $name] < 0 ? "ports" : "top"}]
+  }
+  set setup [get_property $end slack_max]
+  set hold [get_property $end slack_min]
+  if {![info exists unit_ends($unit)]} {
+    set unit_ends($unit) 0
+    set unit_setup($unit) INF
+    set unit_hold($unit) INF
+    set unit_setup_fail($unit) 0
+    set unit_hold_fail($unit) 0
+  }
+  incr unit_ends($unit)
+  if {$setup ne "INF"} {
+    if {$unit_setup($unit) eq "INF" || $setup < $unit_setup($unit)} {
+      set unit_setup($unit) $setup
+    }
+    if {$setup < 0} {
+      incr unit_setup_fail($unit)
+    }
+  }
+  if {$hold ne "INF"} {
+    if {$unit_hold($unit) eq "INF" || $hold < $unit_hold($unit)} {
+      set unit_hold($unit) $hold
+    }
+    if {$hold < 0} {
+      incr unit_hold_fail($unit)
+    }
+  }
+}
+foreach unit [lsort [array names unit_ends]] {
+  puts $out "unit $unit $unit_ends($unit) $unit_setup($unit) $unit_setup_fail($unit)\
+ $unit_hold($unit) $unit_hold_fail($unit)"
+}
+
 # Port constraints as the timer holds them
 section $out "ports"
 foreach port [all_inputs] {
