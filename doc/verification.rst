@@ -252,9 +252,28 @@ Every test except those below passed, with every frame equal to the model's.
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
      - 276 frames, no frame difference, ``CNT_SEU`` 39,995
+   * - Double error on the word the scrubber corrects (``table_scrub``)
+     - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
+   * - Stub buffer errors (``sram_errors``)
+     - a single error in each stub of a word corrected 3 times without a frame change, a double error in
+       each stub of a word dropped 2 stubs, counted as truncated
+   * - Full stub buffer (``stub_buffer_full``)
+     - 2 of 4 crossings of 1,016 passing stubs truncated by the full buffer, every trailer balanced
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds.
+
+Run time
+~~~~~~~~
+
+A top-level test compiles in about 2.5 seconds, so its run time is almost all simulated cycles. Bring-up takes
+75,288 cycles from reset release to a running block, and about 67,000 of them are the 24 table words written
+over I2C at the fastest specified SCL half period of 12 cycles. A test that loads the table therefore spends
+most of its time there (75,288 of the 83,942 cycles of ``table_double``). The tests that need no stubs
+(``init_order``, ``cluster_table_full``, ``cluster_last_column``, ``mask_errors``) leave the table empty and
+take 19,538 to 56,489 cycles, and the SRAM error checks that need stubs share one bring-up per case instead of
+one per check. The runner starts the top-level tests first, so that the short unit tests fill the end of the
+run.
 
 Not covered
 -----------
