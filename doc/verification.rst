@@ -72,7 +72,10 @@ which bottom clusters were reached depends on timing. The number of such frames 
 When stubs differ, the checker prints the stub fields and the model's clusters of both layers around it.
 
 Idle words are accepted anywhere between the header and the last trailer body word, as the specification
-allows, and are left out of the CRC. Any other control word inside a frame is an error.
+allows, and are left out of the CRC. Any other control word inside a frame is an error. The unit test
+``frame_checker`` feeds the checker frames with an idle word in each kind of gap, which must pass, and frames
+with a control word between stubs, a header in the trailer body, an idle pattern without the control bit and a
+stub between frames, which must each be reported.
 
 The model knows the SRAM errors that a test plants. A corrected error must leave every frame unchanged and
 is counted. A double error in a mask word unmasks that word for the crossing and sets ``mask_double``, one in a
