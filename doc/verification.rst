@@ -89,7 +89,10 @@ the exact check.
 When stubs differ, the checker prints the stub fields and the model's clusters of both layers around it.
 
 Idle words are accepted anywhere between the header and the last trailer body word, as the specification
-allows, and are left out of the CRC. Any other control word inside a frame is an error.
+allows, and are left out of the CRC. Any other control word inside a frame is an error. The unit test
+``frame_checker`` feeds the checker frames with an idle word in each kind of gap, which must pass, and frames
+with a control word between stubs, a header in the trailer body, an idle pattern without the control bit and a
+stub between frames, which must each be reported.
 
 The model knows the SRAM errors that a test plants. A corrected error must leave every frame unchanged and
 is counted. A double error in a mask word unmasks that word for the crossing and sets ``mask_double``, one in a
@@ -310,6 +313,13 @@ Every test except those below passed, with every frame equal to the model's.
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
      - 276 frames, no frame difference, ``CNT_SEU`` 39,995
+   * - Double error on the word the scrubber corrects (``table_scrub``)
+     - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
+   * - Stub buffer errors (``sram_errors``)
+     - a single error in each stub of a word corrected 3 times without a frame change, a double error in
+       each stub of a word dropped 2 stubs, counted as truncated
+   * - Full stub buffer (``stub_buffer_full``)
+     - 2 of 4 crossings of 1,016 passing stubs truncated by the full buffer, every trailer balanced
 
 Frames checked loosely
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -337,6 +347,18 @@ that the specification allows:
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds.
+
+Run time
+~~~~~~~~
+
+A top-level test compiles in about 2.5 seconds, so its run time is almost all simulated cycles. Bring-up takes
+75,288 cycles from reset release to a running block, and about 67,000 of them are the 24 table words written
+over I2C at the fastest specified SCL half period of 12 cycles. A test that loads the table therefore spends
+most of its time there (75,288 of the 83,942 cycles of ``table_double``). The tests that need no stubs
+(``init_order``, ``cluster_table_full``, ``cluster_last_column``, ``mask_errors``) leave the table empty and
+take 19,538 to 56,489 cycles, and the SRAM error checks that need stubs share one bring-up per case instead of
+one per check. The runner starts the top-level tests first, so that the short unit tests fill the end of the
+run.
 
 Not covered
 -----------
