@@ -619,6 +619,8 @@ module hsl_correlator_lane
               ) + 32'(prepare_valid_q) + 32'(bounds_valid_q) == BottomQueueDepth), clk_i, rst_ni)
   `HSL_ASSERT(TopCreditKept, active |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'($countones
                              (top_inflight_q)) == TopQueueDepth), clk_i, rst_ni)
+  `HSL_ASSERT(DropBehindHead, drop |-> ((evict_below >= head_q.reach_low) && !top_beyond_head),
+              clk_i, rst_ni)
   `HSL_COVER(WindowDrop, drop, clk_i, rst_ni)
   `HSL_COVER(SeveralPasses, issue && !last_pass, clk_i, rst_ni)
   `HSL_COVER(TwoCandidates, cand_valid_o == 2'b11, clk_i, rst_ni)
