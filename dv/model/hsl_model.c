@@ -1011,6 +1011,8 @@ int hm_errors(void) { return errors; }
 
 int hm_latency_max(void) { return latency_max; }
 
+void hm_latency_clear(void) { latency_max = 0; }
+
 int hm_idle_fill(void) { return idle_fill; }
 
 int hm_aborted_frames(void) { return aborted_frames; }

@@ -84,6 +84,7 @@ int hm_frames_pending(void);
 int hm_frames_checked(void);
 int hm_errors(void);
 int hm_latency_max(void);
+void hm_latency_clear(void);
 int hm_idle_fill(void);
 int hm_aborted_frames(void);
 int hm_passed_max(void);

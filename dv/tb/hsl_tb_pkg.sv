@@ -42,6 +42,7 @@ package hsl_tb_pkg;
   import "DPI-C" function int hm_frames_checked();
   import "DPI-C" function int hm_errors();
   import "DPI-C" function int hm_latency_max();
+  import "DPI-C" function void hm_latency_clear();
   import "DPI-C" function int hm_idle_fill();
   import "DPI-C" function int hm_aborted_frames();
   import "DPI-C" function int hm_passed_max();
