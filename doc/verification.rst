@@ -190,8 +190,9 @@ review.
      - Throughput and latency targets, W1
    * - ``even_regions``
      - 256 top and 256 bottom clusters in every region, four per column 64 rows apart, at a bend window of 15:
-       two crossings at a row tolerance of 511 (one with region offsets from -16 to 15) and one at 8, where
-       tops near a band edge enter both bands. Every frame must be exact.
+       one crossing at a row tolerance of 8, where tops near a band edge enter both bands, and two at 511, one
+       of them with region offsets from -16 to 15. Every frame must be exact, and the crossing at 8 must meet
+       the latency target.
      - Window capacity, W2
    * - ``window_overflow``
      - 240 tops crowded into one band of region 3 around a column of bottoms, then the same crowd across the
@@ -215,7 +216,9 @@ Its band-edge crossings put a top cluster on the last row of one band and on the
 each of the three band boundaries of every region, with bottom clusters in both bands at exactly the row
 tolerance and one half-pixel beyond it, and bottom clusters on the first and last sensor rows. They run at row
 tolerances of 1 and 8, where a top enters both bands, and of 9 and 140, where a bottom is compared with
-several bands. Its window crossings place 32 and 33 tops of one band in one bottom's widened reach.
+several bands. Its window crossings place 32 and 33 tops of one band in one bottom's widened reach, once spread over it and
+once on its two ends with as many tops one half-pixel outside, so a reach wider than the specification's shows
+up as a drop in a crossing that is not window limited.
 
 The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
 ``dv/tests/README.rst``).
@@ -243,9 +246,9 @@ Every test except those below passed, with every frame equal to the model's.
      - every frame exact with 480 stubs passed, no top dropped, 575 to 581 cycles from the last hit to the last
        trailer word
    * - 256 clusters per region and layer, bend window 15 (``even_regions``)
-     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 1,203 and 1,257 cycles from
-       the last hit to the last trailer word with 512 and 448 stubs at a row tolerance of 511, and 692 cycles
-       with 505 stubs at 8
+     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 692 cycles from the last
+       hit to the last trailer word with 505 stubs at a row tolerance of 8. At 511, where the specification
+       does not hold the latency target, 1,200 and 1,257 cycles with 512 and 448 stubs
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
@@ -292,5 +295,3 @@ The following are not checked by the top-level tests:
 * The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
   across crossings.
 * The 20,000-flip upset run in CI, and the synthesized netlist.
-* The latency target at a row tolerance above 8. ``even_regions`` prints the latency of its crossings but does
-  not fail on it, and at a row tolerance of 511 it is above 700 cycles (see Results).
