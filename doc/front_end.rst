@@ -245,7 +245,7 @@ and the entries after every crossing with a reference written from the specifica
        triplicated registers under traffic with no output difference, a mask write in the first cycle
        after reset, and reset in mid-window.
    * - ``automask``
-     - 1,500 crossings per seed on five seeds: pool pixels that fire in 95, 55 and 15 percent of crossings, noise
+     - 3,000 crossings per seed on five seeds: pool pixels that fire in 95, 55 and 15 percent of crossings, noise
        bursts that fill the slots, clamped and changing ``N`` and ``T``, disabled crossings, programmed-masked
        hits, back-to-back crossings whose first hit repeats the last pixel of the one before, crossings that end
        on a new pixel at the end of the bus, clears between crossings, and upsets in copies of the candidate,

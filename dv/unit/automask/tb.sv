@@ -4,7 +4,7 @@ module tb;
 
   import hsl_pkg::*;
 
-  localparam int unsigned NumCrossings = 1500;
+  localparam int unsigned NumCrossings = 3000;
   localparam int unsigned PoolSize = 48;
   localparam int unsigned NumPixels = 1 << AutomaskPixelWidth;
 
