@@ -292,7 +292,8 @@ A lane holds this state:
    * - State
      - Content
    * - Entry (8)
-     - Free, pending or active, and a pixel. A pending entry masks nothing yet.
+     - Free, pending or active, and a pixel. An entry is pending from its write to the end of that crossing
+       and masks nothing while pending.
    * - Candidate slot (8)
      - Free or in use. In use: a pixel, the hits still needed, the crossings it may still miss (slack), the
        count of crossings missed in a row (0 to 3), a repeat flag that is set once the pixel has fired in a
