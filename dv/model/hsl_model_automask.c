@@ -9,6 +9,7 @@
 #define COLS_PER_BUS 64
 #define MISSED_LIMIT 3
 #define CLEAR_AFTER_WINDOW 24
+#define CLEAR_HELD_AFTER_WINDOW 16
 #define CLEAR_BEFORE_START 8
 #define READ_SETTLE 40
 
@@ -34,8 +35,10 @@ static int reg_enable, reg_n, reg_t;
 static int count_full[LAYERS], count_entered[LAYERS], count_masked[LAYERS];
 static int clear_pending;
 static long long clear_write_cycle;
+static long long clear_write_window;
 static long long window_last = -1000000;
 static long long now_cycle;
+static int clear_undecided;
 
 static void counter_inc(int *counter) {
   if (*counter < 65535) (*counter)++;
@@ -53,6 +56,7 @@ void hm_am_reset(void) {
   hm_am_clear_counters();
   clear_pending = 0;
   window_last = -1000000;
+  clear_undecided = 0;
 }
 
 void hm_am_clear_counters(void) {
@@ -73,7 +77,8 @@ static long long clear_due(void) {
 static void apply_clear(const char *when) {
   clear_state();
   clear_pending = 0;
-  printf("model: auto-mask cleared %s\n", when);
+  printf("model: auto-mask cleared %s, written %lld cycles after the last window cycle\n", when,
+         clear_write_cycle - clear_write_window);
   fflush(stdout);
 }
 
@@ -84,6 +89,7 @@ void hm_am_reg_write(int addr, int data) {
     if (data & 2) {
       clear_pending = 1;
       clear_write_cycle = now_cycle;
+      clear_write_window = window_last;
     }
   } else if (addr == 0x0502) {
     reg_n = data & 0x3FF;
@@ -129,9 +135,16 @@ void hm_am_take_config(hm_am_config_t *cfg, long long start_cycle) {
   if (clear_pending) {
     if (start_cycle >= clear_due()) {
       apply_clear("at a crossing start");
+    } else if (start_cycle < clear_write_cycle + CLEAR_BEFORE_START ||
+               start_cycle > window_last + CLEAR_HELD_AFTER_WINDOW) {
+      /* the specification leaves this start free to see the clear or not */
+      clear_undecided++;
+      printf("model: ERROR auto-mask clear written %lld cycles before a crossing start that begins %lld "
+             "cycles after the window before it, where the outcome is free\n",
+             start_cycle - clear_write_cycle, start_cycle - window_last);
     } else {
-      printf("model: auto-mask clear written %lld cycles before a crossing start is held\n",
-             start_cycle - clear_write_cycle);
+      printf("model: auto-mask clear is held over a crossing start %lld cycles after the window before it\n",
+             start_cycle - window_last);
     }
   }
   cfg->enable = reg_enable;
@@ -288,3 +301,5 @@ int hm_am_counter(int index) {
 }
 
 int hm_am_clear_pending(void) { return clear_pending; }
+
+int hm_am_clear_undecided(void) { return clear_undecided; }

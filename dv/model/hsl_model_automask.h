@@ -33,6 +33,7 @@ int hm_am_used(int layer);
 int hm_am_candidates(int layer);
 int hm_am_counter(int index);
 int hm_am_clear_pending(void);
+int hm_am_clear_undecided(void);
 
 #ifdef __cplusplus
 }
