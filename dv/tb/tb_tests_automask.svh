@@ -5,6 +5,7 @@
   import "DPI-C" function int hm_am_used(input int layer);
   import "DPI-C" function int hm_am_candidates(input int layer);
   import "DPI-C" function int hm_am_clear_pending();
+  import "DPI-C" function int hm_am_clear_undecided();
   import "DPI-C" function void hm_gen_fill_bus(input int layer, input int bus, input int count);
 
   localparam int RegAutomaskControl = 'h0500;
@@ -67,7 +68,7 @@
   endfunction
 
   // One crossing: the scheduled hot pixels, the busy buses, then the generator's background
-  function automatic int am_gen_crossing(input int signals, input int noise);
+  function automatic int am_gen_crossing(input int signals, input int noise, input int spread = 450);
     int handle;
     handle = hm_xing_new();
     hm_gen_clear();
@@ -78,7 +79,7 @@
       end
     end
     foreach (busy_bus[index]) hm_gen_fill_bus(busy_layer[index], busy_bus[index], busy_hits[index]);
-    void'(gen_keep(handle, signals, signals / 4, signals / 4, 1, noise, 0, 450));
+    void'(gen_keep(handle, signals, signals / 4, signals / 4, 1, noise, 0, spread));
     return handle;
   endfunction
 
@@ -123,6 +124,7 @@
   task automatic am_check_summary();
     am_check_run(RegAutomaskControl, 8, "auto-mask control, status and counts");
     am_check_run(RegCntAutomask, 6, "auto-mask counters");
+    if (hm_am_clear_undecided() > 0) fail("a crossing started where the clear may or may not apply");
   endtask
 
   task automatic am_check_lane(input int layer, input int bus);
@@ -133,6 +135,13 @@
   task automatic am_check_all_entries();
     am_check_run(RegAutomaskEntry0, 128, "auto-mask entries of both layers");
   endtask
+
+  function automatic bit text_contains(input string text, input string part);
+    for (int index = 0; index + part.len() <= text.len(); index++) begin
+      if (text.substr(index, index + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic int am_pixel_state(input hot_pixel_t pixel);
     return hm_am_pixel_state(pixel.layer, pixel.col, pixel.row);
@@ -217,7 +226,9 @@
     am_check_lane(0, 2);
     am_run(6, 30, 150);
     drain();
-    $display("tb: %0d and %0d entries in use", hm_am_used(0), hm_am_used(1));
+    $display("tb: %0d and %0d entries in use, %0d and %0d qualified against a full lane", hm_am_used(0),
+             hm_am_used(1), hm_reg_expect(RegCntAutomask), hm_reg_expect(RegCntAutomask + 1));
+    if (hm_reg_expect(RegCntAutomask) == 0) fail("no pixel qualified against the full lane");
     am_check_summary();
     am_check_all_entries();
     check_reject_counters();
@@ -242,10 +253,11 @@
         while (!done) am_run(1);
       end
       begin
-        repeat (300) @(posedge clk);
+        // A one-word write started at a crossing start lands about 1,100 cycles later, in the next window
+        @(xing_started);
         $display("tb: N and T changed during a window");
         burst_write(RegAutomaskN, '{10, 5});
-        repeat (2000) @(posedge clk);
+        repeat (3) @(xing_started);
         $display("tb: clear during a window");
         reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
         repeat (3000) @(posedge clk);
@@ -291,13 +303,14 @@
     am_run(4);
     drain();
     am_check_summary();
-    handle = am_gen_crossing(20, 40);
+    // The last hits arrive during reset, so none is counted out of window after it
+    handle = am_gen_crossing(20, 40, 258);
     opts = xing_defaults(640);
     opts.model = 1'b0;
     fork
       run_crossing(handle, opts);
       begin
-        repeat (200) @(posedge clk);
+        repeat (250) @(posedge clk);
         #(2.1ns) rst_n = 1'b0;
         $display("tb: reset asserted at cycle %0d in mid-crossing", cycle);
         model_running = 1'b0;
@@ -351,8 +364,10 @@
     int flips;
     int done;
     int seu_count;
+    int automask_flips;
 
     if (!$value$plusargs("seu_count=%d", flips)) flips = 300;
+    automask_flips = 0;
     bring_up();
     automask_setup(1'b1, 6, 3);
     for (int layer = 0; layer < 2; layer++) begin
@@ -380,8 +395,9 @@
           seu_bit = $urandom_range(0, 1023);
           ->seu_fire;
           while (seu_done == seen_before) @(posedge clk);
+          if (text_contains(seu_last_path, "automask")) automask_flips++;
         end
-        $display("tb: %0d upsets injected", flips);
+        $display("tb: %0d upsets injected, %0d of them in the auto-mask", flips, automask_flips);
         done = 1;
       end
     join
