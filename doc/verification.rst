@@ -24,6 +24,11 @@ Environment
    * - ``dv/model/hsl_model_cluster.c``, ``dv/model/hsl_model_pair.c``
      - Clustering with boundary merge, and store rules, pairing, ranking and table lookup. These are shared with
        the unit testbenches of the clusterer and the correlator.
+   * - ``dv/model/hsl_model_automask.c``
+     - Auto-mask of every lane: entries, candidate slots and the pointer, carried from crossing to crossing and
+       updated hit by hit in bus order with the end-of-crossing step. It takes ``enable``, ``N`` and ``T`` with the
+       configuration set, holds a clear until the specified crossing start, and mirrors the auto-mask registers
+       and counters.
    * - ``dv/model/hsl_model_secded.c``
      - An extended Hamming SECDED encoder and decoder of its own, with a self-test of every single and double
        error at the data widths in use.
@@ -35,8 +40,9 @@ Environment
    * - ``dv/tb/tb.sv``
      - Testbench ``tb``: clock, reset, the design, the hit and fast-command drivers, the I2C controller with an
        open-drain SDA and pull-up, the output monitor and a cycle watchdog.
-   * - ``dv/tb/tb_tests.svh``
-     - The test cases, selected by ``+test=NAME``.
+   * - ``dv/tb/tb_tests.svh``, ``dv/tb/tb_tests_automask.svh``
+     - The test cases, selected by ``+test=NAME``. The auto-mask cases add hot pixels that fire on a schedule
+       of crossings and buses filled to a given number of hits.
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
@@ -165,6 +171,39 @@ review.
      - 1,000 upsets in random copies of random triplicated registers under traffic. Every frame must match the
        model, and ``CNT_SEU`` must have counted.
      - Upset target, CI size
+   * - ``automask_hot_busy``
+     - With ``N`` of 16 and ``T`` of 8, a pixel that fires in every crossing at local column 60 of a bus that
+       carries 200 other hits per crossing, and one on a quiet bus. The quiet-bus pixel must be masked from the
+       ninth crossing at the latest and the busy-bus pixel within 100 crossings. Every frame is compared, so
+       the masked counts show the crossing from which each entry masks. Registers, entries and counters are
+       read back at the end.
+     - Auto-mask sweep
+   * - ``automask_noisy``
+     - With ``N`` of 8 and ``T`` of 4, on every bus of both layers a pixel that fires in every crossing and one
+       that fires in two of three, over the generator's background and a bus of 120 hits. Eleven pixels of one
+       lane qualify against its eight entries, so ``CNT_AUTOMASK_FULL`` counts. Candidates are released after
+       one hit, after two hits and four quiet crossings, and when their slack runs out. Counts and entries are
+       read back at three points and all 128 entries at the end.
+     - Auto-mask rule, full lane, release
+   * - ``automask_config``
+     - ``N`` and ``T`` changed during a window, a clear during a window, ``enable`` cleared and set again,
+       ``N`` and ``T`` of 0, ``T`` larger than ``N``, and a clear while no window is open, which must leave
+       ``AUTOMASK_STATUS.clear_pending`` clear and every entry free.
+     - Auto-mask registers
+   * - ``automask_reset_mid``
+     - Reset in mid-crossing with entries in use, ``AUTOMASK_N`` read in the first cycle after release (1000),
+       every auto-mask register and entry at its reset value, then traffic with the auto-mask still disabled
+       and again with it enabled.
+     - Reset under traffic
+   * - ``automask_reduced``
+     - In the reduced build, with ``N`` of 4 and ``T`` of 2, hot pixels at the first and the last pixel of a bus,
+       one that fires in two of three crossings, and one at a low column of a bus with 200 hits per crossing.
+     - Reduced build
+   * - ``automask_seu``
+     - 1,000 upsets in random copies of random triplicated registers while hot pixels on every bus take
+       candidate slots, qualify and are masked. Every frame must match the model, and the entries must read
+       back as the model's.
+     - Upset target with the auto-mask
 
 The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
 ``dv/tests/README.rst``).
@@ -192,6 +231,12 @@ Every test except those below passed, with every frame equal to the model's.
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
      - 276 frames, no frame difference, ``CNT_SEU`` 39,995
+   * - Auto-mask, ``N`` 16 and ``T`` 8 (``automask_hot_busy``)
+     - the quiet-bus pixel masked from the ninth crossing, the pixel at local column 60 of the bus with 200
+       other hits masked from crossing 59, 60 frames with no difference
+   * - Auto-mask under upsets (``automask_seu``)
+     - 1,000 upsets, 204 of them in auto-mask registers, 14 frames with no difference and every entry read back
+       as the model's
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds.
@@ -205,8 +250,11 @@ The following are not checked by the top-level tests:
   the word the scrubber is correcting. The unit tests of the front end, the table and the packer cover them.
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
-* The auto-mask, the spy readout and the occupancy histograms, which are not built. The scrubber and the
-  readback CRC are tested only in the table's unit test.
+* The spy readout and the occupancy histograms, which are not built. The scrubber and the readback CRC are
+  tested only in the table's unit test.
+* An auto-mask clear whose outcome the specification leaves free (a crossing that starts less than 8 cycles after
+  the write, or 17 to 23 cycles after the window before it). The model fails a test that reaches such a start.
+* Upsets in the lane registers that carry a hit to the auto-mask compare, which are not triplicated.
 * The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
   across crossings.
 * The 20,000-flip upset run in CI, and the synthesized netlist.
