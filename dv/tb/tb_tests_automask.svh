@@ -341,6 +341,64 @@
     check_reject_counters();
   endtask
 
+  // Append a word to a lane one cycle after its last word
+  function automatic void am_push_after(input int handle, input int layer, input int bus,
+                                        input int unsigned word);
+    int lane;
+    int count;
+    lane = layer * BusesPerLayer + bus;
+    count = hm_xing_lane_count(handle, lane);
+    hm_xing_push(handle, lane, count > 0 ? hm_xing_lane_offset(handle, lane, count - 1) + 1 : 0, word);
+  endfunction
+
+  // Only hits that the intake accepts and the programmed mask passes reach the auto-mask
+  task automatic test_automask_intake();
+    hot_pixel_t programmed;
+    hot_pixel_t duplicated;
+    hot_pixel_t capped;
+    hot_pixel_t parity;
+    hot_pixel_t out_of_order;
+
+    bring_up(1'b0);
+    programmed = '{0, 64 + 10, 37, 0, Forever, 1, 1};
+    duplicated = '{1, 2 * 64 + 63, 255, 0, Forever, 1, 1};
+    capped = '{0, 3 * 64 + 63, 255, 0, Forever, 1, 1};
+    parity = '{1, 6 * 64 + 63, 250, 0, Forever, 1, 1};
+    out_of_order = '{0, 5 * 64, 0, 0, Forever, 1, 1};
+    mask_write(0, 1, (10 << 4) | (37 >> 4), 1 << (37 % 16));
+    reg_write(RegHitCap, 20);
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+    automask_setup(1'b1, 4, 2);
+    hot_pixels.push_back(programmed);
+    hot_pixels.push_back(duplicated);
+    hot_pixels.push_back(capped);
+    busy_add(0, 3, 100);
+    busy_add(0, 5, 10);
+    for (int index = 0; index < 6; index++) begin
+      int handle;
+      handle = am_gen_crossing(6, 10);
+      am_push_after(handle, 1, 2, hm_hit_word(duplicated.col, duplicated.row, 7, 3));
+      am_push_after(handle, 1, 6, hm_hit_word(parity.col, parity.row, 30, 4) ^ 32'h0000_0100);
+      am_push_after(handle, 0, 5, hm_hit_word(out_of_order.col, out_of_order.row, 30, 4));
+      run_crossing(handle, xing_defaults(640));
+      am_crossing++;
+    end
+    drain();
+    if (am_pixel_state(duplicated) != 2) fail("model did not mask the duplicated pixel");
+    if (am_pixel_state(programmed) + am_pixel_state(capped) + am_pixel_state(parity) +
+        am_pixel_state(out_of_order) != 0) begin
+      fail("model entered a pixel whose hits never reached the auto-mask");
+    end
+    am_check_summary();
+    am_check_lane(0, 1);
+    am_check_lane(1, 2);
+    am_check_lane(0, 3);
+    am_check_lane(0, 5);
+    am_check_lane(1, 6);
+    check_reject_counters();
+  endtask
+
   // Short hot-pixel run for the build without options
   task automatic test_automask_reduced();
     bring_up();
@@ -416,6 +474,7 @@
       "automask_config": test_automask_config();
       "automask_reset_mid": test_automask_reset_mid();
       "automask_reduced": test_automask_reduced();
+      "automask_intake": test_automask_intake();
       "automask_seu": test_automask_seu();
       default: fail($sformatf("unknown test %s", name));
     endcase
