@@ -195,6 +195,11 @@ review.
        every auto-mask register and entry at its reset value, then traffic with the auto-mask still disabled
        and again with it enabled.
      - Reset under traffic
+   * - ``automask_intake``
+     - With ``HIT_CAP`` of 20, pixels that fire in every crossing but never reach the auto-mask: one in the
+       programmed mask, one beyond the hit cap, one with a parity error and one out of order. None may take an
+       entry. A pixel sent twice in each crossing is merged into one hit and is masked as one.
+     - Auto-mask input
    * - ``automask_reduced``
      - In the reduced build, with ``N`` of 4 and ``T`` of 2, hot pixels at the first and the last pixel of a bus,
        one that fires in two of three crossings, and one at a low column of a bus with 200 hits per crossing.
