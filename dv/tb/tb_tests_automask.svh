@@ -5,6 +5,7 @@
   import "DPI-C" function int hm_am_used(input int layer);
   import "DPI-C" function int hm_am_candidates(input int layer);
   import "DPI-C" function int hm_am_clear_pending();
+  import "DPI-C" function int hm_am_clear_undecided();
   import "DPI-C" function void hm_gen_fill_bus(input int layer, input int bus, input int count);
 
   localparam int RegAutomaskControl = 'h0500;
@@ -67,7 +68,7 @@
   endfunction
 
   // One crossing: the scheduled hot pixels, the busy buses, then the generator's background
-  function automatic int am_gen_crossing(input int signals, input int noise);
+  function automatic int am_gen_crossing(input int signals, input int noise, input int spread = 450);
     int handle;
     handle = hm_xing_new();
     hm_gen_clear();
@@ -78,7 +79,7 @@
       end
     end
     foreach (busy_bus[index]) hm_gen_fill_bus(busy_layer[index], busy_bus[index], busy_hits[index]);
-    void'(gen_keep(handle, signals, signals / 4, signals / 4, 1, noise, 0, 450));
+    void'(gen_keep(handle, signals, signals / 4, signals / 4, 1, noise, 0, spread));
     return handle;
   endfunction
 
@@ -123,6 +124,7 @@
   task automatic am_check_summary();
     am_check_run(RegAutomaskControl, 8, "auto-mask control, status and counts");
     am_check_run(RegCntAutomask, 6, "auto-mask counters");
+    if (hm_am_clear_undecided() > 0) fail("a crossing started where the clear may or may not apply");
   endtask
 
   task automatic am_check_lane(input int layer, input int bus);
@@ -133,6 +135,13 @@
   task automatic am_check_all_entries();
     am_check_run(RegAutomaskEntry0, 128, "auto-mask entries of both layers");
   endtask
+
+  function automatic bit text_contains(input string text, input string part);
+    for (int index = 0; index + part.len() <= text.len(); index++) begin
+      if (text.substr(index, index + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic int am_pixel_state(input hot_pixel_t pixel);
     return hm_am_pixel_state(pixel.layer, pixel.col, pixel.row);
@@ -217,7 +226,9 @@
     am_check_lane(0, 2);
     am_run(6, 30, 150);
     drain();
-    $display("tb: %0d and %0d entries in use", hm_am_used(0), hm_am_used(1));
+    $display("tb: %0d and %0d entries in use, %0d and %0d qualified against a full lane", hm_am_used(0),
+             hm_am_used(1), hm_reg_expect(RegCntAutomask), hm_reg_expect(RegCntAutomask + 1));
+    if (hm_reg_expect(RegCntAutomask) == 0) fail("no pixel qualified against the full lane");
     am_check_summary();
     am_check_all_entries();
     check_reject_counters();
@@ -242,10 +253,11 @@
         while (!done) am_run(1);
       end
       begin
-        repeat (300) @(posedge clk);
+        // A one-word write started at a crossing start lands about 1,100 cycles later, in the next window
+        @(xing_started);
         $display("tb: N and T changed during a window");
         burst_write(RegAutomaskN, '{10, 5});
-        repeat (2000) @(posedge clk);
+        repeat (3) @(xing_started);
         $display("tb: clear during a window");
         reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
         repeat (3000) @(posedge clk);
@@ -291,13 +303,14 @@
     am_run(4);
     drain();
     am_check_summary();
-    handle = am_gen_crossing(20, 40);
+    // The last hits arrive during reset, so none is counted out of window after it
+    handle = am_gen_crossing(20, 40, 258);
     opts = xing_defaults(640);
     opts.model = 1'b0;
     fork
       run_crossing(handle, opts);
       begin
-        repeat (200) @(posedge clk);
+        repeat (250) @(posedge clk);
         #(2.1ns) rst_n = 1'b0;
         $display("tb: reset asserted at cycle %0d in mid-crossing", cycle);
         model_running = 1'b0;
@@ -328,6 +341,64 @@
     check_reject_counters();
   endtask
 
+  // Append a word to a lane one cycle after its last word
+  function automatic void am_push_after(input int handle, input int layer, input int bus,
+                                        input int unsigned word);
+    int lane;
+    int count;
+    lane = layer * BusesPerLayer + bus;
+    count = hm_xing_lane_count(handle, lane);
+    hm_xing_push(handle, lane, count > 0 ? hm_xing_lane_offset(handle, lane, count - 1) + 1 : 0, word);
+  endfunction
+
+  // Only hits that the intake accepts and the programmed mask passes reach the auto-mask
+  task automatic test_automask_intake();
+    hot_pixel_t programmed;
+    hot_pixel_t duplicated;
+    hot_pixel_t capped;
+    hot_pixel_t parity;
+    hot_pixel_t out_of_order;
+
+    bring_up(1'b0);
+    programmed = '{0, 64 + 10, 37, 0, Forever, 1, 1};
+    duplicated = '{1, 2 * 64 + 63, 255, 0, Forever, 1, 1};
+    capped = '{0, 3 * 64 + 63, 255, 0, Forever, 1, 1};
+    parity = '{1, 6 * 64 + 63, 250, 0, Forever, 1, 1};
+    out_of_order = '{0, 5 * 64, 0, 0, Forever, 1, 1};
+    mask_write(0, 1, (10 << 4) | (37 >> 4), 1 << (37 % 16));
+    reg_write(RegHitCap, 20);
+    set_control(1'b1, 1'b0);
+    wait_status_bit(StatusRunning, 1'b1);
+    automask_setup(1'b1, 4, 2);
+    hot_pixels.push_back(programmed);
+    hot_pixels.push_back(duplicated);
+    hot_pixels.push_back(capped);
+    busy_add(0, 3, 100);
+    busy_add(0, 5, 10);
+    for (int index = 0; index < 6; index++) begin
+      int handle;
+      handle = am_gen_crossing(6, 10);
+      am_push_after(handle, 1, 2, hm_hit_word(duplicated.col, duplicated.row, 7, 3));
+      am_push_after(handle, 1, 6, hm_hit_word(parity.col, parity.row, 30, 4) ^ 32'h0000_0100);
+      am_push_after(handle, 0, 5, hm_hit_word(out_of_order.col, out_of_order.row, 30, 4));
+      run_crossing(handle, xing_defaults(640));
+      am_crossing++;
+    end
+    drain();
+    if (am_pixel_state(duplicated) != 2) fail("model did not mask the duplicated pixel");
+    if (am_pixel_state(programmed) + am_pixel_state(capped) + am_pixel_state(parity) +
+        am_pixel_state(out_of_order) != 0) begin
+      fail("model entered a pixel whose hits never reached the auto-mask");
+    end
+    am_check_summary();
+    am_check_lane(0, 1);
+    am_check_lane(1, 2);
+    am_check_lane(0, 3);
+    am_check_lane(0, 5);
+    am_check_lane(1, 6);
+    check_reject_counters();
+  endtask
+
   // Short hot-pixel run for the build without options
   task automatic test_automask_reduced();
     bring_up();
@@ -351,8 +422,10 @@
     int flips;
     int done;
     int seu_count;
+    int automask_flips;
 
     if (!$value$plusargs("seu_count=%d", flips)) flips = 300;
+    automask_flips = 0;
     bring_up();
     automask_setup(1'b1, 6, 3);
     for (int layer = 0; layer < 2; layer++) begin
@@ -380,8 +453,9 @@
           seu_bit = $urandom_range(0, 1023);
           ->seu_fire;
           while (seu_done == seen_before) @(posedge clk);
+          if (text_contains(seu_last_path, "automask")) automask_flips++;
         end
-        $display("tb: %0d upsets injected", flips);
+        $display("tb: %0d upsets injected, %0d of them in the auto-mask", flips, automask_flips);
         done = 1;
       end
     join
@@ -400,6 +474,7 @@
       "automask_config": test_automask_config();
       "automask_reset_mid": test_automask_reset_mid();
       "automask_reduced": test_automask_reduced();
+      "automask_intake": test_automask_intake();
       "automask_seu": test_automask_seu();
       default: fail($sformatf("unknown test %s", name));
     endcase
