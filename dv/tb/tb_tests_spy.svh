@@ -294,11 +294,10 @@
       waited++;
     end
     if (!hm_spy_in_segment()) fail("no spy segment started after the capture");
-    repeat ($urandom_range(2, 10)) @(posedge clk);
     fast_cmd <= fcmd_word(FcmdResync, 4'd0);
     hm_fcmd_resync();
-    $display("tb: resync at cycle %0d, inside a segment: %0d", cycle, hm_spy_in_segment());
     @(posedge clk);
+    $display("tb: resync at cycle %0d, inside a segment: %0d", cycle, hm_spy_in_segment());
     fast_cmd <= fcmd_word(FcmdNop, 4'd0);
     idle_cycles(300);
     run_random(2);
@@ -364,14 +363,14 @@
     period = 960 + 16;
     options_to_model();
     bring_up();
+    spy_setup(1'b1, 0, 6, 1);
     set_control(1'b1, 1'b1);
     run_random(2, 960);
-    spy_setup(1'b1, 0, 6, 1);
     run_random(1, 960);
     if (hm_counter() % 2 == 0) run_random(1, 960);
 
     $display("tb: inserted crossing %0d with 542 words on the spied bus, real start at offset 30",
-             hm_counter());
+             hm_counter() + 1);
     run_random(1, period + 1);
     if (hm_counter() % 2 != 0) fail("the inserted crossing would not be sampled");
     handle = spy_full_bus_crossing(0, 6, SpyCaptureWords + 30, 20, 40);
@@ -392,50 +391,47 @@
   task automatic test_spy_secded();
     int handle;
     int planted;
-    int doubles;
+    int error_bit;
     localparam int Words = 100;
+    localparam int Doubles = 2;
 
+    // A fixed bit for every single error, or spread over the word by default
+    if (!$value$plusargs("error_bit=%d", error_bit)) error_bit = -1;
     options_to_model();
     bring_up();
     spy_setup(1'b1, 0, 1, 0);
     handle = spy_full_bus_crossing(0, 1, Words, 20, 40);
     planted = 0;
-    doubles = 0;
     ram_target_width = 39;
-    ram_target_depth = 1024;
+    ram_target_depth = 512;
+    hm_spy_allow_double(1);
     fork
       run_crossing(handle, xing_defaults(640));
       begin
         // The words are written by about offset 110 and the window stays open until 512
         repeat (130) @(posedge clk);
-        $display("tb: plant errors in words 0 to %0d of both capture places at cycle %0d", Words - 1,
+        $display("tb: plant errors in words 0 to %0d of both buffer halves at cycle %0d", Words - 1,
                  cycle);
-        for (int half = 0; half < 2; half++) begin
-          for (int word = 0; word < Words; word++) begin
-            bit is_double;
-            is_double = word == 20 || word == 21;
-            ram_target_word = half * 512 + word;
-            ram_target_mask = is_double ? ((128'd1 << 5) | (128'd1 << 9)) : (128'd1 << ((word * 7) % 39));
-            ram_applied = 0;
-            ->ram_fire;
-            @(posedge clk);
-            if (half == 0) begin
-              planted += ram_applied;
-              if (is_double) doubles += ram_applied;
-            end
-          end
+        for (int word = 0; word < Words; word++) begin
+          ram_target_word = word;
+          ram_target_mask = word < Doubles ? ((128'd1 << 5) | (128'd1 << 9))
+                                           : (128'd1 << (error_bit >= 0 ? error_bit : (word * 7) % 39));
+          ram_applied = 0;
+          ->ram_fire;
+          @(posedge clk);
+          planted += ram_applied;
         end
-        $display("tb: planting done at cycle %0d, %0d words changed in the first place", cycle,
-                 planted);
+        $display("tb: planting done at cycle %0d, %0d words changed", cycle, planted);
       end
     join
-    if (planted != Words) fail($sformatf("%0d spy buffer words of 1024 x 39 changed, expected %0d", planted, Words));
-    hm_spy_allow_double(1);
+    if (planted != 2 * Words) begin
+      fail($sformatf("%0d words of 512 x 39 RAMs changed, expected %0d", planted, 2 * Words));
+    end
     run_random(1);
     spy_drain();
     spy_check_registers(1'b0);
-    reg_check(RegCntSpy + 4, Words - doubles, "CNT_SPY_SINGLE");
-    reg_check(RegCntSpy + 5, doubles, "CNT_SPY_DOUBLE");
+    reg_check(RegCntSpy + 4, Words - Doubles, "CNT_SPY_SINGLE");
+    reg_check(RegCntSpy + 5, Doubles, "CNT_SPY_DOUBLE");
     if (hm_spy_double_segments() != 1) begin
       fail($sformatf("%0d segments flagged double_error, expected 1", hm_spy_double_segments()));
     end
