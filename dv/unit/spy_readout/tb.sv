@@ -465,15 +465,23 @@ module tb;
           tb.u_dut.g_half[0].u_ram.mem[3][12] = ~tb.u_dut.g_half[0].u_ram.mem[3][12];
           tb.u_dut.g_half[0].u_ram.mem[20][0] = ~tb.u_dut.g_half[0].u_ram.mem[20][0];
           tb.u_dut.g_half[0].u_ram.mem[20][7] = ~tb.u_dut.g_half[0].u_ram.mem[20][7];
+          for (int word = 24; word < 63; word++) begin
+            tb.u_dut.g_half[0].u_ram.mem[word][(word*7)%39] =
+                ~tb.u_dut.g_half[0].u_ram.mem[word][(word*7)%39];
+          end
         end else begin
           tb.u_dut.g_half[1].u_ram.mem[3][12] = ~tb.u_dut.g_half[1].u_ram.mem[3][12];
           tb.u_dut.g_half[1].u_ram.mem[20][0] = ~tb.u_dut.g_half[1].u_ram.mem[20][0];
           tb.u_dut.g_half[1].u_ram.mem[20][7] = ~tb.u_dut.g_half[1].u_ram.mem[20][7];
+          for (int word = 24; word < 63; word++) begin
+            tb.u_dut.g_half[1].u_ram.mem[word][(word*7)%39] =
+                ~tb.u_dut.g_half[1].u_ram.mem[word][(word*7)%39];
+          end
         end
       end
       if (captures[crossing_number-1].words.size() > 20) begin
         captures[crossing_number-1].corrupt_double[20] = 1'b1;
-        expected_single++;
+        expected_single += 40;
         expected_double++;
       end else begin
         fail("error crossing too short");
