@@ -360,7 +360,6 @@ Every test except those below passed, with every frame equal to the model's.
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
      - 276 frames, no frame difference, ``CNT_SEU`` 39,995
-<<<<<<< ours
    * - Double error on the word the scrubber corrects (``table_scrub``)
      - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
    * - Stub buffer errors (``sram_errors``)
@@ -392,14 +391,12 @@ that the specification allows:
    * - ``window_overflow``
      - The two crowded crossings, which are window limited on purpose. The random crossings after them are
        exact.
-=======
    * - Auto-mask, ``N`` 16 and ``T`` 8 (``automask_hot_busy``)
      - the quiet-bus pixel masked from the ninth crossing, the pixel at local column 60 of the bus with 200
        other hits masked from crossing 59, 60 frames with no difference
    * - Auto-mask under upsets (``automask_seu``)
      - 1,000 upsets, 204 of them in auto-mask registers, 14 frames with no difference and every entry read back
        as the model's
->>>>>>> theirs
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds.
@@ -424,17 +421,9 @@ The following are not checked by the top-level tests:
 * Errors in the fragment stores of the boundary mergers, which no test injects.
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
-<<<<<<< ours
-* The auto-mask, the spy readout and the occupancy histograms, which are not built.
-* The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
-  truncates.
-=======
-* The spy readout and the occupancy histograms, which are not built. The scrubber and the readback CRC are
-  tested only in the table's unit test.
 * An auto-mask clear whose outcome the specification leaves free (a crossing that starts less than 8 cycles after
   the write, or 17 to 23 cycles after the window before it). The model fails a test that reaches such a start.
 * Upsets in the lane registers that carry a hit to the auto-mask compare, which are not triplicated.
-* The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
-  across crossings.
->>>>>>> theirs
+* The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
+  truncates.
 * The 20,000-flip upset run in CI, and the synthesized netlist.
