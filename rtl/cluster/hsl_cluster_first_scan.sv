@@ -51,6 +51,30 @@ module hsl_cluster_first_scan
     logic [SlotWidth-1:0] tag;
   } run_out_t;
 
+  typedef struct packed {
+    logic                found;
+    logic [RowWidth-1:0] row;
+    entry_t              entry;
+  } pick_t;
+
+  // Lowest present row and its entry, picked in a tree of pairs so the search stays shallow
+  function automatic pick_t first_present(input logic [NumRows-1:0] present,
+                                          input entry_t [NumRows-1:0] entries);
+    pick_t [NumRows-1:0] pick;
+    for (int row = 0; row < NumRows; row++) begin
+      pick[row] = '{found: present[row], row: RowWidth'(row), entry: entries[row]};
+    end
+    for (int width = NumRows / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        pick[index] = pick[2*index].found ? pick[2*index] : pick[2*index+1];
+      end
+    end
+    if (!pick[0].found) begin
+      pick[0] = '{found: 1'b0, row: '0, entry: entries[0]};
+    end
+    return pick[0];
+  endfunction
+
   function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
                                                     input logic [TimeWidth-1:0] b);
     return (a < b) ? a : b;
@@ -64,7 +88,6 @@ module hsl_cluster_first_scan
   logic     [TimeWidth-1:0]              scan_time_q;
   logic     [BankWidth-1:0]              scan_index;
   logic                                  scan_free;
-  logic     [  NumRows-1:0]              bank_present;
   logic                                  next_found;
   logic     [ RowWidth-1:0]              next_row;
   logic                                  continues;
@@ -81,25 +104,38 @@ module hsl_cluster_first_scan
   assign scan_index = scan_tag_i[BankWidth-1:0];
   assign scan_free  = !run_q.valid || run_ready_i;
 
-  // Find the next present row below the scan position
+  // Find the next present row below the scan position in every bank, then pick the bank.
+  // Selecting the bank after the search keeps the wide bank select off the head of the path.
+  logic   [NumBanks-1:0]               bank_found;
+  logic   [NumBanks-1:0][RowWidth-1:0] bank_row;
+  entry_t [NumBanks-1:0]               bank_here;
+  entry_t [NumBanks-1:0]               bank_next;
+  entry_t [NumBanks-1:0]               bank_entry;
+
   always_comb begin
     logic searching;
     searching = !started_i && !loading_i;
-    for (int row = 0; row < NumRows; row++) begin
-      bank_present[row] = rows[scan_index][row].present &&
-                          (searching || RowWidth'(row) > scan_row_q);
-    end
-    next_found = 1'b0;
-    next_row   = '0;
-    for (int row = NumRows - 1; row >= 0; row--) begin
-      if (bank_present[row]) begin
-        next_found = 1'b1;
-        next_row   = RowWidth'(row);
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      logic  [NumRows-1:0] present;
+      pick_t               pick;
+      for (int row = 0; row < NumRows; row++) begin
+        present[row] = rows[bank][row].present && (searching || RowWidth'(row) > scan_row_q);
       end
+      pick = first_present(present, rows[bank]);
+      bank_found[bank] = pick.found;
+      bank_row[bank] = pick.row;
+      bank_entry[bank] = pick.entry;
+      bank_here[bank] = rows[bank][scan_row_q];
+      bank_next[bank] = rows[bank][scan_next_q];
     end
-    entry_here = rows[scan_index][scan_row_q];
-    entry_next = rows[scan_index][scan_next_q];
-    entry_found = rows[scan_index][next_row];
+  end
+
+  always_comb begin
+    next_found = bank_found[scan_index];
+    next_row = bank_row[scan_index];
+    entry_here = bank_here[scan_index];
+    entry_next = bank_next[scan_index];
+    entry_found = bank_entry[scan_index];
     // A row whose fragment is still open belongs to another fragment than the closed one above it
     continues = (scan_row_q != '1) && entry_next.present && entry_next.final_label &&
                 entry_next.label == entry_here.label;

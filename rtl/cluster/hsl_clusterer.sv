@@ -55,14 +55,23 @@ module hsl_clusterer
   typedef logic [LabelWidth-1:0] label_t;
   typedef logic [KeyWidth-1:0] key_t;
 
-  // Count of ones, saturated at three
+  localparam int unsigned CountLeaves = 2 ** $clog2(NumEntries);
+
+  // Count of ones, saturated at three, added in a tree of pairs so it stays shallow
   function automatic logic [1:0] ones_sat3(input logic [NumEntries-1:0] bits);
-    logic [1:0] count;
+    logic [CountLeaves-1:0][1:0] count;
     count = '0;
     for (int index = 0; index < NumEntries; index++) begin
-      if (bits[index] && count != 2'd3) count = count + 2'd1;
+      count[index] = {1'b0, bits[index]};
     end
-    return count;
+    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        logic [2:0] sum;
+        sum = count[2*index] + count[2*index+1];
+        count[index] = (sum > 3'd3) ? 2'd3 : sum[1:0];
+      end
+    end
+    return count[0];
   endfunction
 
   function automatic label_t first_set(input logic [NumEntries-1:0] bits);
