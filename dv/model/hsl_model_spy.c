@@ -14,11 +14,13 @@
 #define SPY_FRAME_TYPE 1
 
 /*
- * Cycles by which the testbench's view of a capture's last word may differ
- * from the cycle in which the design frees its place. A skip or capture
- * decided within this margin of a crossing start is accepted either way.
+ * A capture's last word seen up to HOLD_AFTER_START cycles after a crossing
+ * start (in the testbench's numbering, where the start command is on the pin
+ * in cycle start - 1) frees its place for that start. A decision within
+ * HOLD_MARGIN cycles of that edge is accepted either way.
  */
-#define HOLD_MARGIN 8
+#define HOLD_AFTER_START 4
+#define HOLD_MARGIN 2
 
 enum { CAPTURE_UNDECIDED, CAPTURE_TAKEN, CAPTURE_DONE, CAPTURE_SKIPPED };
 enum { COUNT_CAPTURES, COUNT_SKIPPED, COUNT_DROPPED, COUNT_SEGMENTS, COUNT_SINGLE, COUNT_DOUBLE };
@@ -200,8 +202,9 @@ static void places_held(long long index, int *held_min, int *held_max) {
     const capture_t *capture = capture_at(earlier);
     if (capture->state == CAPTURE_SKIPPED || capture->state == CAPTURE_UNDECIDED) continue;
     if (capture->start_cycle >= start) continue;
-    if (capture->end_seen < 0 || capture->end_seen >= start + HOLD_MARGIN) (*held_min)++;
-    if (capture->end_seen < 0 || capture->end_seen + HOLD_MARGIN >= start) (*held_max)++;
+    long long edge = start + HOLD_AFTER_START;
+    if (capture->end_seen < 0 || capture->end_seen > edge + HOLD_MARGIN) (*held_min)++;
+    if (capture->end_seen < 0 || capture->end_seen > edge - HOLD_MARGIN) (*held_max)++;
   }
 }
 
