@@ -24,6 +24,13 @@ Environment
    * - ``dv/model/hsl_model_cluster.c``, ``dv/model/hsl_model_pair.c``
      - Clustering with boundary merge, and store rules, pairing, ranking and table lookup. These are shared with
        the unit testbenches of the clusterer and the correlator.
+   * - ``dv/model/hsl_model_spy.c``
+     - Spy readout. It decides at each crossing start whether the crossing is sampled, copies the words of the
+       spied bus inside the window, and builds the expected segments with their CRC. It parses the spy segments
+       of the output stream and decides from their arrival whether a sampled crossing was captured or skipped.
+   * - ``dv/model/hsl_model_hist.c``
+     - Occupancy histograms. Each crossing counted at its start adds the columns of the words that the intake
+       accepted, and ``HIST_DATA`` reads return the bin at the mirrored ``HIST_ADDR``.
    * - ``dv/model/hsl_model_secded.c``
      - An extended Hamming SECDED encoder and decoder of its own, with a self-test of every single and double
        error at the data widths in use.
@@ -35,8 +42,8 @@ Environment
    * - ``dv/tb/tb.sv``
      - Testbench ``tb``: clock, reset, the design, the hit and fast-command drivers, the I2C controller with an
        open-drain SDA and pull-up, the output monitor and a cycle watchdog.
-   * - ``dv/tb/tb_tests.svh``
-     - The test cases, selected by ``+test=NAME``.
+   * - ``dv/tb/tb_tests.svh``, ``dv/tb/tb_tests_spy.svh``
+     - The test cases, selected by ``+test=NAME``. The second file holds the spy and histogram cases.
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
@@ -67,6 +74,18 @@ reports ``bottoms_unprocessed`` (correlation aborted by the next crossing) is ch
 which bottom clusters were reached depends on timing. The number of such frames is printed.
 
 When stubs differ, the checker prints the stub fields and the model's clusters of both layers around it.
+
+Every spy segment is checked the same way. Its CRC is recomputed, its count must equal its hit words, and the
+whole segment (header, hit words, segment number, count, dropped, flags and CRC) must equal the model's next
+segment of the oldest capture still being sent. A segment inside a stub frame is an error, and so is a capture's
+first segment before its window has closed.
+
+Whether a sampled crossing is captured or skipped depends on when the earlier segments left. The model decides it
+when the next segment arrives: a captured crossing must have found at most one earlier capture still holding its
+place at its start, and a skipped one at least two. A capture frees its place when the testbench sees its last
+word no later than five cycles after the start command, and a decision within two cycles of that edge is
+accepted either way. At the end of a spy test the testbench waits until every capture that may not be skipped
+has been sent, and then counts the remaining ones as skipped.
 
 Idle words between the header and the trailer header are accepted and left out of the CRC. The specification
 does not yet say whether the framer may insert them there.
@@ -165,6 +184,55 @@ review.
      - 1,000 upsets in random copies of random triplicated registers under traffic. Every frame must match the
        model, and ``CNT_SEU`` must have counted.
      - Upset target, CI size
+   * - ``spy_ratio``
+     - Sampling one crossing in 1, 2, 4 and 32,768 on different spied buses, and the spy disabled. Spy registers
+       and counters.
+     - Spy sampling
+   * - ``spy_raw_crc``
+     - Raw words of every reject cause, a duplicate, a masked hit, words of all ones and all zeros and a word
+       with the spare bit set on the spied bus. Captures of 16, 17 and 32 words split into segments, and an
+       empty spied bus gives one segment with count 0. The CRC of every segment.
+     - Captured words, segment format
+   * - ``spy_full_load``
+     - A capture of 512 words, then sampled crossings back to back at full load, so that later crossings can be
+       skipped. Skips, captures, the latency of the stub frames.
+     - Spy at full load
+   * - ``spy_latency``
+     - Every crossing sampled. A crossing with 512 words on the spied bus followed at minimum spacing by a
+       crossing with 504 passing stubs, twice, then a signal-rich crossing, with ``IDLE_CLOSE`` set to 8. The
+       trailer latency must not exceed 700 cycles.
+     - R4, latency target with the spy on
+   * - ``spy_resync``
+     - A resync that closes a spied window while the segments of the previous capture are being sent, and a
+       resync with no window open in the middle of a segment. Crossing numbers restart from 0.
+     - Resync during spy readout
+   * - ``spy_reset``
+     - Reset asserted in the middle of a spy segment. The output is idle from then on, spy registers and
+       counters read zero, and the spy works after the restart.
+     - Reset during spy readout
+   * - ``spy_truncate``
+     - An inserted crossing whose window a late start extends to 542 words on the spied bus. 512 words are
+       sent, ``dropped`` is 30 and ``truncated`` is set in every segment, and the segments carry the number
+       that the late start gave, although sampling used the inserted number.
+     - Spy truncation
+   * - ``spy_secded``
+     - Errors planted in words 0 to 99 of both spy buffer halves after the first capture has been written and
+       before it is sent: single errors in 98 words and double errors in two. The segments carry the corrected
+       words, exactly one segment has ``double_error`` set, and ``CNT_SPY_SINGLE`` and ``CNT_SPY_DOUBLE`` count
+       98 and 2.
+     - Spy buffer SECDED
+   * - ``spy_reduced``, ``hist_reduced``
+     - Reduced build: the spy and histogram registers and counters read zero after writes, and no spy segment
+       is sent.
+     - Build options
+   * - ``hist_bins``
+     - Random crossings, a crossing while frozen, a full-load crossing and a masked pixel, then every one of the
+       1,024 bins read over I2C. A read across the address wrap, clear, and a limit of two counted crossings of
+       three with ``HIST_STATUS.done``.
+     - Occupancy histograms
+   * - ``hist_saturation``
+     - 257 crossings with three fully hot columns, so their bins saturate at 65,535, then clear.
+     - Histogram saturation
 
 The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
 ``dv/tests/README.rst``).
@@ -192,9 +260,24 @@ Every test except those below passed, with every frame equal to the model's.
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
      - 276 frames, no frame difference, ``CNT_SEU`` 39,995
+   * - Latency with the spy sampling every crossing, a 512-word capture followed by 504 passing stubs
+       (``spy_latency``)
+     - 683 cycles from the last hit to the last trailer word, one of five sampled crossings skipped
+   * - Full load with the spy sampling every crossing (``spy_full_load``)
+     - 647 to 649 cycles from the last hit to the last trailer word, two of four sampled crossings skipped, 64
+       segments
+   * - Every histogram bin after six counted crossings, one at full load (``hist_bins``)
+     - all 1,024 bins equal to the model's, 663,948 cycles simulated, most of them in I2C reads
+   * - Histogram saturation (``hist_saturation``)
+     - the three hot columns read 65,535 after 257 crossings, and after a clear the bins hold only the hits of
+       the next crossing
+
+``spy_secded`` fails. ``CNT_SPY_SINGLE`` reads 59 after 98 words with a planted single error were read and sent,
+whichever bit was flipped, although every segment carried the corrected words and ``CNT_SPY_DOUBLE`` read 2.
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
-so CI raises it to 1,500 seconds.
+so CI raises it to 1,500 seconds. Reading all 1,024 histogram bins over I2C takes about 450,000 cycles, and
+``hist_bins`` took 1,968 seconds on such a machine.
 
 Not covered
 -----------
@@ -205,8 +288,10 @@ The following are not checked by the top-level tests:
   the word the scrubber is correcting. The unit tests of the front end, the table and the packer cover them.
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
-* The auto-mask, the spy readout and the occupancy histograms, which are not built. The scrubber and the
-  readback CRC are tested only in the table's unit test.
+* The auto-mask, which is not built. The scrubber and the readback CRC are tested only in the table's unit test.
+* A histogram clear during a counted crossing, and a histogram read while a crossing is being counted.
+* Writes of the spy and histogram registers within three cycles after a crossing-start command, where the order
+  is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
   across crossings.
 * The 20,000-flip upset run in CI, and the synthesized netlist.
