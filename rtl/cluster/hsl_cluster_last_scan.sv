@@ -56,6 +56,30 @@ module hsl_cluster_last_scan
     logic                 ending;
   } last_ctrl_t;
 
+  typedef struct packed {
+    logic                found;
+    logic [RowWidth-1:0] row;
+    entry_t              entry;
+  } pick_t;
+
+  // Lowest eligible row and its entry, picked in a tree of pairs so the search stays shallow
+  function automatic pick_t first_present(input logic [NumRows-1:0] present,
+                                          input entry_t [NumRows-1:0] entries);
+    pick_t [NumRows-1:0] pick;
+    for (int row = 0; row < NumRows; row++) begin
+      pick[row] = '{found: present[row], row: RowWidth'(row), entry: entries[row]};
+    end
+    for (int width = NumRows / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        pick[index] = pick[2*index].found ? pick[2*index] : pick[2*index+1];
+      end
+    end
+    if (!pick[0].found) begin
+      pick[0] = '{found: 1'b0, row: '0, entry: entries[0]};
+    end
+    return pick[0];
+  endfunction
+
   function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
                                                     input logic [TimeWidth-1:0] b);
     return (a < b) ? a : b;
@@ -70,7 +94,6 @@ module hsl_cluster_last_scan
   logic       [ RowWidth-1:0]              last_first_q;
   logic       [TimeWidth-1:0]              last_time_q;
   logic       [BankWidth-1:0]              last_index;
-  logic       [  NumRows-1:0]              eligible;
   logic                                    found;
   logic       [ RowWidth-1:0]              found_row;
   logic                                    last_continues;
@@ -102,22 +125,36 @@ module hsl_cluster_last_scan
   assign all_swept  = (last_ctrl_q.scan_tag != in_tag_i);
   assign last_free  = !last_run_q.valid || run_ready_i;
 
-  // Find the next present row at or below the floor
+  // Find the next present row at or below the floor in every bank, then pick the bank.
+  // Selecting the bank after the search keeps the wide bank select off the head of the path.
+  logic   [NumBanks-1:0]               bank_found;
+  logic   [NumBanks-1:0][RowWidth-1:0] bank_row;
+  entry_t [NumBanks-1:0]               bank_here;
+  entry_t [NumBanks-1:0]               bank_below;
+  entry_t [NumBanks-1:0]               bank_entry;
+
   always_comb begin
-    for (int row = 0; row < NumRows; row++) begin
-      eligible[row] = rows[last_index][row].present && (RowWidth + 1)'(row) >= last_ctrl_q.floor;
-    end
-    found = 1'b0;
-    found_row = '0;
-    for (int row = NumRows - 1; row >= 0; row--) begin
-      if (eligible[row]) begin
-        found = 1'b1;
-        found_row = RowWidth'(row);
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      logic  [NumRows-1:0] present;
+      pick_t               pick;
+      for (int row = 0; row < NumRows; row++) begin
+        present[row] = rows[bank][row].present && (RowWidth + 1)'(row) >= last_ctrl_q.floor;
       end
+      pick = first_present(present, rows[bank]);
+      bank_found[bank] = pick.found;
+      bank_row[bank] = pick.row;
+      bank_entry[bank] = pick.entry;
+      bank_here[bank] = rows[bank][last_row_q];
+      bank_below[bank] = rows[bank][last_next_q];
     end
-    here = rows[last_index][last_row_q];
-    below = rows[last_index][last_next_q];
-    found_entry = rows[last_index][found_row];
+  end
+
+  always_comb begin
+    found = bank_found[last_index];
+    found_row = bank_row[last_index];
+    here = bank_here[last_index];
+    below = bank_below[last_index];
+    found_entry = bank_entry[last_index];
     last_continues = (last_row_q != '1) && below.present && below.final_label &&
                      below.label == here.label;
   end
