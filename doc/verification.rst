@@ -196,6 +196,31 @@ Every test except those below passed, with every frame equal to the model's.
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds.
 
+Gate-level runs
+---------------
+
+Three targets check the netlist of ``make synth`` and run outside CI. ``make gate-tmr`` takes the triplicated
+registers that the RTL simulation lists, with their widths, and requires a flop of its own in the netlist for
+every bit of every copy. ``make gate-seu`` records the pins and output words of one top-level case (``random``,
+seed 21, three crossings, a table of bend 0), whose frames the model checks in that run. It then replays the
+recording on the netlist in Icarus Verilog with the kit's cell models and the functional models of the SRAM
+macros, forces 200 single flips into triplicated flops named from the netlist, and requires every output word
+and ``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the same recording from
+unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known from the release of
+reset on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Result
+   * - ``make gate-tmr``
+     - 352 triplicated registers, 19,005 copy bits in the RTL and 19,005 copy flops in the netlist
+   * - ``make gate-seu``, ``make gate-reset``
+     - Not run yet. The recording (48,713 cycles) and the upset list are made, but the netlist has 5.8 million
+       cells in 2 GB of Verilog, and its replay was not attempted on the shared machine.
+
 Not covered
 -----------
 
@@ -209,4 +234,4 @@ The following are not checked by the top-level tests:
   readback CRC are tested only in the table's unit test.
 * The exact set of stubs of a correlation aborted by the next crossing, and truncation by a full stub buffer
   across crossings.
-* The 20,000-flip upset run in CI, and the synthesized netlist.
+* The 20,000-flip upset run in CI, and the upset and reset runs on the synthesized netlist.
