@@ -441,6 +441,23 @@ killed by ``mask_errors``, ``init_order``, ``cluster_last_column`` and ``cluster
        each stub of a word dropped 2 stubs, counted as truncated
    * - Full stub buffer (``stub_buffer_full``)
      - 2 of 4 crossings of 1,016 passing stubs truncated by the full buffer, every trailer balanced
+   * - Auto-mask, ``N`` 16 and ``T`` 8 (``automask_hot_busy``)
+     - the quiet-bus pixel masked from the ninth crossing, the pixel at local column 60 of the bus with 200
+       other hits masked from crossing 59, 60 frames with no difference
+   * - Auto-mask under upsets (``automask_seu``)
+     - 1,000 upsets, 204 of them in auto-mask registers, 14 frames with no difference and every entry read back
+       as the model's
+   * - Latency with the spy sampling every crossing, a 512-word capture followed by 504 passing stubs
+       (``spy_latency``)
+     - 683 cycles from the last hit to the last trailer word, one of five sampled crossings skipped
+   * - Full load with the spy sampling every crossing (``spy_full_load``)
+     - 647 to 649 cycles from the last hit to the last trailer word, two of four sampled crossings skipped, 64
+       segments
+   * - Every histogram bin after six counted crossings, one at full load (``hist_bins``)
+     - all 1,024 bins equal to the model's, 663,948 cycles simulated, most of them in I2C reads
+   * - Histogram saturation (``hist_saturation``)
+     - the three hot columns read 65,535 after 257 crossings, and after a clear the bins hold only the hits of
+       the next crossing
 
 Frames checked loosely
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -465,23 +482,6 @@ that the specification allows:
    * - ``window_overflow``
      - The two crowded crossings, which are window limited on purpose. The random crossings after them are
        exact.
-   * - Auto-mask, ``N`` 16 and ``T`` 8 (``automask_hot_busy``)
-     - the quiet-bus pixel masked from the ninth crossing, the pixel at local column 60 of the bus with 200
-       other hits masked from crossing 59, 60 frames with no difference
-   * - Auto-mask under upsets (``automask_seu``)
-     - 1,000 upsets, 204 of them in auto-mask registers, 14 frames with no difference and every entry read back
-       as the model's
-   * - Latency with the spy sampling every crossing, a 512-word capture followed by 504 passing stubs
-       (``spy_latency``)
-     - 683 cycles from the last hit to the last trailer word, one of five sampled crossings skipped
-   * - Full load with the spy sampling every crossing (``spy_full_load``)
-     - 647 to 649 cycles from the last hit to the last trailer word, two of four sampled crossings skipped, 64
-       segments
-   * - Every histogram bin after six counted crossings, one at full load (``hist_bins``)
-     - all 1,024 bins equal to the model's, 663,948 cycles simulated, most of them in I2C reads
-   * - Histogram saturation (``hist_saturation``)
-     - the three hot columns read 65,535 after 257 crossings, and after a clear the bins hold only the hits of
-       the next crossing
 
 ``spy_secded`` fails. ``CNT_SPY_SINGLE`` reads 59 after 98 words with a planted single error were read and sent,
 whichever bit was flipped, although every segment carried the corrected words and ``CNT_SPY_DOUBLE`` read 2.
@@ -502,6 +502,31 @@ take 19,538 to 56,489 cycles, and the SRAM error checks that need stubs share on
 one per check. The runner starts the top-level tests first, so that the short unit tests fill the end of the
 run.
 
+Gate-level runs
+---------------
+
+Three targets check the netlist of ``make synth`` and run outside CI. ``make gate-tmr`` takes the triplicated
+registers that the RTL simulation lists, with their widths, and requires a flop of its own in the netlist for
+every bit of every copy. ``make gate-seu`` records the pins and output words of one top-level case (``random``,
+seed 21, three crossings, a table of bend 0), whose frames the model checks in that run. It then replays the
+recording on the netlist in Icarus Verilog with the kit's cell models and the functional models of the SRAM
+macros, forces 200 single flips into triplicated flops named from the netlist, and requires every output word
+and ``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the same recording from
+unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known from the release of
+reset on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Result
+   * - ``make gate-tmr``
+     - 352 triplicated registers, 19,005 copy bits in the RTL and 19,005 copy flops in the netlist
+   * - ``make gate-seu``, ``make gate-reset``
+     - Not run yet. The recording (48,713 cycles) and the upset list are made, but the netlist has 5.8 million
+       cells in 2 GB of Verilog, and its replay was not attempted on the shared machine.
+
 Not covered
 -----------
 
@@ -518,4 +543,4 @@ The following are not checked by the top-level tests:
   is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
   truncates.
-* The 20,000-flip upset run in CI, and the synthesized netlist.
+* The 20,000-flip upset run in CI, and the upset and reset runs on the synthesized netlist.
