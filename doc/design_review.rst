@@ -235,3 +235,49 @@ store's capacity. The cases below were worked through the plan of the new window
      - The store marks the bands from the bend window and the neighbour's region offset of the crossing being
        written, taken from its configuration set. A band can be empty.
      - ``corr_smoke`` (sensor edges with offsets), ``config_change``, ``latency``
+
+Auto-mask rule
+--------------
+
+The auto-mask rule of the plan was changed before its RTL was written, because a study of the plan's rule on a
+busy bus showed the first case below. The cases were worked through the changed rule while it was specified and
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - A hot pixel at a high column of a bus with 200 hits per crossing, ``N`` 16 and ``T`` 8. With free slots
+       taken from a start column that advances by one column per crossing, the low-column noise refills the
+       slots, and the pixel took over 1,000 crossings to be masked in the worst case studied.
+     - High
+     - Free slots are taken by the first eligible hits after a pointer that moves past every pixel that takes a
+       slot and returns to the first pixel only when a crossing leaves a slot free. A candidate that fired once
+       is released after the next crossing without a hit.
+     - ``automask_hot_busy`` (masked from crossing 59), ``automask`` unit test
+   * - A2
+     - The first hit of a crossing is the same pixel as the last hit of the crossing before, and that pixel
+       qualifies at the end of the earlier crossing. The lane's compare registers still hold the old decision.
+     - Medium
+     - A record of the last decision of each lane is compared with the first hit of the next crossing, so the
+       new entry takes effect from the next crossing start as specified.
+     - ``automask`` unit test (back-to-back crossings)
+   * - A3
+     - A lane's eight entries are in use and a ninth pixel reaches ``T``.
+     - Medium
+     - The candidate is released and counted in ``CNT_AUTOMASK_FULL``, so the loss of a decision is never
+       silent.
+     - ``automask_noisy``
+   * - A4
+     - ``AUTOMASK_CONTROL.clear`` is written while a window is open, so entries would be freed in the middle of
+       a crossing.
+     - Medium
+     - The clear is held until no window is open and shown in ``AUTOMASK_STATUS.clear_pending``. A crossing that
+       starts within a few cycles of the write may or may not see it, as the specification states.
+     - ``automask_config``

@@ -495,9 +495,9 @@ cluster enters every band ``b`` with ``128b - ROW_TOLERANCE <= T.row_half <= 128
 each bottom cluster is compared with its own band only. When ``ROW_TOLERANCE`` is above 8, a top cluster enters
 its own band only, and each bottom cluster is compared with every band that the rows ``B.row_half -
 ROW_TOLERANCE`` to ``B.row_half + ROW_TOLERANCE`` reach, one band per cycle. Either way every top cluster that can
-pair with ``B`` is compared with it exactly once. The trailer latency of 700 cycles from the last hit is met
-only with ``ROW_TOLERANCE`` of 8 or less, because above it a busy lane can need up to four cycles per bottom
-cluster.
+pair with ``B`` is compared with it exactly once. Above a ``ROW_TOLERANCE`` of 8 a busy lane can need up to
+four cycles per bottom cluster, so a crossing with 256 clusters in every region then misses the 700-cycle
+trailer latency of the requirements. At 8 or less it is met.
 
 The clusters of a region arrive in closing order, which can trail center order by up to six half-pixels, so a
 band also holds top clusters a little outside the bend window. A crossing is window limited when, for some stored
