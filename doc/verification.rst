@@ -277,7 +277,7 @@ whichever bit was flipped, although every segment carried the corrected words an
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds. Reading all 1,024 histogram bins over I2C takes about 450,000 cycles, and
-``hist_bins`` took 1,968 seconds on such a machine.
+``hist_bins`` took 1,968 seconds on such a machine and 535 seconds on a lightly loaded one.
 
 Not covered
 -----------
