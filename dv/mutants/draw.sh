@@ -1,15 +1,18 @@
 #!/usr/bin/env bash
 # Draw mutant lines into the mutant table
 #
-# Usage: dv/mutants/draw.sh [TARGET]
+# Usage: dv/mutants/draw.sh [TARGET [FILES]]
 # Adds rows to dv/mutants/mutants.tsv until it holds TARGET rows (30), half
-# control and half data, spread over the RTL folders. Rows already in the table
+# control and half data, spread over the RTL folders. FILES, an extended
+# regular expression, limits the draw to the RTL files it matches, so that a
+# new unit's share can be drawn from that unit alone. Rows already in the table
 # or in dropped.tsv are never drawn again, and existing rows are never changed.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 target=${1:-30}
+files_pattern=${2:-.}
 seed=20261220
 table=dv/mutants/mutants.tsv
 dropped=dv/mutants/dropped.tsv
@@ -27,7 +30,7 @@ if [[ ! -f $table ]]; then
 fi
 
 # List candidates, shuffled once by the fixed seed
-mapfile -t files < <(find rtl -name '*.sv' ! -name '*_pkg.sv' | sort)
+mapfile -t files < <(find rtl -name '*.sv' ! -name '*_pkg.sv' | grep -E "$files_pattern" | sort)
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 perl dv/mutants/candidates.pl "${files[@]}" \
