@@ -240,8 +240,8 @@ Every test except those below passed, with every frame equal to the model's. The
 ``tb_tests_errors.svh`` and ``startup``, ``startup_reduced``, ``reset_mid``, ``window`` and ``random_c_reduced``
 were also run from random initial values of the design and passed. The mutants M26, M28, M29, M37 and M40 are
 killed by ``mask_errors``, ``init_order``, ``cluster_last_column`` and ``cluster_table_full``. In Verilator,
-``init_order``, ``cluster_table_full`` and ``table_double`` passed with the same received-hit counts, trailers
-and counter values as in the simulator. The rest of the top-level suite has not been run in Verilator yet.
+``init_order``, ``cluster_table_full``, ``table_double`` and ``sram_errors`` passed with the same received-hit
+counts, trailers and counter values as in the simulator. The rest of the top-level suite has not been run in Verilator yet.
 
 .. list-table::
    :header-rows: 1
