@@ -6,3 +6,6 @@ dv/model/hsl_model_secded.c
 dv/model/hsl_gen.c
 dv/model/hsl_model_cluster.c
 dv/model/hsl_model_pair.c
+dv/model/hsl_model_automask.c
+dv/model/hsl_model_spy.c
+dv/model/hsl_model_hist.c

@@ -179,7 +179,7 @@ module tb;
     hit_valid = '0;
     run = 1'b0;
     swap_request = 1'b0;
-    cfg_front = '{window_length: 10'd10, idle_close: 8'd0, hit_cap: 10'd512};
+    cfg_front = '{window_length: 10'd10, idle_close: 8'd0, hit_cap: 10'd512, automask: '0};
     cfg_back = '0;
     watchdog_cfg = '{enable: 1'b0, period: 16'd960, tolerance: 8'd16, guard: 8'd32};
     expected_events = '{default: 0};
