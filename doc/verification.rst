@@ -435,7 +435,8 @@ counts, trailers and counter values as in the simulator. The rest of the top-lev
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
-     - 276 frames, no frame difference, ``CNT_SEU`` 39,995
+     - 276 frames, no frame difference, ``CNT_SEU`` 39,997 (with the auto-mask, spy readout, histograms and row-band
+       window in the design)
    * - Double error on the word the scrubber corrects (``table_scrub``)
      - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
    * - Stub buffer errors (``sram_errors``)

@@ -89,7 +89,7 @@ Each figure names the make target that measured it. Figures that are missing wer
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
 | Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met at a row tolerance of 8 or less: 616 cycles with 504 stubs passed in regions 0 to 3 and a rejected second candidate per bottom cluster, 575 to 581 cycles with 480 stubs at full rate, 519 to 532 cycles under full load, 683 cycles with the spy sampling every crossing, 692 cycles with 256 clusters in every region. Missed above 8 (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`) |
-| 20,000 upsets in triplicated flops under traffic, no output difference | Met on the design before the auto-mask, spy readout, histograms and row-band window were added: 20,000 upsets, 276 frames, no difference from the model. In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active (204 of them in its registers) | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997. In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active (204 of them in its registers) | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Not met before placement, on the design before the auto-mask, spy readout, histograms and row-band window were added: slow corner worst setup slack -2.674 ns (the clusterers only, every other unit +2.08 ns or better), fast corner +4.707 ns | `make synth` |
 | Triplication survives synthesis | 352 triplicated registers, 19,005 of 19,005 copy bits with a flop of their own | `make gate-tmr` |
