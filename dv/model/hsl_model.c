@@ -882,16 +882,11 @@ static void check_frame(long long cycle) {
     }
     buffer_double_dropped += dropped;
   }
-  /* A full buffer truncates stubs the model cannot pick; the flag must follow the count */
+  /* A full buffer may truncate more than the stub limit; the flag is checked with the others below */
   if (expect->buffer_loose) {
     if (field[27] > expect->field[27]) {
       snprintf(text, sizeof(text), "frame %d: emitted %d, more than the %d the stub limit keeps",
                expect->number, field[27], expect->field[27]);
-      fail(text);
-    }
-    if (((field[30] & HM_FLAG_STUB_TRUNCATED) != 0) != (field[28] > 0)) {
-      snprintf(text, sizeof(text), "frame %d: stub_truncated flag does not match %d truncated",
-               expect->number, field[28]);
       fail(text);
     }
     if (field[28] > expect->field[28]) buffer_truncated_frames++;
