@@ -441,6 +441,17 @@ merged cluster has the union of the two bounding boxes, the earlier time, the sa
 class and wide flag from its new extent. Each merge is counted in the trailer (``fragments_merged``). A
 cluster's region is the region of its center, ``col_half >> 7``.
 
+Each merger keeps the fragments of its two sides in two SRAM stores, one SECDED-protected word per fragment,
+and reads a fragment's word once for each of its runs. A run whose fragment is one of the last four fragments
+written on its side takes the word from the write path instead, so that read cannot see a store error. A single
+error in a word read from a store is corrected and counted in ``CNT_FRAG_SINGLE``, and the merge goes on as if
+the word were intact. A word read with a double error is counted in ``CNT_FRAG_DOUBLE`` and sets the trailer
+flag ``fragment_double`` of the fragment's crossing. The run that read it takes no part in any pair, and from
+that run on its fragment neither merges nor leaves alone at that boundary. A fragment that had not already
+merged there is therefore dropped and appears in no cluster count of the trailer. The walk itself is
+unchanged, so a run on the other side that would have paired with the dropped fragment can pair with the next
+candidate. Both counters count store reads, one for each run that read its word from a store.
+
 Wide clusters are counted per crossing and never form stubs.
 
 Cluster stores
@@ -465,9 +476,12 @@ one layer never runs two crossings ahead of the other. A lane compares one botto
 ``ROW_TOLERANCE`` above 8 a bottom cluster takes one cycle for each band it is compared with, up to four, so a
 dense crossing then takes longer to correlate and is stopped sooner by the crossing after next.
 
-A double error is counted once per stored word that is read: every bottom cluster is read once, and a top
-cluster is counted by the lane of its own region. A top cluster whose own lane has no bottom cluster to process
-is not read by that lane, so its double error can go uncounted.
+Store errors are counted per stored word, once per crossing at most, in ``CNT_STORE_SINGLE`` for a corrected
+word and in ``CNT_STORE_DOUBLE`` and ``store_double`` for a word with a double error. Every bottom cluster is
+read and counted once. A top cluster is read by up to three lanes but counted only by the lane of its own
+region, and the reads of the neighbour lanes correct or drop the word in the same way without counting it. A
+top cluster whose own lane has no bottom cluster to process is not read by that lane, so its error can go
+uncounted.
 
 Stub formation
 --------------
@@ -547,18 +561,27 @@ corrected word back in the next slot. A sweep of the bank takes 4,096 cycles. A 
 
 ``CONTROL.readback_start`` reads both shadow banks from word 0 to word 2,047 and computes a CRC-16 per copy over
 the corrected data, each word taken as two 32-bit words, upper first, with the same polynomial and initial value
-as the frame CRC. ``STATUS.readback_busy`` is set until one pass completes. A shadow write or a swap during the
-pass restarts it from word 0. A start while a readback runs is ignored. The results are read from
-``READBACK_CRC0`` and ``READBACK_CRC1``. ``STATUS.readback_single`` and ``STATUS.readback_double`` tell
-whether the last pass found a corrected or an uncorrectable word.
+as the frame CRC. A word with a double error enters the CRC with its 64 data bits as read, uncorrected, so the
+CRC differs from that of the written table unless both flipped bits are check bits. ``STATUS.readback_busy`` is
+set until one pass completes. A shadow write during the pass is refused, as above, and does not disturb it. A
+swap request during the pass restarts it from word 0 once the swap has taken effect, and the pass then reads
+the new shadow bank. A start while a readback runs is ignored. The results are read from ``READBACK_CRC0`` and
+``READBACK_CRC1``. ``STATUS.readback_single`` and ``STATUS.readback_double`` tell whether the pass found a
+corrected or an uncorrectable word in either copy. These four values follow the pass as it runs, start again
+from 0xFFFF and zero when it starts or restarts, and hold its result once ``STATUS.readback_busy`` has cleared.
+After reset the CRC registers read 0xFFFF. Readback errors are not counted in the counters, and the readback
+writes nothing back.
 
 Stub packing
 ------------
 
 Passed stubs are collected into a 1,024-stub buffer. A passed stub is truncated when the buffer is full or when
 its crossing already has ``STUB_LIMIT`` stubs in the buffer (default 600). The buffer is managed in words of
-four stubs, so it counts as full with 1,021 to 1,024 stubs in it. A stub read from the buffer with a double
-error is dropped, counted as truncated and flagged (``stub_buffer_double``). The trailer counts passed, emitted
+four stubs, so it counts as full with 1,021 to 1,024 stubs in it. Each stub in the buffer has its own
+SECDED code and is checked once, when it is read for sending. A single error is corrected and counted in
+``CNT_STUB_BUFFER_SINGLE``, so both stub-buffer counters count stubs, not buffer words. A stub read from the
+buffer with a double error is dropped, counted in ``CNT_STUB_BUFFER_DOUBLE``, counted as truncated and flagged
+(``stub_buffer_double``). The trailer counts passed, emitted
 and truncated stubs, and ``stubs_emitted + stubs_truncated = stubs_passed`` always holds. Which stubs of a
 crossing are truncated is not specified.
 
@@ -612,7 +635,16 @@ at most 23 cycles. Each segment sent increments ``CNT_SPY_SEGMENTS``.
 
 The spy buffer is SRAM with SECDED on every word. A single error in a word read for sending is corrected and
 counted in ``CNT_SPY_SINGLE``. A word read with a double error is sent with the data bits as read, sets the
-segment's ``double_error`` flag and increments ``CNT_SPY_DOUBLE``.
+segment's ``double_error`` flag and increments ``CNT_SPY_DOUBLE``. Each word is read once for sending, so both
+counters count words sent.
+
+The buffer has two halves of 512 words, and each capture takes one half, half 0 for the first capture after
+reset and then the halves in turn. Kept word ``k`` of a capture (from 0) is written to word ``k`` of its half.
+A word sampled from the spied bus at clock edge ``t`` is written into the buffer at edge ``t + 4``. The last
+write of a capture is therefore at most four edges after the last edge of its window, and no word of the capture
+is written again until the half has been freed. The words of a segment are read in order, one per cycle, the
+first at the edge before the one that puts the segment header on ``out_data_o``, so each word is read two edges
+before it appears there. A word is never read before its window has closed.
 
 Clearing ``SPY_CONTROL.enable`` stops new captures. A capture in progress is completed and every held capture
 is sent. A resync or a clear of ``CONTROL.run_enable`` closes the window as usual, which ends the capture
@@ -654,8 +686,9 @@ bus moves to another column or the window closes. To read a consistent set, clea
 wait until ``HIST_STATUS.busy`` is clear. This freezes the bins, and a crossing already being counted is
 completed first.
 
-Writing one to ``HIST_CONTROL.clear`` sets every bin and ``HIST_COUNT`` to zero in one cycle. A reset does the
-same, and ``CONTROL.clear_counters`` touches neither. A clear during a
+Writing one to ``HIST_CONTROL.clear`` sets every bin and ``HIST_COUNT`` to zero in one cycle. A reset also sets
+every bin and ``HIST_COUNT`` to zero. ``CONTROL.clear_counters`` clears the ``CNT_*`` counters only and changes
+neither the bins nor ``HIST_COUNT``. A clear during a
 counted crossing does not stop it. The bins then hold the words that are added after the clear, and
 ``HIST_COUNT`` stays zero for that crossing.
 
@@ -714,8 +747,9 @@ Trailer body fields, in order:
 Every count is the crossing's own and saturates at 65,535. The counts that are not split by layer are the sums
 of both layers. Idle words can appear inside a frame, and they are skipped by the CRC. The error flags are, from bit 15 down:
 ``stub_buffer_double``, ``mask_double``, ``stub_truncated``, ``table_double``, ``correlation_aborted``,
-``window_overflow``, ``store_double``, ``store_region_full``, ``cluster_table_full``, ``hit_cap_reached``, and
-six zero bits. Each flag is set when the matching event happened in the crossing.
+``window_overflow``, ``store_double``, ``store_region_full``, ``cluster_table_full``, ``hit_cap_reached``,
+``fragment_double`` (bit 5) and five zero bits. Each flag is set when the matching event happened in the
+crossing.
 
 The CRC-16 uses the polynomial 0x1021 and the initial value 0xFFFF, with no reflection and no final XOR. It
 covers every word of the frame from the header to the last trailer body word, each taken most significant bit
@@ -923,12 +957,12 @@ write one to trigger (reads as zero), W1C write one to clear.
    * - 0x0405
      - ``READBACK_CRC0``
      - RO
-     - 0
-     - CRC-16 of the last complete readback of copy 0's shadow bank
+     - 0xFFFF
+     - CRC-16 of the readback of copy 0's shadow bank, final once ``STATUS.readback_busy`` is clear
    * - 0x0406
      - ``READBACK_CRC1``
      - RO
-     - 0
+     - 0xFFFF
      - the same for copy 1
    * - 0x0500
      - ``AUTOMASK_CONTROL``
@@ -1126,6 +1160,16 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      -
+   * - 0x082B
+     - ``CNT_FRAG_SINGLE``
+     - RO
+     - 0
+     - corrected fragment store words read by the boundary mergers, both layers
+   * - 0x082C
+     - ``CNT_FRAG_DOUBLE``
+     - RO
+     - 0
+     - fragment store words read with a double error, both layers
    * - 0x0830, 0x0831
      - ``CNT_AUTOMASK_FULL0``, ``1``
      - RO
@@ -1172,7 +1216,9 @@ write one to trigger (reads as zero), W1C write one to clear.
      - 0
      - spy buffer words with a double error
 
-Counters are 16 bits wide and saturate at 65,535. ``CONTROL.clear_counters`` clears them all. Registers read
+The counters lie on four pages of 16 addresses: hit rejects (0x080x), control events (0x081x), memory errors
+(0x082x), and auto-mask and spy (0x083x). Counters are 16 bits wide and saturate at 65,535.
+``CONTROL.clear_counters`` clears them all. Registers read
 back the value written. The limits on ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` apply to their use,
 not to the stored value. A write to a read-only or unlisted address is acknowledged and ignored.
 
@@ -1208,6 +1254,10 @@ Where requests meet
      - The write waits until no window is open.
    * - Shadow table write while a swap is pending
      - Refused and flagged. Software must wait for ``STATUS.swap_pending`` to clear.
+   * - Shadow table write during a readback
+     - Refused and flagged. The readback goes on, and software must wait for ``STATUS.readback_busy`` to clear.
+   * - Swap request during a readback
+     - The swap takes effect as usual, and the readback restarts from word 0 on the new shadow bank.
    * - Swap request while one is pending
      - Ignored and counted.
    * - Shadow write in the same cycle as a swap request
@@ -1227,7 +1277,7 @@ Where requests meet
 Reset and start-up
 ------------------
 
-A reset clears every register and counter and stops the block. While ``rst_ni`` is low and until its release has
+A reset clears every register, counter and histogram bin and stops the block. While ``rst_ni`` is low and until its release has
 been synchronized, no port accepts anything: hit words and fast commands are ignored, the I2C target does not
 acknowledge and the output sends idle words.
 
