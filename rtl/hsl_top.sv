@@ -110,6 +110,8 @@ module hsl_top
   logic             [    NumLayers-1:0][               2:0]      front_mask_single;
   logic             [    NumLayers-1:0][               2:0]      front_mask_double;
   logic             [    NumLayers-1:0][               3:0]      cluster_table_full;
+  logic             [    NumLayers-1:0][               3:0]      frag_single;
+  logic             [    NumLayers-1:0][               3:0]      frag_double;
   logic             [              4:0]                          store_single;
   logic             [              4:0]                          store_double;
   logic             [              4:0]                          table_single;
@@ -287,6 +289,8 @@ module hsl_top
         .stats_o        (cluster_stats[layer]),
         .stats_valid_o  (cluster_stats_valid[layer]),
         .table_full_o   (cluster_table_full[layer]),
+        .frag_single_o  (frag_single[layer]),
+        .frag_double_o  (frag_double[layer]),
         .seu_o          (cluster_seu[layer])
     );
   end
@@ -480,6 +484,8 @@ module hsl_top
     events.stub_buffer_single = stub_buffer_single;
     events.stub_buffer_double = stub_buffer_double;
     events.cluster_table_full = 5'(cluster_table_full[0]) + 5'(cluster_table_full[1]);
+    events.frag_single = 5'(frag_single[0]) + 5'(frag_single[1]);
+    events.frag_double = 5'(frag_double[0]) + 5'(frag_double[1]);
   end
 
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o}, clk_i, rst_n)

@@ -206,6 +206,7 @@
 
 /* Counters: 16 bits, saturating, read-only */
 #define HSL_COUNTER_MAX 0xFFFFu
+/* Hit reject page 0x080 */
 #define HSL_CNT_REJ(layer, cause) (0x0800u + 0x0008u * (layer) + (cause))
 #define HSL_REJ_WINDOW 0u
 #define HSL_REJ_PARITY 1u
@@ -213,6 +214,7 @@
 #define HSL_REJ_DUPLICATE 3u
 #define HSL_REJ_ORDER 4u
 #define HSL_REJ_CAP 5u
+/* Control event page 0x081 */
 #define HSL_CNT_FCMD_INVALID 0x0810u
 #define HSL_CNT_WATCHDOG 0x0811u
 #define HSL_CNT_LATE_START 0x0812u
@@ -221,6 +223,7 @@
 #define HSL_CNT_SHADOW_REFUSED 0x0815u
 #define HSL_CNT_SEU 0x0816u
 #define HSL_CNT_FRAMES 0x0817u
+/* Memory error page 0x082 */
 #define HSL_CNT_MASK_SINGLE 0x0820u
 #define HSL_CNT_MASK_DOUBLE 0x0821u
 #define HSL_CNT_STORE_SINGLE 0x0822u
@@ -232,6 +235,9 @@
 #define HSL_CNT_STUB_BUFFER_SINGLE 0x0828u
 #define HSL_CNT_STUB_BUFFER_DOUBLE 0x0829u
 #define HSL_CNT_CLUSTER_TABLE_FULL 0x082Au
+#define HSL_CNT_FRAG_SINGLE 0x082Bu
+#define HSL_CNT_FRAG_DOUBLE 0x082Cu
+/* Auto-mask and spy page 0x083 */
 #define HSL_CNT_AUTOMASK_FULL(layer) (0x0830u + (layer))
 #define HSL_CNT_AUTOMASK_ENTERED(layer) (0x0832u + (layer))
 #define HSL_CNT_AUTOMASK_MASKED(layer) (0x0834u + (layer))

@@ -227,6 +227,7 @@ module hsl_framer
     body.flags.cluster_table_full = (cluster[0].table_full_clusters != '0)
         || (cluster[1].table_full_clusters != '0);
     body.flags.hit_cap_reached = front[0].hit_cap_reached || front[1].hit_cap_reached;
+    body.flags.fragment_double = cluster[0].fragment_double || cluster[1].fragment_double;
   end
 
   // Frame words

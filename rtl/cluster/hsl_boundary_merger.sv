@@ -41,6 +41,9 @@ module hsl_boundary_merger
     output logic     [SlotWidth-1:0]                merged_tag_o,
     output logic                                    done_o,
     output logic     [SlotWidth-1:0]                done_tag_o,
+    output logic     [          1:0]                store_single_o,
+    output logic     [          1:0]                store_double_o,
+    output logic     [          1:0][SlotWidth-1:0] store_double_tag_o,
     output logic                                    seu_o
 );
 
@@ -56,6 +59,8 @@ module hsl_boundary_merger
   localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
   localparam int unsigned OutCreditWidth = $clog2(OutDepth + 1);
   localparam int unsigned OutWidth = $bits(cluster_t) + 1 + SlotWidth;
+  localparam int unsigned SideLeft = 0;
+  localparam int unsigned SideRight = 1;
 
   typedef struct packed {
     logic [ColWidth-1:0]    col_min;
@@ -95,6 +100,7 @@ module hsl_boundary_merger
     raw_t                 record;
     logic                 wide;
     logic                 silent;
+    logic                 lost;
     logic                 eoc;
     logic                 last_run;
     logic [RowWidth-1:0]  frag;
@@ -108,6 +114,7 @@ module hsl_boundary_merger
   typedef struct packed {
     raw_t                 record;
     logic                 wide;
+    logic                 lost;
     logic                 eoc;
     logic                 last_run;
     logic [RowWidth-1:0]  frag;
@@ -146,55 +153,103 @@ module hsl_boundary_merger
   assign window = toa_window_i[ctrl_q.walk_tag];
 
   // Left fragment store, written as fragments leave the left clusterer
-  logic                             left_read;
-  logic                             left_inflight_q;
-  run_t                             left_run_q;
-  logic       [StoreIndexWidth-1:0] left_addr;
-  left_word_t                       left_wdata;
-  left_word_t                       left_rdata;
-  run_t                             left_run_in;
+  localparam int unsigned LeftDataWidth = $bits(left_word_t);
+  localparam int unsigned LeftCheckWidth = secded_check_width(LeftDataWidth);
+
+  logic                                          left_read;
+  logic                                          left_inflight_q;
+  run_t                                          left_run_q;
+  logic       [             StoreIndexWidth-1:0] left_addr;
+  left_word_t                                    left_wdata;
+  logic       [              LeftCheckWidth-1:0] left_wcheck;
+  logic       [LeftCheckWidth+LeftDataWidth-1:0] left_rcode;
+  left_word_t                                    left_rdata;
+  logic                                          left_rsingle;
+  logic                                          left_rdouble;
+  run_t                                          left_run_in;
 
   assign left_run_in = run_t'(left_run_i);
   assign left_wdata = '{record: raw_t'(left_record_i), wide: left_wide_i, silent: left_silent_i};
   assign left_addr = left_valid_i ? {left_tag_i[BankWidth-1:0], left_frag_i} :
                                     {left_run_tag_i[BankWidth-1:0], left_run_in.frag};
 
+  hsl_secded_enc #(
+      .DataWidth(LeftDataWidth)
+  ) u_left_encode (
+      .data_i (left_wdata),
+      .check_o(left_wcheck)
+  );
+
   hsl_ram_sp #(
       .Depth(StoreDepth),
-      .Width($bits(left_word_t))
+      .Width(LeftCheckWidth + LeftDataWidth)
   ) u_left_store (
       .clk_i  (clk_i),
       .req_i  (left_valid_i || left_read),
       .we_i   (left_valid_i),
       .addr_i (left_addr),
-      .wdata_i(left_wdata),
-      .rdata_o(left_rdata)
+      .wdata_i({left_wcheck, left_wdata}),
+      .rdata_o(left_rcode)
+  );
+
+  hsl_secded_dec #(
+      .DataWidth(LeftDataWidth)
+  ) u_left_decode (
+      .data_i  (left_rcode[LeftDataWidth-1:0]),
+      .check_i (left_rcode[LeftCheckWidth+LeftDataWidth-1:LeftDataWidth]),
+      .data_o  (left_rdata),
+      .single_o(left_rsingle),
+      .double_o(left_rdouble)
   );
 
   // Right fragment store, written as fragments leave the right clusterer
-  logic                              right_read;
-  logic                              right_inflight_q;
-  run_t                              right_run_q;
-  logic        [StoreIndexWidth-1:0] right_addr;
-  right_word_t                       right_wdata;
-  right_word_t                       right_rdata;
-  run_t                              run_in;
+  localparam int unsigned RightDataWidth = $bits(right_word_t);
+  localparam int unsigned RightCheckWidth = secded_check_width(RightDataWidth);
+
+  logic                                             right_read;
+  logic                                             right_inflight_q;
+  run_t                                             right_run_q;
+  logic        [               StoreIndexWidth-1:0] right_addr;
+  right_word_t                                      right_wdata;
+  logic        [               RightCheckWidth-1:0] right_wcheck;
+  logic        [RightCheckWidth+RightDataWidth-1:0] right_rcode;
+  right_word_t                                      right_rdata;
+  logic                                             right_rsingle;
+  logic                                             right_rdouble;
+  run_t                                             run_in;
 
   assign run_in = run_t'(run_i);
   assign right_wdata = '{record: raw_t'(right_record_i), wide: right_wide_i};
   assign right_addr = right_valid_i ? {right_tag_i[BankWidth-1:0], right_frag_i} :
                                       {run_tag_i[BankWidth-1:0], run_in.frag};
 
+  hsl_secded_enc #(
+      .DataWidth(RightDataWidth)
+  ) u_right_encode (
+      .data_i (right_wdata),
+      .check_o(right_wcheck)
+  );
+
   hsl_ram_sp #(
       .Depth(StoreDepth),
-      .Width($bits(right_word_t))
+      .Width(RightCheckWidth + RightDataWidth)
   ) u_right_store (
       .clk_i  (clk_i),
       .req_i  (right_valid_i || right_read),
       .we_i   (right_valid_i),
       .addr_i (right_addr),
-      .wdata_i(right_wdata),
-      .rdata_o(right_rdata)
+      .wdata_i({right_wcheck, right_wdata}),
+      .rdata_o(right_rcode)
+  );
+
+  hsl_secded_dec #(
+      .DataWidth(RightDataWidth)
+  ) u_right_decode (
+      .data_i  (right_rcode[RightDataWidth-1:0]),
+      .check_i (right_rcode[RightCheckWidth+RightDataWidth-1:RightDataWidth]),
+      .data_o  (right_rdata),
+      .single_o(right_rsingle),
+      .double_o(right_rdouble)
   );
 
   // Walk queues
@@ -229,6 +284,17 @@ module hsl_boundary_merger
   assign left_word  = left_bypass_q ? left_bypass_word_q : left_rdata;
   assign right_word = right_bypass_q ? right_bypass_word_q : right_rdata;
 
+  // Store reads in flight, and their errors
+  logic left_store_read;
+  logic right_store_read;
+  logic left_lost;
+  logic right_lost;
+
+  assign left_store_read = left_inflight_q && !left_bypass_q && !left_eoc_q;
+  assign right_store_read = right_inflight_q && !right_bypass_q && !right_eoc_q;
+  assign left_lost = left_store_read && left_rdouble;
+  assign right_lost = right_store_read && right_rdouble;
+
   always_comb begin
     logic [TimeWidth:0] low_diff;
     logic [TimeWidth:0] high_sum;
@@ -237,6 +303,7 @@ module hsl_boundary_merger
     left_item.record = left_word.record;
     left_item.wide = left_word.wide;
     left_item.silent = left_word.silent;
+    left_item.lost = left_lost;
     left_item.eoc = left_eoc_q;
     left_item.last_run = (left_run_q.last == left_word.record.last_row_max);
     left_item.frag = left_run_q.frag;
@@ -256,6 +323,7 @@ module hsl_boundary_merger
   always_comb begin
     right_item.record = right_word.record;
     right_item.wide = right_word.wide;
+    right_item.lost = right_lost;
     right_item.eoc = right_eoc_q;
     right_item.last_run = (right_run_q.last == right_word.record.first_row_max);
     right_item.frag = right_run_q.frag;
@@ -454,6 +522,9 @@ module hsl_boundary_merger
     end
   end
 
+  logic [SlotWidth-1:0] left_run_tag_q;
+  logic [SlotWidth-1:0] right_run_tag_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_inflight_q <= 1'b0;
@@ -466,6 +537,8 @@ module hsl_boundary_merger
       right_eoc_q <= 1'b0;
       left_run_q <= '0;
       left_eoc_q <= 1'b0;
+      left_run_tag_q <= '0;
+      right_run_tag_q <= '0;
     end else begin
       left_inflight_q  <= left_run_ready_o;
       left_bypass_q    <= left_run_ready_o && left_recent_hit;
@@ -476,10 +549,12 @@ module hsl_boundary_merger
       if (left_run_ready_o) begin
         left_run_q <= left_run_in;
         left_eoc_q <= left_run_is_eoc;
+        left_run_tag_q <= left_run_tag_i;
       end
       if (run_ready_o) begin
         right_run_q <= run_in;
         right_eoc_q <= run_is_eoc;
+        right_run_tag_q <= run_tag_i;
       end
     end
   end
@@ -531,7 +606,8 @@ module hsl_boundary_merger
       left_first[option] = (left_head.last <= right_option[option].last);
       right_first[option] = (right_option[option].last <= left_head.last);
       candidate[option] = rows_match[option] && time_match[option] && !left_head.wide &&
-                          !right_option[option].wide && !left_head_merged;
+                          !right_option[option].wide && !left_head.lost &&
+                          !right_option[option].lost && !left_head_merged;
     end
   end
 
@@ -573,8 +649,9 @@ module hsl_boundary_merger
     event_now.tag = ctrl_q.walk_tag;
     event_extra.tag = ctrl_q.walk_tag;
     lone_left = advance_left && left_head.last_run && !pair && !left_head_merged &&
-                !left_head.silent;
-    lone_right = advance_right && right_run.last_run && !pair && !right_run_merged;
+                !left_head.silent && !left_head.lost;
+    lone_right = advance_right && right_run.last_run && !pair && !right_run_merged &&
+                 !right_run.lost;
     if (pair) begin
       event_now.valid  = 1'b1;
       event_now.pair   = 1'b1;
@@ -606,6 +683,11 @@ module hsl_boundary_merger
         second_q <= event_extra;
         if (pair) right_merged_q[right_run.frag] <= 1'b1;
         if (pair) left_merged_q[left_head.frag] <= 1'b1;
+
+        // A run read with a double error closes its fragment at this boundary, as a merge would
+        if (left_ready && left_head.lost) left_merged_q[left_head.frag] <= 1'b1;
+        if (right_ready && right_head.lost) right_merged_q[right_head.frag] <= 1'b1;
+        if (right_ready && right_run.lost) right_merged_q[right_run.frag] <= 1'b1;
       end
       if (walk_done) begin
         right_merged_q <= '0;
@@ -616,6 +698,22 @@ module hsl_boundary_merger
 
   assign merged_o = step && pair;
   assign merged_tag_o = ctrl_q.walk_tag;
+
+  // Store error reports, one per side
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_single_o <= '0;
+      store_double_o <= '0;
+      store_double_tag_o <= '0;
+    end else begin
+      store_single_o[SideLeft] <= left_store_read && left_rsingle;
+      store_single_o[SideRight] <= right_store_read && right_rsingle;
+      store_double_o[SideLeft] <= left_lost;
+      store_double_o[SideRight] <= right_lost;
+      store_double_tag_o[SideLeft] <= left_run_tag_q;
+      store_double_tag_o[SideRight] <= right_run_tag_q;
+    end
+  end
 
   // Next control state
   always_comb begin
@@ -790,7 +888,10 @@ module hsl_boundary_merger
       OutputOutsideBoundary,
       m3_valid_q && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary) && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary - 1),
       clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o, left_run_ready_o},
+  `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o, left_run_ready_o,
+                                  store_single_o, store_double_o}, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LostRunPairs, step && pair && (left_head.lost || right_run.lost), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LostOnBypass, (left_lost && left_bypass_q) || (right_lost && right_bypass_q),
                     clk_i, rst_ni)
 
 endmodule

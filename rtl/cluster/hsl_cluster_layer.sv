@@ -27,6 +27,8 @@ module hsl_cluster_layer
     output cluster_stats_t                     stats_o,
     output logic                               stats_valid_o,
     output logic           [              3:0] table_full_o,
+    output logic           [              3:0] frag_single_o,
+    output logic           [              3:0] frag_double_o,
     output logic                               seu_o
 );
 
@@ -253,16 +255,19 @@ module hsl_cluster_layer
   end
 
   // Boundary mergers; merger b sits between bus b - 1 and bus b
-  logic     [NumBoundaries:1]                out_valid;
-  cluster_t [NumBoundaries:1]                out_cluster;
-  logic     [NumBoundaries:1]                out_upper;
-  logic     [NumBoundaries:1][SlotWidth-1:0] out_tag;
-  logic     [NumBoundaries:1]                out_pop;
-  logic     [NumBoundaries:1]                merged;
-  logic     [NumBoundaries:1][SlotWidth-1:0] merged_tag;
-  logic     [NumBoundaries:1]                merge_done;
-  logic     [NumBoundaries:1][SlotWidth-1:0] merge_done_tag;
-  logic     [NumBoundaries:1]                merge_seu;
+  logic     [NumBoundaries:1]                               out_valid;
+  cluster_t [NumBoundaries:1]                               out_cluster;
+  logic     [NumBoundaries:1]                               out_upper;
+  logic     [NumBoundaries:1][SlotWidth-1:0]                out_tag;
+  logic     [NumBoundaries:1]                               out_pop;
+  logic     [NumBoundaries:1]                               merged;
+  logic     [NumBoundaries:1][SlotWidth-1:0]                merged_tag;
+  logic     [NumBoundaries:1]                               merge_done;
+  logic     [NumBoundaries:1][SlotWidth-1:0]                merge_done_tag;
+  logic     [NumBoundaries:1]                               merge_seu;
+  logic     [NumBoundaries:1][          1:0]                frag_single;
+  logic     [NumBoundaries:1][          1:0]                frag_double;
+  logic     [NumBoundaries:1][          1:0][SlotWidth-1:0] frag_double_tag;
 
   assign run_ready[0] = 1'b0;
   assign last_run_ready[BusesPerLayer-1] = 1'b0;
@@ -273,39 +278,42 @@ module hsl_cluster_layer
         .Boundary(boundary),
         .NumBanks(CrossingBanks)
     ) u_merger (
-        .clk_i           (clk_i),
-        .rst_tmr_ni      (rst_tmr_ni),
-        .rst_ni          (rst_ni),
-        .toa_window_i    (windows),
-        .left_valid_i    (to_left_store[boundary-1]),
-        .left_record_i   (emit_record[boundary-1]),
-        .left_wide_i     (emit_wide[boundary-1]),
-        .left_silent_i   (emit_raw[boundary-1].in_first),
-        .left_tag_i      (emit_tag[boundary-1]),
-        .left_frag_i     (emit_last_frag[boundary-1]),
-        .left_run_valid_i(last_run_valid[boundary-1]),
-        .left_run_i      (last_run[boundary-1]),
-        .left_run_tag_i  (last_run_tag[boundary-1]),
-        .left_run_ready_o(last_run_ready[boundary-1]),
-        .right_valid_i   (to_right_store[boundary]),
-        .right_record_i  (emit_record[boundary]),
-        .right_wide_i    (emit_wide[boundary]),
-        .right_tag_i     (emit_tag[boundary]),
-        .right_frag_i    (emit_frag[boundary]),
-        .run_valid_i     (run_valid[boundary]),
-        .run_i           (run[boundary]),
-        .run_tag_i       (run_tag[boundary]),
-        .run_ready_o     (run_ready[boundary]),
-        .out_valid_o     (out_valid[boundary]),
-        .out_cluster_o   (out_cluster[boundary]),
-        .out_upper_o     (out_upper[boundary]),
-        .out_tag_o       (out_tag[boundary]),
-        .out_pop_i       (out_pop[boundary]),
-        .merged_o        (merged[boundary]),
-        .merged_tag_o    (merged_tag[boundary]),
-        .done_o          (merge_done[boundary]),
-        .done_tag_o      (merge_done_tag[boundary]),
-        .seu_o           (merge_seu[boundary])
+        .clk_i             (clk_i),
+        .rst_tmr_ni        (rst_tmr_ni),
+        .rst_ni            (rst_ni),
+        .toa_window_i      (windows),
+        .left_valid_i      (to_left_store[boundary-1]),
+        .left_record_i     (emit_record[boundary-1]),
+        .left_wide_i       (emit_wide[boundary-1]),
+        .left_silent_i     (emit_raw[boundary-1].in_first),
+        .left_tag_i        (emit_tag[boundary-1]),
+        .left_frag_i       (emit_last_frag[boundary-1]),
+        .left_run_valid_i  (last_run_valid[boundary-1]),
+        .left_run_i        (last_run[boundary-1]),
+        .left_run_tag_i    (last_run_tag[boundary-1]),
+        .left_run_ready_o  (last_run_ready[boundary-1]),
+        .right_valid_i     (to_right_store[boundary]),
+        .right_record_i    (emit_record[boundary]),
+        .right_wide_i      (emit_wide[boundary]),
+        .right_tag_i       (emit_tag[boundary]),
+        .right_frag_i      (emit_frag[boundary]),
+        .run_valid_i       (run_valid[boundary]),
+        .run_i             (run[boundary]),
+        .run_tag_i         (run_tag[boundary]),
+        .run_ready_o       (run_ready[boundary]),
+        .out_valid_o       (out_valid[boundary]),
+        .out_cluster_o     (out_cluster[boundary]),
+        .out_upper_o       (out_upper[boundary]),
+        .out_tag_o         (out_tag[boundary]),
+        .out_pop_i         (out_pop[boundary]),
+        .merged_o          (merged[boundary]),
+        .merged_tag_o      (merged_tag[boundary]),
+        .done_o            (merge_done[boundary]),
+        .done_tag_o        (merge_done_tag[boundary]),
+        .store_single_o    (frag_single[boundary]),
+        .store_double_o    (frag_double[boundary]),
+        .store_double_tag_o(frag_double_tag[boundary]),
+        .seu_o             (merge_seu[boundary])
     );
   end
 
@@ -425,6 +433,7 @@ module hsl_cluster_layer
   logic [  NumSlots-1:0][           3:0] full_step_q;
   logic [  NumSlots-1:0][CountWidth-1:0] merged_q;
   logic [  NumSlots-1:0][CountWidth-1:0] table_full_q;
+  logic [  NumSlots-1:0]                 frag_lost_q;
   logic                                  report;
 
   assign report = settling && ctrl_q.settle == 2'd1;
@@ -447,6 +456,7 @@ module hsl_cluster_layer
       merged_q <= '0;
       table_full_q <= '0;
       table_full_o <= '0;
+      frag_lost_q <= '0;
     end else begin
       logic [3:0] leaving;
       logic [3:0] leaving_wide;
@@ -476,9 +486,21 @@ module hsl_cluster_layer
         if (report && SlotWidth'(slot) == ctrl_q.out_tag) begin
           merged_q[slot] <= '0;
           table_full_q[slot] <= '0;
+          frag_lost_q[slot] <= 1'b0;
         end else begin
+          logic lost_now;
+          lost_now = 1'b0;
+          for (int boundary = 1; boundary <= NumBoundaries; boundary++) begin
+            for (int side = 0; side < 2; side++) begin
+              if (frag_double[boundary][side] &&
+                  frag_double_tag[boundary][side] == SlotWidth'(slot)) begin
+                lost_now = 1'b1;
+              end
+            end
+          end
           merged_q[slot] <= add_sat(merged_q[slot], {1'b0, merged_step_q[slot]});
           table_full_q[slot] <= add_sat(table_full_q[slot], full_step_q[slot]);
+          frag_lost_q[slot] <= frag_lost_q[slot] || lost_now;
         end
       end
       for (int bus = 0; bus < BusesPerLayer; bus++) full_now = full_now + 4'(overflow[bus]);
@@ -508,6 +530,26 @@ module hsl_cluster_layer
       stats_o.fragments_merged <= merged_q[ctrl_q.out_tag];
       stats_o.wide_clusters <= wide_q;
       stats_o.table_full_clusters <= table_full_q[ctrl_q.out_tag];
+      stats_o.fragment_double <= frag_lost_q[ctrl_q.out_tag];
+    end
+  end
+
+  // Fragment store errors of every merger, summed for the counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frag_single_o <= '0;
+      frag_double_o <= '0;
+    end else begin
+      logic [3:0] single_sum;
+      logic [3:0] double_sum;
+      single_sum = '0;
+      double_sum = '0;
+      for (int boundary = 1; boundary <= NumBoundaries; boundary++) begin
+        single_sum = single_sum + 4'(frag_single[boundary][0]) + 4'(frag_single[boundary][1]);
+        double_sum = double_sum + 4'(frag_double[boundary][0]) + 4'(frag_double[boundary][1]);
+      end
+      frag_single_o <= single_sum;
+      frag_double_o <= double_sum;
     end
   end
 

@@ -39,7 +39,9 @@ module hsl_counter_bank
   localparam int unsigned SlotStubBufferSingle = SlotMaskSingle + 8;
   localparam int unsigned SlotStubBufferDouble = SlotMaskSingle + 9;
   localparam int unsigned SlotClusterTableFull = SlotMaskSingle + 10;
-  localparam int unsigned SlotAutomask = SlotClusterTableFull + 1;
+  localparam int unsigned SlotFragSingle = SlotMaskSingle + 11;
+  localparam int unsigned SlotFragDouble = SlotMaskSingle + 12;
+  localparam int unsigned SlotAutomask = SlotFragDouble + 1;
   localparam int unsigned AutomaskCounters = 3 * NumLayers;
   localparam int unsigned SlotSpyCaptures = SlotAutomask + AutomaskCounters;
   localparam int unsigned NumSpyCounters = 6;
@@ -50,7 +52,7 @@ module hsl_counter_bank
   localparam logic [11:0] PageRejects = 12'h080;
   localparam logic [11:0] PageControl = 12'h081;
   localparam logic [11:0] PageMemory = 12'h082;
-  localparam logic [11:0] PageAutomask = 12'h083;
+  localparam logic [11:0] PageAutomaskSpy = 12'h083;
   localparam int unsigned ControlCounters = SlotMaskSingle - SlotFcmdInvalid;
   localparam int unsigned MemoryCounters = SlotAutomask - SlotMaskSingle;
   localparam int unsigned SpyCounterBase = 8;
@@ -108,6 +110,8 @@ module hsl_counter_bank
     increment[SlotStubBufferSingle] = IncrementWidth'(events_q.stub_buffer_single);
     increment[SlotStubBufferDouble] = IncrementWidth'(events_q.stub_buffer_double);
     increment[SlotClusterTableFull] = events_q.cluster_table_full;
+    increment[SlotFragSingle] = events_q.frag_single;
+    increment[SlotFragDouble] = events_q.frag_double;
     for (int layer = 0; layer < NumLayers; layer++) begin
       increment[SlotAutomask+layer] = IncrementWidth'(automask_events_q[layer].full);
       increment[SlotAutomask+NumLayers+layer] = IncrementWidth'(automask_events_q[layer].entered);
@@ -161,7 +165,7 @@ module hsl_counter_bank
         read_hit  = addr_i[3:0] < 4'(MemoryCounters);
         read_slot = IndexWidth'(SlotMaskSingle) + IndexWidth'(addr_i[3:0]);
       end
-      PageAutomask: begin
+      PageAutomaskSpy: begin
         if (addr_i[3:0] < 4'(AutomaskCounters)) begin
           read_hit  = 1'b1;
           read_slot = IndexWidth'(SlotAutomask) + IndexWidth'(addr_i[3:0]);

@@ -269,7 +269,8 @@ package hsl_pkg;
     logic store_region_full;
     logic cluster_table_full;
     logic hit_cap_reached;
-    logic [5:0] reserved;
+    logic fragment_double;
+    logic [4:0] reserved;
   } frame_flags_t;
 
   // Per-layer hit accounting for one crossing
@@ -319,6 +320,7 @@ package hsl_pkg;
     logic [CountWidth-1:0] fragments_merged;
     logic [CountWidth-1:0] wide_clusters;
     logic [CountWidth-1:0] table_full_clusters;
+    logic                  fragment_double;
   } cluster_stats_t;
 
   typedef struct packed {
@@ -419,6 +421,8 @@ package hsl_pkg;
     logic [1:0]                     stub_buffer_single;
     logic [1:0]                     stub_buffer_double;
     logic [4:0]                     cluster_table_full;
+    logic [4:0]                     frag_single;
+    logic [4:0]                     frag_double;
   } counter_events_t;
 
   // Intake reject causes

@@ -605,7 +605,7 @@ module tb;
       16'h0405,
       16'h0806,
       16'h0818,
-      16'h082B,
+      16'h082D,
       16'hFFFF
   };
   logic [15:0] no_words[$];
