@@ -1302,3 +1302,29 @@ triplicated delay lines shared by the lanes of a layer, so one upset can neither
 another crossing. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
 triplicated too, so one upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
+
+The SRAM words below are laid out so that a testbench can plant errors in them. Instance paths are below
+``hsl_top``, and in every word the check bits sit above the data bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Memory
+     - Word
+     - Instances and addresses
+   * - Acceptance table
+     - ``{check[7:0], data[63:0]}``
+     - ``u_table.g_lane[r].u_lane.g_copy[c].g_bank[k].u_ram``, 256 words. Table word ``w`` of copy ``c`` and
+       bank ``k`` is in lane ``r = w[10:8]`` at address ``w[7:0]``.
+   * - Fragment stores
+     - ``{check[7:0], data[70:0]}`` (left), ``{check[7:0], data[69:0]}`` (right)
+     - ``g_layer[l].u_cluster.g_merger[b].u_merger.u_left_store`` holds the last-column fragments of bus
+       ``b - 1`` and ``u_right_store`` the first-column fragments of bus ``b``, 512 words each. Fragment
+       ``n`` of its side (numbered from 0 in the order in which the fragments of that side leave the
+       clusterer in the crossing) is at address ``{s[0], n[7:0]}`` for crossing slot ``s``. Its word is
+       written once, when the fragment leaves the clusterer, and every read of it comes later and before the
+       crossing's trailer is sent.
+   * - Spy buffer
+     - ``{check[6:0], word[31:0]}``
+     - ``g_spy.u_spy.g_half[h].u_ram``, 512 words, as in `Spy readout`_.
