@@ -132,6 +132,10 @@ The runs are walked while the crossing streams, in the order the specification g
   the next present row at once. It closes the column only after the crossing has left the input.
 * Runs of either side take the record of their fragment from the store of that side, or from a four-entry
   buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
+  Store words carry SECDED. The word read is registered before it is decoded, so a run enters its walk
+  queue two cycles after it is fetched. A run read with a double error enters the queue marked, never pairs
+  and closes its fragment at that boundary as a merge would, so the fragment is dropped unless it has
+  already merged.
 
 Each walk step compares the left run at the head with the first two right runs in parallel. When the first
 right run ends before the left run and can neither pair nor leave as a lone fragment, its step would only move
@@ -175,7 +179,8 @@ The figures below come from the cluster layer unit test (seeds 1 to 3).
    * - Largest open-cluster count under full load
      - 32 (model, seed 3)
    * - Largest delay from ``last_i`` to ``done_o``
-     - 205 cycles (dense boundary columns with alternating rows)
+     - 206 cycles (dense boundary columns with alternating rows), 213 cycles when every fragment store word
+       of that crossing has a double error
 
 The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle

@@ -281,3 +281,30 @@ built.
      - The clear is held until no window is open and shown in ``AUTOMASK_STATUS.clear_pending``. A crossing that
        starts within a few cycles of the write may or may not see it, as the specification states.
      - ``automask_config``
+
+Fragment stores
+---------------
+
+The boundary mergers' fragment stores were built without SECDED, although the requirements allow no silent
+corruption from a single or a double flip in any SRAM word. The case below was worked through the design once
+SECDED was added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A flip in a fragment store word between its write and the read of one of its runs. The walk used the
+       flipped record, so a merged or unmerged cluster left with a wrong extent, time or ToT, or a fragment
+       merged, left twice or never, and nothing in the frame or the counters showed it.
+     - High
+     - Both stores carry SECDED. A single error is corrected and counted in ``CNT_FRAG_SINGLE``. A double error
+       is counted in ``CNT_FRAG_DOUBLE``, and the run that read it takes no part in the walk, so its fragment is
+       dropped unless it had merged already, and the crossing's trailer flag ``fragment_double`` is set. The
+       read word is registered before it is decoded, to keep the decoder off the SRAM output path.
+     - ``cluster_layer`` unit test (single and double errors planted in every store word after its write)

@@ -163,6 +163,7 @@ module hsl_boundary_merger
   left_word_t                                    left_wdata;
   logic       [              LeftCheckWidth-1:0] left_wcheck;
   logic       [LeftCheckWidth+LeftDataWidth-1:0] left_rcode;
+  logic       [LeftCheckWidth+LeftDataWidth-1:0] left_code_q;
   left_word_t                                    left_rdata;
   logic                                          left_rsingle;
   logic                                          left_rdouble;
@@ -195,8 +196,8 @@ module hsl_boundary_merger
   hsl_secded_dec #(
       .DataWidth(LeftDataWidth)
   ) u_left_decode (
-      .data_i  (left_rcode[LeftDataWidth-1:0]),
-      .check_i (left_rcode[LeftCheckWidth+LeftDataWidth-1:LeftDataWidth]),
+      .data_i  (left_code_q[LeftDataWidth-1:0]),
+      .check_i (left_code_q[LeftCheckWidth+LeftDataWidth-1:LeftDataWidth]),
       .data_o  (left_rdata),
       .single_o(left_rsingle),
       .double_o(left_rdouble)
@@ -213,6 +214,7 @@ module hsl_boundary_merger
   right_word_t                                      right_wdata;
   logic        [               RightCheckWidth-1:0] right_wcheck;
   logic        [RightCheckWidth+RightDataWidth-1:0] right_rcode;
+  logic        [RightCheckWidth+RightDataWidth-1:0] right_code_q;
   right_word_t                                      right_rdata;
   logic                                             right_rsingle;
   logic                                             right_rdouble;
@@ -245,8 +247,8 @@ module hsl_boundary_merger
   hsl_secded_dec #(
       .DataWidth(RightDataWidth)
   ) u_right_decode (
-      .data_i  (right_rcode[RightDataWidth-1:0]),
-      .check_i (right_rcode[RightCheckWidth+RightDataWidth-1:RightDataWidth]),
+      .data_i  (right_code_q[RightDataWidth-1:0]),
+      .check_i (right_code_q[RightCheckWidth+RightDataWidth-1:RightDataWidth]),
       .data_o  (right_rdata),
       .single_o(right_rsingle),
       .double_o(right_rdouble)
@@ -281,8 +283,22 @@ module hsl_boundary_merger
   logic                                   right_bypass_q;
   right_word_t                            right_bypass_word_q;
 
-  assign left_word  = left_bypass_q ? left_bypass_word_q : left_rdata;
-  assign right_word = right_bypass_q ? right_bypass_word_q : right_rdata;
+  // Fetched runs wait one cycle for their word, so that the decoder starts from a flop and not
+  // from the SRAM output
+  typedef struct packed {
+    logic                 valid;
+    logic                 bypass;
+    logic                 eoc;
+    logic [SlotWidth-1:0] tag;
+    run_t                 run;
+  } fetch_t;
+
+  fetch_t left_fetch_q;
+  fetch_t right_fetch_q;
+
+  assign left_word = left_fetch_q.bypass ? left_word_t'(left_code_q[LeftDataWidth-1:0]) : left_rdata;
+  assign right_word = right_fetch_q.bypass ? right_word_t'(right_code_q[RightDataWidth-1:0]) :
+                                             right_rdata;
 
   // Store reads in flight, and their errors
   logic left_store_read;
@@ -290,29 +306,29 @@ module hsl_boundary_merger
   logic left_lost;
   logic right_lost;
 
-  assign left_store_read = left_inflight_q && !left_bypass_q && !left_eoc_q;
-  assign right_store_read = right_inflight_q && !right_bypass_q && !right_eoc_q;
+  assign left_store_read = left_fetch_q.valid && !left_fetch_q.bypass && !left_fetch_q.eoc;
+  assign right_store_read = right_fetch_q.valid && !right_fetch_q.bypass && !right_fetch_q.eoc;
   assign left_lost = left_store_read && left_rdouble;
   assign right_lost = right_store_read && right_rdouble;
 
   always_comb begin
     logic [TimeWidth:0] low_diff;
     logic [TimeWidth:0] high_sum;
-    low_diff = {1'b0, left_run_q.time_min} - {1'b0, window};
-    high_sum = {1'b0, left_run_q.time_min} + {1'b0, window};
+    low_diff = {1'b0, left_fetch_q.run.time_min} - {1'b0, window};
+    high_sum = {1'b0, left_fetch_q.run.time_min} + {1'b0, window};
     left_item.record = left_word.record;
     left_item.wide = left_word.wide;
     left_item.silent = left_word.silent;
     left_item.lost = left_lost;
-    left_item.eoc = left_eoc_q;
-    left_item.last_run = (left_run_q.last == left_word.record.last_row_max);
-    left_item.frag = left_run_q.frag;
-    left_item.first = {1'b0, left_run_q.first};
-    left_item.last = {1'b0, left_run_q.last};
-    left_item.last_plus = {1'b0, left_run_q.last} + 1'b1;
+    left_item.eoc = left_fetch_q.eoc;
+    left_item.last_run = (left_fetch_q.run.last == left_word.record.last_row_max);
+    left_item.frag = left_fetch_q.run.frag;
+    left_item.first = {1'b0, left_fetch_q.run.first};
+    left_item.last = {1'b0, left_fetch_q.run.last};
+    left_item.last_plus = {1'b0, left_fetch_q.run.last} + 1'b1;
     left_item.low = low_diff[TimeWidth] ? '0 : low_diff[TimeWidth-1:0];
     left_item.high = high_sum[TimeWidth] ? '1 : high_sum[TimeWidth-1:0];
-    if (left_eoc_q) begin
+    if (left_fetch_q.eoc) begin
       left_item.record = '0;
       left_item.wide = 1'b0;
       left_item.silent = 1'b0;
@@ -324,22 +340,22 @@ module hsl_boundary_merger
     right_item.record = right_word.record;
     right_item.wide = right_word.wide;
     right_item.lost = right_lost;
-    right_item.eoc = right_eoc_q;
-    right_item.last_run = (right_run_q.last == right_word.record.first_row_max);
-    right_item.frag = right_run_q.frag;
-    right_item.first = {1'b0, right_run_q.first};
-    right_item.last = {1'b0, right_run_q.last};
-    right_item.last_plus = {1'b0, right_run_q.last} + 1'b1;
-    right_item.time_min = right_run_q.time_min;
-    if (right_eoc_q) begin
+    right_item.eoc = right_fetch_q.eoc;
+    right_item.last_run = (right_fetch_q.run.last == right_word.record.first_row_max);
+    right_item.frag = right_fetch_q.run.frag;
+    right_item.first = {1'b0, right_fetch_q.run.first};
+    right_item.last = {1'b0, right_fetch_q.run.last};
+    right_item.last_plus = {1'b0, right_fetch_q.run.last} + 1'b1;
+    right_item.time_min = right_fetch_q.run.time_min;
+    if (right_fetch_q.eoc) begin
       right_item.record = '0;
       right_item.wide = 1'b0;
       right_item.last_run = 1'b0;
     end
   end
 
-  assign left_push  = left_inflight_q;
-  assign right_push = right_inflight_q;
+  assign left_push  = left_fetch_q.valid;
+  assign right_push = right_fetch_q.valid;
 
   hsl_fifo #(
       .Width($bits(left_item_t)),
@@ -559,6 +575,38 @@ module hsl_boundary_merger
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_fetch_q  <= '0;
+      right_fetch_q <= '0;
+    end else begin
+      left_fetch_q <= '{
+          valid: left_inflight_q,
+          bypass: left_bypass_q,
+          eoc: left_eoc_q,
+          tag: left_run_tag_q,
+          run: left_run_q
+      };
+      right_fetch_q <= '{
+          valid: right_inflight_q,
+          bypass: right_bypass_q,
+          eoc: right_eoc_q,
+          tag: right_run_tag_q,
+          run: right_run_q
+      };
+    end
+  end
+
+  // A word from the write path takes the place of the code word and skips the decoder
+  always_ff @(posedge clk_i) begin
+    if (left_inflight_q) begin
+      left_code_q <= left_bypass_q ? {{LeftCheckWidth{1'b0}}, left_bypass_word_q} : left_rcode;
+    end
+    if (right_inflight_q) begin
+      right_code_q <= right_bypass_q ? {{RightCheckWidth{1'b0}}, right_bypass_word_q} : right_rcode;
+    end
+  end
+
   // Walk
   logic        [           NumRows-1:0] right_merged_q;
   event_t                               second_q;
@@ -710,8 +758,8 @@ module hsl_boundary_merger
       store_single_o[SideRight] <= right_store_read && right_rsingle;
       store_double_o[SideLeft] <= left_lost;
       store_double_o[SideRight] <= right_lost;
-      store_double_tag_o[SideLeft] <= left_run_tag_q;
-      store_double_tag_o[SideRight] <= right_run_tag_q;
+      store_double_tag_o[SideLeft] <= left_fetch_q.tag;
+      store_double_tag_o[SideRight] <= right_fetch_q.tag;
     end
   end
 
@@ -862,7 +910,7 @@ module hsl_boundary_merger
   assign {out_cluster_o, out_upper_o, out_tag_o} = out_word;
 
   logic unused;
-  assign unused = ^{right_run_q.eoc, left_run_q.eoc, right_run, right_next};
+  assign unused = ^{right_fetch_q.run.eoc, left_fetch_q.run.eoc, right_run, right_next};
 
   `HSL_ASSERT_NEVER(LeftStoreBusy,
                     left_valid_i && 32'(SlotWidth'(left_tag_i - ctrl_q.walk_tag)) >= NumBanks,
@@ -872,12 +920,14 @@ module hsl_boundary_merger
                     clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LeftPastEnd, left_pop && left_empty, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(DoneWithRightStep, walk_done && step && (skip || advance_right), clk_i, rst_ni)
-  `HSL_ASSERT(LeftCreditKept,
-              32'(left_credit_q) + 32'(left_count) + 32'(left_inflight_q) == FifoDepth - 1, clk_i,
-              rst_ni)
-  `HSL_ASSERT(RightCreditKept,
-              32'(right_credit_q) + 32'(right_count) + 32'(right_inflight_q) == RightDepth - 1,
-              clk_i, rst_ni)
+  `HSL_ASSERT(
+      LeftCreditKept,
+      32'(left_credit_q) + 32'(left_count) + 32'(left_inflight_q) + 32'(left_fetch_q.valid) == FifoDepth - 1,
+      clk_i, rst_ni)
+  `HSL_ASSERT(
+      RightCreditKept,
+      32'(right_credit_q) + 32'(right_count) + 32'(right_inflight_q) + 32'(right_fetch_q.valid) == RightDepth - 1,
+      clk_i, rst_ni)
   `HSL_ASSERT(
       OutCreditKept,
       32'(out_credit_q) + 32'(out_count) + 32'(out_reserved_q) + 32'(m2_q.valid) + 32'(m3_valid_q) == OutDepth,
@@ -891,7 +941,8 @@ module hsl_boundary_merger
   `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o, left_run_ready_o,
                                   store_single_o, store_double_o}, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LostRunPairs, step && pair && (left_head.lost || right_run.lost), clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(LostOnBypass, (left_lost && left_bypass_q) || (right_lost && right_bypass_q),
+  `HSL_ASSERT_NEVER(LostOnBypass,
+                    (left_lost && left_fetch_q.bypass) || (right_lost && right_fetch_q.bypass),
                     clk_i, rst_ni)
 
 endmodule

@@ -110,6 +110,7 @@ module tb;
     int    wide;
     int    table_full;
     int    open_max;
+    int    lossy;
   } pending_t;
 
   logic                               clk = 1'b0;
@@ -137,6 +138,8 @@ module tb;
   cluster_stats_t                     stats;
   logic                               stats_valid;
   logic           [              3:0] table_full;
+  logic           [              3:0] frag_single;
+  logic           [              3:0] frag_double;
   logic                               seu;
 
   int                                 seed;
@@ -202,8 +205,63 @@ module tb;
       .stats_o        (stats),
       .stats_valid_o  (stats_valid),
       .table_full_o   (table_full),
+      .frag_single_o  (frag_single),
+      .frag_double_o  (frag_double),
       .seu_o          (seu)
   );
+
+  // Plant errors in the fragment stores: one or two bits of every word are flipped just after its
+  // write, so every store read of it sees the error
+  int     store_error_bits = 0;
+  longint frag_single_seen = 0;
+  longint frag_double_seen = 0;
+  int     lossy_flagged = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      frag_single_seen += frag_single;
+      frag_double_seen += frag_double;
+    end
+  end
+
+  function automatic logic [127:0] error_mask(int address, int boundary, int side, int width);
+    int first_bit;
+    logic [127:0] mask;
+    first_bit = (address * 7 + boundary * 3 + side) % width;
+    mask = 128'(1) << first_bit;
+    if (store_error_bits == 2) mask |= 128'(1) << ((first_bit + 1) % width);
+    return mask;
+  endfunction
+
+  for (genvar boundary = 1; boundary < BusesPerLayer; boundary++) begin : g_plant
+    localparam int LeftWidth = $bits(dut.g_merger[boundary].u_merger.u_left_store.wdata_i);
+    localparam int RightWidth = $bits(dut.g_merger[boundary].u_merger.u_right_store.wdata_i);
+    logic       left_written = 1'b0;
+    logic       right_written = 1'b0;
+    logic [8:0] left_address;
+    logic [8:0] right_address;
+
+    always @(posedge clk) begin
+      left_written <= (store_error_bits != 0) && dut.g_merger[boundary].u_merger.u_left_store.req_i &&
+                      dut.g_merger[boundary].u_merger.u_left_store.we_i;
+      left_address <= 9'(dut.g_merger[boundary].u_merger.u_left_store.addr_i);
+      right_written <= (store_error_bits != 0) &&
+                       dut.g_merger[boundary].u_merger.u_right_store.req_i &&
+                       dut.g_merger[boundary].u_merger.u_right_store.we_i;
+      right_address <= 9'(dut.g_merger[boundary].u_merger.u_right_store.addr_i);
+    end
+
+    always @(negedge clk) begin
+      if (left_written) begin
+        dut.g_merger[boundary].u_merger.u_left_store.mem[left_address] ^=
+            LeftWidth'(error_mask(int'(left_address), boundary, 0, LeftWidth));
+      end
+      if (right_written) begin
+        dut.g_merger[boundary].u_merger.u_right_store.mem[right_address] ^=
+            RightWidth'(error_mask(int'(right_address), boundary, 1, RightWidth));
+      end
+    end
+  end
 
   // Collect clusters, stats and done pulses
   always @(posedge clk) begin
@@ -252,6 +310,22 @@ module tb;
     end
     expected = stats_expected.pop_front();
     stats_seen++;
+    if (stats.fragment_double && !expected.lossy) begin
+      fail($sformatf("%s stats: fragment_double set without double errors", expected.name));
+    end
+    if (expected.lossy) begin
+      if (!stats.fragment_double) fail($sformatf("%s stats: fragment_double not set", expected.name));
+      if (stats.slot != SlotWidth'(slot_of(expected.index))) begin
+        fail($sformatf("%s stats: slot %0d, expected %0d", expected.name, stats.slot,
+                       slot_of(expected.index)));
+      end
+      if (stats.clusters > CountWidth'(expected.clusters)) begin
+        fail($sformatf("%s stats: %0d clusters, more than the %0d without losses", expected.name,
+                       stats.clusters, expected.clusters));
+      end
+      lossy_flagged++;
+      return;
+    end
     if (stats.slot != SlotWidth'(slot_of(
             expected.index
         )) || stats.clusters != CountWidth'(expected.clusters) || stats.fragments_merged !=
@@ -297,7 +371,10 @@ module tb;
       latency_max_name = current.name;
     end
     differences = tbc_compare(current.index % ModelSlots, current.name);
-    if (differences != 0) begin
+    if (current.lossy) begin
+      $display("tb: %s lost fragments to double errors: %0d cluster differences", current.name,
+               differences);
+    end else if (differences != 0) begin
       fail($sformatf("%s has %0d cluster differences", current.name, differences));
       tbc_dump(current.index % ModelSlots, current.name);
     end
@@ -367,7 +444,19 @@ module tb;
     if (job.kind == KindLastColumnSplit && clusters != 1) begin
       fail($sformatf("%s: model gives %0d clusters, expected 1", name, clusters));
     end
-    entry = '{name, index, total, 0, cycle, clusters, merged, wide, table_full_count, open_max};
+    entry = '{
+        name,
+        index,
+        total,
+        0,
+        cycle,
+        clusters,
+        merged,
+        wide,
+        table_full_count,
+        open_max,
+        store_error_bits == 2
+    };
     table_full_expected += table_full_count;
     if (job.kind == KindFullLoad && open_max > open_max_full_load) open_max_full_load = open_max;
 
@@ -500,6 +589,14 @@ module tb;
     drive_rst_n = 1'b1;
   endtask
 
+  // Wait until every crossing in flight is done
+  task automatic drain();
+    longint wait_start;
+    wait_start = cycle;
+    while (crossings_done < crossings_started && cycle - wait_start < DoneTimeout) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
   function automatic job_t make_job(string name, int kind, int param, int toa_window,
                                     int gap_percent, int tail, int lead = 0, int extra_spacing = 0,
                                     int reset_after = -1);
@@ -520,7 +617,6 @@ module tb;
     job_t jobs[$];
     int random_crossings;
     int full_load_crossings;
-    longint wait_start;
 
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
     if (!$value$plusargs("random=%d", random_crossings)) random_crossings = 24;
@@ -618,10 +714,39 @@ module tb;
     end
 
     foreach (jobs[index]) drive(jobs[index]);
+    drain();
 
-    wait_start = cycle;
-    while (crossings_done < crossings_started && cycle - wait_start < DoneTimeout) @(posedge clk);
-    repeat (20) @(posedge clk);
+    // Fragment store errors: single errors must change nothing, double errors drop fragments and
+    // flag their crossing
+    if (frag_single_seen != 0 || frag_double_seen != 0) begin
+      fail($sformatf("fragment store errors before any were planted: %0d single, %0d double",
+                     frag_single_seen, frag_double_seen));
+    end
+    $display("tb: single errors in every fragment store word");
+    store_error_bits = 1;
+    drive(make_job("store_single_boundary", KindBoundary, 0, 4, 0, 0));
+    drive(make_job("store_single_shapes", KindShapes, 0, 4, 30, 2));
+    drive(make_job("store_single_random", KindRandom, 800, 4, 0, 0, LeadLate));
+    drive(make_job("store_single_dense", KindBoundaryDense, 0, 4, 0, 0));
+    drain();
+    if (frag_single_seen == 0) fail("no corrected fragment store read counted");
+    if (frag_double_seen != 0) fail($sformatf("%0d double errors counted", frag_double_seen));
+    $display("tb: figure: %0d corrected fragment store reads", frag_single_seen);
+
+    $display("tb: double errors in every fragment store word");
+    store_error_bits = 2;
+    frag_single_seen = 0;
+    drive(make_job("store_double_boundary", KindBoundary, 0, 4, 0, 0));
+    drive(make_job("store_double_dense", KindBoundaryDense, 0, 4, 0, 0));
+    drain();
+    store_error_bits = 0;
+    if (frag_double_seen == 0) fail("no fragment store double error counted");
+    if (frag_single_seen != 0) fail($sformatf("%0d single errors counted", frag_single_seen));
+    if (lossy_flagged == 0) fail("no crossing flagged fragment_double");
+    $display("tb: figure: %0d fragment store reads with a double error, %0d crossings flagged",
+             frag_double_seen, lossy_flagged);
+    drive(make_job("store_clean_after_errors", KindShapes, 0, 4, 0, 0));
+    drain();
 
     if (crossings_done != crossings_started) begin
       fail($sformatf("%0d crossings started, %0d done", crossings_started, crossings_done));
