@@ -442,8 +442,12 @@ class and wide flag from its new extent. Each merge is counted in the trailer (`
 cluster's region is the region of its center, ``col_half >> 7``.
 
 Each merger keeps the fragments of its two sides in two SRAM stores, one SECDED-protected word per fragment,
-and reads a fragment's word once for each of its runs. A run whose fragment is one of the last four fragments
-written on its side takes the word from the write path instead, so that read cannot see a store error. A single
+and reads a fragment's word once for each of its runs. The word is read when the run is fetched, not when the
+walk reaches it. Each side fetches its runs in walk order, no earlier than the write of their fragment's word,
+and holds at most seven fetched runs on the left and five on the right that the walk has not yet passed
+(an end-of-crossing marker counts as a run). A run whose fragment is one of the last four fragments written
+on its side when the run is fetched takes the word from the write path instead, so that read cannot see a
+store error, and neither can a fetched run see an error that arises after its fetch. A single
 error in a word read from a store is corrected and counted in ``CNT_FRAG_SINGLE``, and the merge goes on as if
 the word were intact. A word read with a double error is counted in ``CNT_FRAG_DOUBLE`` and sets the trailer
 flag ``fragment_double`` of the fragment's crossing. The run that read it takes no part in any pair, and from
