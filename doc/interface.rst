@@ -454,7 +454,8 @@ flag ``fragment_double`` of the fragment's crossing. The run that read it takes 
 that run on its fragment neither merges nor leaves alone at that boundary. A fragment that had not already
 merged there is therefore dropped and appears in no cluster count of the trailer. The walk itself is
 unchanged, so a run on the other side that would have paired with the dropped fragment can pair with the next
-candidate. Both counters count store reads, one for each run that read its word from a store.
+candidate. Both counters count store reads, so a fragment whose word has an error is counted once for each of
+its runs that read the word from a store.
 
 Wide clusters are counted per crossing and never form stubs.
 
