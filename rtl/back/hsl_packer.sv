@@ -58,7 +58,7 @@ module hsl_packer
     logic [PtrWidth-1:0]   emit;
     logic [SpaceWidth-1:0] space;
     logic                  in_flight;
-    logic [FillWidth-1:0]  fill;
+    logic [LaneIndexWidth-1:0] last;
   } read_state_t;
 
   // Counts of the crossing being taken in and of the one being emitted
@@ -66,13 +66,14 @@ module hsl_packer
     logic [SlotWidth-1:0]  slot;
     logic [CountWidth-1:0] passed;
     logic [LimitWidth-1:0] kept;
+    logic [LimitWidth-1:0] kept_next;
     logic [CountWidth-1:0] truncated;
     logic [CountWidth-1:0] dropped;
   } crossing_state_t;
 
   typedef struct packed {
-    logic [RamWidth-1:0]  word;
-    logic [FillWidth-1:0] fill;
+    logic [RamWidth-1:0]       word;
+    logic [LaneIndexWidth-1:0] last;
   } word_entry_t;
 
   typedef struct packed {
@@ -104,7 +105,6 @@ module hsl_packer
 
   // Admission
   logic            [              LimitWidth-1:0]                     limit;
-  logic            [              LimitWidth-1:0]                     kept_next;
   logic                                                               keep_first;
   logic                                                               keep_second;
   logic            [                         1:0]                     keep_count;
@@ -124,12 +124,16 @@ module hsl_packer
   // Read side
   logic                                                               want_read;
   logic                                                               fetch_same_word;
-  logic            [               FillWidth-1:0]                     fetch_fill;
+  logic            [          LaneIndexWidth-1:0]                     fetch_last;
+  logic            [              SpaceWidth-1:0]                     space_step;
+  logic                                                               full_word_write;
+  logic                                                               stage_room;
   logic                                                               word_push;
   logic                                                               word_pop;
   logic                                                               word_full;
   logic                                                               word_empty;
   logic            [$clog2(WordQueueDepth+1)-1:0]                     word_count;
+  logic            [$clog2(WordQueueDepth+1)-1:0]                     word_credit_q;
   word_entry_t                                                        word_entry;
   word_entry_t                                                        word_head;
   logic            [               CodeWidth-1:0]                     emit_code;
@@ -175,7 +179,7 @@ module hsl_packer
 
   hsl_tmr_reg #(
       .Width($bits(read_state_t)),
-      .ResetValue({PtrWidth'(0), PtrWidth'(0), SpaceWidth'(BufferStubs), 1'b0, FillWidth'(0)})
+      .ResetValue({PtrWidth'(0), PtrWidth'(0), SpaceWidth'(BufferStubs), 1'b0, LaneIndexWidth'(0)})
   ) u_read_reg (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
@@ -186,7 +190,9 @@ module hsl_packer
   );
 
   hsl_tmr_reg #(
-      .Width($bits(crossing_state_t))
+      .Width($bits(crossing_state_t)),
+      .ResetValue({SlotWidth'(0), CountWidth'(0), LimitWidth'(0), LimitWidth'(1), CountWidth'(0),
+                   CountWidth'(0)})
   ) u_crossing_reg (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
@@ -198,12 +204,22 @@ module hsl_packer
 
   assign seu_o = |mismatch;
 
-  // Take lanes round-robin, two stubs at most, only with staging room for two
-  assign stage_after_write = (ram_write && write_q.count >= StageCountWidth'(StubsPerWord))
-      ? write_q.count - StageCountWidth'(StubsPerWord) : write_q.count;
-  assign take_enable = !end_valid_i
-      && ({1'b0, stage_after_write} + (StageCountWidth + 1)'(merge_count_q)
-          <= (StageCountWidth + 1)'(StageSlots - 2));
+  // Take lanes round-robin, two stubs at most, only with staging room for two. A full word
+  // written this cycle always leaves that room, otherwise the staged and merged stubs must
+  // leave two slots, which is checked against a limit per merge count instead of a sum.
+  assign full_word_write = ram_write && (write_q.count >= StageCountWidth'(StubsPerWord));
+  assign stage_after_write = full_word_write ? write_q.count - StageCountWidth'(StubsPerWord)
+                                             : write_q.count;
+
+  always_comb begin
+    case (merge_count_q)
+      2'd0: stage_room = (write_q.count <= StageCountWidth'(StageSlots - 2));
+      2'd1: stage_room = (write_q.count <= StageCountWidth'(StageSlots - 3));
+      default: stage_room = (write_q.count <= StageCountWidth'(StageSlots - 4));
+    endcase
+  end
+
+  assign take_enable = !end_valid_i && (full_word_write || stage_room);
 
   always_comb begin
     logic [LaneWidth-1:0] lane;
@@ -269,9 +285,8 @@ module hsl_packer
   // Admit stubs under the crossing limit and the free space
   assign limit = (cfg_back_i[crossing_q.slot].stub_limit > LimitWidth'(BufferStubs))
       ? LimitWidth'(BufferStubs) : cfg_back_i[crossing_q.slot].stub_limit;
-  assign kept_next = crossing_q.kept + 1'b1;
   assign keep_first = (merge_count_q != '0) && (crossing_q.kept < limit) && (read_q.space != '0);
-  assign keep_second = (merge_count_q == 2'd2) && keep_first && (kept_next < limit)
+  assign keep_second = (merge_count_q == 2'd2) && keep_first && (crossing_q.kept_next < limit)
       && (read_q.space > SpaceWidth'(1));
   assign keep_count = 2'(keep_first) + 2'(keep_second);
   assign truncate_count = merge_count_q - keep_count;
@@ -290,13 +305,8 @@ module hsl_packer
                                                                        : FillWidth'(write_q.count);
   assign fetch_same_word = read_q.fetch[PtrWidth-1:LaneIndexWidth]
       == write_q.committed[PtrWidth-1:LaneIndexWidth];
-  assign fetch_fill = fetch_same_word ? {1'b0, write_q.committed[LaneIndexWidth-1:0]}
-                                      : FillWidth'(StubsPerWord);
-  assign want_read = (read_q.fetch != write_q.committed) && (word_count + $bits(
-      word_count
-  )'(read_q.in_flight) < $bits(
-      word_count
-  )'(WordQueueDepth));
+  assign fetch_last = fetch_same_word ? write_q.committed[LaneIndexWidth-1:0] - 1'b1 : '1;
+  assign want_read = (read_q.fetch != write_q.committed) && (word_credit_q != '0);
   assign ram_write = (stage_fill != write_q.written) && (!write_q.phase || !want_read);
   assign ram_read = want_read && !ram_write;
   assign ram_req = ram_write || ram_read;
@@ -355,7 +365,18 @@ module hsl_packer
   // Fetch words into a two-entry queue, then emit one stub per cycle
   assign word_push = read_q.in_flight;
   assign word_entry.word = ram_rdata;
-  assign word_entry.fill = read_q.fill;
+  assign word_entry.last = read_q.last;
+
+  // Free word queue places: taken by a read, given back when a word leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_credit_q <= $bits(word_credit_q)'(WordQueueDepth);
+    end else if (ram_read && !word_pop) begin
+      word_credit_q <= word_credit_q - 1'b1;
+    end else if (word_pop && !ram_read) begin
+      word_credit_q <= word_credit_q + 1'b1;
+    end
+  end
 
   hsl_fifo #(
       .Width($bits(word_entry_t)),
@@ -387,22 +408,35 @@ module hsl_packer
 
   assign emit_blocked = !end_empty && (read_q.emit == end_head.boundary);
   assign emit = !word_empty && !emit_blocked && (!out_valid_q || out_ready_i);
-  assign word_pop = emit && ({1'b0, read_q.emit[LaneIndexWidth-1:0]} + 1'b1 == word_head.fill);
+  assign word_pop = emit && (read_q.emit[LaneIndexWidth-1:0] == word_head.last);
   assign release_word = emit && (read_q.emit[LaneIndexWidth-1:0] == '1);
+
+  // Net change of the free space, as one add
+  always_comb begin
+    case ({
+      release_word, keep_count
+    })
+      {1'b0, 2'd1}: space_step = '1;
+      {1'b0, 2'd2}: space_step = {{(SpaceWidth - 1) {1'b1}}, 1'b0};
+      {1'b1, 2'd0}: space_step = SpaceWidth'(StubsPerWord);
+      {1'b1, 2'd1}: space_step = SpaceWidth'(StubsPerWord - 1);
+      {1'b1, 2'd2}: space_step = SpaceWidth'(StubsPerWord - 2);
+      default: space_step = '0;
+    endcase
+  end
 
   always_comb begin
     read_d = read_q;
     read_d.in_flight = ram_read;
     if (ram_read) begin
-      read_d.fill = fetch_fill;
+      read_d.last = fetch_last;
       read_d.fetch = fetch_same_word ? write_q.committed
           : {read_q.fetch[PtrWidth-1:LaneIndexWidth] + 1'b1, LaneIndexWidth'(0)};
     end
     if (emit) begin
       read_d.emit = read_q.emit + 1'b1;
     end
-    read_d.space = read_q.space - SpaceWidth'(keep_count)
-        + (release_word ? SpaceWidth'(StubsPerWord) : '0);
+    read_d.space = read_q.space + space_step;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -477,10 +511,12 @@ module hsl_packer
       crossing_d.slot = crossing_q.slot + 1'b1;
       crossing_d.passed = '0;
       crossing_d.kept = '0;
+      crossing_d.kept_next = LimitWidth'(1);
       crossing_d.truncated = '0;
     end else begin
       crossing_d.passed = add_sat(crossing_q.passed, CountWidth'(merge_count_q));
       crossing_d.kept = crossing_q.kept + LimitWidth'(keep_count);
+      crossing_d.kept_next = crossing_q.kept_next + LimitWidth'(keep_count);
       crossing_d.truncated = add_sat(crossing_q.truncated, CountWidth'(truncate_count));
     end
     if (out_end_fire) begin
@@ -496,6 +532,10 @@ module hsl_packer
   `HSL_ASSERT(EndSlotInOrder, end_fire |-> end_i.slot == crossing_q.slot, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StageOverflow, write_d.count > StageCountWidth'(StageSlots), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(WordQueueOverflow, word_push && word_full, clk_i, rst_ni)
+  `HSL_ASSERT(WordCreditKept,
+              32'(word_credit_q) + 32'(word_count) + 32'(read_q.in_flight) == WordQueueDepth,
+              clk_i, rst_ni)
+  `HSL_ASSERT(KeptNextInStep, crossing_q.kept_next == crossing_q.kept + 1'b1, clk_i, rst_ni)
   `HSL_ASSERT(SpaceInRange, read_q.space <= SpaceWidth'(BufferStubs), clk_i, rst_ni)
   `HSL_ASSERT(FetchBehindCommit, (write_q.committed - read_q.fetch) <= PtrWidth'(BufferStubs),
               clk_i, rst_ni)

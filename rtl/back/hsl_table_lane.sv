@@ -33,6 +33,7 @@ module hsl_table_lane
   localparam int unsigned NumCands = 2;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
   localparam int unsigned EntryIndexWidth = 4;
   localparam int unsigned FirstCopy = (Region >= NumRegions / 2) ? 1 : 0;
 
@@ -73,7 +74,8 @@ module hsl_table_lane
   logic                                                                                fifo_full;
   logic                                                                                fifo_empty;
   logic         [FifoCountWidth-1:0]                                                   fifo_count;
-  logic         [FifoCountWidth-1:0]                                                   in_flight;
+  logic         [   CreditWidth-1:0]                                                   credit_q;
+  logic                                                                                lookup_unused;
   stub_pair_t                                                                          fifo_head;
 
   // RAM ports
@@ -83,10 +85,26 @@ module hsl_table_lane
   logic         [NumTableCopies-1:0][           NumBanks-1:0][TableMacroAddrWidth-1:0] ram_addr;
   logic         [NumTableCopies-1:0][           NumBanks-1:0][      TableRamWidth-1:0] ram_wdata;
 
-  // Reserve queue room for every lookup in flight
-  assign in_flight = FifoCountWidth'(|s1_valid_q) + FifoCountWidth'(|s2_valid_q);
-  assign cand_ready_o = lookup_enable_i && ((fifo_count + in_flight) < FifoCountWidth'(FifoDepth));
+  // Reserve queue room for every lookup in flight. A credit is taken by a lookup and given
+  // back when its pair leaves the queue or when neither stub of the pair is accepted.
+  assign cand_ready_o = lookup_enable_i && (credit_q != '0);
   assign fire = cand_ready_o && (|cand_valid_i);
+  assign lookup_unused = (|s2_valid_q) && !fifo_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditWidth'(FifoDepth);
+    end else begin
+      case ({
+        fire, lookup_unused, fifo_pop
+      })
+        3'b100: credit_q <= credit_q - 1'b1;
+        3'b010, 3'b001, 3'b111: credit_q <= credit_q + 1'b1;
+        3'b011: credit_q <= credit_q + CreditWidth'(2);
+        default: credit_q <= credit_q;
+      endcase
+    end
+  end
 
   for (genvar cand = 0; cand < NumCands; cand++) begin : g_word
     assign cand_word[cand] = cand_i[cand].addr[TableAddrWidth-RegionWidth-1:EntryIndexWidth];
@@ -219,6 +237,9 @@ module hsl_table_lane
 
   `HSL_ASSERT_NEVER(LookupMaintClash, |(lookup_req & maint_req_i), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(PushWhenFull, fifo_push && fifo_full, clk_i, rst_ni)
+  `HSL_ASSERT(CreditKept,
+              32'(credit_q) + 32'(fifo_count) + 32'(|s1_valid_q) + 32'(|s2_valid_q) == FifoDepth,
+              clk_i, rst_ni)
   `HSL_ASSERT(
       CandRegion,
       fire |-> (cand_i[0].addr.region == RegionWidth'(Region) || !cand_valid_i[0]) && (cand_i[1].addr.region == RegionWidth'(Region) || !cand_valid_i[1]),

@@ -292,8 +292,8 @@ module hsl_crossing_ctrl
     for (int slot = 0; slot < NumSlots; slot++) begin
       tags_d[slot] = tags_q[slot];
       tag_write[slot] = 1'b0;
-      cfg_back_write[slot] = new_start && (index_now == SlotWidth'(slot));
-      if (new_start && (index_now == SlotWidth'(slot))) begin
+      cfg_back_write[slot] = new_start && (state_q.index == SlotWidth'(slot + NumSlots - 1));
+      if (cfg_back_write[slot]) begin
         tags_d[slot] = '{
             number: number,
             bank_select: bank_now,
