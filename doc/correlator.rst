@@ -102,15 +102,16 @@ Window
 
 Each bottom cluster ``B`` gets its bounds when it is read: the key ``c = B.col_half + REGION_OFFSET[r]``, the
 bend range ``[c - BEND_WINDOW, c + BEND_WINDOW]``, the row and time ranges of the candidate test, the widened
-reach ``[c - BEND_WINDOW - 6, c + BEND_WINDOW + 6]`` and the row bands it is compared with.
+reach ``[c - BEND_WINDOW - 6, c + BEND_WINDOW + 6]`` and a mask of the row bands it is compared with.
 
 The window holds the top clusters in flops, in four row bands of 32 entries (``hsl_correlator_window``). Band
 ``b`` holds the tops with ``row_half >> 7 = b``, and with a row tolerance ``t`` of 8 or less also the tops
 within ``t`` of its rows, so a top near a band edge is held twice. A bottom is then compared with its own band
-in one cycle. Above 8 a top is held in its own band only, and a bottom is compared with each band from that of
-``row_half - t`` to that of ``row_half + t``, one band per cycle, with the best two kept across the passes.
-The two rules never apply together, so no top is seen twice by one bottom. The bands of each top are found
-when it enters the top queue, by comparing its ``row_half`` with per-crossing band limits.
+only. Above 8 a top is held in its own band only, and a bottom is compared with every band from that of
+``row_half - t`` to that of ``row_half + t``. All four bands are compared in the same cycle, so a lane takes one
+bottom per cycle at any row tolerance. The two rules never apply together, so no top is seen twice by one
+bottom. The bands of each top are found when it enters the top queue, by comparing its ``row_half`` with
+per-crossing band limits.
 
 * A top enters once some bottom already read reaches it (its ``col_half`` is at most the largest widened upper
   bound so far) and every band it belongs to has a free entry.
@@ -118,7 +119,8 @@ when it enters the top queue, by comparing its ``row_half`` with per-crossing ba
   of the bottoms that have reached the head, because no later bottom can reach it. The comparison of every
   entry with that bound is registered, so an entry is freed in the second cycle after the bound moves.
 * The bottom at the head is ready once the next top in the stream lies beyond its widened upper bound, or the
-  top stream has ended. Every top that it can pair with has then entered. It stays ready through its passes.
+  top stream has ended. Every top that it can pair with has then entered. It stays ready while the output queue
+  holds it back.
 * A top is dropped only when the bottom at the head still needs it, one of its bands has no free entry and the
   bound has not moved in the previous cycle. It enters the bands that have room and is counted once in
   ``window_dropped``.
@@ -132,15 +134,44 @@ band when the head needs a top that arrived out of order.
 Candidates
 ~~~~~~~~~~
 
-The comparison takes two stages (``hsl_correlator_compare``). The first makes, for each of the 32 entries of
-the band, the six range checks against the bounds prepared for the bottom and three subtractions: ``bend``,
-``dt`` and ``dt - DT_MIN``. The second negates ``bend`` and ``dt`` where they are negative and shifts
-``dt - DT_MIN`` by ``DT_SHIFT`` to give the bin. The ranking key is ``{invalid, |bend|, |dt|, bend >= 0, dt >=
-0}``, smaller is better, which gives the specification's order of smaller ``|bend|``, then ``|dt|``, then
-``bend``, then ``dt``. A five-level tree keeps the best two. Each level makes its three key compares side by
-side and then selects, and a last merge, with the same form, combines the passes of one bottom. Entries that
-are equal in all four fields give identical stubs. The relative-time bin is the highest ``k`` with ``RT_EDGE[k]
-<= B.time`` for ``k`` from 1 to 3, which matches the specification when the edges increase.
+The comparison takes one stage (``hsl_correlator_compare``) over all 128 entries of the window. An entry whose
+band is outside the bottom's mask is disabled. For each entry the stage makes the six range checks against the
+bounds prepared for the bottom and five subtractions side by side: ``bend`` and ``-bend``, ``dt`` and ``-dt``,
+and ``dt - DT_MIN``. The sign of ``bend`` and ``dt`` then selects the magnitude, and ``dt - DT_MIN`` is shifted
+by ``DT_SHIFT`` to give the bin, so no add follows another. The ranking key is ``{invalid, |bend|, |dt|, bend >=
+0, dt >= 0}``, smaller is better, which gives the specification's order of smaller ``|bend|``, then ``|dt|``,
+then ``bend``, then ``dt``.
+
+A seven-level tree keeps the best two (``hsl_correlator_rank``). Its first five levels rank each band on its own
+and its last two merge the bands. The leaf level makes one key compare per pair, and every later level makes its
+three key compares side by side and then selects. The last level is not registered, because the output queue
+registers it. Entries that are equal in all four fields give identical stubs. The relative-time bin is the
+highest ``k`` with ``RT_EDGE[k] <= B.time`` for ``k`` from 1 to 3, which matches the specification when the
+edges increase.
+
+The cost of one lane in compare and add units, each of up to 12 bits, is given below. The earlier design
+compared one band per cycle, so it took up to four cycles per bottom above a row tolerance of 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - One band per cycle
+     - Four bands per cycle
+   * - Range compares
+     - 192
+     - 768
+   * - Subtractions
+     - 160
+     - 640
+   * - Key compares in the tree
+     - 64
+     - 253
+   * - Pipeline flops of the comparison and tree
+     - about 2,900
+     - about 8,700
+
+The eight lanes together hold 6,144 range compares, 5,120 subtractions and 2,024 key compares.
 
 A bottom with at least one candidate gives one entry of the lane's 16-entry output queue, offered as
 ``cand_valid_o[r] = 2'b01`` or ``2'b11`` with the better candidate in position 0. A bottom is compared only
@@ -174,16 +205,15 @@ Pipeline and cycle budget
      - 3
    * - bottom bounds
      - 2
-   * - comparison with a band
-     - 2
-   * - ranking tree and merge of the passes
-     - 5
+   * - comparison with every band
+     - 1
+   * - ranking tree, the last level into the output queue
+     - 7
    * - candidate offered
      - 1 after ranking
 
 Every stage holds at most one add or compare of up to 16 bits, with its muxes. A lane takes in one top and
-compares one band per cycle when both are ready, so one bottom per cycle at a row tolerance of 8 or less. Above
-that, a bottom takes one cycle for each band its row range reaches.
+compares one bottom per cycle when both are ready, at any row tolerance.
 
 The tail band of the left neighbour is read before the first comparison, so its length adds directly to a
 lane's time. The smoke test runs a dense lane with 256 tops near the right edge of region 0, then 192 tops and

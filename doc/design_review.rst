@@ -236,6 +236,69 @@ store's capacity. The cases below were worked through the plan of the new window
        written, taken from its configuration set. A band can be empty.
      - ``corr_smoke`` (sensor edges with offsets), ``config_change``, ``latency``
 
+Four-band comparison
+--------------------
+
+The comparison of one band per cycle left 1,200 to 1,257 cycles from the last hit to the trailer in
+``even_regions`` at a row tolerance of 511. The window was kept and the comparison widened to all four bands in
+one cycle, with the best two merged across the bands in the last two levels of the ranking tree. The cases below
+were worked through the changed plan before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A bottom at ``row_half`` 128, the first row of band 1, at a row tolerance of 511. Its rows reach all four
+       bands, and the top at ``row_half`` 127 lies in band 0. If bands were selected from the bottom's own row
+       alone, that top would be missed.
+     - High
+     - The band mask is made from the clamped ends of the bottom's row range, here bands 0 to 3, and a top above
+       8 is held in its own band only, so the tree never sees it twice. The row checks of the entry decide the
+       rest.
+     - ``even_regions``, ``correlation`` (band edges)
+   * - B2
+     - A bottom at ``row_half`` 127 with a row tolerance of 9 reaches bands 0 and 1, while band 2 holds tops
+       within its bend window but 130 rows away.
+     - Low
+     - Band 2 is outside the mask and its entries are disabled before the range checks. Its tops would fail the
+       row check anyway.
+     - ``correlation`` (row tolerances 9 and 140)
+   * - B3
+     - Band 1 full with 32 tops that only later bottoms need while the head needs one more top of band 1.
+     - Medium
+     - Unchanged from W5 and W6. The comparison reads the bands but never changes which tops they hold, so the
+       window-limited condition of the specification still bounds every drop.
+     - ``window_overflow``, ``correlation``
+   * - B4
+     - An abort while a bottom is in the middle of its comparison. With one pass per band, a bottom could be cut
+       off after its first pass and leave a partial best two in the merge register.
+     - Medium
+     - A bottom is now issued in exactly one cycle and counted as processed in that cycle, so an abort finds it
+       either not issued (counted in ``bottoms_unprocessed``) or issued (its candidates are delivered). No merge
+       state is kept between bottoms.
+     - ``correlation_abort``, ``correlation_abort_timing``
+   * - B5
+     - One stage that makes ``bend`` and then negates it adds twice.
+     - Medium
+     - ``bend`` and ``-bend`` (and ``dt`` and ``-dt``) are subtracted side by side from the inputs, and the sign
+       selects the magnitude. The comparison stage then holds one add or compare per path.
+     - ``correlation`` (candidate ranking)
+   * - B6
+     - The extra tree levels and the wider comparison cost area. Each lane now has 768 range compares, 640
+       subtractions and 253 key compares, four times the earlier figures, and about 8,700 pipeline flops
+       instead of about 2,900.
+     - Medium
+     - Accepted, because a bottom then takes one cycle at any row tolerance. ``even_regions`` at 511 gives 709
+       cycles with 512 stubs, against 690 cycles with 505 stubs at 8. The rest of the gap to 700 cycles is the
+       top stream that a lane reads before its first bottom is ready, and it stays in the known issues.
+     - ``even_regions``
+
 Auto-mask rule
 --------------
 

@@ -457,13 +457,11 @@ applies even while other regions have room.
 The store is double-buffered by crossing. If a crossing's first cluster needs the buffer of a crossing that is
 still being correlated, the correlation of the older crossing stops at once. Its bottom clusters not yet
 processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set exactly when
-that count is not zero. A bottom cluster counts as processed once it has been compared with its last band, so the stored bottom
+that count is not zero. A bottom cluster counts as processed once it has been compared, so the stored bottom
 clusters of an aborted crossing equal the processed ones plus ``bottoms_unprocessed``. Bottom clusters already
 compared still give their stubs. An abort that comes after every bottom cluster has been compared counts zero
 and never affects the next crossing. Both layers end a crossing within a few hundred cycles of each other, so
-one layer never runs two crossings ahead of the other. A lane compares one bottom cluster per cycle, but with
-``ROW_TOLERANCE`` above 8 a bottom cluster takes one cycle for each band it is compared with, up to four, so a
-dense crossing then takes longer to correlate and is stopped sooner by the crossing after next.
+one layer never runs two crossings ahead of the other. A lane compares at most one bottom cluster per cycle.
 
 A double error is counted once per stored word that is read: every bottom cluster is read once, and a top
 cluster is counted by the lane of its own region. A top cluster whose own lane has no bottom cluster to process
@@ -494,10 +492,8 @@ Each lane compares a bottom cluster with a window of top clusters held in four r
 cluster enters every band ``b`` with ``128b - ROW_TOLERANCE <= T.row_half <= 128b + 127 + ROW_TOLERANCE``, and
 each bottom cluster is compared with its own band only. When ``ROW_TOLERANCE`` is above 8, a top cluster enters
 its own band only, and each bottom cluster is compared with every band that the rows ``B.row_half -
-ROW_TOLERANCE`` to ``B.row_half + ROW_TOLERANCE`` reach, one band per cycle. Either way every top cluster that can
-pair with ``B`` is compared with it exactly once. Above a ``ROW_TOLERANCE`` of 8 a busy lane can need up to
-four cycles per bottom cluster, so a crossing with 256 clusters in every region then misses the 700-cycle
-trailer latency of the requirements. At 8 or less it is met.
+ROW_TOLERANCE`` to ``B.row_half + ROW_TOLERANCE`` reach. Either way every top cluster that can pair with ``B`` is
+compared with it exactly once, and all its bands are compared in the same cycle.
 
 The clusters of a region arrive in closing order, which can trail center order by up to six half-pixels, so a
 band also holds top clusters a little outside the bend window. A crossing is window limited when, for some stored

@@ -45,7 +45,7 @@ module hsl_correlator_lane
   localparam int unsigned BottomQueueDepth = 8;
   localparam int unsigned TopQueueDepth = 8;
   localparam int unsigned OutQueueDepth = 16;
-  localparam int unsigned EvalDepth = CompareStages + RankLevels;
+  localparam int unsigned EvalDepth = CompareStages + RankStages;
   localparam int unsigned OutRoomLimit = OutQueueDepth - EvalDepth;
 
   localparam int unsigned BottomCreditWidth = $clog2(BottomQueueDepth + 1) + 1;
@@ -244,8 +244,11 @@ module hsl_correlator_lane
                                                     prepare_q.row_high[RowHalfWidth-1-:BandWidth];
 
     bounds_d = prepare_q;
-    bounds_d.first_band = cfg_i.scan ? low_band : own_band;
-    bounds_d.last_band = cfg_i.scan ? high_band : own_band;
+    for (int band = 0; band < NumBands; band++) begin
+      bounds_d.bands[band] = cfg_i.scan ?
+          (BandWidth'(band) >= low_band) && (BandWidth'(band) <= high_band) :
+          (BandWidth'(band) == own_band);
+    end
     bounds_d.col_low = prepare_q.col_key - $signed({8'd0, cfg_i.bend_window});
     bounds_d.col_high = prepare_q.col_key + $signed({8'd0, cfg_i.bend_window});
     bounds_d.reach_low = prepare_q.col_key - $signed({7'd0, cfg_i.bend_reach});
@@ -278,7 +281,6 @@ module hsl_correlator_lane
   logic                                     head_load;
   logic                                     head_valid_q;
   logic                                     head_ready_q;
-  logic    [                 BandWidth-1:0] head_band_q;
   bottom_t                                  head_q;
 
   hsl_fifo #(
@@ -384,8 +386,8 @@ module hsl_correlator_lane
   logic signed [   ColBoundWidth-1:0] evict_below;
   logic        [        NumBands-1:0] band_free;
   logic                               window_settled;
-  logic        [CorrelatorWindow-1:0] band_valid;
-  top_t        [CorrelatorWindow-1:0] band_top;
+  logic        [   WindowEntries-1:0] window_valid;
+  top_t        [   WindowEntries-1:0] window_top;
 
   hsl_correlator_window u_window (
       .clk_i        (clk_i),
@@ -399,9 +401,8 @@ module hsl_correlator_lane
       .evict_below_o(evict_below),
       .free_any_o   (band_free),
       .settled_o    (window_settled),
-      .read_band_i  (head_band_q),
-      .read_valid_o (band_valid),
-      .read_top_o   (band_top)
+      .read_valid_o (window_valid),
+      .read_top_o   (window_top)
   );
 
   // Decide what the top at the head of the queue and the bottom at the head do
@@ -417,7 +418,6 @@ module hsl_correlator_lane
   logic                                 head_ready;
   logic                                 out_room;
   logic                                 issue;
-  logic                                 last_pass;
   logic                                 admit;
   logic                                 drop;
   logic        [OutQueueCountWidth-1:0] out_queue_count;
@@ -431,12 +431,11 @@ module hsl_correlator_lane
   assign tops_exhausted = (ctrl_q.top_phase == TopDone) && (top_inflight_q == '0) && top_queue_empty;
   assign out_room = (out_queue_count < OutQueueCountWidth'(OutRoomLimit));
 
-  // The head is ready once every top in its reach has been taken in. It stays ready through
-  // its passes, because a later top can be admitted and leave the queue empty in between.
+  // The head is ready once every top in its reach has been taken in. It stays ready while the
+  // output queue is full, because a later top can be admitted and leave the queue empty.
   assign head_ready = head_ready_q || tops_exhausted || (!top_queue_empty && top_beyond_head);
   assign issue = active && head_valid_q && head_ready && out_room;
-  assign last_pass = (head_band_q == head_q.last_band);
-  assign head_done = issue && last_pass;
+  assign head_done = issue;
   assign head_load = active && (!head_valid_q || head_done) && !bottom_queue_empty;
 
   // A top enters for any bottom already read once all its bands have room. Only a top that
@@ -453,23 +452,17 @@ module hsl_correlator_lane
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
       head_ready_q <= 1'b0;
-      head_band_q  <= '0;
     end else if (flush) begin
       head_valid_q <= 1'b0;
       head_ready_q <= 1'b0;
-      head_band_q  <= '0;
     end else if (head_load) begin
       head_valid_q <= 1'b1;
       head_ready_q <= 1'b0;
-      head_band_q  <= next_bottom.first_band;
     end else if (head_done) begin
       head_valid_q <= 1'b0;
       head_ready_q <= 1'b0;
     end else begin
       head_ready_q <= head_valid_q && head_ready;
-      if (issue) begin
-        head_band_q <= head_band_q + 1'b1;
-      end
     end
   end
 
@@ -490,21 +483,25 @@ module hsl_correlator_lane
     end
   end
 
-  // Compare the bottom at the head with its band
-  logic                               compare_valid;
-  rank_entry_t [CorrelatorWindow-1:0] compare_entries;
-  bottom_tag_t                        compare_tag;
-  logic                               compare_busy;
+  // Compare the bottom at the head with every band it reaches
+  logic        [WindowEntries-1:0] compare_enable;
+  logic                            compare_valid;
+  rank_entry_t [WindowEntries-1:0] compare_entries;
+  bottom_tag_t                     compare_tag;
+  logic                            compare_busy;
+
+  for (genvar band = 0; band < NumBands; band++) begin : g_band_enable
+    assign compare_enable[band*CorrelatorWindow+:CorrelatorWindow] =
+        window_valid[band*CorrelatorWindow+:CorrelatorWindow] & {CorrelatorWindow{head_q.bands[band]}};
+  end
 
   hsl_correlator_compare u_compare (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (issue),
       .bottom_i     (head_q),
-      .first_pass_i (head_band_q == head_q.first_band),
-      .last_pass_i  (last_pass),
-      .entry_valid_i(band_valid),
-      .entry_i      (band_top),
+      .entry_valid_i(compare_enable),
+      .entry_i      (window_top),
       .dt_shift_i   (cfg_i.dt_shift),
       .valid_o      (compare_valid),
       .entries_o    (compare_entries),
@@ -522,7 +519,6 @@ module hsl_correlator_lane
   hsl_correlator_rank u_rank (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .clear_i  (start_i),
       .valid_i  (compare_valid),
       .entries_i(compare_entries),
       .tag_i    (compare_tag),
@@ -600,8 +596,8 @@ module hsl_correlator_lane
                            rank_best.key.bend_positive, rank_best.key.dt_positive,
                            rank_second.key.bend_abs, rank_second.key.dt_abs,
                            rank_second.key.bend_positive, rank_second.key.dt_positive,
-                           bottom_marks_i.body_count[0], head_q.reach_low, rank_tag.first_pass,
-                           rank_tag.last_pass, bottom_queue_count, top_queue_count};
+                           bottom_marks_i.body_count[0], head_q.reach_low, bottom_queue_count,
+                           top_queue_count};
 
   // Assertions
   `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && bottom_queue_full && !head_load, clk_i,
@@ -622,7 +618,9 @@ module hsl_correlator_lane
   `HSL_ASSERT(DropBehindHead, drop |-> ((evict_below >= head_q.reach_low) && !top_beyond_head),
               clk_i, rst_ni)
   `HSL_COVER(WindowDrop, drop, clk_i, rst_ni)
-  `HSL_COVER(SeveralPasses, issue && !last_pass, clk_i, rst_ni)
+  `HSL_COVER(SeveralBands, issue && !$onehot(head_q.bands), clk_i, rst_ni)
+  `HSL_COVER(EveryBand, issue && (&head_q.bands), clk_i, rst_ni)
+  `HSL_ASSERT(BandReached, head_valid_q |-> (head_q.bands != '0), clk_i, rst_ni)
   `HSL_COVER(TwoCandidates, cand_valid_o == 2'b11, clk_i, rst_ni)
 
 endmodule

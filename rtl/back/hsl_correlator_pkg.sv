@@ -17,6 +17,7 @@ package hsl_correlator_pkg;
   localparam int unsigned BandWidth = $clog2(NumBands);
   localparam int unsigned BandShift = RowHalfWidth - BandWidth;
   localparam int unsigned BandRows = 1 << BandShift;
+  localparam int unsigned WindowEntries = NumBands * CorrelatorWindow;
   // Up to this row tolerance a top enters every band it reaches; above it, a bottom reads
   // every band it reaches instead
   localparam int unsigned ReplicateTolerance = 8;
@@ -35,9 +36,9 @@ package hsl_correlator_pkg;
   // Pipeline depths
   localparam int unsigned StoreReadLatency = 3;
   localparam int unsigned StoreSumLatency = 3;
-  localparam int unsigned CompareStages = 2;
-  localparam int unsigned RankLevels = $clog2(CorrelatorWindow);
-  localparam int unsigned RankPairs = CorrelatorWindow - 1;
+  localparam int unsigned CompareStages = 1;
+  localparam int unsigned RankLevels = $clog2(WindowEntries);
+  localparam int unsigned RankStages = RankLevels - 1;
 
   // Section counts and band marks of one region buffer
   typedef struct packed {
@@ -90,8 +91,7 @@ package hsl_correlator_pkg;
     logic [TimeWidth-1:0]             time_min;
     logic [WidthClassWidth-1:0]       width_class;
     logic [RtBinWidth-1:0]            rt_bin;
-    logic [BandWidth-1:0]             first_band;
-    logic [BandWidth-1:0]             last_band;
+    logic [NumBands-1:0]              bands;
     logic signed [ColBoundWidth-1:0]  col_key;
     logic signed [ColBoundWidth-1:0]  col_low;
     logic signed [ColBoundWidth-1:0]  col_high;
@@ -103,22 +103,12 @@ package hsl_correlator_pkg;
     logic signed [TimeBoundWidth-1:0] time_high;
   } bottom_t;
 
-  // First comparison stage result of one window entry
-  typedef struct packed {
-    logic                     in_window;
-    logic [BendWidth-1:0]     bend;
-    logic [TimeWidth:0]       dt;
-    logic [DtOffsetWidth-1:0] dt_offset;
-  } compare_raw_t;
-
   // Bottom fields that ride along the ranking tree
   typedef struct packed {
     logic [ColHalfWidth-1:0]    col_half;
     logic [RowHalfWidth-1:0]    row_half;
     logic [WidthClassWidth-1:0] width_class;
     logic [RtBinWidth-1:0]      rt_bin;
-    logic                       first_pass;
-    logic                       last_pass;
   } bottom_tag_t;
 
   // Ranking key: smaller is better, an invalid entry sorts last

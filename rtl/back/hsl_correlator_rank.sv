@@ -3,18 +3,19 @@
 module hsl_correlator_rank
   import hsl_pkg::*;
   import hsl_correlator_pkg::*;
-(
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               clear_i,
-    input  logic                               valid_i,
-    input  rank_entry_t [CorrelatorWindow-1:0] entries_i,
-    input  bottom_tag_t                        tag_i,
-    output logic                               valid_o,
-    output rank_entry_t                        best_o,
-    output rank_entry_t                        second_o,
-    output bottom_tag_t                        tag_o,
-    output logic                               busy_o
+#(
+    parameter int unsigned Entries = WindowEntries
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
+    input  rank_entry_t [Entries-1:0] entries_i,
+    input  bottom_tag_t               tag_i,
+    output logic                      valid_o,
+    output rank_entry_t               best_o,
+    output rank_entry_t               second_o,
+    output bottom_tag_t               tag_o,
+    output logic                      busy_o
 );
 
   `include "hsl_assert.svh"
@@ -60,19 +61,23 @@ module hsl_correlator_rank
     return pair;
   endfunction
 
-  // Level l holds CorrelatorWindow >> (l + 1) pairs starting at CorrelatorWindow - (CorrelatorWindow >> l)
-  rank_pair_t  [ RankPairs-1:0] pair_d;
-  rank_pair_t  [ RankPairs-1:0] pair_q;
-  logic        [RankLevels-1:0] valid_q;
-  bottom_tag_t [RankLevels-1:0] tag_q;
+  localparam int unsigned Levels = $clog2(Entries);
+  localparam int unsigned Pairs = Entries - 1;
 
-  for (genvar level = 0; level < RankLevels; level++) begin : g_level
-    localparam int unsigned Pairs = CorrelatorWindow >> (level + 1);
-    localparam int unsigned Base = CorrelatorWindow - (CorrelatorWindow >> level);
-    localparam int unsigned PreviousBase =
-        (level == 0) ? 0 : CorrelatorWindow - (CorrelatorWindow >> (level - 1));
+  // Level l holds Entries >> (l + 1) pairs starting at Entries - (Entries >> l). The first
+  // levels rank each band on its own and the last two merge the bands. The last level is not
+  // registered, because the output queue registers it.
+  rank_pair_t  [ Pairs-1:0] pair_d;
+  rank_pair_t  [ Pairs-2:0] pair_q;
+  logic        [Levels-2:0] valid_q;
+  bottom_tag_t [Levels-2:0] tag_q;
 
-    for (genvar pair = 0; pair < Pairs; pair++) begin : g_pair
+  for (genvar level = 0; level < Levels; level++) begin : g_level
+    localparam int unsigned LevelPairs = Entries >> (level + 1);
+    localparam int unsigned Base = Entries - (Entries >> level);
+    localparam int unsigned PreviousBase = (level == 0) ? 0 : Entries - (Entries >> (level - 1));
+
+    for (genvar pair = 0; pair < LevelPairs; pair++) begin : g_pair
       if (level == 0) begin : g_leaf
         assign pair_d[Base+pair] = sort_two(entries_i[2*pair], entries_i[2*pair+1]);
       end else begin : g_merge
@@ -84,7 +89,7 @@ module hsl_correlator_rank
   end
 
   always_ff @(posedge clk_i) begin
-    pair_q <= pair_d;
+    pair_q <= pair_d[Pairs-2:0];
   end
 
   // Valid bits and bottom fields
@@ -92,55 +97,21 @@ module hsl_correlator_rank
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[RankLevels-2:0], valid_i};
+      valid_q <= {valid_q[Levels-3:0], valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    tag_q <= {tag_q[RankLevels-2:0], tag_i};
+    tag_q <= {tag_q[Levels-3:0], tag_i};
   end
 
-  // Merge the passes of one bottom cluster over several bands
-  rank_pair_t  tree_pair;
-  bottom_tag_t tree_tag;
-  logic        tree_valid;
-  rank_pair_t  carry_q;
-  rank_pair_t  merged;
-
-  assign tree_pair = pair_q[RankPairs-1];
-  assign tree_tag = tag_q[RankLevels-1];
-  assign tree_valid = valid_q[RankLevels-1];
-  assign merged = tree_tag.first_pass ? tree_pair : merge_two(carry_q, tree_pair);
-
-  always_ff @(posedge clk_i) begin
-    if (tree_valid) begin
-      carry_q <= merged;
-    end
-  end
-
-  assign valid_o = tree_valid && tree_tag.last_pass;
-  assign best_o = merged.first;
-  assign second_o = merged.second;
-  assign tag_o = tree_tag;
+  assign valid_o = valid_q[Levels-2];
+  assign best_o = pair_d[Pairs-1].first;
+  assign second_o = pair_d[Pairs-1].second;
+  assign tag_o = tag_q[Levels-2];
   assign busy_o = |valid_q;
 
+  `HSL_ASSERT_INIT(EntriesPowerOfTwo, Entries >= 8 && (Entries & (Entries - 1)) == 0)
   `HSL_ASSERT(BestFirst, valid_o |-> better_or_equal(best_o.key, second_o.key), clk_i, rst_ni)
-
-  // Passes of one bottom cluster are never interleaved with another's. An abort can cut a
-  // bottom off after its first pass, which is why the check restarts on clear.
-  logic open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= 1'b0;
-    end else if (clear_i) begin
-      open_q <= 1'b0;
-    end else if (tree_valid) begin
-      open_q <= !tree_tag.last_pass;
-    end
-  end
-
-  `HSL_ASSERT(PassesInOrder, (tree_valid && !clear_i) |-> (tree_tag.first_pass == !open_q), clk_i,
-              rst_ni)
 
 endmodule

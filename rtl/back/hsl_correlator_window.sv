@@ -15,9 +15,8 @@ module hsl_correlator_window
     output logic signed [   ColBoundWidth-1:0] evict_below_o,
     output logic        [        NumBands-1:0] free_any_o,
     output logic                               settled_o,
-    input  logic        [       BandWidth-1:0] read_band_i,
-    output logic        [CorrelatorWindow-1:0] read_valid_o,
-    output top_t        [CorrelatorWindow-1:0] read_top_o
+    output logic        [   WindowEntries-1:0] read_valid_o,
+    output top_t        [   WindowEntries-1:0] read_top_o
 );
 
   `include "hsl_assert.svh"
@@ -110,9 +109,9 @@ module hsl_correlator_window
                       clk_i, rst_ni)
   end
 
-  // Band read by the comparison
-  assign read_valid_o = valid_q[read_band_i];
-  assign read_top_o   = top_q[read_band_i];
+  // Every band is read by the comparison
+  assign read_valid_o = valid_q;
+  assign read_top_o   = top_q;
 
   `HSL_COVER(BandFull, !free_any_o[0], clk_i, rst_ni)
 
