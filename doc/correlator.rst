@@ -168,14 +168,14 @@ compared one band per cycle, so it took up to four cycles per bottom above a row
      - 64
      - 253
    * - Pipeline flops of the comparison and tree
-     - about 2,900
-     - about 8,700
+     - about 3,000
+     - about 8,900
 
 The eight lanes together hold 6,144 range compares, 5,120 subtractions and 2,024 key compares.
 
 A bottom with at least one candidate gives one entry of the lane's 16-entry output queue, offered as
 ``cand_valid_o[r] = 2'b01`` or ``2'b11`` with the better candidate in position 0. A bottom is compared only
-while the queue has room for every pass already in the pipeline, so a stalled table stalls the lane and
+while the queue has room for every bottom already in the pipeline, so a stalled table stalls the lane and
 loses nothing. The bottom and top read pointers keep credit counters of the places left in their queues, taken
 by a read and given back when an entry leaves or a read returns nothing, so no request waits on a sum.
 
@@ -231,9 +231,10 @@ reads none of them:
    * - end record offered
      - 1,064
 
-At a row tolerance of 511 every bottom is compared with all four bands, so the lane needs about four cycles
-per bottom cluster. At 8 or less a lane needs about the tail length plus the larger of its bottom and top
-counts.
+At any row tolerance a lane needs about the tail length plus the larger of its bottom and top counts. Its first
+bottom is ready only after the tail band and the own tops within that bottom's reach have been read, about 100
+cycles after the start with 256 tops per region and a bend window of 15, and this startup is most of the gap
+between the trailer latency and the 512 cycles of stub words.
 
 Testing
 -------

@@ -291,8 +291,8 @@ were worked through the changed plan before its RTL was written.
      - ``correlation`` (candidate ranking)
    * - B6
      - The extra tree levels and the wider comparison cost area. Each lane now has 768 range compares, 640
-       subtractions and 253 key compares, four times the earlier figures, and about 8,700 pipeline flops
-       instead of about 2,900.
+       subtractions and 253 key compares, four times the earlier figures, and about 8,900 pipeline flops
+       instead of about 3,000.
      - Medium
      - Accepted, because a bottom then takes one cycle at any row tolerance. ``even_regions`` at 511 gives 709
        cycles with 512 stubs, against 690 cycles with 505 stubs at 8. The rest of the gap to 700 cycles is the

@@ -429,9 +429,9 @@ counts, trailers and counter values as in the simulator. The rest of the top-lev
      - every frame exact with 480 stubs passed, no top dropped, 575 to 581 cycles from the last hit to the last
        trailer word
    * - 256 clusters per region and layer, bend window 15 (``even_regions``)
-     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 692 cycles from the last
-       hit to the last trailer word with 505 stubs at a row tolerance of 8. At 511, where the specification
-       does not hold the latency target, 1,200 and 1,257 cycles with 512 and 448 stubs
+     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 690 cycles from the last
+       hit to the last trailer word with 505 stubs at a row tolerance of 8. At 511, 709 and 627 cycles with
+       512 and 448 stubs, so the latency target is missed by 9 cycles
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
