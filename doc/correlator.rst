@@ -227,9 +227,9 @@ reads none of them:
    * - Figure
      - Cycles after the crossing starts
    * - first candidate offered
-     - 38
+     - 35
    * - end record offered
-     - 1,064
+     - 315
 
 At any row tolerance a lane needs about the tail length plus the larger of its bottom and top counts. Its first
 bottom is ready only after the tail band and the own tops within that bottom's reach have been read, about 100
