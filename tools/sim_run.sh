@@ -1,10 +1,6 @@
 #!/usr/bin/env bash
-# Run one testbench in the team's simulator.
+# Run one testbench in poppy
 # Usage: sim_run.sh TOP SEED LOG -- SIMULATOR_ARGUMENTS...
-# The arguments after -- are file lists (-f), sources, C models, defines and plusargs.
-# Assertions stay on. The exit status is the simulator's, or 124 on a time-out.
-# SIM_RANDOM_SCOPE names an instance (tb.u_dut) whose variables start from random
-# two-state values drawn from the seed instead of from X.
 set -euo pipefail
 
 top=$1
@@ -12,29 +8,27 @@ seed=$2
 log=$3
 shift 4
 
-timeout_s=${SIM_TIMEOUT:-600}
-cache_dir=${SIM_CACHE:-}
-# Tests run side by side, so each simulation keeps to one thread by default
-threads=${SIM_THREADS:-1}
-
-random_args=()
-if [[ -n ${SIM_RANDOM_SCOPE:-} ]]; then
-  random_args=(--two-state="random:$seed" --two-state-scope "$SIM_RANDOM_SCOPE")
+# Start the named instances and every instance of the named modules from
+# random two-state values drawn from the seed
+options=(--threads "${SIM_THREADS:-1}" --top "$top" --seed "$seed")
+for scope in ${SIM_RANDOM_SCOPE:-}; do
+  options+=(--two-state-scope "$scope")
+done
+for module in ${SIM_RANDOM_MODULES:-}; do
+  options+=(--two-state-module "$module")
+done
+if [[ -n ${SIM_RANDOM_SCOPE:-}${SIM_RANDOM_MODULES:-} ]]; then
+  options+=(--two-state="random:$seed")
 fi
-
-cache_args=()
-if [[ -n "$cache_dir" ]]; then
-  mkdir -p "$cache_dir"
-  cache_args=(--cache "$cache_dir")
+if [[ -n ${SIM_CACHE:-} ]]; then
+  mkdir -p "$SIM_CACHE"
+  options+=(--cache "$SIM_CACHE")
 fi
 
 mkdir -p "$(dirname "$log")"
-set +e
-timeout "$timeout_s" poppy sim "${cache_args[@]}" "${random_args[@]}" --threads "$threads" --top "$top" --seed "$seed" "$@" \
-  >"$log" 2>&1
-status=$?
-set -e
-if [[ $status -eq 124 ]]; then
-  echo "sim_run: timed out after ${timeout_s} s" >>"$log"
+status=0
+timeout "${SIM_TIMEOUT:-600}" poppy sim "${options[@]}" "$@" >"$log" 2>&1 || status=$?
+if ((status == 124)); then
+  echo "sim_run: timed out after ${SIM_TIMEOUT:-600} s" >>"$log"
 fi
 exit $status
