@@ -1,294 +1,165 @@
 #!/usr/bin/env bash
 # Unit and top-level test runner
-#
 # Usage: dv/run_tests.sh [--verilator] [PATTERN...]
-#   --verilator  build and run every testbench in Verilator instead of the
-#                simulator named by SIM_RUN; COVERAGE=1 adds line and branch
-#                coverage, written to $BUILD/coverage/
-#   PATTERN      run only the tests whose name contains one of the patterns
-#   RANDOM_INIT=0 starts the design of the top-level tests from X in the
-#                simulator instead of from random values drawn from the seed
-#
-# Unit tests are the folders dv/unit/NAME/ that hold a tb.f. Top-level tests
-# are the files dv/tests/cases/NAME.test. See dv/tests/README.rst.
 set -euo pipefail
 
 cd "$(dirname "$0")/.."
+build=${BUILD:-build}
+verilator=0
+[[ ${1:-} == --verilator ]] && verilator=1 && shift
+out=$build/tests
+((verilator)) && out=$build/tests-verilator
+((verilator)) || [[ -n ${SIM_RUN:-} ]] || { echo "run_tests: SIM_RUN is not set; run through make test" >&2; exit 2; }
+rm -rf "$out"
+mkdir -p "$out"
 
-BUILD=${BUILD:-build}
-JOBS=${JOBS:-$(nproc)}
-COVERAGE=${COVERAGE:-0}
-RANDOM_INIT=${RANDOM_INIT:-1}
-TOP_TB_LIST=dv/tb/tb.f
-KNOWN_FAILURES=dv/tests/known_failures.txt
-
-use_verilator=0
-patterns=()
-for arg in "$@"; do
-  case $arg in
-    --verilator) use_verilator=1 ;;
-    -*) echo "run_tests: unknown option $arg" >&2; exit 2 ;;
-    *) patterns+=("$arg") ;;
-  esac
-done
-
-if [[ $use_verilator -eq 0 && -z "${SIM_RUN:-}" ]]; then
-  echo "run_tests: SIM_RUN is not set; run through make test" >&2
-  exit 2
-fi
-
-out_dir=$BUILD/tests
-if [[ $use_verilator -eq 1 ]]; then
-  out_dir=$BUILD/tests-verilator
-fi
-rm -rf "$out_dir"
-mkdir -p "$out_dir"
-
-# Print a file list with ${VARIABLE} references replaced from the environment
-expand_list() {
-  perl -pe 's/\$\{(\w+)\}/exists $ENV{$1} ? $ENV{$1} : die "run_tests: $1 is not set\n"/ge' "$1"
-}
-
-# Return the seeds of a unit test folder, one a line
-unit_seeds() {
-  if [[ -f "$1/seeds" ]]; then
-    grep -vE '^\s*(#|$)' "$1/seeds" | awk '{print $1}'
-  else
-    echo 1
-  fi
-}
-
-selected() {
-  [[ ${#patterns[@]} -eq 0 ]] && return 0
-  local pattern
-  for pattern in "${patterns[@]}"; do
-    [[ $1 == *"$pattern"* ]] && return 0
+# Collect the tests: name, testbench, seed and plusargs
+declare -A lists test_bench test_seed test_args known
+add_test() {
+  local pattern matched=$(($# == 4))
+  for pattern in "${@:5}"; do
+    [[ $1 == *"$pattern"* ]] && matched=1
   done
-  return 1
+  ((matched)) || return 0
+  names+=("$1")
+  test_bench[$1]=$2 test_seed[$1]=$3 test_args[$1]=$4
 }
-
-# Collect tests: name, testbench key, seed, extra arguments
 names=()
-declare -A bench_list bench_c bench_scope test_bench test_seed test_args
-
-for dir in dv/unit/*/; do
-  dir=${dir%/}
-  [[ -f $dir/tb.f ]] || continue
-  unit=$(basename "$dir")
-  bench="unit_$unit"
-  bench_list[$bench]=$dir/tb.f
-  bench_scope[$bench]=""
-  bench_c[$bench]=$(find "$dir" -maxdepth 1 -name '*.c' | sort | tr '\n' ' ')
-  for seed in $(unit_seeds "$dir"); do
-    name="unit/$unit:$seed"
-    selected "$name" || continue
-    names+=("$name")
-    test_bench[$name]=$bench
-    test_seed[$name]=$seed
-    test_args[$name]=""
+for list in dv/unit/*/tb.f; do
+  dir=${list%/tb.f}
+  lists[unit_${dir##*/}]="$list $(ls "$dir"/*.c 2>/dev/null | tr '\n' ' ' || true)"
+  for seed in $(grep -vsE '^\s*(#|$)' "$dir/seeds" | awk '{print $1}' || echo 1); do
+    add_test "unit/${dir##*/}:$seed" "unit_${dir##*/}" "$seed" "" "$@"
   done
 done
-
 for case_file in "${CASE_DIR:-dv/tests/cases}"/*.test; do
-  [[ -f $case_file ]] || continue
-  case_name=$(basename "$case_file" .test)
-  name="top/$case_name"
-  selected "$name" || continue
-  line=$(grep -vE '^\s*(#|$)' "$case_file" | head -1 || true)
-  read -r seed rest <<<"$line"
-  if [[ ! $seed =~ ^[0-9]+$ ]]; then
-    echo "run_tests: $case_file does not start with a seed" >&2
-    seed=invalid
-  fi
-  build_name=default
-  args=""
-  for word in $rest; do
-    case $word in
-      build=*) build_name=${word#build=} ;;
-      *) args+=" $word" ;;
-    esac
-  done
-  bench="top_$build_name"
-  bench_list[$bench]="$TOP_TB_LIST rtl/hsl_$build_name.f"
-  # The design starts from random values; the testbench keeps its X checks
-  bench_scope[$bench]=$([[ $RANDOM_INIT -eq 1 ]] && echo tb.u_dut || true)
-  bench_c[$bench]=""
-  names+=("$name")
-  test_bench[$name]=$bench
-  test_seed[$name]=$seed
-  test_args[$name]=$args
+  seed="" rest="" variant=default
+  read -r seed rest < <(grep -vE '^\s*(#|$)' "$case_file" | head -1) || true
+  [[ $seed =~ ^[0-9]+$ ]] || seed=invalid
+  [[ " $rest " =~ \ build=([a-z]+)\  ]] && variant=${BASH_REMATCH[1]}
+  lists[top_$variant]="dv/tb/tb.f rtl/hsl_$variant.f"
+  add_test "top/$(basename "$case_file" .test)" "top_$variant" "$seed" "${rest/build=$variant/}" "$@"
 done
+((${#names[@]} > 0)) || { echo "run_tests: no test found"; echo "0 passed, 0 failed"; exit 1; }
 
-# Known failures: a name (unit/NAME, unit/NAME:SEED or top/NAME) and a reason
-declare -A known
-if [[ -f $KNOWN_FAILURES ]]; then
-  while read -r name reason; do
-    [[ -z $name || $name == \#* ]] && continue
-    known[$name]=$reason
-  done <"$KNOWN_FAILURES"
-fi
-
-is_known() {
-  [[ -n ${known[$1]+set} || -n ${known[${1%%:*}]+set} ]]
-}
-
-# Write the argument file of a testbench: its lists, expanded, then its C models
-bench_args() {
-  local bench=$1 list args_file=$out_dir/$1.args
-  : >"$args_file"
-  for list in ${bench_list[$bench]}; do
-    if [[ ! -f $list ]]; then
-      echo "run_tests: missing file list $list" >&2
+# Write each testbench's arguments, with environment references expanded
+write_args() {
+  local file
+  for file in ${lists[$1]}; do
+    if [[ $file != *.f ]]; then
+      echo "$file"
+    elif [[ -f $file ]]; then
+      perl -pe 's{\$\{(\w+)\}}{$ENV{$1} // die "run_tests: $1 is not set\n"}ge' "$file" || return 1
+    else
+      echo "run_tests: $file is missing" >&2
       return 1
     fi
-    expand_list "$list" >>"$args_file" || return 1
-  done
-  for file in ${bench_c[$bench]}; do
-    echo "$file" >>"$args_file"
   done
 }
+benches=$(printf '%s\n' "${test_bench[@]}" | sort -u)
+for bench in $benches; do
+  write_args "$bench" >"$out/$bench.part" && mv "$out/$bench.part" "$out/$bench.args" \
+    || echo "run_tests: cannot write the arguments of $bench"
+done
 
-# Build a testbench in Verilator once; the tests of that bench share it
-verilator_build() {
-  local bench=$1 obj=$BUILD/verilator/$1 extra=()
-  if [[ $COVERAGE -eq 1 ]]; then
-    extra=(--coverage-line --coverage-user)
-  fi
-  rm -rf "$obj"
-  mkdir -p "$obj"
-  # Testbench code is not held to the RTL lint rules; make lint covers the RTL
-  if bench_args "$bench" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique "${extra[@]}" \
-      --top-module tb -Mdir "$obj" -j 2 -f "$out_dir/$bench.args" \
-      >"$out_dir/$bench.build.log" 2>&1; then
-    echo "build: $bench done"
-  else
-    echo "build: $bench FAILED (see $out_dir/$bench.build.log)"
-    tail -20 "$out_dir/$bench.build.log"
-  fi
-}
+# The design starts from random two-state values and the testbench from X, so
+# that its X checks still work. Unit benches share no instance name, so every
+# RTL module is named instead.
+modules=$(find rtl -name 'hsl_*.sv' ! -name '*_pkg.sv' -printf '%f\n' | sed 's/\.sv$//' | tr '\n' ' ')
+[[ ${RANDOM_INIT:-1} == 1 ]] || modules=""
 
-# Run one test and record PASS or FAIL with a reason
 run_test() {
-  local name=$1 bench=${test_bench[$1]} seed=${test_seed[$1]} log status=0
-  local safe=${name//\//_}
-  log=$out_dir/$safe.log
-  local start=$SECONDS verdict reason=""
-  local plusargs=()
+  local name=$1 bench=${test_bench[$1]} seed=${test_seed[$1]} start=$SECONDS status=0 reason="" verdict=PASS
+  local log=$out/${1//\//_}.log binary=$build/verilator/${test_bench[$1]}/Vtb extra=()
   read -r -a plusargs <<<"${test_args[$name]}"
-
   if [[ $seed == invalid ]]; then
     reason="no seed in the case file"
-  elif [[ $use_verilator -eq 1 ]]; then
-    local binary=$BUILD/verilator/$bench/Vtb
-    if [[ ! -x $binary ]]; then
-      reason="testbench did not build"
-    else
-      local cov=()
-      if [[ $COVERAGE -eq 1 ]]; then
-        mkdir -p "$BUILD/coverage"
-        cov=(+verilator+coverage+file+"$BUILD/coverage/$safe.dat")
-      fi
-      set +e
-      timeout "${SIM_TIMEOUT:-600}" "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-        "${cov[@]}" "${plusargs[@]}" >"$log" 2>&1
-      status=$?
-      set -e
-    fi
+  elif ((verilator)); then
+    [[ ${COVERAGE:-0} == 1 ]] && mkdir -p "$build/coverage" && extra=(+verilator+coverage+file+"$build/coverage/${name//\//_}.dat")
+    [[ -x $binary ]] || reason="testbench did not build"
+    [[ -n $reason ]] || timeout "${SIM_TIMEOUT:-600}" "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      "${extra[@]}" "${plusargs[@]}" >"$log" 2>&1 || status=$?
+  elif [[ -f $out/$bench.args ]]; then
+    local scope="" unit_modules=$modules
+    [[ $bench == top_* && -n $modules ]] && scope=tb.u_dut unit_modules=""
+    SIM_RANDOM_SCOPE=$scope SIM_RANDOM_MODULES=$unit_modules \
+      "$SIM_RUN" tb "$seed" "$log" -- -f "$out/$bench.args" "${plusargs[@]}" || status=$?
   else
-    if [[ ! -f $out_dir/$bench.args ]]; then
-      reason="file list missing"
-    else
-      set +e
-      SIM_RANDOM_SCOPE=${bench_scope[$bench]} "$SIM_RUN" tb "$seed" "$log" -- \
-        -f "$out_dir/$bench.args" "${plusargs[@]}"
-      status=$?
-      set -e
-    fi
+    reason="file list missing"
   fi
 
-  if [[ -z $reason ]]; then
-    if [[ $status -eq 124 ]]; then
-      reason="timed out"
-    elif [[ $status -ne 0 ]]; then
-      reason="exit status $status"
-    elif grep -q 'TEST FAILED' "$log"; then
-      reason="reported TEST FAILED"
-    elif ! grep -q 'TEST PASSED' "$log"; then
-      reason="ended without TEST PASSED"
-    fi
+  if [[ -n $reason ]]; then
+    :
+  elif ((status == 124)); then
+    reason="timed out"
+  elif ((status != 0)); then
+    reason="exit status $status"
+  elif grep -q 'TEST FAILED' "$log"; then
+    reason="reported TEST FAILED"
+  elif ! grep -q 'TEST PASSED' "$log"; then
+    reason="ended without TEST PASSED"
   fi
-
-  if [[ -z $reason ]]; then
-    verdict=PASS
-  else
-    verdict=FAIL
-  fi
-  if is_known "$name"; then
-    verdict="KNOWN-$verdict"
-  fi
-  printf '%s\t%s\n' "$verdict" "$reason" >"$out_dir/$safe.result"
-  printf '%-12s %s (%d s)%s\n' "$verdict" "$name" $((SECONDS - start)) \
-    "${reason:+: $reason, log $log}"
+  [[ -z $reason ]] || verdict=FAIL
+  [[ -z ${known[$name]+set}${known[${name%%:*}]+set} ]] || verdict=KNOWN-$verdict
+  printf '%s\t%d\t%s\n' "$verdict" $((SECONDS - start)) "$reason" >"$out/${name//\//_}.result"
+  printf '%-12s %s (%d s)%s\n' "$verdict" "$name" $((SECONDS - start)) "${reason:+: $reason, log $log}"
 }
 
-# Run a function over a list of words, at most JOBS at a time
+verilator_build() {
+  local extra=()
+  [[ ${COVERAGE:-0} == 1 ]] && extra=(--coverage-line --coverage-user)
+  rm -rf "$build/verilator/$1"
+  # Testbench code is not held to the RTL lint rules, which make lint checks
+  if [[ -f $out/$1.args ]] && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+      --x-assign unique --x-initial unique "${extra[@]}" --top-module tb -Mdir "$build/verilator/$1" -j 2 \
+      -f "$out/$1.args" >"$out/$1.build.log" 2>&1; then
+    echo "build: $1 done"
+  else
+    echo "build: $1 FAILED (see $out/$1.build.log)"
+  fi
+}
+
+# Run a function over words, at most JOBS at a time
 pool() {
-  local function=$1 word
-  shift
-  for word in "$@"; do
-    while (($(jobs -rp | wc -l) >= JOBS)); do
+  local word
+  for word in "${@:2}"; do
+    while (($(jobs -rp | wc -l) >= ${JOBS:-$(nproc)})); do
       wait -n || true
     done
-    "$function" "$word" &
+    "$1" "$word" &
   done
   wait
 }
 
-if [[ ${#names[@]} -eq 0 ]]; then
-  echo "run_tests: no test found"
-  echo "0 passed, 0 failed"
-  exit 1
-fi
+# Known failures: a test, or a unit test for every seed, then a reason
+while read -r name reason; do
+  [[ -z $name || $name == \#* ]] || known[$name]=$reason
+done <dv/tests/known_failures.txt
 
-benches=$(for name in "${names[@]}"; do echo "${test_bench[$name]}"; done | sort -u)
-echo "run_tests: ${#names[@]} tests on $(echo "$benches" | wc -w) testbenches, $JOBS at a time"
+echo "run_tests: ${#names[@]} tests on $(wc -w <<<"$benches") testbenches, ${JOBS:-$(nproc)} at a time"
+((verilator)) && pool verilator_build $benches
 
-if [[ $use_verilator -eq 1 ]]; then
-  pool verilator_build $benches
-else
-  for bench in $benches; do
-    bench_args "$bench" || echo "run_tests: cannot prepare $bench"
-  done
-fi
+# Start the longest tests first, from the measured times, so that none of them
+# starts late and runs alone at the end
+mapfile -t names < <(for name in "${names[@]}"; do
+  seconds=$(awk -v name="$name" '$1 == name { print $2 }' dv/tests/run_times.txt 2>/dev/null || true)
+  echo "${seconds:-$([[ $name == top/* ]] && echo 100 || echo 5)} $name"
+done | sort -k1,1nr -k2 | cut -d' ' -f2)
+pool run_test "${names[@]}"
 
-# Start the long top-level tests first, so that the short unit tests fill the
-# gaps at the end instead of leaving one long test running alone
-ordered=()
-for name in "${names[@]}"; do [[ $name == top/* ]] && ordered+=("$name"); done
-for name in "${names[@]}"; do [[ $name == top/* ]] || ordered+=("$name"); done
-pool run_test "${ordered[@]}"
-
-# Summarize
-passed=0
-failed=0
-known_failed=()
+# Summarize, and keep the times for the next ordering
+passed=0 failed=0 known_failed=()
 for name in "${names[@]}"; do
-  result_file=$out_dir/${name//\//_}.result
-  verdict=$(cut -f1 "$result_file" 2>/dev/null || echo FAIL)
+  verdict=FAIL seconds=0
+  IFS=$'\t' read -r verdict seconds _ <"$out/${name//\//_}.result" || true
+  echo "$name $seconds" >>"$out/run_times.txt"
   case $verdict in
     PASS) passed=$((passed + 1)) ;;
     KNOWN-FAIL) known_failed+=("$name") ;;
-    KNOWN-PASS)
-      echo "run_tests: $name passes but is listed in $KNOWN_FAILURES; take it off the list"
-      failed=$((failed + 1))
-      ;;
+    KNOWN-PASS) echo "run_tests: $name passes but is listed as a known failure; take it off the list" ;&
     *) failed=$((failed + 1)) ;;
   esac
 done
-
-if [[ ${#known_failed[@]} -gt 0 ]]; then
-  echo "known failures, not counted below: ${known_failed[*]}"
-fi
+((${#known_failed[@]} == 0)) || echo "known failures, not counted below: ${known_failed[*]}"
 echo "$passed passed, $failed failed"
-[[ $failed -eq 0 && $passed -gt 0 ]]
+((failed == 0 && passed > 0))
