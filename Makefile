@@ -50,15 +50,31 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 
 .PHONY: ci lint lint-modules test test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
 
-# Steps run one after another, so that the test summary closes the output.
+# The steps run side by side, each into its own log, which is printed whole
+# when the step ends, and a table of step times closes the output. The mutants
+# wait for the tests and take their results as the unchanged design's baseline.
 # The Verilator builds take minutes per testbench, so test-verilator runs
 # outside the per-commit CI.
-ci:
-	@$(MAKE) --no-print-directory lint
-	@$(MAKE) --no-print-directory elab
-	@$(MAKE) --no-print-directory formal
-	@$(MAKE) --no-print-directory mutants
-	@$(MAKE) --no-print-directory test
+CI_STEPS := lint elab formal test mutants
+
+ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
+	@failed=0; \
+	for step in $(CI_STEPS); do \
+	  read -r status seconds <$(BUILD)/ci/$$step.status; \
+	  if ((status == 0)); then verdict=passed; else verdict=FAILED; failed=1; fi; \
+	  printf 'ci: %-8s %s in %d s\n' $$step $$verdict $$seconds; \
+	done; \
+	exit $$failed
+
+$(BUILD)/ci/%.status: FORCE
+	@mkdir -p $(@D)
+	@start=$$SECONDS; status=0; \
+	$(MAKE) --no-print-directory $* >$(@D)/$*.log 2>&1 || status=$$?; \
+	cat $(@D)/$*.log; \
+	echo "$$status $$((SECONDS - start))" >$@
+
+$(BUILD)/ci/mutants.status: $(BUILD)/ci/test.status
+$(BUILD)/ci/mutants.status: export MUTANT_BASELINE := $(abspath $(BUILD))/tests
 
 # Lint each shipped build, or each module until the top exists
 lint: tools-check $(if $(TOP_FILE),filelist-check) $(LINT_STAMPS)

@@ -1,264 +1,152 @@
 #!/usr/bin/env bash
-# Run every mutant of the mutant table against its test
-#
+# Mutant runner
 # Usage: dv/mutants/run.sh [ID...]
-# Each mutant is planted in its own copy of rtl/ and dv/ under
-# $BUILD/mutants/ID/, checked to build, and run through dv/run_tests.sh with
-# the simulator named by SIM_RUN. See dv/mutants/README.rst.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
-root=$PWD
-
-BUILD=${BUILD:-build}
-[[ $BUILD == /* ]] || BUILD=$root/$BUILD
-JOBS=${JOBS:-$(nproc)}
-out=$BUILD/mutants
+build=${BUILD:-build}
+[[ $build == /* ]] || build=$PWD/$build
+out=$build/mutants
 table=dv/mutants/mutants.tsv
-waivers=dv/mutants/waivers.txt
-pending=dv/mutants/pending.txt
-known_failures=dv/tests/known_failures.txt
-max_waivers=2
-
-if [[ -z ${SIM_RUN:-} ]]; then
-  echo "mutants: SIM_RUN is not set; run through make mutants" >&2
-  exit 2
-fi
+[[ -n ${SIM_RUN:-} ]] || { echo "mutants: SIM_RUN is not set; run through make mutants" >&2; exit 2; }
 command -v slang >/dev/null || { echo "mutants: slang is not on PATH" >&2; exit 2; }
 
-# Read a list of ids or units with a reason each
-read_reasons() {
+# Read waivers, pending units and known survivors, each with a reason
+declare -A waived pending known file line unit class operator old new tests seconds
+read_list() {
   local -n into=$1
-  local name reason
-  [[ -f $2 ]] || return 0
   while read -r name reason; do
     [[ -z $name || $name == \#* ]] && continue
-    if [[ -z $reason ]]; then
-      echo "mutants: $2 gives no reason for $name" >&2
-      exit 2
-    fi
+    [[ -n $reason ]] || { echo "mutants: $2 gives no reason for $name" >&2; exit 2; }
     into[$name]=$reason
   done <"$2"
 }
-declare -A waived=() pending_units=() known=()
-read_reasons waived "$waivers"
-read_reasons pending_units "$pending"
-read_reasons known "$known_failures"
-if ((${#waived[@]} > max_waivers)); then
-  echo "mutants: ${#waived[@]} waivers in $waivers, at most $max_waivers allowed" >&2
-  exit 2
-fi
+read_list waived dv/mutants/waivers.txt
+read_list pending dv/mutants/pending.txt
+read_list known dv/tests/known_failures.txt
+((${#waived[@]} <= 2)) || { echo "mutants: ${#waived[@]} waivers, at most 2 allowed" >&2; exit 2; }
 
-# Load the table
-declare -A row_file=() row_line=() row_unit=() row_class=() row_op=() row_old=() row_new=() row_test=()
-ids=()
-while IFS=$'\t' read -r id file line unit class op old new test; do
-  [[ $id == \#* || $id == id || -z $id ]] && continue
-  if [[ $# -gt 0 && " $* " != *" $id "* ]]; then
+# Load the rows to run
+ids=() skipped=0
+while IFS=$'\t' read -r id f l u c o before after t; do
+  [[ $id =~ ^M[0-9]+$ ]] && { (($# == 0)) || [[ " $* " == *" $id "* ]]; } || continue
+  if [[ -n ${pending[$u]+set} ]]; then
+    echo "mutants: $id pending, unit $u not yet in CI (${pending[$u]})"
+    skipped=$((skipped + 1))
     continue
   fi
-  row_file[$id]=$file row_line[$id]=$line row_unit[$id]=$unit row_class[$id]=$class
-  row_op[$id]=$op row_old[$id]=$old row_new[$id]=$new row_test[$id]=$test
   ids+=("$id")
+  file[$id]=$f line[$id]=$l unit[$id]=$u class[$id]=$c operator[$id]=$o old[$id]=$before new[$id]=$after tests[$id]=$t
 done <"$table"
-
-run_ids=()
-for id in "${ids[@]}"; do
-  if [[ -n ${pending_units[${row_unit[$id]}]+set} ]]; then
-    echo "mutants: $id pending, unit ${row_unit[$id]} not yet in CI (${pending_units[${row_unit[$id]}]})"
-  else
-    run_ids+=("$id")
-  fi
-done
-if [[ ${#run_ids[@]} -eq 0 ]]; then
-  echo "mutants: no mutant to run"
-  exit 1
-fi
-
+((${#ids[@]} > 0)) || { echo "mutants: no mutant to run"; exit 1; }
 rm -rf "$out"
 mkdir -p "$out"
 
-# Copy the design and its tests into a fresh folder
-make_copy() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  cp -r "$root/rtl" "$root/dv" "$1/"
-}
-
-# Print the file lists that build the testbenches of a test pattern
-bench_lists() {
-  local pattern=$1 name
-  case $pattern in
-    unit/*)
-      name=${pattern#unit/}
-      echo "dv/unit/${name%%:*}/tb.f"
-      ;;
-    top/*)
-      name=${pattern#top/}
-      echo "dv/tb/tb.f"
-      if grep -vE '^\s*(#|$)' "dv/tests/cases/$name.test" 2>/dev/null | head -1 | grep -q 'build=reduced'; then
-        echo "rtl/hsl_reduced.f"
-      else
-        echo "rtl/hsl_default.f"
-      fi
-      ;;
-  esac
-}
-
-# Compile the testbenches of a test in a copy and list the errors found.
-# Testbench code is not held to the RTL lint rules, so only errors that the
-# real RTL does not show count against a mutant.
-build_errors() {
-  local folder=$1 log=$2 list
-  shift 2
-  : >"$log"
-  for pattern in "$@"; do
-    for list in $(bench_lists "$pattern"); do
-      (
-        cd "$folder"
-        [[ -f $list ]] || { echo "$list:0:0: error: missing file list"; exit 0; }
-        # Expand environment references and leave out the C models
-        perl -pe 's/\$\{(\w+)\}/exists $ENV{$1} ? $ENV{$1} : die "$1 is not set\n"/ge' "$list" \
-          | grep -v '\.c$' >"$list.slang"
-        slang -q -f "$list.slang" --top tb || true
-      ) >>"$log" 2>&1
-    done
-  done
-  grep -E '^[^ ]+:[0-9]+:[0-9]+: error:' "$log" | sort -u || true
-}
-
-# Run the tests of a pattern list in a copy and print the failing results
-run_in_copy() {
-  local folder=$1 log=$2 timeout=$3
-  shift 3
-  (
-    cd "$folder"
-    BUILD=$folder/build JOBS=1 SIM_TIMEOUT=$timeout dv/run_tests.sh "$@"
-  ) >"$log" 2>&1 || true
-}
-
-# Check that every named test passes on the real RTL, and time it
-echo "mutants: baseline of the named tests"
-mapfile -t patterns < <(for id in "${run_ids[@]}"; do echo "${row_test[$id]}" | tr ' ' '\n'; done | sort -u)
-make_copy "$out/baseline"
-declare -A baseline_ok=() baseline_time=()
-build_errors "$out/baseline" "$out/baseline.build.log" "${patterns[@]}" >"$out/baseline.errors"
-echo "mutants: $(wc -l <"$out/baseline.errors") compile errors on the real RTL, not counted against mutants"
-(
-  cd "$out/baseline"
-  BUILD=$out/baseline/build JOBS=$JOBS SIM_TIMEOUT=${BASELINE_TIMEOUT:-300} \
-    dv/run_tests.sh "${patterns[@]}"
-) >"$out/baseline.log" 2>&1 || true
+# Every named test must pass on the unchanged design. The test step leaves its
+# results in MUTANT_BASELINE; without them the named tests are run here.
+mapfile -t patterns < <(printf '%s\n' ${tests[@]} | sort -u)
+baseline=${MUTANT_BASELINE:-$out/baseline/tests}
+if [[ -z ${MUTANT_BASELINE:-} ]]; then
+  echo "mutants: baseline of ${#patterns[@]} named tests"
+  BUILD=$out/baseline dv/run_tests.sh "${patterns[@]}" >"$out/baseline.log" 2>&1 || true
+fi
 for pattern in "${patterns[@]}"; do
-  ok=1 longest=0 found=0
-  while read -r verdict name seconds; do
-    [[ $name == "$pattern"* ]] || continue
-    found=1
-    [[ $verdict == PASS ]] || ok=0
-    seconds=${seconds#(}
-    ((seconds > longest)) && longest=$seconds
-  done < <(grep -E '^(PASS|FAIL|KNOWN-PASS|KNOWN-FAIL) ' "$out/baseline.log" | awk '{print $1, $2, $3}')
-  ((found)) || ok=0
-  baseline_ok[$pattern]=$ok
-  baseline_time[$pattern]=$longest
-  if ((ok)); then
-    echo "mutants: baseline $pattern passes (longest run ${longest} s)"
-  else
-    echo "mutants: baseline $pattern FAILS, see $out/baseline.log"
-  fi
+  seconds[$pattern]=-1 sum=0
+  for result in "$baseline"/*"${pattern//\//_}"*.result; do
+    [[ -f $result ]] || continue
+    IFS=$'\t' read -r verdict spent _ <"$result"
+    [[ $verdict == PASS ]] || { sum=-1; break; }
+    sum=$((sum + spent))
+    seconds[$pattern]=$sum
+  done
+  ((sum >= 0)) || seconds[$pattern]=-1
+  ((seconds[$pattern] >= 0)) || echo "mutants: $pattern does not pass on the unchanged design (see $baseline)"
 done
 
-# Plant one mutant, build it and run its test
+# Print the compile errors of the testbenches that a copy's tests used
+compile_errors() {
+  local args
+  for args in "$1"/build/tests/*.args; do
+    grep -v '\.c$' "$args" >"$args.slang"
+    (cd "$1" && slang -q --error-limit=0 --timescale 1ns/1ps -f "$args.slang" --top tb 2>&1 || true)
+  done | grep -E '^[^ ]+:[0-9]+:[0-9]+: error:' || true
+}
+
+# Plant a mutant in a copy and run its tests there
 run_mutant() {
-  # A mutant that hangs its test must reach the testbench's own cycle watchdog,
-  # which can take minutes of wall time on a loaded machine
-  local id=$1 folder=$out/$1 start=$SECONDS verdict detail="" timeout=600 pattern
-  local file=${row_file[$id]} line=${row_line[$id]}
-  read -r -a tests <<<"${row_test[$id]}"
-
-  for pattern in "${tests[@]}"; do
-    if [[ ${baseline_ok[$pattern]} -ne 1 ]]; then
-      verdict="no baseline" detail="$pattern fails on the real RTL"
-    fi
-    ((timeout < 5 * ${baseline_time[$pattern]})) && timeout=$((5 * ${baseline_time[$pattern]}))
+  local id=$1 copy=$out/$1 start=$SECONDS verdict="" detail="" limit=600 total=0 pattern at failed timed_out
+  for pattern in ${tests[$id]}; do
+    ((seconds[$pattern] >= 0)) || verdict="no baseline" detail="$pattern fails unchanged"
+    total=$((total + seconds[$pattern]))
   done
+  # A hang must reach the testbench cycle watchdog, which a loaded machine slows
+  ((limit >= 5 * total)) || limit=$((5 * total))
 
-  if [[ -z ${verdict:-} ]]; then
-    make_copy "$folder"
-    # Replace the old text, keeping its indentation. Where edits above it have
-    # moved the line, the nearest line with exactly the old text is taken.
-    local planted
-    planted=$(OLD=${row_old[$id]} NEW=${row_new[$id]} LINE=$line perl -e '
-        my $path = shift;
-        open my $in, "<", $path or exit 3;
+  # Replace the nearest line that reads exactly as the old text, keeping its indent
+  if [[ -z $verdict ]]; then
+    mkdir -p "$copy"
+    cp -r rtl dv "$copy/"
+    if at=$(OLD=${old[$id]} NEW=${new[$id]} LINE=${line[$id]} perl -e '
+        open my $in, "<", $ARGV[0] or exit 3;
         my @lines = <$in>;
-        close $in;
-        my @matches = grep { $lines[$_] =~ /^\s*\Q$ENV{OLD}\E\s*$/ } 0 .. $#lines;
-        exit 3 unless @matches;
-        my ($at) = sort { abs($a + 1 - $ENV{LINE}) <=> abs($b + 1 - $ENV{LINE}) } @matches;
-        my ($indent) = $lines[$at] =~ /^(\s*)/;
-        $lines[$at] = "$indent$ENV{NEW}\n";
-        open my $out, ">", $path or exit 3;
+        my @hits = grep { $lines[$_] =~ /^\s*\Q$ENV{OLD}\E\s*$/ } 0 .. $#lines or exit 3;
+        my ($at) = sort { abs($a + 1 - $ENV{LINE}) <=> abs($b + 1 - $ENV{LINE}) } @hits;
+        $lines[$at] =~ s/^(\s*).*/$1$ENV{NEW}\n/s;
+        open my $out, ">", $ARGV[0] or exit 3;
         print $out @lines;
-        printf "%d\n", $at + 1;' "$folder/$file") || planted=""
-    if [[ -n $planted ]]; then
-      [[ $planted -eq $line ]] || detail="at line $planted, "
-      build_errors "$folder" "$folder.build.log" "${tests[@]}" >"$folder.errors"
-      if [[ -n $(comm -13 "$out/baseline.errors" "$folder.errors") ]]; then
-        verdict="no build" detail+="see $folder.build.log"
-      else
-        run_in_copy "$folder" "$folder.log" "$timeout" "${tests[@]}"
-        local failed timed_out
-        failed=$(grep -E '^(FAIL|KNOWN-FAIL) ' "$folder.log" | grep -v ': timed out' \
-          | awk '{print $2}' | head -3 | tr '\n' ' ' || true)
-        timed_out=$(grep -E '^(FAIL|KNOWN-FAIL) .*: timed out' "$folder.log" \
-          | awk '{print $2}' | head -3 | tr '\n' ' ' || true)
-        if [[ -n $failed ]]; then
-          verdict=killed detail+="by ${failed% }"
-        elif [[ -n $timed_out ]]; then
-          verdict=timeout detail+="${timed_out% } ran past $timeout s"
-        elif grep -qE '^[0-9]+ passed, 0 failed$' "$folder.log"; then
-          verdict=survived detail+="${tests[*]} passed"
-        else
-          verdict="no run" detail+="see $folder.log"
-        fi
-      fi
+        print $at + 1;' "$copy/${file[$id]}"); then
+      [[ $at == "${line[$id]}" ]] || detail="at line $at, "
     else
-      verdict="line gone" detail="$file holds the table's old text no more"
+      verdict="line gone" detail="${file[$id]} no longer holds the old text"
     fi
   fi
 
-  printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >"$out/$id.verdict"
-  printf 'mutant %s %-8s %-10s %s (%d s)\n' "$id" "${row_unit[$id]}" "$verdict" "$detail" \
-    $((SECONDS - start))
+  # A failure kills the mutant only if its testbenches still compile
+  if [[ -z $verdict ]]; then
+    (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || true
+    failed=$(awk '/^(FAIL|KNOWN-FAIL) / && !/: timed out/ { printf "%s ", $2 }' "$copy.log")
+    timed_out=$(awk '/^(FAIL|KNOWN-FAIL) .*: timed out/ { printf "%s ", $2 }' "$copy.log")
+    if [[ -n $failed && -n $(compile_errors "$copy") ]]; then
+      verdict="no build" detail+="see $copy.log"
+    elif [[ -n $failed ]]; then
+      verdict=killed detail+="by ${failed% }"
+    elif [[ -n $timed_out ]]; then
+      verdict=timeout detail+="${timed_out% } ran past $limit s"
+    elif grep -qE '^[1-9][0-9]* passed, 0 failed$' "$copy.log"; then
+      verdict=survived detail+="${tests[$id]} passed"
+    else
+      verdict="no run" detail+="see $copy.log"
+    fi
+  fi
+  printf '%s\t%s\n' "$verdict" "$detail" >"$copy.verdict"
+  printf 'mutant %s %-8s %-10s %s (%d s)\n' "$id" "${unit[$id]}" "$verdict" "$detail" $((SECONDS - start))
 }
 
-# Run a function over a list of words, at most JOBS at a time
-pool() {
-  local function=$1 word
-  shift
-  for word in "$@"; do
-    while (($(jobs -rp | wc -l) >= JOBS)); do
-      wait -n || true
-    done
-    "$function" "$word" &
+# Start the mutants whose tests run longest first
+echo "mutants: ${#ids[@]} mutants, ${JOBS:-$(nproc)} at a time"
+for id in $(for id in "${ids[@]}"; do
+  total=0
+  for pattern in ${tests[$id]}; do total=$((total + seconds[$pattern])); done
+  echo "$total $id"
+done | sort -k1,1nr -k2 | cut -d' ' -f2); do
+  while (($(jobs -rp | wc -l) >= ${JOBS:-$(nproc)})); do
+    wait -n || true
   done
-  wait
-}
+  run_mutant "$id" &
+done
+wait
 
-echo "mutants: ${#run_ids[@]} mutants, $JOBS at a time"
-pool run_mutant "${run_ids[@]}"
-
-# Summarize
+# Only killed, waived and known survivors pass
 killed=0 survived=0 other=0 failing=()
-echo
-printf '%-4s %-8s %-8s %-15s %-10s %s\n' id unit class operator verdict detail
-for id in "${run_ids[@]}"; do
-  verdict="no run" detail="no verdict written"
-  [[ -f $out/$id.verdict ]] && IFS=$'\t' read -r _ verdict detail <"$out/$id.verdict"
-  note=""
+printf '\n%-4s %-8s %-8s %-15s %-10s %s\n' id unit class operator verdict detail
+for id in "${ids[@]}"; do
+  verdict="no run" detail="no verdict written" note=""
+  IFS=$'\t' read -r verdict detail <"$out/$id.verdict" || true
   case $verdict in
-    killed) killed=$((killed + 1)) ;;
+    killed)
+      killed=$((killed + 1))
+      [[ -z ${waived[$id]+set} ]] || note=" (waived, but killed)" failing+=("$id")
+      ;;
     survived)
       survived=$((survived + 1))
       if [[ -n ${waived[$id]+set} ]]; then
@@ -269,26 +157,14 @@ for id in "${run_ids[@]}"; do
         failing+=("$id")
       fi
       ;;
-    *)
-      other=$((other + 1))
-      failing+=("$id")
-      ;;
+    *) other=$((other + 1)) failing+=("$id") ;;
   esac
-  printf '%-4s %-8s %-8s %-15s %-10s %s%s\n' "$id" "${row_unit[$id]}" "${row_class[$id]}" \
-    "${row_op[$id]}" "$verdict" "$detail" "$note"
+  printf '%-4s %-8s %-8s %-15s %-10s %s%s\n' "$id" "${unit[$id]}" "${class[$id]}" "${operator[$id]}" \
+    "$verdict" "$detail" "$note"
 done
 for id in "${!waived[@]}"; do
-  if [[ -z ${row_file[$id]+set} ]]; then
-    [[ $# -gt 0 ]] || { echo "mutants: waiver $id names no row of the table"; failing+=("$id"); }
-  elif [[ $(cut -f2 "$out/$id.verdict" 2>/dev/null) == killed ]]; then
-    echo "mutants: $id is killed but waived; take it off $waivers"
-    failing+=("$id")
-  fi
+  grep -q "^$id"$'\t' "$table" || { echo "mutants: waiver $id names no row"; failing+=("$id"); }
 done
-
-echo "$killed killed, $survived survived, $other not decided, $((${#ids[@]} - ${#run_ids[@]})) pending"
-if [[ ${#failing[@]} -gt 0 ]]; then
-  echo "mutants: FAILED on ${failing[*]}"
-  exit 1
-fi
+echo "$killed killed, $survived survived, $other not decided, $skipped pending"
+((${#failing[@]} == 0)) || { echo "mutants: FAILED on ${failing[*]}"; exit 1; }
 echo "mutants: passed"
