@@ -1,111 +1,67 @@
 #!/usr/bin/env bash
-# Draw mutant lines into the mutant table
-#
+# Mutant table draw
 # Usage: dv/mutants/draw.sh [TARGET [FILES]]
-# Adds rows to dv/mutants/mutants.tsv until it holds TARGET rows (30), half
-# control and half data, spread over the RTL folders. FILES, an extended
-# regular expression, limits the draw to the RTL files it matches, so that a
-# new unit's share can be drawn from that unit alone. Rows already in the table
-# or in dropped.tsv are never drawn again, and existing rows are never changed.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
-
-target=${1:-30}
-files_pattern=${2:-.}
-seed=20261220
 table=dv/mutants/mutants.tsv
-dropped=dv/mutants/dropped.tsv
-map=dv/mutants/tests.map
-
-# Start the table with its header
 if [[ ! -f $table ]]; then
   echo "draw: starting $table"
-  {
-    echo "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.sh"
-    echo "# plants in a copy of the RTL, never in the RTL itself, to show that the"
-    echo "# named test catches it. Rows are only added (dv/mutants/draw.sh)."
-    printf 'id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest\n'
-  } >"$table"
+  printf '%s\n' "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.sh" \
+    "# plants in a copy of the RTL, never in the RTL itself, to show that the" \
+    "# named test catches it. Rows are only added (dv/mutants/draw.sh)." >"$table"
+  printf 'id\tfile\tline\tunit\tclass\toperator\told\tnew\ttest\n' >>"$table"
 fi
 
-# List candidates, shuffled once by the fixed seed
-mapfile -t files < <(find rtl -name '*.sv' ! -name '*_pkg.sv' | grep -E "$files_pattern" | sort)
+# Shuffle every candidate line once with a fixed random source
+mapfile -t files < <(find rtl -name '*.sv' ! -name '*_pkg.sv' | grep -E "${2:-.}" | sort)
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
-perl dv/mutants/candidates.pl "${files[@]}" \
-  | shuf --random-source=<(yes "$seed") >"$candidates"
+perl dv/mutants/candidates.pl "${files[@]}" | shuf --random-source=<(yes 20261220) >"$candidates"
 echo "draw: $(wc -l <"$candidates") candidate lines in ${#files[@]} files"
 
-# Pick rows by class and unit quotas, then append them
-awk -F'\t' -v OFS='\t' -v target="$target" -v map="$map" -v table="$table" -v dropped="$dropped" '
-  function test_for(file,    i) {
-    for (i = 1; i <= map_count; i++) {
-      if (file ~ map_regex[i]) return map_test[i]
-    }
-    return ""
+# Take lines in that order up to the target, half control and half data. The
+# first pass keeps each RTL folder to an equal share and the second fills up.
+# Lines already in the table or dropped from it are never taken again.
+awk -F'\t' -v OFS='\t' -v target="${1:-30}" -v table="$table" '
+  FILENAME ~ /tests\.map$/ {
+    if (/^#/ || NF < 2) next
+    gsub(/\./, "\\.", $1)
+    gsub(/\*/, "[^/]*", $1)
+    maps++
+    map_regex[maps] = "^" $1 "$"
+    map_test[maps] = $2
+    next
   }
-  function take(row,    f, id) {
-    split(row, f, "\t")
-    next_id++
-    id = sprintf("M%02d", next_id)
-    print id, f[1], f[2], f[3], f[4], f[5], f[6], f[7], test_for(f[1]) >> table
-    printf "draw: %s %s:%s (%s, %s, %s)\n", id, f[1], f[2], f[3], f[4], f[5]
-    seen[f[1] SUBSEP f[6]] = 1
-    class_count[f[4]]++
-    unit_count[f[3]]++
-    rows++
+  FILENAME ~ /(mutants|dropped)\.tsv$/ {
+    if ($1 !~ /^M[0-9]+$/) next
+    seen[$2, $7] = 1
+    if (substr($1, 2) + 0 > last) last = substr($1, 2) + 0
+    if (FILENAME == table) { per_class[$5]++; per_unit[$4]++; rows++ }
+    next
   }
-  BEGIN {
-    # Read the test map as shell patterns
-    while ((getline line < map) > 0) {
-      if (line ~ /^#/ || line == "") continue
-      split(line, m, "\t")
-      pattern = m[1]
-      gsub(/\./, "\\.", pattern)
-      gsub(/\*/, "[^/]*", pattern)
-      map_count++
-      map_regex[map_count] = "^" pattern "$"
-      map_test[map_count] = m[2]
-    }
-
-    # Count existing rows and the lines already used
-    while ((getline line < table) > 0) {
-      if (line ~ /^#/ || line ~ /^id\t/) continue
-      split(line, f, "\t")
-      seen[f[2] SUBSEP f[7]] = 1
-      class_count[f[5]]++
-      unit_count[f[4]]++
-      number = substr(f[1], 2) + 0
-      if (number > next_id) next_id = number
-      rows++
-    }
-    while ((getline line < dropped) > 0) {
-      if (line ~ /^#/ || line ~ /^id\t/) continue
-      split(line, f, "\t")
-      seen[f[2] SUBSEP f[7]] = 1
-      number = substr(f[1], 2) + 0
-      if (number > next_id) next_id = number
-    }
-  }
-  { pool[NR] = $0; units[$3] = 1 }
+  { pool[++count] = $0; units[$3] = 1 }
   END {
-    unit_total = 0
-    for (u in units) unit_total++
-    class_limit["control"] = int((target + 1) / 2)
-    class_limit["data"] = target - class_limit["control"]
-    unit_limit = int((target + unit_total - 1) / unit_total)
-
-    # First pass keeps each folder to its share, the second fills up
-    for (pass = 1; pass <= 2 && rows < target; pass++) {
-      for (i = 1; i <= NR && rows < target; i++) {
+    for (unit in units) unit_count++
+    limit["control"] = int((target + 1) / 2)
+    limit["data"] = target - limit["control"]
+    share = int((target + unit_count - 1) / unit_count)
+    for (pass = 1; pass <= 2; pass++) {
+      for (i = 1; i <= count && rows < target; i++) {
         split(pool[i], f, "\t")
-        if ((f[1] SUBSEP f[6]) in seen) continue
-        if (class_count[f[4]] >= class_limit[f[4]]) continue
-        if (pass == 1 && unit_count[f[3]] >= unit_limit) continue
-        take(pool[i])
+        if ((f[1], f[6]) in seen || per_class[f[4]] >= limit[f[4]]) continue
+        if (pass == 1 && per_unit[f[3]] >= share) continue
+        test = ""
+        for (m = maps; m >= 1; m--) if (f[1] ~ map_regex[m]) test = map_test[m]
+        id = sprintf("M%02d", ++last)
+        print id, f[1], f[2], f[3], f[4], f[5], f[6], f[7], test >> table
+        printf "draw: %s %s:%s (%s, %s, %s)\n", id, f[1], f[2], f[3], f[4], f[5]
+        seen[f[1], f[6]] = 1
+        per_class[f[4]]++
+        per_unit[f[3]]++
+        rows++
       }
     }
     printf "draw: %d rows in %s\n", rows, table
   }
-' "$candidates"
+' dv/mutants/tests.map "$table" $(ls dv/mutants/dropped.tsv 2>/dev/null) "$candidates"
