@@ -126,6 +126,9 @@ pool() {
     while (($(jobs -rp | wc -l) >= ${JOBS:-$(nproc)})); do
       wait -n || true
     done
+    # A mutant needs one failing test only, so its run can stop at the first
+    # failure that is not a time-out
+    [[ ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result && break
     "$1" "$word" &
   done
   wait
@@ -151,7 +154,7 @@ pool run_test "${names[@]}"
 passed=0 failed=0 known_failed=()
 for name in "${names[@]}"; do
   verdict=FAIL seconds=0
-  IFS=$'\t' read -r verdict seconds _ <"$out/${name//\//_}.result" || true
+  [[ ! -f $out/${name//\//_}.result ]] || IFS=$'\t' read -r verdict seconds _ <"$out/${name//\//_}.result"
   echo "$name $seconds" >>"$out/run_times.txt"
   case $verdict in
     PASS) passed=$((passed + 1)) ;;

@@ -103,7 +103,7 @@ run_mutant() {
 
   # A failure kills the mutant only if its testbenches still compile
   if [[ -z $verdict ]]; then
-    (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || true
+    (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit STOP_AFTER_FAILURE=1 dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || true
     failed=$(awk '/^(FAIL|KNOWN-FAIL) / && !/: timed out/ { printf "%s ", $2 }' "$copy.log")
     timed_out=$(awk '/^(FAIL|KNOWN-FAIL) .*: timed out/ { printf "%s ", $2 }' "$copy.log")
     if [[ -n $failed && -n $(compile_errors "$copy") ]]; then
