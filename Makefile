@@ -131,9 +131,9 @@ $(BUILD)/elab/module_%: FORCE
 	@$(SYNTH_LINT) $* $@.log $(SYNTH_MODEL_ARGS) -- +define+HSL_RAM_MACROS $(MODULE_SOURCES) \
 	  || { cat $@.log; exit 1; }
 
-# Unit and top-level tests in the simulator
+# Unit and top-level tests in the simulator (TESTS="unit/common top/latency" picks some)
 test: tools-check
-	@dv/run_tests.sh
+	@dv/run_tests.sh $(TESTS)
 
 # The same tests built in Verilator, which also measures coverage
 test-verilator: tools-check
