@@ -26,6 +26,7 @@ add_test() {
 }
 names=()
 for list in dv/unit/*/tb.f; do
+  [[ -f $list ]] || continue
   dir=${list%/tb.f}
   lists[unit_${dir##*/}]="$list $(ls "$dir"/*.c 2>/dev/null | tr '\n' ' ' || true)"
   for seed in $(grep -vsE '^\s*(#|$)' "$dir/seeds" | awk '{print $1}' || echo 1); do
@@ -33,6 +34,7 @@ for list in dv/unit/*/tb.f; do
   done
 done
 for case_file in "${CASE_DIR:-dv/tests/cases}"/*.test; do
+  [[ -f $case_file ]] || continue
   seed="" rest="" variant=default
   read -r seed rest < <(grep -vE '^\s*(#|$)' "$case_file" | head -1) || true
   [[ $seed =~ ^[0-9]+$ ]] || seed=invalid
