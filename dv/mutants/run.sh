@@ -63,13 +63,15 @@ for pattern in "${patterns[@]}"; do
   ((seconds[$pattern] >= 0)) || echo "mutants: $pattern does not pass on the unchanged design (see $baseline)"
 done
 
-# Print the compile errors of the testbenches that a copy's tests used
+# Print the compile errors of the testbenches that a copy's tests used, built
+# from one tree. The unchanged tree has some, because slang holds testbench
+# code to rules that the simulator does not.
 compile_errors() {
   local args
   for args in "$1"/build/tests/*.args; do
     grep -v '\.c$' "$args" >"$args.slang"
-    (cd "$1" && slang -q --error-limit=0 --timescale 1ns/1ps -f "$args.slang" --top tb 2>&1 || true)
-  done | grep -E '^[^ ]+:[0-9]+:[0-9]+: error:' || true
+    (cd "$2" && slang -q --error-limit=0 --timescale 1ns/1ps -f "$args.slang" --top tb 2>&1 || true)
+  done | grep -E '^[^ ]+:[0-9]+:[0-9]+: error:' | sort -u || true
 }
 
 # Plant a mutant in a copy and run its tests there
@@ -106,7 +108,7 @@ run_mutant() {
     (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit STOP_AFTER_FAILURE=1 dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || true
     failed=$(awk '/^(FAIL|KNOWN-FAIL) / && !/: timed out/ { printf "%s ", $2 }' "$copy.log")
     timed_out=$(awk '/^(FAIL|KNOWN-FAIL) .*: timed out/ { printf "%s ", $2 }' "$copy.log")
-    if [[ -n $failed && -n $(compile_errors "$copy") ]]; then
+    if [[ -n $failed && -n $(comm -13 <(compile_errors "$copy" .) <(compile_errors "$copy" "$copy")) ]]; then
       verdict="no build" detail+="see $copy.log"
     elif [[ -n $failed ]]; then
       verdict=killed detail+="by ${failed% }"
