@@ -136,9 +136,11 @@ after it.
 Initial state
 -------------
 
-In both simulators the design of a top-level test starts from random values drawn from the test's seed:
-Verilator with ``+verilator+rand+reset+2``, the simulator through the runner's random start of ``tb.u_dut``.
-A test therefore cannot pass on an initial value that the design does not set itself. ``RANDOM_INIT=0`` starts
+In both simulators the design of every test starts from random values drawn from the test's seed:
+Verilator with ``+verilator+rand+reset+2``, the simulator through the runner's random start of ``tb.u_dut`` in a
+top-level test and of every RTL module in a unit test, while the testbench starts from X. A test therefore
+cannot pass on an initial value that the design does not set itself, and every unit test passed from random
+state on each of its seeds. ``RANDOM_INIT=0`` starts
 the design from X in the simulator instead, which is the way to look for an output that stays unknown after
 reset.
 
@@ -502,8 +504,66 @@ over I2C at the fastest specified SCL half period of 12 cycles. A test that load
 most of its time there (75,288 of the 83,942 cycles of ``table_double``). The tests that need no stubs
 (``init_order``, ``cluster_table_full``, ``cluster_last_column``, ``mask_errors``) leave the table empty and
 take 19,538 to 56,489 cycles, and the SRAM error checks that need stubs share one bring-up per case instead of
-one per check. The runner starts the top-level tests first, so that the short unit tests fill the end of the
-run.
+one per check.
+
+CI run time
+~~~~~~~~~~~
+
+``make ci`` starts lint, elab, formal and the tests at once, and prints each step's log whole when that step
+ends. The mutants wait for the tests and read their results as the baseline of the unchanged design, so the
+named tests do not run twice. A table of steps, results and times closes the output. The tests and the mutants
+each run ``JOBS`` simulations at once, and the runner starts the tests in the order of
+``dv/tests/run_times.txt``, longest first, so that ``hist_bins`` starts at once instead of after the other
+top-level tests. That list holds the CPU seconds measured for each unit test and, for the top-level tests, the
+cycles that each simulated at 0.9 ms a cycle (``hist_saturation`` from its 257 crossings at 640-cycle spacing
+plus bring-up). A mutant's test run stops at its first failure that is not a time-out.
+
+The figures below were measured with ``JOBS=3`` on a shared 8-core machine whose load average stayed
+between 25 and 70 and whose memory was nearly full, so wall-clock times there were two to five times the CPU
+times. CPU seconds (user plus system) are given where they were measured, and the last column estimates the
+step on 8 idle cores from them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 50 38
+
+   * - Step
+     - Measured
+     - Estimate on 8 idle cores
+   * - lint
+     - Verilator 103 CPU s and slang 1.5 CPU s for each of the two builds, 299 s wall for ``make lint``
+     - 105 s, the two builds side by side
+   * - elab
+     - 9 s wall for both builds
+     - 10 s
+   * - formal
+     - 12 proofs. Ten passed, and the proof summaries give 225 s of process time for them together.
+       ``secded_64`` and ``swap_table`` were still running after 372 and 232 CPU s
+     - at least 6 minutes, beside the tests
+   * - test, unit
+     - 59 runs on 29 testbenches, 353 CPU s in all, of which ``cluster_layer`` takes 61 to 78 CPU s a seed;
+       250 s wall
+     - inside the top-level tests
+   * - test, top level
+     - 54 cases. Compiling the design, the testbench and the C model takes 6 CPU s of each. Runs of 112 CPU s
+       (``automask_intake``, 132,074 cycles), 156 (``automask_hot_busy``, 150,019) and 319
+       (``automask_noisy``, 192,845). The 28 cases whose cycles are known simulate 4.0 million cycles, and
+       ``hist_bins`` alone 663,948
+     - about 6,500 CPU s, so 850 to 900 s, longer than ``hist_bins`` (535 s on a lightly loaded machine)
+   * - mutants
+     - Per mutant, 0.5 s to copy the tree, the compile of its testbench (6 CPU s at the top level, under
+       1 CPU s for a unit) and, after a failure, two slang compiles (1.4 CPU s at the top level, 0.3 for a
+       unit). The 32 unit mutants took 388 CPU s of simulation and 1,113 s wall at ``JOBS=2``, the four
+       ``cluster_layer`` mutants 42 to 61 CPU s each
+     - about 1,100 CPU s with the six top-level mutants, 150 to 200 s after the tests
+
+The whole of ``make ci`` is therefore estimated at about 1,100 s on 8 idle cores, against 2,401 s for the run
+in which the steps followed one another, ``hist_bins`` started after 17 other top-level tests, the mutants ran
+their named tests once more as a baseline and every seed of a mutant's test ran. The estimate was not checked
+by a full run, because the shared machine could not finish one in the time available. Compiling is about 5% of
+a top-level test, and the simulator keeps no compiled image for a run that starts the design from random
+state, so ``SIM_CACHE`` shares nothing between tests or mutants. Most of a top-level test is its bring-up,
+described above.
 
 Gate-level runs
 ---------------
