@@ -111,6 +111,7 @@ verilator_build() {
   local extra=()
   [[ ${COVERAGE:-0} == 1 ]] && extra=(--coverage-line --coverage-user)
   rm -rf "$build/verilator/$1"
+  mkdir -p "$build/verilator/$1"
   # Testbench code is not held to the RTL lint rules, which make lint checks
   if [[ -f $out/$1.args ]] && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
       --x-assign unique --x-initial unique "${extra[@]}" --top-module tb -Mdir "$build/verilator/$1" -j 2 \
