@@ -531,33 +531,34 @@ step on 8 idle cores from them.
      - Measured
      - Estimate on 8 idle cores
    * - lint
-     - Verilator 103 CPU s and slang 1.5 CPU s for each of the two builds, 299 s wall for ``make lint``
+     - Verilator 103 CPU s and slang 1.5 CPU s for the default build, 299 s wall for ``make lint`` of both
      - 105 s, the two builds side by side
    * - elab
      - 9 s wall for both builds
      - 10 s
    * - formal
-     - 12 proofs. Ten passed, and the proof summaries give 225 s of process time for them together.
-       ``secded_64`` and ``swap_table`` were still running after 372 and 232 CPU s
-     - at least 6 minutes, beside the tests
+     - 12 proofs passed in 1,332 CPU s, of which ``swap_table`` took 534 s and ``secded_64`` 522 s of
+       process time, 4,674 s wall at ``-j3``
+     - 9 minutes, beside the tests
    * - test, unit
      - 59 runs on 29 testbenches, 353 CPU s in all, of which ``cluster_layer`` takes 61 to 78 CPU s a seed;
        250 s wall
      - inside the top-level tests
    * - test, top level
      - 54 cases. Compiling the design, the testbench and the C model takes 6 CPU s of each. Runs of 112 CPU s
-       (``automask_intake``, 132,074 cycles), 156 (``automask_hot_busy``, 150,019) and 319
-       (``automask_noisy``, 192,845). The 28 cases whose cycles are known simulate 4.0 million cycles, and
-       ``hist_bins`` alone 663,948
-     - about 6,500 CPU s, so 850 to 900 s, longer than ``hist_bins`` (535 s on a lightly loaded machine)
+       (``automask_intake``, 132,074 cycles), 156 (``automask_hot_busy``, 150,019), 319
+       (``automask_noisy``, 192,845) and 483 (``hist_bins``, 663,948 cycles, 1,516 s wall). The 28 cases whose
+       cycles are known simulate 4.0 million cycles
+     - about 6,500 CPU s, so 850 to 900 s on 8 cores, longer than ``hist_bins`` (535 s on a lightly loaded machine)
    * - mutants
      - Per mutant, 0.5 s to copy the tree, the compile of its testbench (6 CPU s at the top level, under
        1 CPU s for a unit) and, after a failure, two slang compiles (1.4 CPU s at the top level, 0.3 for a
        unit). The 32 unit mutants took 388 CPU s of simulation and 1,113 s wall at ``JOBS=2``, the four
-       ``cluster_layer`` mutants 42 to 61 CPU s each
+       ``cluster_layer`` mutants 47 to 91 CPU s each
      - about 1,100 CPU s with the six top-level mutants, 150 to 200 s after the tests
 
-The whole of ``make ci`` is therefore estimated at about 1,100 s on 8 idle cores, against 2,401 s for the run
+The tests, lint and proofs together take about 8,400 CPU s, or 1,050 s on 8 cores, and the mutants add 150 to
+200 s. The whole of ``make ci`` is therefore estimated at about 1,250 s on 8 idle cores, against 2,401 s for the run
 in which the steps followed one another, ``hist_bins`` started after 17 other top-level tests, the mutants ran
 their named tests once more as a baseline and every seed of a mutant's test ran. The estimate was not checked
 by a full run, because the shared machine could not finish one in the time available. Compiling is about 5% of
