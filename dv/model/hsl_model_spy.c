@@ -36,6 +36,7 @@ typedef struct {
   int closed;
   int kept, dropped;
   uint32_t words[HM_SPY_CAPTURE_WORDS];
+  unsigned char word_error[HM_SPY_CAPTURE_WORDS];
   int next_segment;
   long long end_seen;
 } capture_t;
@@ -186,6 +187,9 @@ static int segment_words(const capture_t *capture, int segment, uint32_t *words)
   words[length++] = ((uint32_t)(segment & 0x1F) << 24) | ((uint32_t)count << 16) |
                     (uint32_t)(capture->dropped > 65535 ? 65535 : capture->dropped);
   uint32_t flags = capture->dropped ? HM_SPY_FLAG_TRUNCATED : 0;
+  for (int index = 0; index < count; index++) {
+    if (capture->word_error[first + index] == 2) flags |= HM_SPY_FLAG_DOUBLE_ERROR;
+  }
   uint16_t crc = 0xFFFF;
   for (int index = 0; index < length; index++) crc = hm_crc16_bits(crc, words[index], 32);
   crc = hm_crc16_bits(crc, flags, 16);
@@ -307,17 +311,29 @@ static void check_segment(long long cycle) {
   }
   counter_add(COUNT_SEGMENTS, 1);
   int length = segment_words(capture, capture->next_segment, expected);
+  int first = capture->next_segment * HM_SPY_SEGMENT_WORDS;
+  int planted_double = 0;
+  for (int index = first; index < first + HM_SPY_SEGMENT_WORDS && index < capture->kept; index++) {
+    if (capture->word_error[index] == 1) counter_add(COUNT_SINGLE, 1);
+    if (capture->word_error[index] == 2) {
+      counter_add(COUNT_DOUBLE, 1);
+      planted_double = 1;
+    }
+  }
   int loose = 0;
   if (flags & HM_SPY_FLAG_DOUBLE_ERROR) {
     double_segments++;
-    if (!allow_double) {
+    if (!allow_double && !planted_double) {
       snprintf(text, sizeof(text), "segment %d of crossing %d has the double_error flag", segment,
                capture->number);
       fail(text);
     }
     /* A double error sends the data as read, so hit words and the CRC are left free */
     loose = 1;
-    expected[length - 1] |= (uint32_t)HM_SPY_FLAG_DOUBLE_ERROR << 16;
+    if (!planted_double) expected[length - 1] |= (uint32_t)HM_SPY_FLAG_DOUBLE_ERROR << 16;
+  } else if (planted_double) {
+    /* The flag is missing: compare the words, which a double error leaves free, loosely */
+    loose = 1;
   }
   if (length != seen_len) {
     snprintf(text, sizeof(text), "segment %d of crossing %d: %d words, expected %d",
@@ -328,7 +344,8 @@ static void check_segment(long long cycle) {
     for (int index = 0; index < length; index++) {
       int hit_word = index > 0 && index < length - 3;
       uint32_t want = expected[index], got = seen_words[index];
-      if (loose && (hit_word || index == length - 1)) {
+      int free_word = hit_word && (!planted_double || capture->word_error[first + index - 1] == 2);
+      if (loose && (free_word || index == length - 1)) {
         if (index == length - 1 && (got >> 16) != (want >> 16)) {
           snprintf(text, sizeof(text), "segment %d of crossing %d: flags 0x%04x, expected 0x%04x",
                    capture->next_segment, capture->number, got >> 16, want >> 16);
@@ -465,3 +482,12 @@ int hm_spy_sampled(void) { return sampled; }
 void hm_spy_allow_double(int on) { allow_double = on; }
 
 int hm_spy_double_segments(void) { return double_segments; }
+
+/* An error planted in a word of the newest capture: 1 corrected, 2 detected */
+void hm_spy_word_error(int word, int kind) {
+  if (capture_total == 0 || word < 0 || word >= HM_SPY_CAPTURE_WORDS) {
+    fail("spy word error planted with no capture");
+    return;
+  }
+  capture_at(capture_total - 1)->word_error[word] = (unsigned char)kind;
+}

@@ -38,6 +38,7 @@ int hm_spy_skips_seen(void);
 int hm_spy_sampled(void);
 void hm_spy_allow_double(int on);
 int hm_spy_double_segments(void);
+void hm_spy_word_error(int word, int kind);
 
 #ifdef __cplusplus
 }

@@ -11,6 +11,7 @@
   import "DPI-C" function int hm_spy_sampled();
   import "DPI-C" function void hm_spy_allow_double(input int on);
   import "DPI-C" function int hm_spy_double_segments();
+  import "DPI-C" function void hm_spy_word_error(input int word, input int kind);
   import "DPI-C" function void hm_hist_build(input int histogram_enable);
   import "DPI-C" function int hm_hist_bin(input int index);
   import "DPI-C" function int hm_hist_data_read();
@@ -387,53 +388,72 @@
     reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
   endtask
 
-  // Single and double errors planted in the first capture after reset while it waits in the buffer
+  // Single and double errors planted in spy buffer words between their capture write and their read
   task automatic test_spy_secded();
     int handle;
     int planted;
     int error_bit;
+    int spacing;
     localparam int Words = 100;
-    localparam int Doubles = 2;
+    localparam int FirstDouble = 0;
+    localparam int SecondDouble = 50;
 
     // A fixed bit for every single error, or spread over the word by default
     if (!$value$plusargs("error_bit=%d", error_bit)) error_bit = -1;
     options_to_model();
     bring_up();
     spy_setup(1'b1, 0, 1, 0);
-    handle = spy_full_bus_crossing(0, 1, Words, 20, 40);
+
+    // Spied words four cycles apart, so that each capture write is seen before the next one
+    spacing = 4;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int word = 0; word < Words; word++) begin
+      push_hit(handle, 0, spacing * word, 64 + word / 2, (word % 2) * 128 + word % 50, 40 + word % 3,
+               4 + word % 20);
+    end
+    spy_pairs_off_bus(20, 1);
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 300));
+
     planted = 0;
-    ram_target_width = 39;
-    ram_target_depth = 512;
-    hm_spy_allow_double(1);
     fork
       run_crossing(handle, xing_defaults(640));
       begin
-        // The words are written by about offset 110 and the window stays open until 512
-        repeat (130) @(posedge clk);
-        $display("tb: plant errors in words 0 to %0d of both buffer halves at cycle %0d", Words - 1,
-                 cycle);
+        // Flip bits in the cycle after each word has been written, long before the window closes
         for (int word = 0; word < Words; word++) begin
-          ram_target_word = word;
-          ram_target_mask = word < Doubles ? ((128'd1 << 5) | (128'd1 << 9))
-                                           : (128'd1 << (error_bit >= 0 ? error_bit : (word * 7) % 39));
-          ram_applied = 0;
-          ->ram_fire;
-          @(posedge clk);
-          planted += ram_applied;
+          logic [511:0] mask;
+          int waited;
+          bit is_double;
+          is_double = word == FirstDouble || word == SecondDouble;
+          mask = is_double ? ((512'd1 << 5) | (512'd1 << 9))
+                           : (512'd1 << (error_bit >= 0 ? error_bit : (word * 7) % 39));
+          ram_verbose = word < 3;
+          ram_error("g_spy.,u_spy.,u_ram", 512, 39, word, mask, RamFlipAfterWrite, 1);
+          waited = 0;
+          while (ram_applied == 0 && waited < 4 * spacing + 40) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (ram_applied == 0) begin
+            fail($sformatf("spy buffer word %0d was not written within %0d cycles", word, waited));
+            break;
+          end
+          hm_spy_word_error(word, is_double ? 2 : 1);
+          planted++;
         end
-        $display("tb: planting done at cycle %0d, %0d words changed", cycle, planted);
+        ram_cancel();
+        ram_verbose = 1'b1;
+        $display("tb: %0d spy buffer words changed after their capture write, last at cycle %0d",
+                 planted, cycle);
       end
     join
-    if (planted != 2 * Words) begin
-      fail($sformatf("%0d words of 512 x 39 RAMs changed, expected %0d", planted, 2 * Words));
-    end
+    if (planted != Words) fail($sformatf("%0d spy buffer words changed, expected %0d", planted, Words));
     run_random(1);
     spy_drain();
-    spy_check_registers(1'b0);
-    reg_check(RegCntSpy + 4, Words - Doubles, "CNT_SPY_SINGLE");
-    reg_check(RegCntSpy + 5, Doubles, "CNT_SPY_DOUBLE");
-    if (hm_spy_double_segments() != 1) begin
-      fail($sformatf("%0d segments flagged double_error, expected 1", hm_spy_double_segments()));
+    spy_check_registers();
+    if (hm_spy_double_segments() != 2) begin
+      fail($sformatf("%0d segments flagged double_error, expected segments 0 and 3",
+                     hm_spy_double_segments()));
     end
   endtask
 
