@@ -84,6 +84,8 @@ static int band_load_max;
 static unsigned char mask_error[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
 static int store_error_kind[HM_LAYERS], store_error_col[HM_LAYERS], store_error_row[HM_LAYERS];
 static int stub_buffer_error;
+static int stub_buffer_every;
+static int readback_running;
 static int buffer_loose, buffer_truncated_frames, buffer_double_dropped;
 
 /* Scratch for one crossing */
@@ -172,6 +174,8 @@ void hm_model_reset(int twe) {
   memset(store_error_kind, 0, sizeof(store_error_kind));
   buffer_double_dropped = 0;
   stub_buffer_error = 0;
+  stub_buffer_every = 0;
+  readback_running = 0;
   hm_am_reset();
   hm_spy_reset();
   hm_hist_reset();
@@ -246,7 +250,7 @@ void hm_reg_write(int addr, int data) {
     if (addr == 0x0404) {
       unsigned long long word = 0;
       for (int half = 3; half >= 0; half--) word = (word << 16) | (unsigned)table_staged[half];
-      if (!swap_pending_flag) {
+      if (!swap_pending_flag && !readback_running) {
         bank_word[active_bank ^ 1][table_addr] = word;
         bank_double[active_bank ^ 1][table_addr] = 0;
       } else {
@@ -616,16 +620,32 @@ void hm_xing_close(int handle, int close_offset, int resync) {
         found = index;
       }
     }
+    /* A top word is counted only by the lane of its own region, which reads it only when that
+       region has a stored bottom cluster to process */
+    int counted = 1;
+    if (found >= 0 && layer == 1) {
+      const hm_back_cfg_t *back = &xing->cfg.back;
+      counted = 0;
+      for (int index = 0; index < nclusters[0]; index++) {
+        const hm_cluster_t *bottom = &cluster_buf[0][index];
+        if (bottom->region == cluster_buf[1][found].region && !bottom->wide &&
+            bottom->time_min >= back->rt_edge[0] && bottom->time_min < back->rt_edge[4]) {
+          counted = 1;
+        }
+      }
+    }
     if (found < 0) {
       fail("planted store error matches no cluster");
     } else if (store_error_kind[layer] == 1) {
-      counter_inc(0x22);
+      if (counted) counter_inc(0x22);
     } else {
       memmove(&cluster_buf[layer][found], &cluster_buf[layer][found + 1],
               sizeof(hm_cluster_t) * (size_t)(nclusters[layer] - found - 1));
       nclusters[layer]--;
-      store_double++;
-      counter_inc(0x23);
+      if (counted) {
+        store_double++;
+        counter_inc(0x23);
+      }
     }
     store_error_kind[layer] = 0;
   }
@@ -641,6 +661,17 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   int stored = passed < HM_MAX_STUBS ? passed : HM_MAX_STUBS;
   expect.buffer_double = stub_buffer_error == 2;
   stub_buffer_error = 0;
+  /* An error in the code of every stub: each stub is checked once, when it is read for sending */
+  int buffer_every_double = 0;
+  if (stub_buffer_every == 1) {
+    for (int index = 0; index < emitted; index++) counter_inc(0x28);
+  } else if (stub_buffer_every == 2) {
+    for (int index = 0; index < emitted; index++) counter_inc(0x29);
+    buffer_every_double = emitted > 0;
+    truncated += emitted;
+    emitted = 0;
+  }
+  stub_buffer_every = 0;
 
   expect.number = xing->number;
   expect.header = (1u << 28) | ((uint32_t)xing->bank << 21) | ((uint32_t)xing->calibration << 20) |
@@ -672,7 +703,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.field[29] = pstats.table_double;
   int flags = 0;
   if (truncated) flags |= HM_FLAG_STUB_TRUNCATED;
-  if (expect.buffer_double) flags |= HM_FLAG_STUB_BUFFER_DOUBLE | HM_FLAG_STUB_TRUNCATED;
+  if (expect.buffer_double || buffer_every_double) flags |= HM_FLAG_STUB_BUFFER_DOUBLE | HM_FLAG_STUB_TRUNCATED;
   if (mask_double) flags |= HM_FLAG_MASK_DOUBLE;
   if (store_double) flags |= HM_FLAG_STORE_DOUBLE;
   if (pstats.table_double) flags |= HM_FLAG_TABLE_DOUBLE;
@@ -1155,6 +1186,10 @@ void hm_store_error(int layer, int col_half, int row_half, int kind) {
 }
 
 void hm_stub_buffer_error(int kind) { stub_buffer_error = kind; }
+
+void hm_stub_buffer_error_every(int kind) { stub_buffer_every = kind; }
+
+void hm_readback_running(int on) { readback_running = on; }
 
 void hm_set_buffer_loose(int on) { buffer_loose = on; }
 

@@ -95,6 +95,8 @@ void hm_set_tolerant(int on);
 void hm_mask_error(int layer, int bus, int word, int kind);
 void hm_store_error(int layer, int col_half, int row_half, int kind);
 void hm_stub_buffer_error(int kind);
+void hm_stub_buffer_error_every(int kind);
+void hm_readback_running(int on);
 void hm_set_buffer_loose(int on);
 int hm_buffer_truncated_frames(void);
 int hm_buffer_double_dropped(void);

@@ -1,5 +1,8 @@
 // Histogram, readback and SECDED counting cases, included in module tb
 
+  import "DPI-C" function void hm_stub_buffer_error_every(input int kind);
+  import "DPI-C" function void hm_readback_running(input int on);
+
   localparam int HistLayer0First = 96;
   localparam int HistLayer1First = 512 + 352;
   localparam int HistColumns = 64;
@@ -171,12 +174,233 @@
     check_reject_counters();
   endtask
 
+
+  // Readback
+
+  // Table words live in eight region macros of 256 words, and the 64 data bits fill RAM bits 63:0
+  localparam int TableMacroWords = 256;
+
+  function automatic string table_macro(input int copy, input int bank, input int word);
+    return $sformatf("u_table.,g_lane[%0d].,g_copy[%0d].,g_bank[%0d].", word / TableMacroWords, copy, bank);
+  endfunction
+
+  // CRC-16 of one bank with the data bits of one word flipped, as a readback reads them
+  function automatic logic [15:0] table_crc_flipped(input int bank, input int flipped_word,
+                                                    input logic [63:0] flips);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int word = 0; word < 2048; word++) begin
+      logic [63:0] value;
+      value = hm_table_word(bank, word);
+      if (word == flipped_word) value ^= flips;
+      for (int index = 63; index >= 0; index--) begin
+        logic feedback;
+        feedback = crc[15] ^ value[index];
+        crc = {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
+      end
+    end
+    return crc;
+  endfunction
+
+  task automatic readback_run(input logic [15:0] crc0, input logic [15:0] crc1, input int single_expected,
+                              input int double_expected, input string label);
+    int status;
+    longint started;
+    reg_write(RegControl, control_value | (1 << ControlReadbackStart));
+    started = cycle;
+    wait_status_bit(StatusReadbackBusy, 1'b0);
+    $display("tb: %s: readback_busy seen clear %0d cycles after the start", label, cycle - started);
+    reg_check(RegReadbackCrc0, int'(crc0), {"READBACK_CRC0 ", label});
+    reg_check(RegReadbackCrc1, int'(crc1), {"READBACK_CRC1 ", label});
+    reg_read(RegStatus, status);
+    if (((status >> StatusReadbackSingle) & 1) != single_expected ||
+        ((status >> StatusReadbackDouble) & 1) != double_expected) begin
+      fail($sformatf("%s: STATUS 0x%04h, expected readback_single %0d readback_double %0d", label, status,
+                     single_expected, double_expected));
+    end
+  endtask
+
+  // A double error enters the readback CRC with its data bits as read, and nothing is written back
+  task automatic test_readback_uncorrectable();
+    int shadow;
+    int words[2];
+    logic [63:0] flips;
+    logic [15:0] clean;
+    logic [15:0] flipped;
+    int addrs[$];
+    string names[$];
+
+    addrs = {RegCntTableSingle, RegCntTableDouble, RegCntScrubSingle, RegCntScrubDouble};
+    names = {"CNT_TABLE_SINGLE", "CNT_TABLE_DOUBLE", "CNT_SCRUB_SINGLE", "CNT_SCRUB_DOUBLE"};
+    bring_up();
+    reg_check(RegReadbackCrc0, 'hFFFF, "READBACK_CRC0 before any readback");
+    reg_check(RegReadbackCrc1, 'hFFFF, "READBACK_CRC1 before any readback");
+    shadow = hm_bank_select() ^ 1;
+    load_table(0);
+    clean = table_crc(shadow);
+    readback_run(clean, clean, 0, 0, "clean shadow bank");
+
+    // Two data bits of a word in copy 0, two check bits of another word in copy 1
+    words = '{(2 << 8) | 17, (6 << 8) | 33};
+    flips = (64'd1 << 3) | (64'd1 << 40);
+    $display("tb: double error in data bits 3 and 40 of copy 0 word %0d, in check bits of copy 1 word %0d",
+             words[0], words[1]);
+    ram_error(table_macro(0, shadow, words[0]), 256, 72, words[0] % TableMacroWords, 512'(flips));
+    if (ram_applied != 1) fail($sformatf("%0d RAMs changed for copy 0, expected 1", ram_applied));
+    ram_error(table_macro(1, shadow, words[1]), 256, 72, words[1] % TableMacroWords,
+              (512'd1 << 65) | (512'd1 << 70));
+    if (ram_applied != 1) fail($sformatf("%0d RAMs changed for copy 1, expected 1", ram_applied));
+    flipped = table_crc_flipped(shadow, words[0], flips);
+    readback_run(flipped, clean, 0, 1, "with two double errors");
+    readback_run(flipped, clean, 0, 1, "again, as nothing was written back");
+    check_counters(addrs, names);
+
+    $display("tb: rewrite the two words, then a clean pass");
+    for (int index = 0; index < 2; index++) begin
+      int data[$];
+      data = {words[index]};
+      for (int half = 0; half < 4; half++) data.push_back(int'(hm_table_word(shadow, words[index]) >> (16 * half)) & 'hFFFF);
+      burst_write(RegTableAddr, data);
+    end
+    readback_run(clean, clean, 0, 0, "after the rewrite");
+    run_random(2);
+    drain();
+    check_counters(addrs, names);
+  endtask
+
+  // A shadow write during a readback is refused and leaves the pass alone
+  task automatic test_readback_write_refused();
+    int shadow;
+    int status;
+    int staged[$];
+    logic [15:0] clean;
+    longint started;
+
+    bring_up();
+    shadow = hm_bank_select() ^ 1;
+    load_table(0);
+    clean = table_crc(shadow);
+
+    // Stage three halves first, so that one short transfer completes the word during the pass
+    staged = {5, 'h1111, 'h2222, 'h3333};
+    burst_write(RegTableAddr, staged);
+    reg_write(RegControl, control_value | (1 << ControlReadbackStart));
+    started = cycle;
+    hm_readback_running(1);
+    reg_write(RegTableData0 + 3, 'h4444);
+    $display("tb: shadow word completed %0d cycles after the readback start", cycle - started);
+    reg_read(RegStatus, status);
+    $display("tb: STATUS 0x%04h %0d cycles after the readback start", status, cycle - started);
+    wait_status_bit(StatusReadbackBusy, 1'b0);
+    hm_readback_running(0);
+    $display("tb: readback_busy seen clear %0d cycles after the start", cycle - started);
+    reg_check(RegReadbackCrc0, int'(clean), "READBACK_CRC0 after a refused write");
+    reg_check(RegReadbackCrc1, int'(clean), "READBACK_CRC1 after a refused write");
+    reg_check(RegStatus, 3 | (int'(shadow == 0) << StatusBankSelect) | (1 << StatusShadowRefused),
+              "STATUS after a write refused during the readback");
+    reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED");
+    reg_check_model(RegTableAddr, "TABLE_ADDR after the refused write");
+
+    $display("tb: the same word written after the pass is taken");
+    reg_write(RegStatus, 1 << StatusShadowRefused);
+    staged = {5, 'h1111, 'h2222, 'h3333, 'h4444};
+    burst_write(RegTableAddr, staged);
+    readback_run(table_crc(shadow), table_crc(shadow), 0, 0, "after the accepted write");
+    reg_check(RegStatus, 3 | (int'(shadow == 0) << StatusBankSelect), "STATUS at the end");
+    reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED at the end");
+  endtask
+
+  // SECDED counters
+
+  // One pair at a pixel; the top is alone in its region when only_bottom4 leaves region 3 without a bottom
+  function automatic int store_count_crossing(input bit bottom3, input bit bottom4);
+    int handle;
+    handle = hm_xing_new();
+    push_hit(handle, 1, 5, 255, 100, 20, 6);
+    if (bottom3) push_hit(handle, 0, 5, 255, 100, 20, 6);
+    if (bottom4) push_hit(handle, 0, 5, 256, 103, 20, 6);
+    push_pair(handle, 7, 20, 60);
+    push_pair(handle, 7, 400, 180);
+    return handle;
+  endfunction
+
+  // A top word read by its own lane and a neighbour lane is counted once, and not at all without a
+  // bottom in its own region
+  task automatic test_store_error_counting();
+    int addrs[$];
+    string names[$];
+    bit bottoms[4][2];
+    int kinds[4];
+
+    addrs = {RegCntStoreSingle, RegCntStoreDouble};
+    names = {"CNT_STORE_SINGLE", "CNT_STORE_DOUBLE"};
+    bottoms = '{'{1'b1, 1'b1}, '{1'b1, 1'b1}, '{1'b0, 1'b1}, '{1'b0, 1'b1}};
+    kinds = '{1, 2, 1, 2};
+    bring_up();
+    reg_write(RegRowTolerance, 8);
+    run_crossing(store_count_crossing(1'b1, 1'b1), xing_defaults(640));
+    drain();
+    for (int step = 0; step < 4; step++) begin
+      $display("tb: %s error in the top word of region 3, bottoms in region 3 %0d and region 4 %0d",
+               kinds[step] == 1 ? "single" : "double", bottoms[step][0], bottoms[step][1]);
+      ram_error("g_store[1].,g_region[3].", 256, 48, -1,
+                kinds[step] == 1 ? 512'(1) << 17 : (512'(1) << 6) | (512'(1) << 33), RamFlipAfterWrite, 1);
+      hm_store_error(1, 510, 200, kinds[step]);
+      run_crossing(store_count_crossing(bottoms[step][0], bottoms[step][1]), xing_defaults(640));
+      drain();
+      if (ram_applied != 1) fail("the store error was not planted");
+      check_counters(addrs, names);
+    end
+    run_random(1);
+    drain();
+    check_counters(addrs, names);
+    check_reject_counters();
+  endtask
+
+  // Each stub has its own code: an error in the word of a lone stub counts one stub
+  task automatic test_stub_buffer_error_counting();
+    int addrs[$];
+    string names[$];
+
+    addrs = {RegCntStubBufferSingle, RegCntStubBufferDouble};
+    names = {"CNT_STUB_BUFFER_SINGLE", "CNT_STUB_BUFFER_DOUBLE"};
+    bring_up();
+    for (int step = 0; step < 4; step++) begin
+      int handle;
+      int kind;
+      logic [511:0] mask;
+      kind = step % 2 + 1;
+      mask = '0;
+      for (int quarter = 0; quarter < 4; quarter++) begin
+        mask[39 * quarter + 2 * step] = 1'b1;
+        if (kind == 2) mask[39 * quarter + 2 * step + 1] = 1'b1;
+      end
+      $display("tb: %s error in every stub code of the first buffer word read, one stub in the crossing",
+               kind == 1 ? "single" : "double");
+      ram_error("u_packer.", 0, 0, -1, mask, RamFlipBeforeRead, 1);
+      hm_stub_buffer_error_every(kind);
+      handle = hm_xing_new();
+      push_pair(handle, 9, 64 * (step + 2) + 30, 40 + 30 * step);
+      run_crossing(handle, xing_defaults(640));
+      drain();
+      if (ram_applied != 1) fail("the stub buffer error was not planted");
+      check_counters(addrs, names);
+    end
+    run_random(1);
+    drain();
+    check_counters(addrs, names);
+  endtask
+
   task automatic run_checks_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "hist_reset": test_hist_reset();
       "hist_clear_counters": test_hist_clear_counters();
       "hist_done_level": test_hist_done_level();
+      "readback_uncorrectable": test_readback_uncorrectable();
+      "readback_write_refused": test_readback_write_refused();
+      "store_error_counting": test_store_error_counting();
+      "stub_buffer_error_counting": test_stub_buffer_error_counting();
       default: found = 1'b0;
     endcase
   endtask
