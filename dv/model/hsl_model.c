@@ -83,6 +83,8 @@ static int band_load_max;
 /* SRAM errors planted by the testbench: kind 1 single, 2 double */
 static unsigned char mask_error[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
 static int store_error_kind[HM_LAYERS], store_error_col[HM_LAYERS], store_error_row[HM_LAYERS];
+static int frag_error_kind[HM_LAYERS], frag_error_boundary[HM_LAYERS], frag_error_side[HM_LAYERS];
+static int frag_error_row[HM_LAYERS];
 static int stub_buffer_error;
 static int stub_buffer_every;
 static int readback_running;
@@ -172,6 +174,7 @@ void hm_model_reset(int twe) {
   frame_len = body_count = 0;
   memset(mask_error, 0, sizeof(mask_error));
   memset(store_error_kind, 0, sizeof(store_error_kind));
+  memset(frag_error_kind, 0, sizeof(frag_error_kind));
   buffer_double_dropped = 0;
   stub_buffer_error = 0;
   stub_buffer_every = 0;
@@ -577,6 +580,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   int cap_reached = 0;
   int mask_double = 0;
   int store_double = 0;
+  int fragment_double = 0;
   int end;
   long long last_hit = -1;
 
@@ -606,8 +610,20 @@ void hm_xing_close(int handle, int close_offset, int resync) {
       hits[bus] = hit_buf[layer][bus];
     }
     memset(&cstats[layer], 0, sizeof(cstats[layer]));
+    hm_cluster_set_frag_error(frag_error_boundary[layer], frag_error_side[layer], frag_error_row[layer],
+                              frag_error_kind[layer]);
     nclusters[layer] = hm_cluster_layer(hits, nhits, xing->cfg.toa_window, cluster_buf[layer],
                                         HM_MAX_CLUSTERS, &cstats[layer]);
+    if (frag_error_kind[layer]) {
+      int singles, doubles;
+      hm_cluster_frag_counts(&singles, &doubles);
+      if (singles + doubles == 0) fail("planted fragment store error matches no run that the walk reaches");
+      for (int index = 0; index < singles; index++) counter_inc(0x2B);
+      for (int index = 0; index < doubles; index++) counter_inc(0x2C);
+      if (doubles) fragment_double = 1;
+      hm_cluster_set_frag_error(0, 0, 0, 0);
+      frag_error_kind[layer] = 0;
+    }
   }
 
   /* A planted store error hits the cluster with the given center */
@@ -711,6 +727,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   if (pstats.store_region_full) flags |= HM_FLAG_STORE_REGION_FULL;
   if (expect.field[20]) flags |= HM_FLAG_CLUSTER_TABLE_FULL;
   if (cap_reached) flags |= HM_FLAG_HIT_CAP_REACHED;
+  if (fragment_double) flags |= HM_FLAG_FRAGMENT_DOUBLE;
   expect.field[30] = flags;
   for (int index = 0; index < 31; index++) expect.field[index] = sat16(expect.field[index]);
   expect.nstubs = stored;
@@ -1186,6 +1203,13 @@ void hm_store_error(int layer, int col_half, int row_half, int kind) {
 }
 
 void hm_stub_buffer_error(int kind) { stub_buffer_error = kind; }
+
+void hm_frag_error(int layer, int boundary, int side, int row, int kind) {
+  frag_error_kind[layer & 1] = kind;
+  frag_error_boundary[layer & 1] = boundary;
+  frag_error_side[layer & 1] = side;
+  frag_error_row[layer & 1] = row;
+}
 
 void hm_stub_buffer_error_every(int kind) { stub_buffer_every = kind; }
 

@@ -35,6 +35,7 @@ enum { HM_REJ_PARITY, HM_REJ_RANGE, HM_REJ_DUPLICATE, HM_REJ_ORDER, HM_REJ_CAP, 
 #define HM_FLAG_STORE_REGION_FULL (1 << 8)
 #define HM_FLAG_CLUSTER_TABLE_FULL (1 << 7)
 #define HM_FLAG_HIT_CAP_REACHED (1 << 6)
+#define HM_FLAG_FRAGMENT_DOUBLE (1 << 5)
 
 /* Register-visible configuration, taken as a set at each crossing start */
 typedef struct {
@@ -96,6 +97,7 @@ void hm_mask_error(int layer, int bus, int word, int kind);
 void hm_store_error(int layer, int col_half, int row_half, int kind);
 void hm_stub_buffer_error(int kind);
 void hm_stub_buffer_error_every(int kind);
+void hm_frag_error(int layer, int boundary, int side, int row, int kind);
 void hm_readback_running(int on);
 void hm_set_buffer_loose(int on);
 int hm_buffer_truncated_frames(void);

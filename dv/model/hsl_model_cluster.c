@@ -27,6 +27,22 @@ typedef struct {
   int first, last, time, fragment;
 } run_t;
 
+/* Fragment store error planted for the next layer clustered */
+static int frag_boundary = -1, frag_side, frag_row, frag_kind;
+static int frag_singles, frag_doubles;
+
+void hm_cluster_set_frag_error(int boundary, int side, int row, int kind) {
+  frag_boundary = kind ? boundary : -1;
+  frag_side = side;
+  frag_row = row;
+  frag_kind = kind;
+}
+
+void hm_cluster_frag_counts(int *singles, int *doubles) {
+  *singles = frag_singles;
+  *doubles = frag_doubles;
+}
+
 static int find_root(int *parent, int index) {
   while (parent[index] != index) {
     parent[index] = parent[parent[index]];
@@ -260,11 +276,13 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
   static int output_index[MAX_CLUSTERS];
   static run_t left_runs[HM_ROWS], right_runs[HM_ROWS];
   static unsigned char merged_here[MAX_CLUSTERS];
+  static unsigned char dropped[MAX_CLUSTERS];
   int total = 0;
   int written = 0;
   int bus, i;
 
   memset(stats, 0, sizeof *stats);
+  frag_singles = frag_doubles = 0;
 
   /* Cluster every bus on its own */
   for (bus = 0; bus < HM_BUSES; bus++) {
@@ -287,6 +305,8 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
     total += cluster_count[bus];
   }
 
+  memset(dropped, 0, (size_t)total);
+
   /* Merge fragments across the seven inner boundaries */
   for (bus = 1; bus < HM_BUSES; bus++) {
     int boundary_col = bus * HM_COLS_PER_BUS;
@@ -295,14 +315,36 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
     int nright = boundary_runs(hits[bus], nhits[bus], hit_cluster[bus], &cluster_base[bus],
                                bus_clusters[bus], boundary_col, right_runs);
     int left = 0, right = 0;
+    int planted = -1, planted_read = 0, poisoned = -1;
     memset(merged_here, 0, (size_t)total);
+    /* The planted run: the run of the chosen side that holds the row */
+    if (frag_boundary == bus) {
+      const run_t *runs = frag_side ? right_runs : left_runs;
+      int nruns = frag_side ? nright : nleft;
+      for (i = 0; i < nruns; i++) {
+        if (runs[i].first <= frag_row && frag_row <= runs[i].last) planted = i;
+      }
+    }
     while (left < nleft && right < nright) {
       const run_t *l = &left_runs[left];
       const run_t *r = &right_runs[right];
       int overlap = l->first <= r->last + 1 && r->first <= l->last + 1;
       int in_time = abs_int(l->time - r->time) <= toa_window;
+      /* The planted word is read when the walk reaches its run */
+      if (planted >= 0 && !planted_read && (frag_side ? right : left) == planted) {
+        int fragment = (frag_side ? r : l)->fragment;
+        planted_read = 1;
+        if (frag_kind == 1) {
+          frag_singles++;
+        } else {
+          frag_doubles++;
+          poisoned = fragment;
+          if (!merged_here[fragment]) dropped[fragment] = 1;
+        }
+      }
       if (overlap && in_time && !wide_fragment[l->fragment] && !wide_fragment[r->fragment] &&
-          !merged_here[l->fragment] && !merged_here[r->fragment]) {
+          !merged_here[l->fragment] && !merged_here[r->fragment] && l->fragment != poisoned &&
+          r->fragment != poisoned) {
         int a = find_root(parent, l->fragment);
         int b = find_root(parent, r->fragment);
         merged_here[l->fragment] = 1;
@@ -328,6 +370,7 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
       const bus_cluster_t *source = &bus_clusters[bus][i];
       int root = find_root(parent, cluster_base[bus] + i);
       hm_cluster_t *cluster;
+      if (dropped[cluster_base[bus] + i]) continue;
       if (output_index[root] < 0) {
         output_index[root] = stats->clusters++;
         cluster = &merged[output_index[root]];

@@ -35,6 +35,11 @@ typedef struct {
 int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_window,
                      hm_cluster_t *out, int max_out, hm_cluster_stats_t *stats);
 
+/* Fragment store error for the next layer clustered: boundary 1 to 7, side 0 left or 1 right, a row of
+   the run, kind 1 single, 2 double, 0 none; and the errors the walk read */
+void hm_cluster_set_frag_error(int boundary, int side, int row, int kind);
+void hm_cluster_frag_counts(int *singles, int *doubles);
+
 /* Fill the record fields (centre, width class, wide, region) from the box */
 void hm_cluster_finish(hm_cluster_t *cluster);
 

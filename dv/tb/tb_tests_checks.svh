@@ -2,6 +2,11 @@
 
   import "DPI-C" function void hm_stub_buffer_error_every(input int kind);
   import "DPI-C" function void hm_readback_running(input int on);
+  import "DPI-C" function void hm_frag_error(input int layer, input int boundary, input int side,
+                                             input int row, input int kind);
+
+  localparam int RegCntFragSingle = 'h082B;
+  localparam int RegCntFragDouble = 'h082C;
 
   localparam int HistLayer0First = 96;
   localparam int HistLayer1First = 512 + 352;
@@ -391,6 +396,98 @@
     check_counters(addrs, names);
   endtask
 
+  // Fragment stores
+
+  localparam int FragBoundary = 3;
+  localparam int FragCount = 8;
+
+  function automatic int frag_row(input int index);
+    return 10 + 28 * index;
+  endfunction
+
+  // Eight one-pixel fragment pairs across boundary 3 in both layers. The right fragments close one by
+  // one early in the window, and the left ones arrive from offset 300 on, so every right fragment
+  // has five more written after it before the walk can reach its run.
+  function automatic int frag_crossing();
+    int handle;
+    int left_col;
+    handle = hm_xing_new();
+    left_col = FragBoundary * 64 - 1;
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int index = 0; index < FragCount; index++) begin
+        push_hit(handle, layer, index, left_col + 1, frag_row(index), 20, 6);
+      end
+      for (int index = 0; index < FragCount; index++) begin
+        push_hit(handle, layer, 30 + 25 * index, left_col + 2, frag_row(index) + 2, 20, 6);
+      end
+      for (int index = 0; index < FragCount; index++) begin
+        push_hit(handle, layer, 300 + 2 * index, left_col, frag_row(index), 20, 6);
+      end
+      push_hit(handle, layer, 40, 20, 60, 20, 6);
+      push_hit(handle, layer, 40, 400, 180, 20, 6);
+    end
+    return handle;
+  endfunction
+
+  // Flip the given bits in the store word of the nth fragment written at the boundary of layer 1,
+  // counting the earlier store writes with an empty mask
+  task automatic frag_plant(input int target, input logic [511:0] mask, output bit planted);
+    string path;
+    path = $sformatf("g_layer[1].,g_merger[%0d].,u_merger.,_store", FragBoundary);
+    planted = 1'b0;
+    for (int write = 0; write <= target; write++) begin
+      int waited;
+      ram_error(path, 512, 0, -1, write == target ? mask : '0, RamFlipAfterWrite, 1);
+      waited = 0;
+      while (ram_applied == 0 && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (ram_applied == 0) begin
+        fail($sformatf("store write %0d of merger %0d not seen within %0d cycles", write, FragBoundary,
+                       waited));
+        ram_cancel();
+        return;
+      end
+      $display("tb: fragment store write %0d seen at cycle %0d", write, cycle);
+    end
+    planted = 1'b1;
+  endtask
+
+  // Single and double errors in fragment store words while fragments merge across a bus boundary
+  task automatic test_fragment_store_errors();
+    int targets[4];
+    int kinds[4];
+    int addrs[$];
+    string names[$];
+
+    addrs = {RegCntFragSingle, RegCntFragDouble};
+    names = {"CNT_FRAG_SINGLE", "CNT_FRAG_DOUBLE"};
+    targets = '{2, 2, 5, 3};
+    kinds = '{1, 2, 2, 1};
+    bring_up();
+    run_crossing(frag_crossing(), xing_defaults(640));
+    drain();
+    check_counters(addrs, names);
+    for (int step = 0; step < 4; step++) begin
+      bit planted;
+      $display("tb: %s error in right fragment %0d of boundary %0d, layer 1",
+               kinds[step] == 1 ? "single" : "double", targets[step], FragBoundary);
+      hm_frag_error(1, FragBoundary, 1, frag_row(targets[step]), kinds[step]);
+      fork
+        run_crossing(frag_crossing(), xing_defaults(640));
+        frag_plant(targets[step], kinds[step] == 1 ? 512'(1) << (7 + 9 * step) :
+                                  (512'(1) << (2 + step)) | (512'(1) << (40 + step)), planted);
+      join
+      drain();
+      check_counters(addrs, names);
+    end
+    run_random(2);
+    drain();
+    check_counters(addrs, names);
+    check_reject_counters();
+  endtask
+
   task automatic run_checks_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -401,6 +498,7 @@
       "readback_write_refused": test_readback_write_refused();
       "store_error_counting": test_store_error_counting();
       "stub_buffer_error_counting": test_stub_buffer_error_counting();
+      "fragment_store_errors": test_fragment_store_errors();
       default: found = 1'b0;
     endcase
   endtask
