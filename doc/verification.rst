@@ -110,7 +110,12 @@ stub between frames, which must each be reported.
 The model knows the SRAM errors that a test plants. A corrected error must leave every frame unchanged and
 is counted. A double error in a mask word unmasks that word for the crossing and sets ``mask_double``, one in a
 store word drops that cluster and counts ``store_double``, and one in a stub buffer word drops one to four
-stubs of that word, which must appear as truncated with ``stub_buffer_double`` set. Where a full stub buffer
+stubs of that word, which must appear as truncated with ``stub_buffer_double`` set. A test can also plant an error
+in the code of every stub of a crossing, which counts each stub read for sending and drops every one of them on
+a double error. A top store word is counted only when its own region has a bottom cluster to read it. A double
+error in a fragment store word takes the fragment out of the boundary walk from the run that reads it, so a
+fragment not yet merged there is dropped, and it sets ``fragment_double``. A spy buffer word with a planted
+error counts once when its segment is checked, and a double error sets exactly that segment's flag. Where a full stub buffer
 may truncate a crossing, its emitted and truncated counts are left free, but they must add up to the passed
 count, the emitted count must not exceed the stub limit's and ``stub_truncated`` must follow the truncated
 count.
@@ -371,10 +376,10 @@ review.
        that the late start gave, although sampling used the inserted number.
      - Spy truncation
    * - ``spy_secded``
-     - Errors planted in words 0 to 99 of both spy buffer halves after the first capture has been written and
-       before it is sent: single errors in 98 words and double errors in two. The segments carry the corrected
-       words, exactly one segment has ``double_error`` set, and ``CNT_SPY_SINGLE`` and ``CNT_SPY_DOUBLE`` count
-       98 and 2.
+     - 100 words on the spied bus, four cycles apart. Each word gets its error in the cycle after the buffer
+       write of its address: a double error in words 0 and 50 and a single error in the other 98. The segments
+       carry the corrected words, segments 0 and 3 have ``double_error`` set, and ``CNT_SPY_SINGLE`` and
+       ``CNT_SPY_DOUBLE`` count 98 and 2.
      - Spy buffer SECDED
    * - ``spy_reduced``, ``hist_reduced``
      - Reduced build: the spy and histogram registers and counters read zero after writes, and no spy segment
@@ -388,6 +393,52 @@ review.
    * - ``hist_saturation``
      - 257 crossings with three fully hot columns, so their bins saturate at 65,535, then clear.
      - Histogram saturation
+   * - ``hist_reset``
+     - Two counted crossings, then a reset inside the window of a third. ``HIST_COUNT`` read in the first cycle
+       after the reset and the 128 bins of the hit columns read zero, the histogram registers are back at their
+       reset values, and the next counted crossing starts again from zero.
+     - Histogram reset
+   * - ``hist_clear_counters``
+     - ``CONTROL.clear_counters`` between crossings and inside the window of a counted crossing. The bins and
+       ``HIST_COUNT`` keep their values and the crossing is counted in full, while ``CNT_FRAMES`` and the reject
+       counters restart from zero.
+     - Counter clear and histograms
+   * - ``hist_done_level``
+     - ``HIST_CROSSINGS`` of 2 reached after three crossings, then lowered to 1, raised to 4 and set to 0.
+       ``HIST_STATUS.done`` follows ``HIST_COUNT >= HIST_CROSSINGS`` at each step, counting resumes when it
+       clears, and a histogram clear with a limit set leaves ``done`` clear.
+     - Histogram limit
+   * - ``readback_uncorrectable``
+     - ``READBACK_CRC0`` and ``1`` read 0xFFFF before any readback. A double error in two data bits of a copy 0
+       word and in two check bits of a copy 1 word: ``READBACK_CRC0`` is the CRC of the table with the two data
+       bits flipped, ``READBACK_CRC1`` that of the written table, ``readback_double`` is set, a second pass gives
+       the same result, and no table or scrub counter moves. The test takes the 64 data bits to be bits 63:0 of
+       the 72-bit macro word, and word ``w`` to be word ``w mod 256`` of region macro ``w / 256``.
+     - Readback CRC over an uncorrectable word
+   * - ``readback_write_refused``
+     - A shadow word completed 1,140 cycles after a readback start. The write is refused, ``shadow_refused``
+       and ``CNT_SHADOW_REFUSED`` show it, ``TABLE_ADDR`` still advances, and both CRCs are those of the bank
+       without the word. The same word written after the pass is taken.
+     - Shadow write during a readback
+   * - ``store_error_counting``
+     - The lone top cluster of region 3 sits at its right edge, where bottoms of regions 3 and 4 read it. A
+       single and a double error in its store word are counted once. With a bottom in region 4 only, its own
+       lane never reads it, so neither error is counted, and the double error still removes its stub.
+     - Cluster store SECDED counters
+   * - ``stub_buffer_error_counting``
+     - Crossings with one passing stub and an error in every stub code of the buffer word read for it: one
+       corrected stub counted in ``CNT_STUB_BUFFER_SINGLE``, or one dropped stub counted in
+       ``CNT_STUB_BUFFER_DOUBLE`` and as truncated.
+     - Stub buffer SECDED counters
+   * - ``fragment_store_errors``
+     - Eight one-pixel fragment pairs across boundary 3 in both layers. The right fragments of layer 1 close one
+       by one early in the window and their partners arrive from offset 300, so each planted fragment has five
+       more written on its side before the walk can reach it. The error goes into the store word of the third,
+       sixth or fourth fragment written, in the cycle after its write. A single error is counted in
+       ``CNT_FRAG_SINGLE`` with no frame change. A double error is counted in ``CNT_FRAG_DOUBLE``, the top
+       fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set with one
+       merge and one stub fewer.
+     - Fragment store SECDED
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
@@ -486,8 +537,8 @@ that the specification allows:
      - The two crowded crossings, which are window limited on purpose. The random crossings after them are
        exact.
 
-``spy_secded`` fails. ``CNT_SPY_SINGLE`` reads 59 after 98 words with a planted single error were read and sent,
-whichever bit was flipped, although every segment carried the corrected words and ``CNT_SPY_DOUBLE`` read 2.
+``fragment_store_errors`` fails on an RTL without SECDED on the fragment stores, where the counters stay at
+zero and the double errors drop nothing.
 
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds. Reading all 1,024 histogram bins over I2C takes about 450,000 cycles, and
