@@ -44,7 +44,7 @@
     reg_check_model(RegHistStatus, {"HIST_STATUS ", label});
   endtask
 
-  // Reset in mid-crossing clears the bins and HIST_COUNT; counting then starts from zero
+  // Reset in mid-crossing clears the bins and HIST_COUNT, and counting then starts from zero
   task automatic test_hist_reset();
     int handle;
     xing_opts_t opts;
@@ -317,7 +317,7 @@
 
   // SECDED counters
 
-  // One pair at a pixel; the top is alone in its region when only_bottom4 leaves region 3 without a bottom
+  // A top at the right edge of region 3 with bottoms in region 3, region 4 or both, and two pairs elsewhere
   function automatic int store_count_crossing(input bit bottom3, input bit bottom4);
     int handle;
     handle = hm_xing_new();
