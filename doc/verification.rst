@@ -431,13 +431,13 @@ review.
        ``CNT_STUB_BUFFER_DOUBLE`` and as truncated.
      - Stub buffer SECDED counters
    * - ``fragment_store_errors``
-     - Eight one-pixel fragment pairs across boundary 3 in both layers. The right fragments of layer 1 close one
-       by one early in the window and their partners arrive from offset 300, so each planted fragment has five
-       more written on its side before the walk can reach it. The error goes into the store word of the third,
-       sixth or fourth fragment written, in the cycle after its write. A single error is counted in
-       ``CNT_FRAG_SINGLE`` with no frame change. A double error is counted in ``CNT_FRAG_DOUBLE``, the top
-       fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set with one
-       merge and one stub fewer.
+     - Sixteen one-pixel fragment pairs across boundary 3 in both layers. The right fragments of layer 1 close
+       one by one early in the window and their partners arrive from offset 450, so the sixth to twelfth right
+       runs are fetched from the store after the walk has started. The error goes into the store word of the
+       sixth, eighth, eleventh or seventh fragment written, in the cycle after its write. A single error is
+       counted in ``CNT_FRAG_SINGLE`` with no frame change. A double error is counted in ``CNT_FRAG_DOUBLE``,
+       the top fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set
+       with one merge and one stub fewer.
      - Fragment store SECDED
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.

@@ -399,15 +399,15 @@
   // Fragment stores
 
   localparam int FragBoundary = 3;
-  localparam int FragCount = 8;
+  localparam int FragCount = 16;
 
   function automatic int frag_row(input int index);
-    return 10 + 28 * index;
+    return 10 + 14 * index;
   endfunction
 
-  // Eight one-pixel fragment pairs across boundary 3 in both layers. The right fragments close one by
-  // one early in the window, and the left ones arrive from offset 300 on, so every right fragment
-  // has five more written after it before the walk can reach its run.
+  // Sixteen one-pixel fragment pairs across boundary 3 in both layers. The right fragments close one by
+  // one from offset 30 to 405 and their partners arrive from offset 450. The first five right runs are
+  // fetched as they are written, and the sixth to twelfth only once the walk has started, from the store.
   function automatic int frag_crossing();
     int handle;
     int left_col;
@@ -421,7 +421,7 @@
         push_hit(handle, layer, 30 + 25 * index, left_col + 2, frag_row(index) + 2, 20, 6);
       end
       for (int index = 0; index < FragCount; index++) begin
-        push_hit(handle, layer, 300 + 2 * index, left_col, frag_row(index), 20, 6);
+        push_hit(handle, layer, 450 + 2 * index, left_col, frag_row(index), 20, 6);
       end
       push_hit(handle, layer, 40, 20, 60, 20, 6);
       push_hit(handle, layer, 40, 400, 180, 20, 6);
@@ -463,7 +463,7 @@
 
     addrs = {RegCntFragSingle, RegCntFragDouble};
     names = {"CNT_FRAG_SINGLE", "CNT_FRAG_DOUBLE"};
-    targets = '{2, 2, 5, 3};
+    targets = '{5, 7, 10, 6};
     kinds = '{1, 2, 2, 1};
     bring_up();
     run_crossing(frag_crossing(), xing_defaults(640));
