@@ -412,8 +412,7 @@ review.
      - ``READBACK_CRC0`` and ``1`` read 0xFFFF before any readback. A double error in two data bits of a copy 0
        word and in two check bits of a copy 1 word: ``READBACK_CRC0`` is the CRC of the table with the two data
        bits flipped, ``READBACK_CRC1`` that of the written table, ``readback_double`` is set, a second pass gives
-       the same result, and no table or scrub counter moves. The test takes the 64 data bits to be bits 63:0 of
-       the 72-bit macro word, and word ``w`` to be word ``w mod 256`` of region macro ``w / 256``.
+       the same result, and no table or scrub counter moves.
      - Readback CRC over an uncorrectable word
    * - ``readback_write_refused``
      - A shadow word completed 1,140 cycles after a readback start. The write is refused, ``shadow_refused``
