@@ -536,9 +536,6 @@ that the specification allows:
      - The two crowded crossings, which are window limited on purpose. The random crossings after them are
        exact.
 
-``fragment_store_errors`` fails on an RTL without SECDED on the fragment stores, where the counters stay at
-zero and the double errors drop nothing.
-
 Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
 so CI raises it to 1,500 seconds. Reading all 1,024 histogram bins over I2C takes about 450,000 cycles, and
 ``hist_bins`` took 1,968 seconds on such a machine and 535 seconds on a lightly loaded one.
