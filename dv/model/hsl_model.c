@@ -83,7 +83,11 @@ static int band_load_max;
 /* SRAM errors planted by the testbench: kind 1 single, 2 double */
 static unsigned char mask_error[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
 static int store_error_kind[HM_LAYERS], store_error_col[HM_LAYERS], store_error_row[HM_LAYERS];
+static int frag_error_kind[HM_LAYERS], frag_error_boundary[HM_LAYERS], frag_error_side[HM_LAYERS];
+static int frag_error_row[HM_LAYERS];
 static int stub_buffer_error;
+static int stub_buffer_every;
+static int readback_running;
 static int buffer_loose, buffer_truncated_frames, buffer_double_dropped;
 
 /* Scratch for one crossing */
@@ -170,8 +174,11 @@ void hm_model_reset(int twe) {
   frame_len = body_count = 0;
   memset(mask_error, 0, sizeof(mask_error));
   memset(store_error_kind, 0, sizeof(store_error_kind));
+  memset(frag_error_kind, 0, sizeof(frag_error_kind));
   buffer_double_dropped = 0;
   stub_buffer_error = 0;
+  stub_buffer_every = 0;
+  readback_running = 0;
   hm_am_reset();
   hm_spy_reset();
   hm_hist_reset();
@@ -246,7 +253,7 @@ void hm_reg_write(int addr, int data) {
     if (addr == 0x0404) {
       unsigned long long word = 0;
       for (int half = 3; half >= 0; half--) word = (word << 16) | (unsigned)table_staged[half];
-      if (!swap_pending_flag) {
+      if (!swap_pending_flag && !readback_running) {
         bank_word[active_bank ^ 1][table_addr] = word;
         bank_double[active_bank ^ 1][table_addr] = 0;
       } else {
@@ -573,6 +580,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   int cap_reached = 0;
   int mask_double = 0;
   int store_double = 0;
+  int fragment_double = 0;
   int end;
   long long last_hit = -1;
 
@@ -602,8 +610,20 @@ void hm_xing_close(int handle, int close_offset, int resync) {
       hits[bus] = hit_buf[layer][bus];
     }
     memset(&cstats[layer], 0, sizeof(cstats[layer]));
+    hm_cluster_set_frag_error(frag_error_boundary[layer], frag_error_side[layer], frag_error_row[layer],
+                              frag_error_kind[layer]);
     nclusters[layer] = hm_cluster_layer(hits, nhits, xing->cfg.toa_window, cluster_buf[layer],
                                         HM_MAX_CLUSTERS, &cstats[layer]);
+    if (frag_error_kind[layer]) {
+      int singles, doubles;
+      hm_cluster_frag_counts(&singles, &doubles);
+      if (singles + doubles == 0) fail("planted fragment store error matches no run that the walk reaches");
+      for (int index = 0; index < singles; index++) counter_inc(0x2B);
+      for (int index = 0; index < doubles; index++) counter_inc(0x2C);
+      if (doubles) fragment_double = 1;
+      hm_cluster_set_frag_error(0, 0, 0, 0);
+      frag_error_kind[layer] = 0;
+    }
   }
 
   /* A planted store error hits the cluster with the given center */
@@ -616,16 +636,32 @@ void hm_xing_close(int handle, int close_offset, int resync) {
         found = index;
       }
     }
+    /* A top word is counted only by the lane of its own region, which reads it only when that
+       region has a stored bottom cluster to process */
+    int counted = 1;
+    if (found >= 0 && layer == 1) {
+      const hm_back_cfg_t *back = &xing->cfg.back;
+      counted = 0;
+      for (int index = 0; index < nclusters[0]; index++) {
+        const hm_cluster_t *bottom = &cluster_buf[0][index];
+        if (bottom->region == cluster_buf[1][found].region && !bottom->wide &&
+            bottom->time_min >= back->rt_edge[0] && bottom->time_min < back->rt_edge[4]) {
+          counted = 1;
+        }
+      }
+    }
     if (found < 0) {
       fail("planted store error matches no cluster");
     } else if (store_error_kind[layer] == 1) {
-      counter_inc(0x22);
+      if (counted) counter_inc(0x22);
     } else {
       memmove(&cluster_buf[layer][found], &cluster_buf[layer][found + 1],
               sizeof(hm_cluster_t) * (size_t)(nclusters[layer] - found - 1));
       nclusters[layer]--;
-      store_double++;
-      counter_inc(0x23);
+      if (counted) {
+        store_double++;
+        counter_inc(0x23);
+      }
     }
     store_error_kind[layer] = 0;
   }
@@ -641,6 +677,17 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   int stored = passed < HM_MAX_STUBS ? passed : HM_MAX_STUBS;
   expect.buffer_double = stub_buffer_error == 2;
   stub_buffer_error = 0;
+  /* An error in the code of every stub: each stub is checked once, when it is read for sending */
+  int buffer_every_double = 0;
+  if (stub_buffer_every == 1) {
+    for (int index = 0; index < emitted; index++) counter_inc(0x28);
+  } else if (stub_buffer_every == 2) {
+    for (int index = 0; index < emitted; index++) counter_inc(0x29);
+    buffer_every_double = emitted > 0;
+    truncated += emitted;
+    emitted = 0;
+  }
+  stub_buffer_every = 0;
 
   expect.number = xing->number;
   expect.header = (1u << 28) | ((uint32_t)xing->bank << 21) | ((uint32_t)xing->calibration << 20) |
@@ -672,7 +719,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.field[29] = pstats.table_double;
   int flags = 0;
   if (truncated) flags |= HM_FLAG_STUB_TRUNCATED;
-  if (expect.buffer_double) flags |= HM_FLAG_STUB_BUFFER_DOUBLE | HM_FLAG_STUB_TRUNCATED;
+  if (expect.buffer_double || buffer_every_double) flags |= HM_FLAG_STUB_BUFFER_DOUBLE | HM_FLAG_STUB_TRUNCATED;
   if (mask_double) flags |= HM_FLAG_MASK_DOUBLE;
   if (store_double) flags |= HM_FLAG_STORE_DOUBLE;
   if (pstats.table_double) flags |= HM_FLAG_TABLE_DOUBLE;
@@ -680,6 +727,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   if (pstats.store_region_full) flags |= HM_FLAG_STORE_REGION_FULL;
   if (expect.field[20]) flags |= HM_FLAG_CLUSTER_TABLE_FULL;
   if (cap_reached) flags |= HM_FLAG_HIT_CAP_REACHED;
+  if (fragment_double) flags |= HM_FLAG_FRAGMENT_DOUBLE;
   expect.field[30] = flags;
   for (int index = 0; index < 31; index++) expect.field[index] = sat16(expect.field[index]);
   expect.nstubs = stored;
@@ -1155,6 +1203,17 @@ void hm_store_error(int layer, int col_half, int row_half, int kind) {
 }
 
 void hm_stub_buffer_error(int kind) { stub_buffer_error = kind; }
+
+void hm_frag_error(int layer, int boundary, int side, int row, int kind) {
+  frag_error_kind[layer & 1] = kind;
+  frag_error_boundary[layer & 1] = boundary;
+  frag_error_side[layer & 1] = side;
+  frag_error_row[layer & 1] = row;
+}
+
+void hm_stub_buffer_error_every(int kind) { stub_buffer_every = kind; }
+
+void hm_readback_running(int on) { readback_running = on; }
 
 void hm_set_buffer_loose(int on) { buffer_loose = on; }
 
