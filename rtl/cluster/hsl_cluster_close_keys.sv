@@ -69,6 +69,28 @@ module hsl_cluster_close_keys
   key_t [NumEntries-1:0] key_q;
   logic [NumEntries-1:0] key_passed_q;
 
+  // Reads cover exactly the table's entries. Every label names an entry, and one past the end
+  // would read zero.
+  function automatic key_t key_at(input key_t [NumEntries-1:0] keys,
+                                  input logic [LabelWidth-1:0] label);
+    key_t result;
+    result = '0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (label == LabelWidth'(entry)) result = keys[entry];
+    end
+    return result;
+  endfunction
+
+  function automatic logic bit_at(input logic [NumEntries-1:0] bits,
+                                  input logic [LabelWidth-1:0] label);
+    logic result;
+    result = 1'b0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (label == LabelWidth'(entry)) result = bits[entry];
+    end
+    return result;
+  endfunction
+
   // Close key of the surviving entry. In the last column the key row is the largest over the hit
   // and its members, because a member can still reach further down through the column before.
   key_t folded_key;
@@ -80,9 +102,11 @@ module hsl_cluster_close_keys
     member_key_off_column = 1'b0;
     key_rows[0] = FoldWidth'(record_key_i[RowWidth:0]);
     for (int k = 0; k < NumNeighbours; k++) begin
-      key_rows[k+1] = FoldWidth'(key_q[record_labels_i[k]][RowWidth:0]);
-      if (record_member_i[k] && key_q[record_labels_i[k]][KeyWidth-1:RowWidth+1] !=
-          record_key_i[KeyWidth-1:RowWidth+1]) begin
+      key_t member_key;
+      member_key = key_at(key_q, record_labels_i[k]);
+      key_rows[k+1] = FoldWidth'(member_key[RowWidth:0]);
+      if (record_member_i[k] &&
+          member_key[KeyWidth-1:RowWidth+1] != record_key_i[KeyWidth-1:RowWidth+1]) begin
         member_key_off_column = 1'b1;
       end
     end
@@ -121,17 +145,19 @@ module hsl_cluster_close_keys
     record_passed  = (record_key_i < pos_key_i);
     if (record_x_i == LocalColWidth'(LastLocalCol)) begin
       for (int k = 0; k < NumNeighbours; k++) begin
-        if (record_member_i[k] && !stored_passed[record_labels_i[k]]) record_passed = 1'b0;
+        if (record_member_i[k] && !bit_at(stored_passed, record_labels_i[k])) begin
+          record_passed = 1'b0;
+        end
       end
     end
-    if (!record_writes) record_passed = stored_passed[record_label_i];
+    if (!record_writes) record_passed = bit_at(stored_passed, record_label_i);
 
     // Key written by the record stage in the next cycle
     label_passed = (label_key_i < pos_key_i);
     if (label_last_col_i) begin
       for (int k = 0; k < NumNeighbours; k++) begin
         if (label_nb_valid_i[k] &&
-            !(label_inset_i[k] ? record_passed : stored_passed[label_raw_labels_i[k]])) begin
+            !(label_inset_i[k] ? record_passed : bit_at(stored_passed, label_raw_labels_i[k]))) begin
           label_passed = 1'b0;
         end
       end
@@ -158,6 +184,18 @@ module hsl_cluster_close_keys
 
   assign key_passed_o = key_passed_q;
 
+  logic labels_in_range;
+
+  always_comb begin
+    labels_in_range = (32'(record_label_i) < NumEntries);
+    for (int k = 0; k < NumNeighbours; k++) begin
+      if (32'(label_raw_labels_i[k]) >= NumEntries || 32'(record_labels_i[k]) >= NumEntries) begin
+        labels_in_range = 1'b0;
+      end
+    end
+  end
+
+  `HSL_ASSERT(LabelsInRange, labels_in_range, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(
       MemberKeyOffColumn,
       record_valid_i && record_x_i == LocalColWidth'(LastLocalCol) && member_key_off_column, clk_i,

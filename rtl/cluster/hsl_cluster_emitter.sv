@@ -135,12 +135,23 @@ module hsl_cluster_emitter
     end
   end
 
+  // Reads cover exactly the table's entries. Every label names an entry, and one past the end
+  // would read zero.
+  function automatic tot_t tot_at(input tot_t [NumEntries-1:0] sums, input label_t label);
+    tot_t result;
+    result = '0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (label == LabelWidth'(entry)) result = sums[entry];
+    end
+    return result;
+  endfunction
+
   tot_t [NumNeighbours-1:1] absorbed_tot;
 
   always_comb begin
     for (int k = 1; k < NumNeighbours; k++) begin
       absorbed_tot[k] = (record_absorbed_i[k] && record_member_i[k]) ?
-          tot_q[record_labels_i[k]] : '0;
+          tot_at(tot_q, record_labels_i[k]) : '0;
     end
   end
 
@@ -197,13 +208,13 @@ module hsl_cluster_emitter
   assign read_label_o = e1_label_q;
   assign e1_record = read_record_i;
   assign e1_bypass = t2_q.valid && t2_q.target == e1_label_q;
-  assign e2_tot = add_sat(tot_q[e2_q.label], (e2_q.bypass && t3_q.valid) ? t3_q.total : '0);
+  assign e2_tot = add_sat(tot_at(tot_q, e2_q.label), (e2_q.bypass && t3_q.valid) ? t3_q.total : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tot_q <= '0;
     end else begin
-      if (t3_q.valid) tot_q[t3_target] <= add_sat(tot_q[t3_target], t3_q.total);
+      if (t3_q.valid) tot_q[t3_target] <= add_sat(tot_at(tot_q, t3_target), t3_q.total);
       for (int k = 0; k < NumNeighbours; k++) begin
         if (record_absorbed_i[k]) tot_q[record_labels_i[k]] <= '0;
       end
@@ -268,6 +279,18 @@ module hsl_cluster_emitter
   assign emit_wide_o = ({1'b0, e3_q.record.col_max} >= e3_q.col_limit) ||
                        ({1'b0, e3_q.record.row_max} >= e3_q.row_limit);
 
+  logic labels_in_range;
+
+  always_comb begin
+    labels_in_range = (32'(record_label_i) < NumEntries) && (32'(select_label_i) < NumEntries);
+    for (int k = 0; k < NumNeighbours; k++) begin
+      if (32'(record_labels_i[k]) >= NumEntries || 32'(label_raw_labels_i[k]) >= NumEntries) begin
+        labels_in_range = 1'b0;
+      end
+    end
+  end
+
+  `HSL_ASSERT(LabelsInRange, labels_in_range, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(SumIntoAbsorbed, t3_q.valid && (record_absorbed_i & t3_hits_absorbed) != '0,
                     clk_i, rst_ni)
   `HSL_ASSERT_NEVER(SumAfterRead,

@@ -82,6 +82,18 @@ module hsl_cluster_records
 
   raw_t [NumEntries-1:0] rec_q;
 
+  // Reads cover exactly the table's entries. Every label names an entry, and one past the end
+  // would read zero.
+  function automatic raw_t record_at(input raw_t [NumEntries-1:0] records,
+                                     input logic [LabelWidth-1:0] label);
+    raw_t result;
+    result = '0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (label == LabelWidth'(entry)) result = records[entry];
+    end
+    return result;
+  endfunction
+
   // Record update. Every pair of operands is compared at once, so a minimum or maximum over the
   // hit and its four neighbours costs one compare.
   raw_t merged_record;
@@ -114,7 +126,7 @@ module hsl_cluster_records
     time_values[0] = FoldWidth'(record_time_i);
     first_values[0] = FoldWidth'(record_y_i);
     for (int k = 0; k < NumNeighbours; k++) begin
-      other[k] = rec_q[record_labels_i[k]];
+      other[k] = record_at(rec_q, record_labels_i[k]);
       rec_unused = rec_unused ^ (^other[k]);
       col_values[k+1] = FoldWidth'(other[k].col_min);
       row_values[k+1] = FoldWidth'(other[k].row_min);
@@ -147,11 +159,21 @@ module hsl_cluster_records
     end
   end
 
-  assign read_record_o = rec_q[read_label_i];
+  assign read_record_o = record_at(rec_q, read_label_i);
 
   logic unused;
   assign unused = rec_unused;
 
+  logic labels_in_range;
+
+  always_comb begin
+    labels_in_range = (32'(record_label_i) < NumEntries) && (32'(read_label_i) < NumEntries);
+    for (int k = 0; k < NumNeighbours; k++) begin
+      if (32'(record_labels_i[k]) >= NumEntries) labels_in_range = 1'b0;
+    end
+  end
+
   `HSL_ASSERT_KNOWN(RecordWriteKnown, record_valid_i, clk_i, rst_ni)
+  `HSL_ASSERT(LabelsInRange, labels_in_range, clk_i, rst_ni)
 
 endmodule

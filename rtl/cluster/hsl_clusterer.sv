@@ -74,13 +74,22 @@ module hsl_clusterer
     return count[0];
   endfunction
 
+  // Lowest set bit, found in a tree of pairs
   function automatic label_t first_set(input logic [NumEntries-1:0] bits);
-    label_t index_out;
-    index_out = '0;
-    for (int index = NumEntries - 1; index >= 0; index--) begin
-      if (bits[index]) index_out = label_t'(index);
+    logic   [CountLeaves-1:0] found;
+    label_t [CountLeaves-1:0] index_at;
+    found = '0;
+    for (int index = 0; index < CountLeaves; index++) begin
+      index_at[index] = label_t'(index);
+      if (index < NumEntries) found[index] = bits[index];
     end
-    return index_out;
+    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        index_at[index] = found[2*index] ? index_at[2*index] : index_at[2*index+1];
+        found[index] = found[2*index] || found[2*index+1];
+      end
+    end
+    return found[0] ? index_at[0] : '0;
   endfunction
 
   // Control state, triplicated
@@ -373,8 +382,9 @@ module hsl_clusterer
     end
   end
 
+  // Count free entries as if the hit closes its passed clusters, so the count starts at registers
   assign free_vec = ~(open_q | wait_q);
-  assign table_full = (ones_sat3(~(open_q & ~close_vec)) < 2'd3);
+  assign table_full = (ones_sat3(~open_q | key_passed_q) < 2'd3);
   assign overflow = hit && !any_neighbour && table_full;
   assign alloc_label = first_set(free_vec);
   assign new_label = any_neighbour ? survivor : alloc_label;
@@ -511,9 +521,19 @@ module hsl_clusterer
     end
   end
 
-  assign group_issue = |now_waiting;
-  assign flush_issue = |now_flushed;
-  assign flush_group = ctrl_q.issue_group + GroupWidth'(group_issue);
+  // Group numbers one and two ahead are formed from the register alone, so that the late issue
+  // flags only select among them
+  logic [GroupWidth-1:0] issue_plus_one;
+  logic [GroupWidth-1:0] issue_plus_two;
+
+  logic [GroupWidth-1:0] emit_plus_one;
+
+  assign issue_plus_one = ctrl_q.issue_group + GroupWidth'(1);
+  assign emit_plus_one = ctrl_q.emit_group + GroupWidth'(1);
+  assign issue_plus_two = ctrl_q.issue_group + GroupWidth'(2);
+  assign group_issue = hit && ((|(open_q & key_passed_q)) || overflow);
+  assign flush_issue = p2_q.last && ((hit && !overflow) || (|(open_q & ~close_vec)));
+  assign flush_group = group_issue ? issue_plus_one : ctrl_q.issue_group;
 
   // Record update. Every pair of operands is compared at once, so a minimum or maximum over the
   // hit and its four neighbours costs one compare.
@@ -689,8 +709,13 @@ module hsl_clusterer
       ctrl_d.column_passed = 1'b0;
       ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
     end
-    ctrl_d.issue_group = ctrl_q.issue_group + GroupWidth'(group_issue) + GroupWidth'(flush_issue);
-    if (group_last) ctrl_d.emit_group = ctrl_q.emit_group + 1'b1;
+    case ({group_issue, flush_issue})
+      2'b11:   ctrl_d.issue_group = issue_plus_two;
+      2'b10:   ctrl_d.issue_group = issue_plus_one;
+      2'b01:   ctrl_d.issue_group = issue_plus_one;
+      default: ctrl_d.issue_group = ctrl_q.issue_group;
+    endcase
+    if (group_last) ctrl_d.emit_group = emit_plus_one;
     if (emit_done) begin
       ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
       ctrl_d.emit_tag = ctrl_q.emit_tag + 1'b1;
@@ -792,7 +817,12 @@ module hsl_clusterer
   logic [NumNeighbours-1:0] nb_closing;
 
   always_comb begin
-    for (int k = 0; k < NumNeighbours; k++) nb_closing[k] = close_vec[nb_label[k]];
+    for (int k = 0; k < NumNeighbours; k++) begin
+      nb_closing[k] = 1'b0;
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        if (nb_label[k] == LabelWidth'(entry)) nb_closing[k] = close_vec[entry];
+      end
+    end
   end
 
   // Fields read only by other units
@@ -800,6 +830,7 @@ module hsl_clusterer
   assign unused = ^{in_index, e1_index, scan_index, e1_tag, frag_count, last_frag_count};
 
   // Assertions
+  `HSL_ASSERT(NewLabelInRange, !hit || 32'(new_label) < NumEntries, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NeighbourClosing, hit && (nb_valid & nb_closing) != '0, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(
@@ -813,5 +844,9 @@ module hsl_clusterer
                     clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EmitKnown, {emit_valid_o, done_o, run_valid_o, overflow_o}, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(FirstSlotAbsorbed, p3_q.absorbed[0], clk_i, rst_ni)
+  `HSL_ASSERT(GroupIssueExact, group_issue == (|now_waiting), clk_i, rst_ni)
+  `HSL_ASSERT(FlushIssueExact, flush_issue == (|now_flushed), clk_i, rst_ni)
+  `HSL_ASSERT(TableFullExact,
+              !hit || table_full == (ones_sat3(~(open_q & ~close_vec)) < 2'd3), clk_i, rst_ni)
 
 endmodule
