@@ -25,16 +25,22 @@ module hsl_histogram
   logic [   LocalColWidth-1:0] pending_col_q;
   logic [HistPendingWidth-1:0] pending_q;
 
-  // Bin update, one per cycle at most
+  // Bin update, one per cycle at most, selected in one stage and added in the next
   logic                        write_q;
   logic [   LocalColWidth-1:0] write_col_q;
   logic [HistPendingWidth-1:0] write_amount_q;
+  logic [    HistBinWidth-1:0] write_bin_q;
   logic [    HistBinWidth-1:0] bins_q        [NumBins];
   logic [      HistBinWidth:0] sum;
+  logic [    HistBinWidth-1:0] sum_saturated;
+  logic                        forward;
 
   assign hit = accepted_i && count_enable_i;
   assign column_change = hit && (pending_q != '0) && (col_i != pending_col_q);
   assign release_pending = (flush_i || column_change) && (pending_q != '0);
+
+  // Take the sum being written when it lands in the bin just selected, and zero after a clear
+  assign forward = write_q && (write_col_q == pending_col_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -43,11 +49,19 @@ module hsl_histogram
       write_q <= 1'b0;
       write_col_q <= '0;
       write_amount_q <= '0;
+      write_bin_q <= '0;
     end else begin
       write_q <= release_pending;
       if (release_pending) begin
         write_col_q <= pending_col_q;
         write_amount_q <= pending_q;
+        if (clear_i) begin
+          write_bin_q <= '0;
+        end else if (forward) begin
+          write_bin_q <= sum_saturated;
+        end else begin
+          write_bin_q <= bins_q[pending_col_q];
+        end
       end
       if (flush_i || column_change) begin
         pending_q <= HistPendingWidth'(hit);
@@ -60,8 +74,9 @@ module hsl_histogram
     end
   end
 
-  // Add to the bin with saturation
-  assign sum = {1'b0, bins_q[write_col_q]} + (HistBinWidth + 1)'(write_amount_q);
+  // Add to the selected bin with saturation
+  assign sum = {1'b0, write_bin_q} + (HistBinWidth + 1)'(write_amount_q);
+  assign sum_saturated = sum[HistBinWidth] ? '1 : sum[HistBinWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,7 +88,7 @@ module hsl_histogram
         bins_q[bin] <= '0;
       end
     end else if (write_q) begin
-      bins_q[write_col_q] <= sum[HistBinWidth] ? '1 : sum[HistBinWidth-1:0];
+      bins_q[write_col_q] <= sum_saturated;
     end
   end
 
@@ -90,5 +105,6 @@ module hsl_histogram
   `HSL_ASSERT(ColumnsRise, hit && (pending_q != '0) && !flush_i |-> col_i >= pending_col_q, clk_i,
               rst_ni)
   `HSL_ASSERT_KNOWN(ReadKnown, rdata_o, clk_i, rst_ni)
+  `HSL_ASSERT(SelectedBinCurrent, write_q |-> write_bin_q == bins_q[write_col_q], clk_i, rst_ni)
 
 endmodule
