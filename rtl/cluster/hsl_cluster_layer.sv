@@ -416,21 +416,51 @@ module hsl_cluster_layer
     end
   end
 
-  // Per-crossing counts
-  logic [           3:0]                 leaving_q;
-  logic [           3:0]                 leaving_wide_q;
-  logic [CountWidth-1:0]                 clusters_q;
-  logic [CountWidth-1:0]                 wide_q;
-  logic [  NumSlots-1:0][           2:0] merged_step_q;
-  logic [  NumSlots-1:0][           3:0] full_step_q;
-  logic [  NumSlots-1:0][CountWidth-1:0] merged_q;
-  logic [  NumSlots-1:0][CountWidth-1:0] table_full_q;
-  logic                                  report;
+  // Per-crossing counts. Each event source is first matched to its slot in a register, then the
+  // flags of a cycle are counted, and the count is added to the crossing total in the next cycle.
+  localparam int unsigned FlagCountWidth = $clog2(BusesPerLayer + 1);
+
+  typedef logic [FlagCountWidth-1:0] flag_count_t;
+
+  logic        [BusesPerLayer-1:0]                    leaving_flags;
+  logic        [BusesPerLayer-1:0]                    leaving_wide_flags;
+  flag_count_t                                        leaving_q;
+  flag_count_t                                        leaving_wide_q;
+  logic        [   CountWidth-1:0]                    clusters_q;
+  logic        [   CountWidth-1:0]                    wide_q;
+  logic        [     NumSlots-1:0][BusesPerLayer-1:0] merged_match_q;
+  logic        [     NumSlots-1:0][BusesPerLayer-1:0] full_match_q;
+  flag_count_t [     NumSlots-1:0]                    merged_step_q;
+  flag_count_t [     NumSlots-1:0]                    full_step_q;
+  logic        [     NumSlots-1:0][   CountWidth-1:0] merged_q;
+  logic        [     NumSlots-1:0][   CountWidth-1:0] table_full_q;
+  logic                                               report;
 
   assign report = settling && ctrl_q.settle == 2'd1;
 
+  always_comb begin
+    for (int region = 0; region < NumRegions; region++) begin
+      leaving_flags[region] = cluster_valid_o[region];
+      leaving_wide_flags[region] = cluster_valid_o[region] && cluster_o[region].wide;
+    end
+  end
+
+  // Count the flags of one cycle in a tree of pairs
+  function automatic flag_count_t count_flags(input logic [BusesPerLayer-1:0] flags);
+    flag_count_t [BusesPerLayer-1:0] count;
+    for (int index = 0; index < BusesPerLayer; index++) begin
+      count[index] = flag_count_t'(flags[index]);
+    end
+    for (int width = BusesPerLayer / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        count[index] = count[2*index] + count[2*index+1];
+      end
+    end
+    return count[0];
+  endfunction
+
   function automatic logic [CountWidth-1:0] add_sat(input logic [CountWidth-1:0] value,
-                                                    input logic [3:0] step);
+                                                    input flag_count_t step);
     logic [CountWidth:0] total;
     total = {1'b0, value} + (CountWidth + 1)'(step);
     return total[CountWidth] ? '1 : total[CountWidth-1:0];
@@ -442,47 +472,41 @@ module hsl_cluster_layer
       leaving_wide_q <= '0;
       clusters_q <= '0;
       wide_q <= '0;
+      merged_match_q <= '0;
+      full_match_q <= '0;
       merged_step_q <= '0;
       full_step_q <= '0;
       merged_q <= '0;
       table_full_q <= '0;
       table_full_o <= '0;
     end else begin
-      logic [3:0] leaving;
-      logic [3:0] leaving_wide;
-      logic [3:0] full_now;
-      leaving = '0;
-      leaving_wide = '0;
-      full_now = '0;
-      for (int region = 0; region < NumRegions; region++) begin
-        leaving = leaving + 4'(cluster_valid_o[region]);
-        leaving_wide = leaving_wide + 4'(cluster_valid_o[region] && cluster_o[region].wide);
-      end
-      leaving_q <= leaving;
-      leaving_wide_q <= leaving_wide;
+      leaving_q <= count_flags(leaving_flags);
+      leaving_wide_q <= count_flags(leaving_wide_flags);
       for (int slot = 0; slot < NumSlots; slot++) begin
-        logic [2:0] merged_now;
-        logic [3:0] full_slot;
-        merged_now = '0;
-        full_slot  = '0;
+        // Match each event to its slot
+        merged_match_q[slot] <= '0;
         for (int boundary = 1; boundary <= NumBoundaries; boundary++) begin
-          merged_now = merged_now + 3'(merged[boundary] && merged_tag[boundary] == SlotWidth'(slot));
+          merged_match_q[slot][boundary] <= merged[boundary] &&
+                                            merged_tag[boundary] == SlotWidth'(slot);
         end
         for (int bus = 0; bus < BusesPerLayer; bus++) begin
-          full_slot = full_slot + 4'(overflow[bus] && overflow_tag[bus] == SlotWidth'(slot));
+          full_match_q[slot][bus] <= overflow[bus] && overflow_tag[bus] == SlotWidth'(slot);
         end
-        merged_step_q[slot] <= merged_now;
-        full_step_q[slot]   <= full_slot;
+
+        // Count the matched events
+        merged_step_q[slot] <= count_flags(merged_match_q[slot]);
+        full_step_q[slot]   <= count_flags(full_match_q[slot]);
+
+        // Add the count to the crossing total
         if (report && SlotWidth'(slot) == ctrl_q.out_tag) begin
           merged_q[slot] <= '0;
           table_full_q[slot] <= '0;
         end else begin
-          merged_q[slot] <= add_sat(merged_q[slot], {1'b0, merged_step_q[slot]});
+          merged_q[slot] <= add_sat(merged_q[slot], merged_step_q[slot]);
           table_full_q[slot] <= add_sat(table_full_q[slot], full_step_q[slot]);
         end
       end
-      for (int bus = 0; bus < BusesPerLayer; bus++) full_now = full_now + 4'(overflow[bus]);
-      table_full_o <= full_now;
+      table_full_o <= count_flags(overflow);
       if (report) begin
         clusters_q <= '0;
         wide_q <= '0;
@@ -523,5 +547,11 @@ module hsl_cluster_layer
   `HSL_ASSERT_INIT(BanksInRange, CrossingBanks == 2 || CrossingBanks == NumSlots)
   `HSL_ASSERT_NEVER(SlotOutOfOrder, last_i && slot_i != ctrl_q.in_tag, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputsKnown, {cluster_valid_o, done_o, stats_valid_o}, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(CountsInFlightAtReport,
+                    report && (merged_match_q[ctrl_q.out_tag] != '0 ||
+                               merged_step_q[ctrl_q.out_tag] != '0 ||
+                               full_match_q[ctrl_q.out_tag] != '0 ||
+                               full_step_q[ctrl_q.out_tag] != '0 || leaving_q != '0),
+                    clk_i, rst_ni)
 
 endmodule
