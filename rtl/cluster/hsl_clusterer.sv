@@ -74,6 +74,22 @@ module hsl_clusterer
     return count[0];
   endfunction
 
+  // Whether two or more bits are set, found in a tree of pairs without a count
+  function automatic logic several_set(input logic [NumEntries-1:0] bits);
+    logic [CountLeaves-1:0] any;
+    logic [CountLeaves-1:0] many;
+    any  = '0;
+    many = '0;
+    for (int index = 0; index < NumEntries; index++) any[index] = bits[index];
+    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
+      for (int index = 0; index < width; index++) begin
+        many[index] = many[2*index] || many[2*index+1] || (any[2*index] && any[2*index+1]);
+        any[index]  = any[2*index] || any[2*index+1];
+      end
+    end
+    return many[0];
+  endfunction
+
   // Lowest set bit, found in a tree of pairs
   function automatic label_t first_set(input logic [NumEntries-1:0] bits);
     logic   [CountLeaves-1:0] found;
@@ -461,7 +477,7 @@ module hsl_clusterer
 
   assign select = (|emit_candidates) && emit_ready_i;
   assign select_label = first_set(emit_candidates);
-  assign group_last = select && ones_sat3(emit_candidates) == 2'd1;
+  assign group_last = select && !several_set(emit_candidates);
 
   // Table state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -844,6 +860,8 @@ module hsl_clusterer
                     clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EmitKnown, {emit_valid_o, done_o, run_valid_o, overflow_o}, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(FirstSlotAbsorbed, p3_q.absorbed[0], clk_i, rst_ni)
+  `HSL_ASSERT(GroupLastExact, group_last == (select && ones_sat3(emit_candidates) == 2'd1), clk_i,
+              rst_ni)
   `HSL_ASSERT(GroupIssueExact, group_issue == (|now_waiting), clk_i, rst_ni)
   `HSL_ASSERT(FlushIssueExact, flush_issue == (|now_flushed), clk_i, rst_ni)
   `HSL_ASSERT(TableFullExact,
