@@ -101,8 +101,11 @@ compares made in parallel, and the label stage supplies only selections.
 
 Open plus waiting entries never exceed 65 while the emission runs every cycle, so two spare entries are
 enough beside the 64 open ones. The overflow test needs only to know whether at most two entries are not open
-after the closes, which a small saturating tree answers without a counter. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the same
-queue.
+after the closes, which a small saturating tree answers without a counter. The tree takes the open flags and
+the passed close keys straight from their registers, as if the hit were present, and the hit only gates its
+result. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the same queue.
+The free entry for a new cluster and the entry to emit are both the lowest set bit of a vector, found in a
+tree of pairs.
 
 Closed entries leave one per cycle in closing order. The entries closed at one hit position, with an overflow
 hit at that position, get one close group number, and the emission takes the lowest-numbered entry of the
@@ -110,6 +113,14 @@ oldest group. The flush at the crossing end gets the next number, also when it c
 closes leave before the flushed clusters. A group number is issued only for a
 non-empty group, so the emission moves to the next group in the cycle that takes the last entry of the current
 one and loses no cycle. Group numbers are seven bits wide, which covers the 66 entries that can wait at once.
+The issue number one and two ahead is added from the register alone, and the close and flush flags of the
+label stage only select among the three, so the overflow decision is not followed by an add. Whether the
+emitted entry is the last of its group is a tree test for a second candidate, not a count.
+
+Labels are seven bits wide and name one of 66 entries. Every label is either allocated from the free vector
+or copied from a stored label, so none is ever past the end. The record, close-key and ToT tables are read
+through selects over exactly their 66 entries, which give zero for any other label, so simulation and the
+netlist agree on every read. Each of these modules asserts that every label it is given is in range.
 
 Boundary merge
 --------------
@@ -180,6 +191,16 @@ The figures below come from the cluster layer unit test (seeds 1 to 3).
 The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
+
+Per-crossing counts
+-------------------
+
+The layer counts, per crossing slot, the fragments merged and the clusters that met a full table, and it
+counts the clusters and wide clusters that leave. Each event source is matched to its slot in one stage, the
+flags of a cycle are counted in a tree in the next, and the count is added to the saturating 16-bit total in
+the third. The totals are final two cycles before the report at the end of the settle time, and an assertion
+checks that no count is still in flight for the reported slot. ``table_full_o`` gives the number of
+clusterers that overflowed in the cycle before, counted the same way.
 
 Limits
 ------

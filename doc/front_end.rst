@@ -223,17 +223,20 @@ Occupancy histograms
 Each lane keeps the 64 bins of its bus in flops (1,024 bits per lane), because a 16-bit bin per column per
 layer is far below the size that goes to an SRAM macro. The intake passes the registered accept decision and
 the word's column to the lane's ``hsl_histogram``. The lane does not touch a bin for every hit. It counts the
-hits of the column it is receiving in a 9-bit pending count, and when the bus moves to another column, or one
-cycle after the window's last slot, it writes the pending count into the bin in the next cycle with one 16-bit
-saturating add. Accepted words of a bus rise strictly in column-then-row order, so a column is released at most
-once per cycle and a bin is never written in two neighbouring cycles from the same crossing. A new crossing
-whose first word falls in the column just released starts a fresh pending count in the same cycle.
+hits of the column it is receiving in a 9-bit pending count. When the bus moves to another column, or one
+cycle after the window's last slot, the lane releases the pending count. In the next cycle it selects the bin
+of the released column, and in the cycle after it adds the pending count to the bin with one 16-bit saturating
+add and writes it back. Accepted words of a bus rise strictly in column-then-row order, so a column is
+released at most once per cycle and a bin is never written in two neighbouring cycles from the same crossing.
+A new crossing whose first word falls in the column just released starts a fresh pending count in the same
+cycle, and its release can then select the bin while the previous sum is still being written. The select
+takes that sum instead of the stored bin, and zero when ``HIST_CONTROL.clear`` is written in the same cycle.
 
 ``hsl_histogram_ctrl`` sees the front slot of the intake decision stage. At the first slot of a crossing it
 decides whether the crossing is counted, from ``HIST_CONTROL.enable``, ``HIST_CROSSINGS`` and ``HIST_COUNT``,
 and it presents that decision to all 16 lanes in the next cycle, in step with the registered accept flags.
 ``HIST_STATUS.busy`` covers the counted window and six cycles after its last slot, which is enough for the
-release and the bin write of the last column. The decision, the count and the busy timer are triplicated. The
+release, the bin select and the bin write of the last column. The decision, the count and the busy timer are triplicated. The
 bins and pending counts are data and are not.
 
 A read of ``HIST_DATA`` selects the addressed bin in the lane and the addressed bus in the layer, each through a
