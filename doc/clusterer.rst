@@ -68,6 +68,9 @@ stages, the open table with its emission select, and the crossing sequencing.
      - Run scan of the first-column rows. Its control state is part of the clusterer's own triplicated state.
    * - ``hsl_cluster_last_scan``
      - Run scan of the last-column rows, with its own triplicated control state.
+   * - ``hsl_cluster_row_pick``
+     - Lowest present row of one bank, its entry and the number of the row after it, found in a tree of
+       pairs. Both scans place one per bank.
 
 ToT sums
 ~~~~~~~~

@@ -23,6 +23,7 @@ rtl/front/hsl_time_corr.sv
 rtl/cluster/hsl_cluster_close_keys.sv
 rtl/cluster/hsl_cluster_edge_rows.sv
 rtl/cluster/hsl_cluster_emitter.sv
+rtl/cluster/hsl_cluster_row_pick.sv
 rtl/cluster/hsl_cluster_first_scan.sv
 rtl/cluster/hsl_cluster_last_scan.sv
 rtl/cluster/hsl_cluster_line_buffer.sv

@@ -51,30 +51,6 @@ module hsl_cluster_first_scan
     logic [SlotWidth-1:0] tag;
   } run_out_t;
 
-  typedef struct packed {
-    logic                found;
-    logic [RowWidth-1:0] row;
-    entry_t              entry;
-  } pick_t;
-
-  // Lowest present row and its entry, picked in a tree of pairs so the search stays shallow
-  function automatic pick_t first_present(input logic [NumRows-1:0] present,
-                                          input entry_t [NumRows-1:0] entries);
-    pick_t [NumRows-1:0] pick;
-    for (int row = 0; row < NumRows; row++) begin
-      pick[row] = '{found: present[row], row: RowWidth'(row), entry: entries[row]};
-    end
-    for (int width = NumRows / 2; width >= 1; width = width / 2) begin
-      for (int index = 0; index < width; index++) begin
-        pick[index] = pick[2*index].found ? pick[2*index] : pick[2*index+1];
-      end
-    end
-    if (!pick[0].found) begin
-      pick[0] = '{found: 1'b0, row: '0, entry: entries[0]};
-    end
-    return pick[0];
-  endfunction
-
   function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
                                                     input logic [TimeWidth-1:0] b);
     return (a < b) ? a : b;
@@ -90,6 +66,7 @@ module hsl_cluster_first_scan
   logic                                  scan_free;
   logic                                  next_found;
   logic     [ RowWidth-1:0]              next_row;
+  logic     [   RowWidth:0]              next_row_plus;
   logic                                  continues;
   entry_t                                entry_here;
   entry_t                                entry_next;
@@ -108,31 +85,43 @@ module hsl_cluster_first_scan
   // Selecting the bank after the search keeps the wide bank select off the head of the path.
   logic   [NumBanks-1:0]               bank_found;
   logic   [NumBanks-1:0][RowWidth-1:0] bank_row;
+  logic   [NumBanks-1:0][  RowWidth:0] bank_next_row;
   entry_t [NumBanks-1:0]               bank_here;
   entry_t [NumBanks-1:0]               bank_next;
   entry_t [NumBanks-1:0]               bank_entry;
+
+  logic   [NumBanks-1:0][NumRows-1:0] bank_present;
 
   always_comb begin
     logic searching;
     searching = !started_i && !loading_i;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      logic  [NumRows-1:0] present;
-      pick_t               pick;
       for (int row = 0; row < NumRows; row++) begin
-        present[row] = rows[bank][row].present && (searching || RowWidth'(row) > scan_row_q);
+        bank_present[bank][row] = rows[bank][row].present &&
+                                  (searching || RowWidth'(row) > scan_row_q);
       end
-      pick = first_present(present, rows[bank]);
-      bank_found[bank] = pick.found;
-      bank_row[bank] = pick.row;
-      bank_entry[bank] = pick.entry;
       bank_here[bank] = rows[bank][scan_row_q];
       bank_next[bank] = rows[bank][scan_next_q];
     end
   end
 
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_pick
+    hsl_cluster_row_pick #(
+        .EntryWidth($bits(entry_t))
+    ) u_pick (
+        .present_i(bank_present[bank]),
+        .entries_i(rows_i[bank]),
+        .found_o  (bank_found[bank]),
+        .row_o    (bank_row[bank]),
+        .next_o   (bank_next_row[bank]),
+        .entry_o  (bank_entry[bank])
+    );
+  end
+
   always_comb begin
     next_found = bank_found[scan_index];
     next_row = bank_row[scan_index];
+    next_row_plus = bank_next_row[scan_index];
     entry_here = bank_here[scan_index];
     entry_next = bank_next[scan_index];
     entry_found = bank_entry[scan_index];
@@ -191,7 +180,7 @@ module hsl_cluster_first_scan
       end
       if ((scan_seek || scan_break) && next_found) begin
         scan_row_q   <= next_row;
-        scan_next_q  <= next_row + 1'b1;
+        scan_next_q  <= next_row_plus[RowWidth-1:0];
         scan_first_q <= next_row;
         scan_time_q  <= entry_found.time_rel;
       end
@@ -217,7 +206,7 @@ module hsl_cluster_first_scan
   assign run_tag_o = run_q.tag;
 
   logic unused;
-  assign unused = ^{entry_here, entry_next, entry_found};
+  assign unused = ^{entry_here, entry_next, entry_found, next_row_plus[RowWidth]};
 
   `HSL_ASSERT_NEVER(RunRowStillOpen, scan_break && !entry_here.final_label, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(RunKnown, run_valid_o, clk_i, rst_ni)

@@ -56,30 +56,6 @@ module hsl_cluster_last_scan
     logic                 ending;
   } last_ctrl_t;
 
-  typedef struct packed {
-    logic                found;
-    logic [RowWidth-1:0] row;
-    entry_t              entry;
-  } pick_t;
-
-  // Lowest eligible row and its entry, picked in a tree of pairs so the search stays shallow
-  function automatic pick_t first_present(input logic [NumRows-1:0] present,
-                                          input entry_t [NumRows-1:0] entries);
-    pick_t [NumRows-1:0] pick;
-    for (int row = 0; row < NumRows; row++) begin
-      pick[row] = '{found: present[row], row: RowWidth'(row), entry: entries[row]};
-    end
-    for (int width = NumRows / 2; width >= 1; width = width / 2) begin
-      for (int index = 0; index < width; index++) begin
-        pick[index] = pick[2*index].found ? pick[2*index] : pick[2*index+1];
-      end
-    end
-    if (!pick[0].found) begin
-      pick[0] = '{found: 1'b0, row: '0, entry: entries[0]};
-    end
-    return pick[0];
-  endfunction
-
   function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
                                                     input logic [TimeWidth-1:0] b);
     return (a < b) ? a : b;
@@ -96,6 +72,7 @@ module hsl_cluster_last_scan
   logic       [BankWidth-1:0]              last_index;
   logic                                    found;
   logic       [ RowWidth-1:0]              found_row;
+  logic       [   RowWidth:0]              found_next;
   logic                                    last_continues;
   logic                                    last_free;
   logic                                    all_swept;
@@ -129,29 +106,41 @@ module hsl_cluster_last_scan
   // Selecting the bank after the search keeps the wide bank select off the head of the path.
   logic   [NumBanks-1:0]               bank_found;
   logic   [NumBanks-1:0][RowWidth-1:0] bank_row;
+  logic   [NumBanks-1:0][  RowWidth:0] bank_next_row;
   entry_t [NumBanks-1:0]               bank_here;
   entry_t [NumBanks-1:0]               bank_below;
   entry_t [NumBanks-1:0]               bank_entry;
 
+  logic   [NumBanks-1:0][ NumRows-1:0] bank_present;
+
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      logic  [NumRows-1:0] present;
-      pick_t               pick;
       for (int row = 0; row < NumRows; row++) begin
-        present[row] = rows[bank][row].present && (RowWidth + 1)'(row) >= last_ctrl_q.floor;
+        bank_present[bank][row] = rows[bank][row].present &&
+                                  (RowWidth + 1)'(row) >= last_ctrl_q.floor;
       end
-      pick = first_present(present, rows[bank]);
-      bank_found[bank] = pick.found;
-      bank_row[bank] = pick.row;
-      bank_entry[bank] = pick.entry;
       bank_here[bank] = rows[bank][last_row_q];
       bank_below[bank] = rows[bank][last_next_q];
     end
   end
 
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_pick
+    hsl_cluster_row_pick #(
+        .EntryWidth($bits(entry_t))
+    ) u_pick (
+        .present_i(bank_present[bank]),
+        .entries_i(rows_i[bank]),
+        .found_o  (bank_found[bank]),
+        .row_o    (bank_row[bank]),
+        .next_o   (bank_next_row[bank]),
+        .entry_o  (bank_entry[bank])
+    );
+  end
+
   always_comb begin
     found = bank_found[last_index];
     found_row = bank_row[last_index];
+    found_next = bank_next_row[last_index];
     here = bank_here[last_index];
     below = bank_below[last_index];
     found_entry = bank_entry[last_index];
@@ -187,7 +176,7 @@ module hsl_cluster_last_scan
       last_ctrl_d.loading = found && !found_entry.final_label;
       // The column ends only once the crossing has left the input
       last_ctrl_d.ending  = !found && all_swept;
-      if (found) last_ctrl_d.floor = {1'b0, found_row} + 1'b1;
+      if (found) last_ctrl_d.floor = found_next;
     end
     if (last_load) begin
       last_ctrl_d.loading = 1'b0;
@@ -229,7 +218,7 @@ module hsl_cluster_last_scan
       end
       if ((last_seek || last_break) && found) begin
         last_row_q   <= found_row;
-        last_next_q  <= found_row + 1'b1;
+        last_next_q  <= found_next[RowWidth-1:0];
         last_first_q <= found_row;
         last_time_q  <= found_entry.time_rel;
       end
