@@ -23,3 +23,6 @@ SYNTH_REPORT := $(TOOLS_DIR)/synth_report.py
 
 # Commands that the synthesis and gate-level targets need on PATH
 SYNTH_TOOLS := gatesyn laypnr iverilog
+
+# Equivalence of one unit's netlist with its RTL: eq_unit.sh UNIT OUT_DIR [-GNAME=VALUE]...
+EQ_UNIT := $(TOOLS_DIR)/eq_unit.sh
