@@ -221,3 +221,20 @@ gate-seu: tools-check synth-tools-check
 # The synthesized netlist started from unknown state through reset
 gate-reset: tools-check synth-tools-check
 	@NETLIST=$(SYNTH_NETLIST) dv/gate/run.sh reset
+
+.PHONY: equiv-units
+
+# Netlist against RTL for the smaller units, each synthesized alone. Every unit
+# is run, and any result other than a proof fails the target.
+equiv-units: tools-check synth-tools-check
+	@failed=""; \
+	for entry in $(EQUIV_UNITS); do \
+	  unit=$${entry%%:*}; param=$${entry#$$unit}; param=$${param#:}; \
+	  EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
+	    EQ_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
+	    EQ_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF)" EQ_DONT_USE="$(SYNTH_DONT_USE)" \
+	    $(EQ_UNIT) $$unit $(BUILD)/equiv/$$unit$${param:+-$$param} $${param:+-G$$param} \
+	    || failed="$$failed $$entry"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "equiv: FAILED:$$failed"; exit 1; fi; \
+	echo "equiv: every unit proved equivalent"
