@@ -4,7 +4,8 @@
 # The arguments after -- are file lists (-f), sources, C models, defines and plusargs.
 # Assertions stay on. The exit status is the simulator's, or 124 on a time-out.
 # SIM_RANDOM_SCOPE names an instance (tb.u_dut) whose variables start from random
-# two-state values drawn from the seed instead of from X.
+# two-state values drawn from the seed instead of from X. SIM_NETLIST=1 turns
+# specify paths and timing checks off, for a netlist with the kit's cell models.
 set -euo pipefail
 
 top=$1
@@ -22,6 +23,11 @@ if [[ -n ${SIM_RANDOM_SCOPE:-} ]]; then
   random_args=(--two-state="random:$seed" --two-state-scope "$SIM_RANDOM_SCOPE")
 fi
 
+netlist_args=()
+if [[ ${SIM_NETLIST:-0} == 1 ]]; then
+  netlist_args=(-nospecify)
+fi
+
 cache_args=()
 if [[ -n "$cache_dir" ]]; then
   mkdir -p "$cache_dir"
@@ -30,7 +36,7 @@ fi
 
 mkdir -p "$(dirname "$log")"
 set +e
-timeout "$timeout_s" poppy sim "${cache_args[@]}" "${random_args[@]}" --threads "$threads" --top "$top" --seed "$seed" "$@" \
+timeout "$timeout_s" poppy sim "${cache_args[@]}" "${random_args[@]}" "${netlist_args[@]}" --threads "$threads" --top "$top" --seed "$seed" "$@" \
   >"$log" 2>&1
 status=$?
 set -e
