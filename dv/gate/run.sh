@@ -5,7 +5,8 @@
 #   seu    replays a recorded top-level case with upsets in triplicated flops
 #   reset  starts from unknown state and checks the outputs after reset
 # Environment: BUILD, SIM_RUN, PDK_ROOT; NETLIST (default BUILD/synth/hsl_top.v),
-# GATE_UPSETS (200), GATE_SEED (1).
+# GATE_UPSETS (200), GATE_SEED (1), GATE_SIMULATOR (icarus, or simulator for the
+# project simulator through SIM_RUN, for a netlist that Icarus cannot hold).
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -79,20 +80,36 @@ sram_models=("$kit/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v")
 for macro in $(grep -oE 'RM_IHPSG13_1P_[0-9]+x[0-9]+_c[0-9]_bm_bist' "$netlist" | sort -u); do
   sram_models+=("$kit/sg13g2_sram/verilog/$macro.v")
 done
-echo "gate: compiling the netlist"
-iverilog -g2012 -gno-specify -DFUNCTIONAL "${defines[@]}" -I "$out_dir" -s hsl_gate_tb \
-  -o "$out_dir/gate_$mode.vvp" dv/gate/hsl_gate_tb.sv "$netlist" \
-  "$kit/sg13g2_stdcell/verilog/sg13g2_stdcell.v" "$kit/sg13g2_stdcell/verilog/sg13g2_udp.v" \
-  "${sram_models[@]}" >"$out_dir/compile_$mode.log" 2>&1 \
-  || { tail -20 "$out_dir/compile_$mode.log"; echo "gate: compile failed"; exit 1; }
-
-# Replay
 run_args=("+pins=$pins")
 [[ $mode == reset ]] && run_args+=(+reset_only)
-echo "gate: replaying in $mode mode"
+cell_models=("$kit/sg13g2_stdcell/verilog/sg13g2_stdcell.v" "$kit/sg13g2_stdcell/verilog/sg13g2_udp.v")
 log=$out_dir/gate_$mode.log
-vvp -n "$out_dir/gate_$mode.vvp" "${run_args[@]}" 2>&1 | tee "$log" | grep --line-buffered '^gate:\|TEST'
-if grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
+sim_status=0
+case ${GATE_SIMULATOR:-icarus} in
+  icarus)
+    echo "gate: compiling the netlist in Icarus"
+    iverilog -g2012 -gno-specify -DFUNCTIONAL "${defines[@]}" -I "$out_dir" -s hsl_gate_tb \
+      -o "$out_dir/gate_$mode.vvp" dv/gate/hsl_gate_tb.sv "$netlist" "${cell_models[@]}" \
+      "${sram_models[@]}" >"$out_dir/compile_$mode.log" 2>&1 \
+      || { tail -20 "$out_dir/compile_$mode.log"; echo "gate: compile failed"; exit 1; }
+    echo "gate: replaying in $mode mode"
+    vvp -n "$out_dir/gate_$mode.vvp" "${run_args[@]}" 2>&1 | tee "$log" | grep --line-buffered '^gate:\|TEST'
+    ;;
+  simulator)
+    # Timing checks and specify paths stay off, as in the Icarus run
+    echo "gate: compiling and replaying in $mode mode in the simulator"
+    SIM_NETLIST=1 SIM_TIMEOUT=${GATE_TIMEOUT:-7200} "$SIM_RUN" hsl_gate_tb "$gate_seed" "$log" -- \
+      -DFUNCTIONAL "${defines[@]}" -I "$out_dir" dv/gate/hsl_gate_tb.sv "$netlist" \
+      "${cell_models[@]}" "${sram_models[@]}" "${run_args[@]}" \
+      || { sim_status=$?; echo "gate: the simulator exited with status $sim_status"; }
+    grep '^gate:\|TEST' "$log" || true
+    ;;
+  *)
+    echo "gate: GATE_SIMULATOR must be icarus or simulator" >&2
+    exit 2
+    ;;
+esac
+if [[ $sim_status -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
   echo "gate: $mode passed"
 else
   echo "gate: $mode FAILED"
