@@ -52,6 +52,9 @@ array set unit_hold {}
 array set unit_setup_fail {}
 array set unit_hold_fail {}
 array set unit_ends {}
+array set block_setup {}
+array set block_setup_fail {}
+array set block_ends {}
 foreach end [concat [all_registers -data_pins] [all_outputs]] {
   set name [get_full_name $end]
   if {![regexp {^((?:g_[^./]*[./])*u_[^./]*)} $name -> unit]} {
@@ -67,6 +70,23 @@ foreach end [concat [all_registers -data_pins] [all_outputs]] {
     set unit_hold_fail($unit) 0
   }
   incr unit_ends($unit)
+  if {![regexp {^((?:g_[^./]*[./])*u_[^./]*(?:[./](?:g_[^./]*[./])*u_[^./]*){1,2})} $name -> block]} {
+    set block $unit
+  }
+  if {![info exists block_ends($block)]} {
+    set block_ends($block) 0
+    set block_setup($block) INF
+    set block_setup_fail($block) 0
+  }
+  incr block_ends($block)
+  if {$setup ne "INF"} {
+    if {$block_setup($block) eq "INF" || $setup < $block_setup($block)} {
+      set block_setup($block) $setup
+    }
+    if {$setup < 0} {
+      incr block_setup_fail($block)
+    }
+  }
   if {$setup ne "INF"} {
     if {$unit_setup($unit) eq "INF" || $setup < $unit_setup($unit)} {
       set unit_setup($unit) $setup
@@ -87,6 +107,12 @@ foreach end [concat [all_registers -data_pins] [all_outputs]] {
 foreach unit [lsort [array names unit_ends]] {
   puts $out "unit $unit $unit_ends($unit) $unit_setup($unit) $unit_setup_fail($unit)\
  $unit_hold($unit) $unit_hold_fail($unit)"
+}
+
+# Worst setup slack of the instances up to two levels below the units
+section $out "blocks"
+foreach block [lsort [array names block_ends]] {
+  puts $out "block $block $block_ends($block) $block_setup($block) $block_setup_fail($block)"
 }
 
 # Port constraints as the timer holds them
