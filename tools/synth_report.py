@@ -9,6 +9,7 @@ from pathlib import Path
 MACRO_PREFIX = "RM_IHPSG13_"
 FLOP_CELL = re.compile(r"^sg13g2_(s?df|dl)")
 CLOCK_PORTS = {"clk_i"}
+BLOCKS_LISTED = 25
 
 
 class ReportError(Exception):
@@ -83,11 +84,12 @@ def parse_timing(path):
         if current is None:
             raise ReportError(f"{path}: line before the first section: {line}")
         sections[current].append(line)
-    for name in ("corner", "setup", "hold", "setup_paths", "hold_paths", "units", "ports"):
+    for name in ("corner", "setup", "hold", "setup_paths", "hold_paths", "units", "blocks", "ports"):
         if name not in sections:
             raise ReportError(f"{path}: no section '{name}'")
 
-    result = {"ports": {"input": [], "output": []}, "setup_paths": [], "hold_paths": [], "units": {}}
+    result = {"ports": {"input": [], "output": []}, "setup_paths": [], "hold_paths": [], "units": {},
+              "blocks": {}}
     for kind in ("setup", "hold"):
         values = {}
         for line in sections[kind]:
@@ -116,6 +118,15 @@ def parse_timing(path):
                                            int(match.group(6)))
     if not result["units"]:
         raise ReportError(f"{path}: no unit in units")
+    for line in sections["blocks"]:
+        match = re.match(r"^block (\S+) (\d+) (\S+) (\d+)$", line)
+        if not match:
+            raise ReportError(f"{path}: unparsed line in blocks: {line}")
+        try:
+            setup = float(match.group(3))
+        except ValueError:
+            raise ReportError(f"{path}: unparsed slack in blocks: {line}") from None
+        result["blocks"][match.group(1)] = (int(match.group(2)), setup, int(match.group(4)))
     for line in sections["ports"]:
         match = re.match(r"^(input|output) (\S+)$", line)
         if not match:
@@ -208,6 +219,10 @@ def main():
         for unit, (ends, setup, setup_fail, hold, hold_fail) in sorted(units.items(),
                                                                          key=lambda item: item[1][1]):
             print(f"  {unit:34s} {ends:7d} {setup:9.3f} {setup_fail:7d} {hold:9.3f} {hold_fail:7d}")
+        blocks = sorted(timing[corner]["blocks"].items(), key=lambda item: item[1][1])
+        print(f"timing {corner}: worst blocks (ends, worst setup, failing setup ends)")
+        for block, (ends, setup, setup_fail) in blocks[:BLOCKS_LISTED]:
+            print(f"  {block:60s} {ends:7d} {setup:9.3f} {setup_fail:7d}")
         for kind in ("setup_paths", "hold_paths"):
             worst = {}
             for slack, start, end in timing[corner][kind]:
