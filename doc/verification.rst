@@ -512,11 +512,17 @@ Three targets check the netlist of ``make synth`` and run outside CI. ``make gat
 registers that the RTL simulation lists, with their widths, and requires a flop of its own in the netlist for
 every bit of every copy. ``make gate-seu`` records the pins and output words of one top-level case (``random``,
 seed 21, three crossings, a table of bend 0), whose frames the model checks in that run. It then replays the
-recording on the netlist in Icarus Verilog with the kit's cell models and the functional models of the SRAM
-macros, forces 200 single flips into triplicated flops named from the netlist, and requires every output word
-and ``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the same recording from
+recording on the netlist with the kit's cell models and the functional models of the SRAM macros, forces 200
+single flips into triplicated flops named from the netlist, and requires every output word and
+``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the same recording from
 unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known from the release of
-reset on.
+reset on, and equal to the recording for 200 cycles.
+
+The replay runs in Icarus Verilog by default. Icarus 13 could not hold the full netlist (5.8 million cells, 2 GB
+of Verilog): under a 12 GB memory limit its compiler stopped with ``std::bad_alloc`` after 9 minutes, before
+writing a simulation file. You can therefore run the replay in the project simulator instead with
+``GATE_SIMULATOR=simulator``. It compiles the same netlist with the same cell models, with specify paths off,
+in about 2 minutes, and the 48,739 cycles of the recording take about 4 minutes more, in up to 15 GB.
 
 .. list-table::
    :header-rows: 1
@@ -525,10 +531,49 @@ reset on.
    * - Target
      - Result
    * - ``make gate-tmr``
-     - 352 triplicated registers, 19,005 copy bits in the RTL and 19,005 copy flops in the netlist
-   * - ``make gate-seu``, ``make gate-reset``
-     - Not run yet. The recording (48,713 cycles) and the upset list are made, but the netlist has 5.8 million
-       cells in 2 GB of Verilog, and its replay was not attempted on the shared machine.
+     - 446 triplicated registers, 43,497 copy bits in the RTL and 43,497 copy flops in the netlist
+   * - ``make gate-seu``
+     - Fails in the project simulator (Icarus cannot compile the netlist). ``i2c_sda_oe_o`` of the netlist
+       leads the recording by one cycle at every I2C acknowledge, from cycle 242 of the table load on, so the
+       run ends with 470 differences in 48,739 cycles (85 frame words and 3 trailers compared, 200 upsets).
+       The bench prints the first 20 differences only, and these are all ``i2c_sda_oe_o``, so whether any frame
+       word differs under the upsets is not yet known.
+   * - ``make gate-reset``
+     - Not run on the current netlist.
+
+Equivalence of unit netlists
+----------------------------
+
+``make equiv-units`` synthesizes each of the smaller units alone, with the parameters of its instance in the top,
+and proves its netlist equal to its RTL with the equivalence checker (registers free, every power-up state of
+the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). The clusterers, the boundary
+mergers and the correlator are too large to be checked this way and are not covered. Only a proof passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Unit
+     - Cells
+     - Result
+   * - ``hsl_framer``
+     - 11,374
+     - Equivalent
+   * - ``hsl_packer``
+     - 8,556
+     - Equivalent
+   * - ``hsl_crossing_ctrl``
+     - 9,130
+     - Equivalent
+   * - ``hsl_slow_ctrl``
+     - 10,518
+     - Equivalent
+   * - ``hsl_table``
+     - 40,954
+     - Equivalent
+   * - ``hsl_front_layer``, layer 0 and layer 1
+     - 128,919 and 129,287
+     - Equivalent
 
 Not covered
 -----------
@@ -546,4 +591,5 @@ The following are not checked by the top-level tests:
   is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
   truncates.
-* The 20,000-flip upset run in CI, and the upset and reset runs on the synthesized netlist.
+* The 20,000-flip upset run in CI. On the synthesized netlist, the upset run does not pass (see above) and the
+  reset run has not been made.
