@@ -547,7 +547,9 @@ Equivalence of unit netlists
 ``make equiv-units`` synthesizes each of the smaller units alone, with the parameters of its instance in the top,
 and proves its netlist equal to its RTL with the equivalence checker (registers free, every power-up state of
 the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). The clusterers, the boundary
-mergers and the correlator are too large to be checked this way and are not covered. Only a proof passes.
+mergers and the correlator are too large to be checked this way and are not covered. Only a proof passes. The
+two front layers take about 10 minutes each and were checked with the same script one unit at a time, and the
+other units by the target itself.
 
 .. list-table::
    :header-rows: 1
