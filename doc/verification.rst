@@ -518,9 +518,9 @@ single flips into triplicated flops named from the netlist, and requires every o
 unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known from the release of
 reset on, and equal to the recording for 200 cycles.
 
-The replay runs in Icarus Verilog by default. Icarus 13 could not hold the full netlist (5.8 million cells, 2 GB
-of Verilog): under a 12 GB memory limit its compiler stopped with ``std::bad_alloc`` after 9 minutes, before
-writing a simulation file. You can therefore run the replay in the project simulator instead with
+The replay runs in Icarus Verilog by default. Icarus 13 could not hold the full netlist: on a netlist of 5.8
+million cells (2 GB of Verilog, the current one has 6.2 million) and under a 12 GB memory limit, its compiler
+stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file. You can therefore run the replay in the project simulator instead with
 ``GATE_SIMULATOR=simulator``. It compiles the same netlist with the same cell models, with specify paths off,
 in about 2 minutes, and the 48,739 cycles of the recording take about 4 minutes more, in up to 15 GB.
 
@@ -539,7 +539,8 @@ in about 2 minutes, and the 48,739 cycles of the recording take about 4 minutes 
        The bench prints the first 20 differences only, and these are all ``i2c_sda_oe_o``, so whether any frame
        word differs under the upsets is not yet known.
    * - ``make gate-reset``
-     - Not run on the current netlist.
+     - Passes in the project simulator. The netlist starts from X, and from the release of reset on every control
+       output is known and equal to the recording for the 200 cycles checked (219 cycles in all).
 
 Equivalence of unit netlists
 ----------------------------
@@ -593,5 +594,4 @@ The following are not checked by the top-level tests:
   is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
   truncates.
-* The 20,000-flip upset run in CI. On the synthesized netlist, the upset run does not pass (see above) and the
-  reset run has not been made.
+* The 20,000-flip upset run in CI. On the synthesized netlist the upset run does not pass (see above).
