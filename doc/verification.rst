@@ -520,9 +520,10 @@ reset on, and equal to the recording for 200 cycles.
 
 The replay runs in Icarus Verilog by default. Icarus 13 could not hold the full netlist: on a netlist of 5.8
 million cells (2 GB of Verilog, the current one has 6.2 million) and under a 12 GB memory limit, its compiler
-stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file. You can therefore run the replay in the project simulator instead with
-``GATE_SIMULATOR=simulator``. It compiles the same netlist with the same cell models, with specify paths off,
-in about 2 minutes, and the 48,739 cycles of the recording take about 4 minutes more, in up to 15 GB.
+stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file. You can therefore run the
+replay in the project simulator instead with ``GATE_SIMULATOR=simulator``. It compiles the same netlist with the
+same cell models, with specify paths off, in about 2 minutes, and the 48,739 cycles of the recording take about
+5 minutes more, in up to 15 GB.
 
 .. list-table::
    :header-rows: 1
