@@ -20,6 +20,10 @@ done
 if [[ -n ${SIM_RANDOM_SCOPE:-}${SIM_RANDOM_MODULES:-} ]]; then
   options+=(--two-state="random:$seed")
 fi
+# A netlist with the kit's cell models runs without specify paths
+if [[ ${SIM_NETLIST:-0} == 1 ]]; then
+  options+=(-nospecify)
+fi
 if [[ -n ${SIM_CACHE:-} ]]; then
   mkdir -p "$SIM_CACHE"
   options+=(--cache "$SIM_CACHE")
