@@ -75,15 +75,16 @@ module hsl_gate_tb;
     $display("gate: replaying %0s", path);
   end
 
-  // Compare the outputs of the last edge, then drive the next line
+  // Read the next line, compare the outputs of the last edge with it, then drive its inputs.
+  // A line holds the outputs that the edge before it produced from the previous line's inputs.
   always @(negedge clk) begin
     if (running) begin
-      if (cycle > 0) check_outputs();
       status = $fscanf(stimulus, "%b %h %h %h %b %b %h %b %b\n", next_rst_n, next_valid, next_data,
                        next_cmd, next_scl, next_sda, expected_data, expected_ctrl, expected_oe);
       if (status != 9 || cycle >= last_cycle) begin
         finish_run();
       end else begin
+        if (cycle > 0) check_outputs();
         rst_n <= next_rst_n;
         hit_valid <= next_valid;
         hit_data <= next_data;
