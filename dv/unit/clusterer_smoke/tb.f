@@ -5,6 +5,8 @@ rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/common/hsl_ram_sp_macro.sv
 rtl/common/hsl_ram_sp_tile.sv
+rtl/common/hsl_secded_enc.sv
+rtl/common/hsl_secded_dec.sv
 rtl/cluster/hsl_cluster_close_keys.sv
 rtl/cluster/hsl_cluster_edge_rows.sv
 rtl/cluster/hsl_cluster_emitter.sv
