@@ -48,8 +48,24 @@ Environment
        bin with a quality that depends on the entry, so a wrong entry index shows up in the stub words, and
        optionally every bend in chosen regions.
    * - ``dv/tb/tb.sv``
-     - Testbench ``tb``: clock, reset, the design, the hit and fast-command drivers, the I2C controller with an
-       open-drain SDA and pull-up, the output monitor and a cycle watchdog.
+     - Testbench ``tb``: clock, reset, the design, the components below, an open-drain SDA with a pull-up, a
+       cycle watchdog and the test selection.
+   * - ``dv/tb/hsl_tb_hit_bfm.sv``
+     - Hit-bus driver (instance ``hits``). It drives one crossing cycle by cycle from the model's word lists,
+       with the start, late start, resync, swap, calibration and invalid commands the test asks for, and hands
+       the crossing to the model. It also drives idle cycles with stray hits.
+   * - ``dv/tb/hsl_tb_fcmd_bfm.sv``
+     - Fast-command driver (instance ``fcmd``). The hit-bus driver sends its commands through it, and tests
+       send single words or runs of invalid words.
+   * - ``dv/tb/hsl_tb_i2c_bfm.sv``
+     - I2C controller (instance ``i2c``) with register reads, writes and checks against the model's mirror.
+       Every word written is passed to the model when its second byte is acknowledged.
+   * - ``dv/tb/hsl_tb_out_monitor.sv``, ``dv/tb/hsl_tb_scoreboard.sv``
+     - Output monitor (instance ``monitor``), which checks idle words during reset and known outputs, and the
+       scoreboard (instance ``sb``), which hands every word to the model's frame checker, waits for the
+       expected frames, compares the reject counters and prints the verdict.
+   * - ``dv/tb/tb_sequences.svh``
+     - Reset, table load and bring-up, RAM requests and random traffic, shared by the test cases.
    * - ``dv/tb/tb_tests.svh`` and the ``dv/tb/tb_tests_*.svh`` files it includes
      - The test cases, selected by ``+test=NAME``. ``tb_tests_errors.svh`` holds the SRAM error, readback,
        start-up and open-cluster table cases, ``tb_tests_corr.svh`` the correlator capacity and corner cases,
@@ -61,7 +77,7 @@ Environment
    * - ``dv/tb/hsl_ram_probe.sv``
      - RAM error injector, bound into every ``hsl_ram_sp``. A request selects RAMs by depth, width and parts of
        the instance path, and flips chosen bits of one word at once, after the next write or read of it, or
-       just before the next read. Waiting for an access lets a test hit a word whose address it cannot know,
+       just before the next read. It can also set or compare a whole word, which the table preload uses. Waiting for an access lets a test hit a word whose address it cannot know,
        such as the first store word of a crossing or a buffer word on its way out. ``+ram_list`` prints
        every RAM with its shape and path.
 

@@ -31,6 +31,21 @@ module hsl_ram_probe #(
     if (ram_verbose) $display("tb: RAM error 0x%0h in word %0d of %s", Width'(ram_target_mask), index, path);
   endtask
 
+  // Set one word, or compare it with the requested value
+  task automatic store(input int index);
+    hsl_ram_sp.mem[index] = Width'(ram_target_mask);
+    ram_applied++;
+  endtask
+
+  task automatic compare(input int index);
+    ram_applied++;
+    if (hsl_ram_sp.mem[index] !== Width'(ram_target_mask)) begin
+      ram_mismatches++;
+      $display("tb: RAM word %0d of %s holds 0x%0h, expected 0x%0h", index, path,
+               hsl_ram_sp.mem[index], Width'(ram_target_mask));
+    end
+  endtask
+
   // Wait for the next matching access of this request, then flip the word it uses: before a
   // read, so that the read sees the error, or after the access, so that it lands in the array
   task automatic watch(input int mine, input ram_mode_e mode, input int target);
@@ -48,7 +63,8 @@ module hsl_ram_probe #(
     end
   endtask
 
-  // Register, then serve each request: flip at once, or after the next matching write or read
+  // Register, then serve each request: flip, set or compare a word at once, or flip one after
+  // the next matching write or read
   initial begin
     path = $sformatf("%m");
     ram_register(path, Depth, Width);
@@ -58,6 +74,12 @@ module hsl_ram_probe #(
       if (ram_mode == RamFlipNow) begin
         @(negedge clk_i);
         flip(ram_target_word);
+      end else if (ram_mode == RamWriteNow) begin
+        @(negedge clk_i);
+        store(ram_target_word);
+      end else if (ram_mode == RamCheckNow) begin
+        @(negedge clk_i);
+        compare(ram_target_word);
       end else begin
         fork
           watch(ram_generation, ram_mode, ram_target_word);

@@ -67,6 +67,8 @@ package hsl_tb_pkg;
   import "DPI-C" function int unsigned hm_hit_word(input int col, input int row, input int toa,
                                                    input int tot);
   import "DPI-C" function int hm_secded_check_bits(input int data_bits);
+  import "DPI-C" function int unsigned hm_secded_encode(input longint unsigned data,
+                                                        input int data_bits);
   import "DPI-C" function int hm_secded_selftest(input int data_bits, input int seed);
 
   // Generator
@@ -174,6 +176,62 @@ package hsl_tb_pkg;
   localparam int StatusReadbackSingle = 8;
   localparam int StatusReadbackDouble = 9;
 
+  // Testbench state that the components share
+  longint cycle = 0;
+  longint progress_cycle = 0;
+  int     errors = 0;
+  bit     model_running = 1'b0;
+  int     control_value = 0;
+  longint next_start_cycle = -1;
+  longint last_start_cycle = -1;
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("tb: %s", text);
+  endfunction
+
+  // Mark progress for the cycle watchdog
+  function automatic void kick();
+    progress_cycle = cycle;
+  endfunction
+
+  // Options of one driven crossing
+  typedef struct {
+    int cycles;
+    int payload;
+    bit send_start;
+    bit inserted;
+    int late_at;
+    int late_payload;
+    int resync_at;
+    int swap_at;
+    int swap2_at;
+    int cal_at;
+    int invalid_at;
+    logic [7:0] invalid_word;
+    bit follows;
+    bit model;
+  } xing_opts_t;
+
+  function automatic xing_opts_t xing_defaults(input int cycles = 640);
+    xing_opts_t opts;
+    opts.cycles = cycles;
+    opts.payload = -1;
+    opts.send_start = 1'b1;
+    opts.inserted = 1'b0;
+    opts.late_at = -1;
+    opts.late_payload = -1;
+    opts.resync_at = -1;
+    opts.swap_at = -1;
+    opts.swap2_at = -1;
+    opts.cal_at = -1;
+    opts.invalid_at = -1;
+    opts.invalid_word = 8'h00;
+    opts.follows = 1'b1;
+    opts.model = 1'b1;
+    return opts;
+  endfunction
+
   // Upset injection: every bound injector registers here at time zero
   int seu_registered = 0;
   int seu_target = -1;
@@ -193,7 +251,9 @@ package hsl_tb_pkg;
     RamFlipNow,
     RamFlipAfterWrite,
     RamFlipAfterRead,
-    RamFlipBeforeRead
+    RamFlipBeforeRead,
+    RamWriteNow,
+    RamCheckNow
   } ram_mode_e;
 
   int           ram_registered = 0;
@@ -208,6 +268,7 @@ package hsl_tb_pkg;
   ram_mode_e    ram_mode = RamFlipNow;
   bit           ram_verbose = 1'b1;
   logic [511:0] ram_target_mask;
+  int           ram_mismatches = 0;
   event         ram_fire;
 
   function automatic void ram_register(input string path, input int depth, input int width);

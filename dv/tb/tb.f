@@ -2,6 +2,11 @@
 dv/tb/hsl_tb_pkg.sv
 dv/tb/hsl_seu_injector.sv
 dv/tb/hsl_ram_probe.sv
+dv/tb/hsl_tb_fcmd_bfm.sv
+dv/tb/hsl_tb_hit_bfm.sv
+dv/tb/hsl_tb_i2c_bfm.sv
+dv/tb/hsl_tb_scoreboard.sv
+dv/tb/hsl_tb_out_monitor.sv
 dv/tb/tb.sv
 dv/model/hsl_model.c
 dv/model/hsl_model_secded.c

@@ -1,5 +1,6 @@
 // Top-level test cases, included in module tb
 
+`include "tb_sequences.svh"
 `include "tb_tests_errors.svh"
 
   // Crafted words
@@ -19,19 +20,9 @@
     return hm_gen_crossing(handle, signals, out_of_time, steep, wide, noise, fill, spread);
   endfunction
 
-  task automatic send_fcmds(input logic [7:0] words[$], input bit counted);
-    foreach (words[index]) begin
-      @(posedge clk);
-      fast_cmd <= words[index];
-      if (counted && model_running) hm_fcmd_invalid();
-    end
-    @(posedge clk);
-    fast_cmd <= fcmd_word(FcmdNop, 4'd0);
-  endtask
-
   task automatic burst_write(input int addr, input int data[$]);
     bit acked;
-    i2c_write(addr, data, acked);
+    i2c.write(addr, data, acked);
     if (!acked) fail($sformatf("I2C write to 0x%04h not acknowledged", addr));
   endtask
 
@@ -42,21 +33,21 @@
       run_random(crossings, spacing);
       begin
         repeat (100) @(posedge clk);
-        reg_write(addr, data);
+        i2c.reg_write(addr, data);
       end
     join
   endtask
 
   task automatic mask_write(input int layer, input int bus, input int word, input int data);
-    reg_write(RegMaskAddr, (layer << 13) | (bus << 10) | word);
-    reg_write(RegMaskData, data);
+    i2c.reg_write(RegMaskAddr, (layer << 13) | (bus << 10) | word);
+    i2c.reg_write(RegMaskData, data);
   endtask
 
   task automatic mask_check(input int layer, input int bus, input int word, input int data);
-    reg_write(RegMaskAddr, (layer << 13) | (bus << 10) | word);
-    reg_write(RegMaskCmd, 1);
-    wait_status_bit(StatusMaskBusy, 1'b0);
-    reg_check(RegMaskData, data, $sformatf("mask word %0d of layer %0d bus %0d", word, layer, bus));
+    i2c.reg_write(RegMaskAddr, (layer << 13) | (bus << 10) | word);
+    i2c.reg_write(RegMaskCmd, 1);
+    i2c.wait_status_bit(StatusMaskBusy, 1'b0);
+    i2c.reg_check(RegMaskData, data, $sformatf("mask word %0d of layer %0d bus %0d", word, layer, bus));
   endtask
 
   task automatic check_latency(input int limit);
@@ -72,43 +63,43 @@
     xing_opts_t opts;
     logic [7:0] invalid[$];
 
-    saved_half = i2c_half;
-    i2c_half = 120;
+    saved_half = i2c.half;
+    i2c.half = 120;
     apply_reset();
     $display("tb: I2C read in the first cycle after reset release, 400 kHz");
-    i2c_start_now = 1'b1;
-    reg_check(RegChipId, 'h4842, "CHIP_ID");
-    reg_check(RegVersion, 'h0100, "VERSION");
-    i2c_half = saved_half;
-    reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
-    reg_check_model(RegWindowLength, "WINDOW_LENGTH");
-    reg_check_model(RegIdleClose, "IDLE_CLOSE");
-    reg_check_model(RegHitCap, "HIT_CAP");
-    reg_check_model(RegToaWindow, "TOA_WINDOW");
-    reg_check_model(RegWdPeriod, "WD_PERIOD");
-    reg_check_model(RegWdTolerance, "WD_TOLERANCE");
-    reg_check_model(RegWdGuard, "WD_GUARD");
-    reg_check_model(RegBendWindow, "BEND_WINDOW");
-    reg_check_model(RegRowTolerance, "ROW_TOLERANCE");
-    reg_check_model(RegDtMin, "DT_MIN");
-    reg_check_model(RegDtShift, "DT_SHIFT");
-    for (int index = 0; index < 5; index++) reg_check_model(RegRtEdge0 + index, "RT_EDGE");
-    reg_check_model(RegStubLimit, "STUB_LIMIT");
+    i2c.start_now = 1'b1;
+    i2c.reg_check(RegChipId, 'h4842, "CHIP_ID");
+    i2c.reg_check(RegVersion, 'h0100, "VERSION");
+    i2c.half = saved_half;
+    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    i2c.reg_check_model(RegWindowLength, "WINDOW_LENGTH");
+    i2c.reg_check_model(RegIdleClose, "IDLE_CLOSE");
+    i2c.reg_check_model(RegHitCap, "HIT_CAP");
+    i2c.reg_check_model(RegToaWindow, "TOA_WINDOW");
+    i2c.reg_check_model(RegWdPeriod, "WD_PERIOD");
+    i2c.reg_check_model(RegWdTolerance, "WD_TOLERANCE");
+    i2c.reg_check_model(RegWdGuard, "WD_GUARD");
+    i2c.reg_check_model(RegBendWindow, "BEND_WINDOW");
+    i2c.reg_check_model(RegRowTolerance, "ROW_TOLERANCE");
+    i2c.reg_check_model(RegDtMin, "DT_MIN");
+    i2c.reg_check_model(RegDtShift, "DT_SHIFT");
+    for (int index = 0; index < 5; index++) i2c.reg_check_model(RegRtEdge0 + index, "RT_EDGE");
+    i2c.reg_check_model(RegStubLimit, "STUB_LIMIT");
 
-    wait_status_bit(StatusInitDone, 1'b1);
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
     $display("tb: init done %0d cycles after reset release", cycle - reset_release_cycle);
-    reg_check(RegStatus, 1, "STATUS after init");
+    i2c.reg_check(RegStatus, 1, "STATUS after init");
 
     $display("tb: register write and readback");
-    reg_write(RegToaWindow, 5);
-    reg_check_model(RegToaWindow, "TOA_WINDOW");
-    reg_write(RegToaWindow, 4);
-    reg_write(RegTimewalk0 + 3, 7);
-    reg_check_model(RegTimewalk0 + 3, "TIMEWALK0[3]");
-    reg_write(RegTimewalk0 + 3, 0);
-    reg_write(RegOffset0 + 64 + 5, 'hFE);
-    reg_check_model(RegOffset0 + 64 + 5, "OFFSET1[5]");
-    reg_write(RegOffset0 + 64 + 5, 0);
+    i2c.reg_write(RegToaWindow, 5);
+    i2c.reg_check_model(RegToaWindow, "TOA_WINDOW");
+    i2c.reg_write(RegToaWindow, 4);
+    i2c.reg_write(RegTimewalk0 + 3, 7);
+    i2c.reg_check_model(RegTimewalk0 + 3, "TIMEWALK0[3]");
+    i2c.reg_write(RegTimewalk0 + 3, 0);
+    i2c.reg_write(RegOffset0 + 64 + 5, 'hFE);
+    i2c.reg_check_model(RegOffset0 + 64 + 5, "OFFSET1[5]");
+    i2c.reg_write(RegOffset0 + 64 + 5, 0);
 
     $display("tb: traffic and fast commands before run enable are ignored");
     handle = gen_crossing(40, 10, 10, 4, 100);
@@ -117,24 +108,24 @@
     opts.invalid_at = 300;
     opts.invalid_word = 8'h01;
     opts.cal_at = 200;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     hm_xing_discard(handle, 1);
     invalid = {8'h01, 8'h80, 8'hA1};
-    send_fcmds(invalid, 1'b1);
-    idle_cycles(100, 2);
-    check_reject_counters();
-    reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+    fcmd.send(invalid, 1'b1);
+    hits.idle_cycles(100, 2);
+    sb.check_reject_counters();
+    i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
 
     $display("tb: load the table, swap while stopped, run");
     load_table(table_bends);
     set_control(1'b0, 1'b0, 1'b1);
-    reg_check(RegStatus, 1 | (1 << StatusBankSelect), "STATUS after swap");
+    i2c.reg_check(RegStatus, 1 | (1 << StatusBankSelect), "STATUS after swap");
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
     run_random(3);
-    drain();
-    check_reject_counters();
-    reg_check_model(RegCntFrames, "CNT_FRAMES");
+    sb.drain();
+    sb.check_reject_counters();
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
   endtask
 
   // Each intake reject cause, with trailer and register counts
@@ -143,7 +134,7 @@
     int offset;
 
     bring_up();
-    reg_write(RegHitCap, 10);
+    i2c.reg_write(RegHitCap, 10);
 
     handle = hm_xing_new();
     // layer 0 bus 0: parity, range, duplicate, order
@@ -174,14 +165,14 @@
     hm_xing_push(handle, 15, 1, hm_hit_word(448, 0, 30, 4));
     hm_xing_push(handle, 15, 2, hm_hit_word(511, 255, 30, 4));
     hm_xing_push(handle, 15, 3, hm_hit_word(0, 0, 30, 4));
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     $display("tb: random crossing against a hit cap of 10");
     run_random(1, 640, 100);
-    reg_write(RegHitCap, 512);
+    i2c.reg_write(RegHitCap, 512);
     run_random(1);
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Repeated pixels merge with the earlier ToA and the larger ToT
@@ -205,16 +196,16 @@
     push_hit(handle, 0, 1, 400, 2, 20, 4);
     push_hit(handle, 0, 2, 400, 1, 10, 4);
     push_hit(handle, 1, 0, 400, 1, 20, 4);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     $display("tb: the merged ToT selects the time-walk entry");
-    reg_write(RegTimewalk0 + 20, 1);
-    reg_write(RegTimewalk0 + 3, 9);
+    i2c.reg_write(RegTimewalk0 + 20, 1);
+    i2c.reg_write(RegTimewalk0 + 3, 9);
     handle = hm_xing_new();
     push_hit(handle, 0, 0, 100, 50, 50, 3);
     push_hit(handle, 0, 1, 100, 50, 46, 20);
     push_hit(handle, 1, 0, 100, 50, 46, 5);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     handle = hm_xing_new();
     hm_gen_clear();
@@ -230,9 +221,9 @@
                      hm_xing_lane_word(handle, lane, count - 1));
       end
     end
-    run_crossing(handle, xing_defaults(640));
-    drain();
-    check_reject_counters();
+    hits.run_crossing(handle, xing_defaults(640));
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Mask writes during traffic apply from the next crossing
@@ -243,7 +234,7 @@
     mask_write(1, 5, 77, 'h00FF);
     mask_check(1, 5, 77, 'h00FF);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
     done = 0;
     fork
       begin
@@ -255,19 +246,19 @@
           for (int row = 0; row < 16; row++) hm_gen_pixel(1, 5 * 64 + 4, 208 + row, 50, 5);
           for (int row = 0; row < 30; row++) hm_gen_pixel(1, 130, row * 8, 50, 5);
           void'(gen_keep(handle, 30, 10, 10, 2, 60));
-          run_crossing(handle, xing_defaults(640));
+          hits.run_crossing(handle, xing_defaults(640));
         end
         done = 1;
       end
       begin
         repeat (700) @(posedge clk);
         mask_write(0, 2, 34, 'hFFFF);
-        wait_status_bit(StatusMaskBusy, 1'b0);
+        i2c.wait_status_bit(StatusMaskBusy, 1'b0);
         mask_write(1, 2, 2 << 4, 'h5555);
         mask_write(1, 5, 77, 'h0000);
       end
     join
-    drain();
+    sb.drain();
     mask_check(0, 2, 34, 'hFFFF);
     mask_check(1, 2, 2 << 4, 'h5555);
   endtask
@@ -277,39 +268,39 @@
     int handle;
 
     bring_up();
-    reg_write(RegWindowLength, 200);
+    i2c.reg_write(RegWindowLength, 200);
     handle = gen_crossing(40, 10, 10, 3, 150, 0, 450);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
-    reg_write(RegWindowLength, 512);
-    reg_write(RegIdleClose, 16);
+    i2c.reg_write(RegWindowLength, 512);
+    i2c.reg_write(RegIdleClose, 16);
     handle = hm_xing_new();
     for (int offset = 10; offset < 40; offset++) push_hit(handle, 0, offset, offset, 7, 20, 5);
     for (int offset = 10; offset < 40; offset++) push_hit(handle, 1, offset, offset, 7, 20, 5);
     push_hit(handle, 1, 55, 300, 9, 20, 5);
     push_hit(handle, 0, 56, 301, 9, 20, 5);
     for (int offset = 80; offset < 100; offset++) push_hit(handle, 0, offset, 400 + offset - 80, 3, 20, 5);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     $display("tb: late first hit does not close early");
     handle = hm_xing_new();
     for (int offset = 300; offset < 320; offset++) push_hit(handle, 1, offset, offset - 100, 9, 20, 5);
     for (int offset = 300; offset < 320; offset++) push_hit(handle, 0, offset, offset - 100, 9, 20, 5);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
-    reg_write(RegIdleClose, 0);
+    i2c.reg_write(RegIdleClose, 0);
     $display("tb: stray hits while no window is open");
-    idle_cycles(300, 3);
-    reg_write(RegWindowLength, 0);
+    hits.idle_cycles(300, 3);
+    i2c.reg_write(RegWindowLength, 0);
     handle = hm_xing_new();
     push_hit(handle, 0, 0, 10, 10, 20, 5);
     push_hit(handle, 0, 1, 11, 10, 20, 5);
     push_hit(handle, 1, 0, 10, 10, 20, 5);
-    run_crossing(handle, xing_defaults(640));
-    reg_write(RegWindowLength, 512);
+    hits.run_crossing(handle, xing_defaults(640));
+    i2c.reg_write(RegWindowLength, 512);
     run_random(1);
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Resync in the middle of a fully hot column
@@ -326,8 +317,8 @@
     void'(gen_keep(handle, 20, 5, 5, 2, 40, 0, 400));
     opts = xing_defaults(640);
     opts.resync_at = 150;
-    run_crossing(handle, opts);
-    idle_cycles(200, 1);
+    hits.run_crossing(handle, opts);
+    hits.idle_cycles(200, 1);
     run_random(2);
 
     $display("tb: hot column with alternating times");
@@ -337,9 +328,9 @@
     for (int row = 0; row < 256; row++) hm_gen_pixel(1, 64, row, row % 2 ? 40 : 60, 10);
     for (int row = 0; row < 128; row++) hm_gen_pixel(0, 300, row * 2, 30, 10);
     void'(gen_keep(handle, 20, 5, 5, 2, 40, 0, 400));
-    run_crossing(handle, xing_defaults(640));
-    drain();
-    check_reject_counters();
+    hits.run_crossing(handle, xing_defaults(640));
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Crossing id mismatch and a corrupted start
@@ -352,7 +343,7 @@
     handle = gen_crossing(30, 5, 5, 2, 50);
     opts = xing_defaults(640);
     opts.payload = (hm_counter() + 5) & 15;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     run_random(2);
 
     $display("tb: a start with one flipped bit starts nothing");
@@ -363,13 +354,13 @@
     opts.invalid_at = 0;
     opts.invalid_word = fcmd_word(FcmdStart, 4'(hm_counter())) ^ 8'h10;
     hm_fcmd_invalid();
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     hm_xing_discard(handle, 1);
     run_random(2);
-    drain();
-    reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
-    reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
-    check_reject_counters();
+    sb.drain();
+    i2c.reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
+    i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+    sb.check_reject_counters();
   endtask
 
   // Invalid and single-bit corrupted fast commands
@@ -394,8 +385,8 @@
     words.push_back(fcmd_word(FcmdSwap, 4'd8));
     words.push_back(fcmd_word(FcmdNop, 4'd2));
     $display("tb: %0d invalid fast commands while running", words.size());
-    send_fcmds(words, 1'b1);
-    idle_cycles(50);
+    fcmd.send(words, 1'b1);
+    hits.idle_cycles(50);
 
     $display("tb: corrupted resync inside a window, then a calibration pulse");
     handle = gen_crossing(30, 5, 5, 2, 50);
@@ -403,10 +394,10 @@
     opts.invalid_at = 120;
     opts.invalid_word = fcmd_word(FcmdResync, 0) ^ 8'h02;
     opts.cal_at = 400;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     run_random(2);
-    drain();
-    reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+    sb.drain();
+    i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
   endtask
 
   // Watchdog: inserted start, late start within the guard, resync then silence
@@ -426,7 +417,7 @@
     opts = xing_defaults(960);
     opts.send_start = 1'b0;
     opts.inserted = 1'b1;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     run_random(2, 960);
 
     $display("tb: a real start five cycles after the inserted one is late");
@@ -437,7 +428,7 @@
     opts.inserted = 1'b1;
     opts.late_at = 5;
     opts.late_payload = hm_counter() & 15;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
 
     $display("tb: a real start one cycle after the inserted one is late");
     run_random(1, period + 1);
@@ -447,12 +438,12 @@
     opts.inserted = 1'b1;
     opts.late_at = 1;
     opts.late_payload = hm_counter() & 15;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     random_with_write(3, 960, RegControl, 1);
-    drain();
-    reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
-    reg_check_model(RegCntLateStart, "CNT_LATE_START");
-    reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
+    sb.drain();
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
+    i2c.reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
   endtask
 
   // A real start exactly at period plus tolerance plus one
@@ -480,12 +471,12 @@
     opts = xing_defaults(960);
     opts.send_start = 1'b0;
     opts.inserted = 1'b1;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     random_with_write(3, 960, RegIdleClose, 0);
     random_with_write(3, 960, RegControl, 1);
-    drain();
-    reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
-    reg_check_model(RegCntLateStart, "CNT_LATE_START");
+    sb.drain();
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
   endtask
 
   // Resync followed by a long silence: no inserted crossings, hits rejected
@@ -500,13 +491,13 @@
     opts = xing_defaults(960);
     opts.resync_at = 300;
     opts.follows = 1'b0;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     $display("tb: silence for 5000 cycles after resync");
-    idle_cycles(5000, 1);
+    hits.idle_cycles(5000, 1);
     random_with_write(3, 960, RegControl, 1);
-    drain();
-    reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
-    check_reject_counters();
+    sb.drain();
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    sb.check_reject_counters();
   endtask
 
   // Register changes during traffic take effect from the next crossing start
@@ -520,7 +511,7 @@
         while (!done) begin
           int handle;
           handle = gen_crossing(60, 15, 15, 4, 120);
-          run_crossing(handle, xing_defaults(640));
+          hits.run_crossing(handle, xing_defaults(640));
         end
       end
       begin
@@ -537,8 +528,8 @@
         done = 1;
       end
     join
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Random crossings
@@ -550,10 +541,10 @@
       int handle;
       handle = gen_crossing(20 + hm_gen_random(120), hm_gen_random(40), hm_gen_random(40),
                             hm_gen_random(10), hm_gen_random(300), 0, 300 + hm_gen_random(200));
-      run_crossing(handle, xing_defaults(640 + hm_gen_random(400)));
+      hits.run_crossing(handle, xing_defaults(640 + hm_gen_random(400)));
     end
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Full load: 512 hits on every bus at full rate, minimum spacing
@@ -565,10 +556,10 @@
       int handle;
       handle = gen_crossing(60, 20, 20, 6, 0, 512, 512);
       $display("tb: full-load crossing %0d with %0d words", index, hm_xing_total(handle));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
     $display("tb: %0d of %0d full-load frames had their correlation aborted", hm_aborted_frames(),
              hm_frames_checked());
     check_latency(700);
@@ -577,11 +568,11 @@
   // Latency with up to 512 passing stubs, idle close after a few cycles
   task automatic test_latency();
     bring_up();
-    reg_write(RegIdleClose, 8);
+    i2c.reg_write(RegIdleClose, 8);
 
     // Two pairs per column in regions 0 to 3, each bottom with a second top that the table rejects
     $display("tb: 504 passing stubs in one region half, each with a rejected second candidate");
-    reg_write(RegBendWindow, 1);
+    i2c.reg_write(RegBendWindow, 1);
     for (int index = 0; index < 2; index++) begin
       int handle;
       handle = hm_xing_new();
@@ -596,16 +587,16 @@
         end
       end
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    reg_write(RegBendWindow, 8);
+    i2c.reg_write(RegBendWindow, 8);
 
     for (int index = 0; index < 3; index++) begin
       int handle;
       handle = gen_crossing(400, 30, 30, 5, 200, 0, 400);
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
+    sb.drain();
     check_latency(700);
   endtask
 
@@ -623,30 +614,30 @@
     opts = xing_defaults(640);
     opts.swap_at = 100;
     opts.swap2_at = 300;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     run_random(2);
-    drain();
-    reg_check(RegStatus, 3, "STATUS after swap");
-    reg_check_model(RegCntSwapIgnored, "CNT_SWAP_IGNORED");
+    sb.drain();
+    i2c.reg_check(RegStatus, 3, "STATUS after swap");
+    i2c.reg_check_model(RegCntSwapIgnored, "CNT_SWAP_IGNORED");
 
     $display("tb: a shadow write while a swap is pending is refused");
     swap_command = {fcmd_word(FcmdSwap, 0)};
-    send_fcmds(swap_command, 1'b0);
+    fcmd.send(swap_command, 1'b0);
     hm_swap_request(1);
-    reg_check(RegStatus, 3 | (1 << StatusSwapPending), "STATUS with a swap pending");
+    i2c.reg_check(RegStatus, 3 | (1 << StatusSwapPending), "STATUS with a swap pending");
     begin
       int words[$];
       bit acked;
       words = {5, 'h1111, 'h2222, 'h3333, 'h4444};
-      i2c_write(RegTableAddr, words, acked);
+      i2c.write(RegTableAddr, words, acked);
     end
-    reg_check(RegStatus, 3 | (1 << StatusSwapPending) | (1 << StatusShadowRefused),
+    i2c.reg_check(RegStatus, 3 | (1 << StatusSwapPending) | (1 << StatusShadowRefused),
               "STATUS after a refused write");
-    reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED");
-    reg_write(RegStatus, 1 << StatusShadowRefused);
+    i2c.reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED");
+    i2c.reg_write(RegStatus, 1 << StatusShadowRefused);
     run_random(3);
-    drain();
-    reg_check(RegStatus, 3 | (1 << StatusBankSelect), "STATUS after the second swap");
+    sb.drain();
+    i2c.reg_check(RegStatus, 3 | (1 << StatusBankSelect), "STATUS after the second swap");
   endtask
 
   // Reset alone in mid-traffic, then an access in the first cycle after it
@@ -656,12 +647,12 @@
 
     bring_up();
     run_random(2);
-    drain();
+    sb.drain();
     handle = gen_crossing(60, 10, 10, 3, 100, 0, 258);
     opts = xing_defaults(640);
     opts.model = 1'b0;
     fork
-      run_crossing(handle, opts);
+      hits.run_crossing(handle, opts);
       begin
         repeat (250) @(posedge clk);
         #(2.1ns) rst_n = 1'b0;
@@ -672,21 +663,21 @@
         #(3.3ns) rst_n = 1'b1;
         @(posedge clk);
         reset_release_cycle = cycle;
-        i2c_start_now = 1'b1;
-        reg_check(RegChipId, 'h4842, "CHIP_ID in the first cycle after reset");
+        i2c.start_now = 1'b1;
+        i2c.reg_check(RegChipId, 'h4842, "CHIP_ID in the first cycle after reset");
       end
     join
     hm_xing_discard(handle, 0);
-    wait_status_bit(StatusInitDone, 1'b1);
-    reg_check(RegStatus, 1, "STATUS after the mid-traffic reset");
-    reg_check_model(RegCntFrames, "CNT_FRAMES");
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
+    i2c.reg_check(RegStatus, 1, "STATUS after the mid-traffic reset");
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
     load_table(table_bends);
     set_control(1'b0, 1'b0, 1'b1);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
     run_random(3);
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Upsets in triplicated registers under traffic
@@ -705,7 +696,7 @@
         while (!done) begin
           int handle;
           handle = gen_crossing(60, 15, 15, 4, 120);
-          run_crossing(handle, xing_defaults(640 + hm_gen_random(100)));
+          hits.run_crossing(handle, xing_defaults(640 + hm_gen_random(100)));
         end
       end
       begin
@@ -724,11 +715,11 @@
         done = 1;
       end
     join
-    drain();
-    reg_read(RegCntSeu, seu_count);
+    sb.drain();
+    i2c.reg_read(RegCntSeu, seu_count);
     $display("tb: CNT_SEU = %0d after %0d upsets", seu_count, flips);
     if (seu_count == 0 && flips > 0) fail("CNT_SEU did not count any upset");
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Double and single errors planted in the acceptance table
@@ -737,9 +728,9 @@
     int single_count;
 
     bring_up();
-    reg_write(RegDefaultDecision, 'hD);
+    i2c.reg_write(RegDefaultDecision, 'hD);
     run_random(1);
-    drain();
+    sb.drain();
 
     $display("tb: plant a double error in word 4 of every table macro");
     ram_target_width = 72;
@@ -765,12 +756,12 @@
     for (int index = 0; index < 4; index++) begin
       int handle;
       handle = gen_crossing(200, 10, 10, 2, 50);
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
-    reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
-    reg_read(RegCntTableSingle, single_count);
-    reg_read(RegCntTableSingle + 2, value);
+    sb.drain();
+    i2c.reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
+    i2c.reg_read(RegCntTableSingle, single_count);
+    i2c.reg_read(RegCntTableSingle + 2, value);
     $display("tb: CNT_TABLE_SINGLE = %0d, CNT_SCRUB_SINGLE = %0d", single_count, value);
     if (single_count + value == 0) fail("the planted single error was neither corrected at lookup nor scrubbed");
   endtask
@@ -783,15 +774,15 @@
     bring_up();
     hm_gen_seed(-239295360);
     handle = gen_crossing(60, 20, 20, 6, 150);
-    run_crossing(handle, xing_defaults(960));
+    hits.run_crossing(handle, xing_defaults(960));
     handle = hm_xing_new();
     push_hit(handle, 0, 10, 176, 85, 11, 13);
     push_hit(handle, 0, 11, 177, 85, 12, 5);
     push_hit(handle, 0, 12, 189, 19, 25, 22);
     push_hit(handle, 1, 10, 177, 85, 11, 14);
     push_hit(handle, 1, 11, 178, 85, 12, 29);
-    run_crossing(handle, xing_defaults(640));
-    drain();
+    hits.run_crossing(handle, xing_defaults(640));
+    sb.drain();
   endtask
 
   `include "tb_tests_corr.svh"

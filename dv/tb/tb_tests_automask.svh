@@ -88,14 +88,14 @@
     for (int index = 0; index < crossings; index++) begin
       int handle;
       handle = am_gen_crossing(signals, noise);
-      run_crossing(handle, xing_defaults(spacing));
+      hits.run_crossing(handle, xing_defaults(spacing));
       am_crossing++;
     end
   endtask
 
   task automatic automask_setup(input bit enable, input int n, input int t);
     burst_write(RegAutomaskN, '{n, t});
-    reg_write(RegAutomaskControl, enable ? AutomaskEnable : 0);
+    i2c.reg_write(RegAutomaskControl, enable ? AutomaskEnable : 0);
   endtask
 
   // Read a run of registers in one transfer and compare each with the model
@@ -103,7 +103,7 @@
     int words[$];
     bit acked;
     int mismatches;
-    i2c_read(addr, count, words, acked);
+    i2c.read(addr, count, words, acked);
     if (!acked) fail($sformatf("I2C read of %s not acknowledged", name));
     mismatches = 0;
     foreach (words[index]) begin
@@ -184,11 +184,11 @@
                      t + 1));
     end
     if (busy_masked_at < 0) fail($sformatf("busy-bus pixel not masked within %0d crossings", limit));
-    drain();
+    sb.drain();
     am_check_summary();
     am_check_lane(0, 3);
     am_check_lane(1, 5);
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Hot pixels on every bus of both layers over the generator's background
@@ -215,23 +215,23 @@
     busy_add(1, 1, 120);
 
     am_run(3, 30, 150);
-    drain();
+    sb.drain();
     $display("tb: %0d and %0d candidates in use after 3 crossings", hm_am_candidates(0),
              hm_am_candidates(1));
     am_check_summary();
     am_check_lane(1, 6);
     am_run(5, 30, 150);
-    drain();
+    sb.drain();
     am_check_summary();
     am_check_lane(0, 2);
     am_run(6, 30, 150);
-    drain();
+    sb.drain();
     $display("tb: %0d and %0d entries in use, %0d and %0d qualified against a full lane", hm_am_used(0),
              hm_am_used(1), hm_reg_expect(RegCntAutomask), hm_reg_expect(RegCntAutomask + 1));
     if (hm_reg_expect(RegCntAutomask) == 0) fail("no pixel qualified against the full lane");
     am_check_summary();
     am_check_all_entries();
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Clear, and changes of N, T and enable while crossings run
@@ -254,18 +254,18 @@
       end
       begin
         // A one-word write started at a crossing start lands about 1,100 cycles later, in the next window
-        @(xing_started);
+        @(hits.xing_started);
         $display("tb: N and T changed during a window");
         burst_write(RegAutomaskN, '{10, 5});
-        repeat (3) @(xing_started);
+        repeat (3) @(hits.xing_started);
         $display("tb: clear during a window");
-        reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+        i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
         repeat (3000) @(posedge clk);
         $display("tb: disabled for a while, then T of 0 and N of 0");
-        reg_write(RegAutomaskControl, 0);
+        i2c.reg_write(RegAutomaskControl, 0);
         repeat (2500) @(posedge clk);
         burst_write(RegAutomaskN, '{0, 0});
-        reg_write(RegAutomaskControl, AutomaskEnable);
+        i2c.reg_write(RegAutomaskControl, AutomaskEnable);
         repeat (2500) @(posedge clk);
         $display("tb: T larger than N");
         burst_write(RegAutomaskN, '{4, 9});
@@ -273,21 +273,21 @@
         done = 1;
       end
     join
-    drain();
+    sb.drain();
     am_check_summary();
     am_check_all_entries();
 
     $display("tb: clear while no window is open");
-    reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+    i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
     for (int poll = 0; poll < 20; poll++) begin
-      reg_read(RegAutomaskStatus, status);
+      i2c.reg_read(RegAutomaskStatus, status);
       if (status == 0) break;
     end
     if (status != 0) fail("AUTOMASK_STATUS.clear_pending stays set with no window open");
     am_check_summary();
     burst_write(RegAutomaskN, '{6, 3});
     am_run(6);
-    drain();
+    sb.drain();
     am_check_summary();
     am_check_all_entries();
   endtask
@@ -301,14 +301,14 @@
     automask_setup(1'b1, 4, 2);
     for (int bus = 0; bus < 8; bus++) hot_add(bus % 2, bus * 64 + 9 * bus, 3 * bus + 1);
     am_run(4);
-    drain();
+    sb.drain();
     am_check_summary();
     // The last hits arrive during reset, so none is counted out of window after it
     handle = am_gen_crossing(20, 40, 258);
     opts = xing_defaults(640);
     opts.model = 1'b0;
     fork
-      run_crossing(handle, opts);
+      hits.run_crossing(handle, opts);
       begin
         repeat (250) @(posedge clk);
         #(2.1ns) rst_n = 1'b0;
@@ -319,26 +319,26 @@
         #(3.3ns) rst_n = 1'b1;
         @(posedge clk);
         reset_release_cycle = cycle;
-        i2c_start_now = 1'b1;
-        reg_check(RegAutomaskN, 1000, "AUTOMASK_N in the first cycle after reset");
+        i2c.start_now = 1'b1;
+        i2c.reg_check(RegAutomaskN, 1000, "AUTOMASK_N in the first cycle after reset");
       end
     join
     hm_xing_discard(handle, 0);
     am_check_summary();
     am_check_all_entries();
-    wait_status_bit(StatusInitDone, 1'b1);
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
     load_table(table_bends);
     set_control(1'b0, 1'b0, 1'b1);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
     $display("tb: traffic with the auto-mask still disabled after reset");
     am_run(2);
     automask_setup(1'b1, 4, 2);
     am_run(4);
-    drain();
+    sb.drain();
     am_check_summary();
     am_check_all_entries();
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Append a word to a lane one cycle after its last word
@@ -366,9 +366,9 @@
     parity = '{1, 6 * 64 + 63, 250, 0, Forever, 1, 1};
     out_of_order = '{0, 5 * 64, 0, 0, Forever, 1, 1};
     mask_write(0, 1, (10 << 4) | (37 >> 4), 1 << (37 % 16));
-    reg_write(RegHitCap, 20);
+    i2c.reg_write(RegHitCap, 20);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
     automask_setup(1'b1, 4, 2);
     hot_pixels.push_back(programmed);
     hot_pixels.push_back(duplicated);
@@ -381,10 +381,10 @@
       am_push_after(handle, 1, 2, hm_hit_word(duplicated.col, duplicated.row, 7, 3));
       am_push_after(handle, 1, 6, hm_hit_word(parity.col, parity.row, 30, 4) ^ 32'h0000_0100);
       am_push_after(handle, 0, 5, hm_hit_word(out_of_order.col, out_of_order.row, 30, 4));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
       am_crossing++;
     end
-    drain();
+    sb.drain();
     if (am_pixel_state(duplicated) != 2) fail("model did not mask the duplicated pixel");
     if (am_pixel_state(programmed) + am_pixel_state(capped) + am_pixel_state(parity) +
         am_pixel_state(out_of_order) != 0) begin
@@ -396,7 +396,7 @@
     am_check_lane(0, 3);
     am_check_lane(0, 5);
     am_check_lane(1, 6);
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Short hot-pixel run for the build without options
@@ -409,7 +409,7 @@
     hot_add(0, 5 * 64 + 2, 40);
     busy_add(0, 5, 200);
     am_run(8);
-    drain();
+    sb.drain();
     am_check_summary();
     am_check_lane(0, 1);
     am_check_lane(0, 5);
@@ -459,8 +459,8 @@
         done = 1;
       end
     join
-    drain();
-    reg_read(RegCntSeu, seu_count);
+    sb.drain();
+    i2c.reg_read(RegCntSeu, seu_count);
     $display("tb: CNT_SEU = %0d after %0d upsets, %0d crossings", seu_count, flips, am_crossing);
     if (seu_count == 0 && flips > 0) fail("CNT_SEU did not count any upset");
     am_check_summary();

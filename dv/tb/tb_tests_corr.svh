@@ -1,27 +1,22 @@
 // Correlator capacity and corner-case tests, included in module tb
 
   // Table with every bend of the regions in region_mask
-  task automatic load_table_wide(input int bends, input int region_mask);
+  task automatic load_table_wide(input int bends, input int region_mask, input bit preload = 1'b0);
     int count;
     count = hm_gen_table_wide(bends, region_mask);
-    $display("tb: loading %0d table words, every bend in regions 0x%02h", count, region_mask);
-    for (int index = 0; index < count; index++) begin
-      int words[$];
-      bit acked;
-      words = {hm_gen_table_address(index)};
-      for (int half = 0; half < 4; half++) words.push_back(int'(hm_gen_table_half(index, half)));
-      i2c_write(RegTableAddr, words, acked);
-      if (!acked) fail("table write not acknowledged");
-    end
+    $display("tb: %s %0d table words, every bend in regions 0x%02h", preload ? "preloading" : "loading",
+             count, region_mask);
+    if (preload) preload_words(count);
+    else load_words(count);
   endtask
 
   task automatic bring_up_wide(input int region_mask);
     apply_reset();
-    wait_status_bit(StatusInitDone, 1'b1);
-    load_table_wide(table_bends, region_mask);
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
+    load_table_wide(table_bends, region_mask, !table_over_i2c);
     set_control(1'b0, 1'b0, 1'b1);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
   endtask
 
   // Signed 5-bit region offset as a register value
@@ -62,10 +57,10 @@
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
       $display("tb: crossing %0d: %0d words at full rate, %0d signal pairs of two to four pixels",
                index, hm_xing_total(handle), signals);
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
     report_checks("cluster_rate");
     $display("tb: most stubs passed in one crossing: %0d", hm_passed_max());
     if (hm_passed_max() > 512) fail($sformatf("%0d stubs passed, over the 512 of the target", hm_passed_max()));
@@ -80,11 +75,11 @@
     int offsets[8];
 
     bring_up();
-    reg_write(RegBendWindow, 15);
+    i2c.reg_write(RegBendWindow, 15);
     hm_require_exact(1);
     for (int index = 0; index < 3; index++) begin
       int handle;
-      reg_write(RegRowTolerance, tolerances[index]);
+      i2c.reg_write(RegRowTolerance, tolerances[index]);
       offsets = index == 2 ? '{0, 4, -4, 10, -10, 15, -16, 0} : '{0, 0, 0, 0, 0, 0, 0, 0};
       set_offsets(offsets);
       handle = hm_xing_new();
@@ -93,16 +88,16 @@
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 500));
       $display("tb: crossing %0d: 256 clusters per region and layer, tops %0d rows off, row tolerance %0d",
                index, shifts[index], tolerances[index]);
-      run_crossing(handle, xing_defaults(1200));
+      hits.run_crossing(handle, xing_defaults(1200));
 
       // Hold the latency target where it applies, a row tolerance of 8 or less
       if (index == 0) begin
-        drain();
+        sb.drain();
         check_latency(700);
         hm_latency_clear();
       end
     end
-    drain();
+    sb.drain();
     $display("tb: latency at a row tolerance of 511: %0d cycles, outside the target", hm_latency_max());
     report_checks("even_regions");
   endtask
@@ -112,7 +107,7 @@
     int handle;
 
     bring_up();
-    reg_write(RegBendWindow, 15);
+    i2c.reg_write(RegBendWindow, 15);
     $display("tb: 240 tops within the reach of a column of bottoms in region 3");
     handle = hm_xing_new();
     hm_gen_clear();
@@ -125,10 +120,10 @@
     for (int index = 0; index < 40; index++) hm_gen_pixel(0, 20 + index * 8, 200, 40, 6);
     for (int index = 0; index < 40; index++) hm_gen_pixel(1, 20 + index * 8, 200, 40, 6);
     void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     $display("tb: the same crowd at a band boundary with a wide row tolerance");
-    reg_write(RegRowTolerance, 40);
+    i2c.reg_write(RegRowTolerance, 40);
     handle = hm_xing_new();
     hm_gen_clear();
     for (int col = 206; col <= 234; col += 2) begin
@@ -138,13 +133,13 @@
     end
     for (int row = 52; row <= 76; row += 4) hm_gen_pixel(0, 220, row, 40, 6);
     void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     $display("tb: normal traffic afterwards");
-    reg_write(RegRowTolerance, 4);
-    reg_write(RegBendWindow, 8);
+    i2c.reg_write(RegRowTolerance, 4);
+    i2c.reg_write(RegBendWindow, 8);
     run_random(2);
-    drain();
+    sb.drain();
     report_checks("window_overflow");
     // Whether a window-limited crossing drops anything is free, and without a drop its frame was exact
     if (hm_window_drop_frames() == 0) $display("tb: no top was dropped, so the crowded frames were checked exactly");
@@ -197,9 +192,9 @@
         row_cluster(1, first_col - 2 + right, first_col + right, 160, 80);
       end
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
+    sb.drain();
     report_checks("boundary_neighbour");
   endtask
 
@@ -208,8 +203,8 @@
     int settings[3][2] = '{'{-16, 15}, '{15, -16}, '{0, 0}};
 
     bring_up_wide(8'h81);
-    reg_write(RegBendWindow, 15);
-    reg_write(RegRowTolerance, 8);
+    i2c.reg_write(RegBendWindow, 15);
+    i2c.reg_write(RegRowTolerance, 8);
     hm_require_exact(1);
     for (int pass = 0; pass < 3; pass++) begin
       int handle;
@@ -241,9 +236,9 @@
         hm_gen_pixel(1, index % 3, row + 4, toa, 6);
       end
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
+    sb.drain();
     report_checks("sensor_edge");
   endtask
 

@@ -3,9 +3,9 @@
   // Bring-up without a table: the all-zero active bank rejects every stub
   task automatic bring_up_bare();
     apply_reset();
-    wait_status_bit(StatusInitDone, 1'b1);
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
   endtask
 
   // One bottom and one top hit with the same pixel and time, a stub of bend 0
@@ -28,7 +28,7 @@
   endfunction
 
   task automatic check_counters(input int addrs[$], input string names[$]);
-    foreach (addrs[index]) reg_check_model(addrs[index], names[index]);
+    foreach (addrs[index]) i2c.reg_check_model(addrs[index], names[index]);
   endtask
 
   // CRC-16 of one bank as the readback computes it, from the model's words
@@ -53,11 +53,11 @@
     int status;
     logic [15:0] expected;
     expected = table_crc(hm_bank_select() ^ 1);
-    reg_write(RegControl, control_value | (1 << ControlReadbackStart));
-    wait_status_bit(StatusReadbackBusy, 1'b0);
-    reg_check(RegReadbackCrc0, int'(expected), "READBACK_CRC0");
-    if (check_crc1) reg_check(RegReadbackCrc1, int'(expected), "READBACK_CRC1");
-    reg_read(RegStatus, status);
+    i2c.reg_write(RegControl, control_value | (1 << ControlReadbackStart));
+    i2c.wait_status_bit(StatusReadbackBusy, 1'b0);
+    i2c.reg_check(RegReadbackCrc0, int'(expected), "READBACK_CRC0");
+    if (check_crc1) i2c.reg_check(RegReadbackCrc1, int'(expected), "READBACK_CRC1");
+    i2c.reg_read(RegStatus, status);
     if (((status >> StatusReadbackSingle) & 1) != single_expected ||
         ((status >> StatusReadbackDouble) & 1) != double_expected) begin
       fail($sformatf("STATUS 0x%04h after readback, expected readback_single %0d readback_double %0d",
@@ -71,19 +71,19 @@
     longint sampled;
 
     apply_reset();
-    i2c_start_now = 1'b1;
-    reg_read(RegStatus, status);
-    sampled = i2c_data_cycle - reset_release_cycle;
+    i2c.start_now = 1'b1;
+    i2c.reg_read(RegStatus, status);
+    sampled = i2c.data_cycle - reset_release_cycle;
     $display("tb: STATUS = 0x%04h sampled about %0d cycles after reset release", status, sampled);
     if (sampled >= 1000) fail($sformatf("the first STATUS read came %0d cycles after release, too late", sampled));
     if ((status & 1) != 0) begin
       fail($sformatf("STATUS.init_done set %0d cycles after reset release, before 1,024 mask words can be written",
                      sampled));
     end
-    idle_cycles(20, 3);
-    wait_status_bit(StatusInitDone, 1'b1);
-    $display("tb: init done seen %0d cycles after reset release", i2c_data_cycle - reset_release_cycle);
-    check_reject_counters();
+    hits.idle_cycles(20, 3);
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
+    $display("tb: init done seen %0d cycles after reset release", i2c.data_cycle - reset_release_cycle);
+    sb.check_reject_counters();
   endtask
 
   // Open-cluster table overflow on both layers, then on the top layer alone
@@ -98,11 +98,11 @@
         hm_gen_pixel(1, 330 + index, row, 30, 5);
       end
       void'(gen_keep(handle, 20, 5, 5, 2, 40, 0, 300));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
-    reg_check_model(RegCntClusterTableFull, "CNT_CLUSTER_TABLE_FULL");
-    check_reject_counters();
+    sb.drain();
+    i2c.reg_check_model(RegCntClusterTableFull, "CNT_CLUSTER_TABLE_FULL");
+    sb.check_reject_counters();
   endtask
 
   // Clusters that reach the last column of a bus from the column before it, where the close
@@ -127,10 +127,10 @@
         end
       end
       void'(gen_keep(handle, 10, 5, 5, 2, 30, 0, 300));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Single and double errors in mask words of both layers, seen by hits and by a fetch
@@ -151,7 +151,7 @@
 
     bring_up_bare();
     for (int layer = 0; layer < 2; layer++) mask_write(layer, buses[layer], words[layer], data[layer]);
-    wait_status_bit(StatusMaskBusy, 1'b0);
+    i2c.wait_status_bit(StatusMaskBusy, 1'b0);
 
     for (int step = 0; step < 4; step++) begin
       int handle;
@@ -171,14 +171,14 @@
             ram_error(paths[layer], 1024, 22, words[layer], 512'(1) << (9 + 11 * layer));
             hm_mask_error(layer, buses[layer], words[layer], 2);
           end
-          reg_write(RegMaskAddr, (1 << 13) | (buses[1] << 10) | words[1]);
-          reg_write(RegMaskCmd, 1);
-          wait_status_bit(StatusMaskBusy, 1'b0);
+          i2c.reg_write(RegMaskAddr, (1 << 13) | (buses[1] << 10) | words[1]);
+          i2c.reg_write(RegMaskCmd, 1);
+          i2c.wait_status_bit(StatusMaskBusy, 1'b0);
         end
         3: begin
           $display("tb: rewrite the two words");
           for (int layer = 0; layer < 2; layer++) mask_write(layer, buses[layer], words[layer], data[layer]);
-          wait_status_bit(StatusMaskBusy, 1'b0);
+          i2c.wait_status_bit(StatusMaskBusy, 1'b0);
         end
         default: ;
       endcase
@@ -189,11 +189,11 @@
         hm_gen_pixel(1, 324, 208 + row, 40, 5);
       end
       void'(gen_keep(handle, 20, 5, 5, 2, 60, 0, 300));
-      run_crossing(handle, xing_defaults(640));
-      drain();
+      hits.run_crossing(handle, xing_defaults(640));
+      sb.drain();
       check_counters(addrs, names);
     end
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Single and double errors in cluster store words and in stub buffer words
@@ -204,8 +204,8 @@
     addrs = {RegCntStoreSingle, RegCntStoreDouble};
     names = {"CNT_STORE_SINGLE", "CNT_STORE_DOUBLE"};
     bring_up();
-    run_crossing(pair_crossing(3), xing_defaults(640));
-    drain();
+    hits.run_crossing(pair_crossing(3), xing_defaults(640));
+    sb.drain();
 
     // The lone cluster of region 3 is the first word written into that region's store
     for (int layer = 0; layer < 2; layer++) begin
@@ -215,8 +215,8 @@
         ram_error($sformatf("g_store[%0d].,g_region[3].", layer), 256, 48, -1,
                   kind == 1 ? 512'(1) << 11 : (512'(1) << 4) | (512'(1) << 30), RamFlipAfterWrite, 1);
         hm_store_error(layer, 2 * 212, 2 * 100, kind);
-        run_crossing(pair_crossing(3), xing_defaults(640));
-        drain();
+        hits.run_crossing(pair_crossing(3), xing_defaults(640));
+        sb.drain();
         if (ram_applied != 1) fail("the store error was not planted");
         check_counters(addrs, names);
       end
@@ -235,18 +235,18 @@
       $display("tb: %s errors in the first stub buffer word read", kind == 1 ? "single" : "double");
       ram_error("u_packer.", 0, 0, -1, mask, RamFlipBeforeRead, 1);
       hm_stub_buffer_error(kind);
-      run_crossing(pair_crossing(-1), xing_defaults(640));
-      drain();
+      hits.run_crossing(pair_crossing(-1), xing_defaults(640));
+      sb.drain();
       if (ram_applied != 1) fail("the stub buffer error was not planted");
       check_counters(addrs, names);
-      reg_read(kind == 1 ? RegCntStubBufferSingle : RegCntStubBufferDouble, value);
+      i2c.reg_read(kind == 1 ? RegCntStubBufferSingle : RegCntStubBufferDouble, value);
       $display("tb: CNT_STUB_BUFFER_%s = %0d, %0d stubs dropped", kind == 1 ? "SINGLE" : "DOUBLE", value,
                hm_buffer_double_dropped());
       if (value < 1) fail("the stub buffer error was not counted");
     end
     run_random(1);
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   // Scrubber, double error on the word it is correcting, readback CRC and its status bits
@@ -265,14 +265,14 @@
     if (ram_applied != 16) fail($sformatf("%0d active table RAMs changed, expected 16", ram_applied));
     ram_error(active_path, 256, 72, 124, 512'(1) << 40, RamFlipAfterRead);
     run_random(16);
-    drain();
+    sb.drain();
     if (ram_applied != 16) fail($sformatf("the scrubber read %0d of the 16 words with a planted error", ram_applied));
     ram_cancel();
-    reg_read(RegCntScrubSingle, value);
+    i2c.reg_read(RegCntScrubSingle, value);
     if (value != 16) fail($sformatf("CNT_SCRUB_SINGLE = %0d, expected one repair in each of the 16 macros", value));
-    reg_check(RegCntScrubDouble, 0, "CNT_SCRUB_DOUBLE after the repairs");
-    reg_check(RegCntTableSingle, 0, "CNT_TABLE_SINGLE");
-    reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
+    i2c.reg_check(RegCntScrubDouble, 0, "CNT_SCRUB_DOUBLE after the repairs");
+    i2c.reg_check(RegCntTableSingle, 0, "CNT_TABLE_SINGLE");
+    i2c.reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
 
     $display("tb: readback of the all-zero shadow bank");
     readback_check(0, 0);
@@ -297,15 +297,15 @@
     begin
       logic [7:0] swap_command[$];
       swap_command = {fcmd_word(FcmdSwap, 0)};
-      reg_write(RegControl, control_value | (1 << ControlReadbackStart));
-      send_fcmds(swap_command, 1'b0);
+      i2c.reg_write(RegControl, control_value | (1 << ControlReadbackStart));
+      fcmd.send(swap_command, 1'b0);
       hm_swap_request(1);
-      run_crossing(gen_crossing(60, 10, 10, 2, 50), xing_defaults(640));
+      hits.run_crossing(gen_crossing(60, 10, 10, 2, 50), xing_defaults(640));
     end
-    wait_status_bit(StatusReadbackBusy, 1'b0);
-    reg_check(RegReadbackCrc0, int'(table_crc(hm_bank_select() ^ 1)), "READBACK_CRC0 after the restart");
-    reg_check(RegReadbackCrc1, int'(table_crc(hm_bank_select() ^ 1)), "READBACK_CRC1 after the restart");
-    reg_read(RegStatus, value);
+    i2c.wait_status_bit(StatusReadbackBusy, 1'b0);
+    i2c.reg_check(RegReadbackCrc0, int'(table_crc(hm_bank_select() ^ 1)), "READBACK_CRC0 after the restart");
+    i2c.reg_check(RegReadbackCrc1, int'(table_crc(hm_bank_select() ^ 1)), "READBACK_CRC1 after the restart");
+    i2c.reg_read(RegStatus, value);
     if (((value >> StatusReadbackSingle) & 3) != 1) begin
       fail($sformatf("STATUS 0x%04h after the restart, expected readback_single alone for the unrepaired words",
                      value));
@@ -315,24 +315,24 @@
     ram_error($sformatf("u_table.,g_bank[%0d].", active), 256, 72, 125, (512'(1) << 3) | (512'(1) << 40));
     if (ram_applied != 16) fail($sformatf("%0d active table RAMs changed, expected 16", ram_applied));
     run_random(8);
-    drain();
-    reg_read(RegCntScrubDouble, value);
+    sb.drain();
+    i2c.reg_read(RegCntScrubDouble, value);
     $display("tb: CNT_SCRUB_DOUBLE = %0d", value);
     if (value < 16) fail($sformatf("CNT_SCRUB_DOUBLE = %0d, expected at least one per macro", value));
-    reg_read(RegCntScrubSingle, value);
+    i2c.reg_read(RegCntScrubSingle, value);
     $display("tb: CNT_SCRUB_SINGLE = %0d", value);
     if (value < 17) fail($sformatf("CNT_SCRUB_SINGLE = %0d, expected the 16 repairs, word 7 of region 2 and more",
                                    value));
 
-    reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
+    i2c.reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
   endtask
 
   // A full stub buffer truncates across crossings; every frame still balances
   task automatic test_stub_buffer_full();
     int frames;
     bring_up();
-    reg_write(RegStubLimit, 1024);
-    reg_write(RegBendWindow, 1);
+    i2c.reg_write(RegStubLimit, 1024);
+    i2c.reg_write(RegBendWindow, 1);
     hm_set_buffer_loose(1);
     for (int index = 0; index < 4; index++) begin
       int handle;
@@ -347,18 +347,18 @@
         end
       end
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    drain();
+    sb.drain();
     hm_set_buffer_loose(0);
     frames = hm_buffer_truncated_frames();
     $display("tb: %0d frames truncated by a full stub buffer", frames);
     if (frames == 0) fail("no crossing was truncated by a full stub buffer");
-    reg_write(RegStubLimit, 600);
-    reg_write(RegBendWindow, 8);
+    i2c.reg_write(RegStubLimit, 600);
+    i2c.reg_write(RegBendWindow, 8);
     run_random(1);
-    drain();
-    check_reject_counters();
+    sb.drain();
+    sb.check_reject_counters();
   endtask
 
   task automatic run_error_test(input string name, output bit found);

@@ -42,9 +42,9 @@
   endtask
 
   task automatic spy_setup(input bit enable, input int layer, input int bus, input int ratio);
-    reg_write(RegSpySelect, (layer << 3) | bus);
-    reg_write(RegSpyRatio, ratio);
-    reg_write(RegSpyControl, int'(enable));
+    i2c.reg_write(RegSpySelect, (layer << 3) | bus);
+    i2c.reg_write(RegSpyRatio, ratio);
+    i2c.reg_write(RegSpyControl, int'(enable));
     $display("tb: spy %s on layer %0d bus %0d, one crossing in %0d", enable ? "enabled" : "disabled",
              layer, bus, 1 << ratio);
   endtask
@@ -52,7 +52,7 @@
   // Wait for the stub frames, then for every capture that must still be sent
   task automatic spy_drain(input int max_cycles = 40000);
     int waited;
-    drain();
+    sb.drain();
     waited = 0;
     while (hm_spy_outstanding() > 0 && waited < max_cycles) begin
       @(posedge clk);
@@ -73,12 +73,12 @@
   task automatic spy_check_registers(input bit with_errors = 1'b1);
     string names[6] = '{"CAPTURES", "SKIPPED", "DROPPED", "SEGMENTS", "SINGLE", "DOUBLE"};
     for (int index = 0; index < (with_errors ? 6 : 4); index++) begin
-      reg_check_model(RegCntSpy + index, $sformatf("CNT_SPY_%s", names[index]));
+      i2c.reg_check_model(RegCntSpy + index, $sformatf("CNT_SPY_%s", names[index]));
     end
-    reg_check_model(RegSpyStatus, "SPY_STATUS");
-    reg_check_model(RegSpyControl, "SPY_CONTROL");
-    reg_check_model(RegSpySelect, "SPY_SELECT");
-    reg_check_model(RegSpyRatio, "SPY_RATIO");
+    i2c.reg_check_model(RegSpyStatus, "SPY_STATUS");
+    i2c.reg_check_model(RegSpyControl, "SPY_CONTROL");
+    i2c.reg_check_model(RegSpySelect, "SPY_SELECT");
+    i2c.reg_check_model(RegSpyRatio, "SPY_RATIO");
   endtask
 
   // Crossing builders
@@ -149,7 +149,7 @@
     run_random(1);
     spy_drain();
     spy_check_registers();
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Raw words of every reject cause, segment boundaries and an empty spied bus
@@ -160,7 +160,7 @@
     options_to_model();
     bring_up();
     spy_setup(1'b1, 0, 1, 0);
-    reg_write(RegHitCap, 20);
+    i2c.reg_write(RegHitCap, 20);
     mask_write(0, 1, (3 << 4) | 0, 'h00F0);
 
     $display("tb: words of every reject cause, a masked hit and a duplicate on the spied bus");
@@ -177,7 +177,7 @@
     hm_xing_push(handle, 1, offset++, hm_hit_word(68, 255, 255, 31) ^ 32'h3);
     for (int col = 70; col < 100; col++) push_hit(handle, 0, offset++, col, col % 7, 40, 5);
     push_hit(handle, 1, 3, 70, 2, 40, 5);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     $display("tb: 16, 17 and 32 words on the spied bus");
     for (int index = 0; index < 3; index++) begin
@@ -186,7 +186,7 @@
       handle = hm_xing_new();
       for (int word = 0; word < words; word++) push_hit(handle, 0, 2 * word, 64 + word, 9, 35, 6);
       for (int word = 0; word < 10; word++) push_hit(handle, 1, 2 * word, 64 + word, 9, 35, 6);
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
 
     $display("tb: empty spied bus gives one segment with count 0");
@@ -194,12 +194,12 @@
     hm_gen_clear();
     spy_pairs_off_bus(40, 1);
     void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 300));
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
     run_random(1);
-    reg_write(RegHitCap, 512);
+    i2c.reg_write(RegHitCap, 512);
     spy_drain();
     spy_check_registers();
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // A capture of 512 words, then back-to-back sampled crossings at full load
@@ -211,12 +211,12 @@
       int handle;
       handle = gen_crossing(60, 20, 20, 6, 0, 512, 512);
       $display("tb: sampled full-load crossing %0d with %0d words", index, hm_xing_total(handle));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
     run_random(1);
     spy_drain();
     spy_check_registers();
-    check_reject_counters();
+    sb.check_reject_counters();
     if (hm_spy_skips_seen() == 0) $display("tb: no sampled crossing was skipped");
     check_latency(700);
   endtask
@@ -225,14 +225,14 @@
   task automatic test_spy_latency();
     options_to_model();
     bring_up();
-    reg_write(RegIdleClose, 8);
+    i2c.reg_write(RegIdleClose, 8);
     spy_setup(1'b1, 1, 7, 0);
-    reg_write(RegBendWindow, 1);
+    i2c.reg_write(RegBendWindow, 1);
     for (int round = 0; round < 2; round++) begin
       int handle;
       $display("tb: 512 words on the spied bus, then 504 passing stubs");
       handle = spy_full_bus_crossing(1, 7, SpyCaptureWords, 0);
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
       handle = hm_xing_new();
       hm_gen_clear();
       for (int col = 2; col < 254; col++) begin
@@ -245,13 +245,13 @@
         end
       end
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
-    reg_write(RegBendWindow, 8);
+    i2c.reg_write(RegBendWindow, 8);
     for (int index = 0; index < 1; index++) begin
       int handle;
       handle = gen_crossing(400, 30, 30, 5, 200, 0, 400);
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
     spy_drain();
     spy_check_registers();
@@ -269,13 +269,13 @@
     spy_setup(1'b1, 0, 1, 0);
     run_random(1);
     handle = spy_full_bus_crossing(0, 1, SpyCaptureWords, 30, 40);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
 
     handle = spy_full_bus_crossing(0, 1, SpyCaptureWords, 30, 40);
     opts = xing_defaults(640);
     opts.resync_at = 150;
     fork
-      run_crossing(handle, opts);
+      hits.run_crossing(handle, opts);
       begin
         repeat (152) @(posedge clk);
         $display("tb: resync %s a spy segment", hm_spy_in_segment() ? "inside" : "outside");
@@ -287,23 +287,23 @@
     handle = spy_full_bus_crossing(0, 1, 200, 20, 40);
     opts = xing_defaults(640);
     opts.follows = 1'b0;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     waited = 0;
     while (!hm_spy_in_segment() && waited < 4000) begin
       @(posedge clk);
       waited++;
     end
     if (!hm_spy_in_segment()) fail("no spy segment started after the capture");
-    fast_cmd <= fcmd_word(FcmdResync, 4'd0);
+    fcmd.drive(fcmd_word(FcmdResync, 4'd0));
     hm_fcmd_resync();
     @(posedge clk);
     $display("tb: resync at cycle %0d, inside a segment: %0d", cycle, hm_spy_in_segment());
-    fast_cmd <= fcmd_word(FcmdNop, 4'd0);
-    idle_cycles(300);
+    fcmd.drive(fcmd_word(FcmdNop, 4'd0));
+    hits.idle_cycles(300);
     run_random(2);
     spy_drain();
     spy_check_registers();
-    reg_check_model(RegCntFrames, "CNT_FRAMES");
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
   endtask
 
   // Reset in the middle of a spy segment discards every capture
@@ -319,7 +319,7 @@
     handle = spy_full_bus_crossing(1, 2, SpyCaptureWords, 20, 40);
     opts = xing_defaults(640);
     opts.follows = 1'b0;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     waited = 0;
     while (!hm_spy_in_segment() && waited < 4000) begin
       @(posedge clk);
@@ -336,20 +336,20 @@
     #(3.3ns) rst_n = 1'b1;
     @(posedge clk);
     reset_release_cycle = cycle;
-    i2c_start_now = 1'b1;
-    reg_check(RegChipId, 'h4842, "CHIP_ID in the first cycle after reset");
+    i2c.start_now = 1'b1;
+    i2c.reg_check(RegChipId, 'h4842, "CHIP_ID in the first cycle after reset");
     spy_check_registers();
-    wait_status_bit(StatusInitDone, 1'b1);
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
     load_table(table_bends);
     set_control(1'b0, 1'b0, 1'b1);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
 
     $display("tb: spy after the reset");
     spy_setup(1'b1, 1, 2, 1);
     run_random(2);
     handle = spy_full_bus_crossing(1, 2, 100, 20, 40);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
     spy_drain();
     spy_check_registers();
   endtask
@@ -379,12 +379,12 @@
     opts.inserted = 1'b1;
     opts.late_at = 30;
     opts.late_payload = (hm_counter() + 1) & 15;
-    run_crossing(handle, opts);
+    hits.run_crossing(handle, opts);
     random_with_write(3, 960, RegControl, 1);
     spy_drain();
     spy_check_registers();
-    reg_check_model(RegCntLateStart, "CNT_LATE_START");
-    reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
+    i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
+    i2c.reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
   endtask
 
   // Single and double errors planted in the first capture after reset while it waits in the buffer
@@ -406,7 +406,7 @@
     ram_target_depth = 512;
     hm_spy_allow_double(1);
     fork
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
       begin
         // The words are written by about offset 110 and the window stays open until 512
         repeat (130) @(posedge clk);
@@ -430,8 +430,8 @@
     run_random(1);
     spy_drain();
     spy_check_registers(1'b0);
-    reg_check(RegCntSpy + 4, Words - Doubles, "CNT_SPY_SINGLE");
-    reg_check(RegCntSpy + 5, Doubles, "CNT_SPY_DOUBLE");
+    i2c.reg_check(RegCntSpy + 4, Words - Doubles, "CNT_SPY_SINGLE");
+    i2c.reg_check(RegCntSpy + 5, Doubles, "CNT_SPY_DOUBLE");
     if (hm_spy_double_segments() != 1) begin
       fail($sformatf("%0d segments flagged double_error, expected 1", hm_spy_double_segments()));
     end
@@ -441,12 +441,12 @@
   task automatic test_spy_reduced();
     options_to_model();
     bring_up();
-    reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
     spy_setup(1'b1, 0, 0, 0);
     for (int index = 0; index < 2; index++) begin
       int handle;
       handle = gen_crossing(60, 20, 20, 6, 0, 40, 300);
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
     end
     spy_drain();
     spy_check_registers();
@@ -460,7 +460,7 @@
     int done;
     int mismatches;
     int nonzero;
-    reg_write(RegHistAddr, first);
+    i2c.reg_write(RegHistAddr, first);
     done = 0;
     mismatches = 0;
     nonzero = 0;
@@ -469,7 +469,7 @@
       int chunk;
       bit acked;
       chunk = count - done > HistDataWindow ? HistDataWindow : count - done;
-      i2c_read(RegHistData, chunk, words, acked);
+      i2c.read(RegHistData, chunk, words, acked);
       if (!acked || words.size() != chunk) fail("histogram read not acknowledged");
       foreach (words[index]) begin
         int expected;
@@ -489,13 +489,13 @@
     end
     $display("tb: %s: %0d bins from %0d read, %0d non-zero, %0d mismatches", label, count, first,
              nonzero, mismatches);
-    reg_check_model(RegHistAddr, "HIST_ADDR after the reads");
+    i2c.reg_check_model(RegHistAddr, "HIST_ADDR after the reads");
   endtask
 
   task automatic hist_wait_idle();
     int value;
     for (int poll = 0; poll < 50; poll++) begin
-      reg_read(RegHistStatus, value);
+      i2c.reg_read(RegHistStatus, value);
       if (((value >> HistStatusBusy) & 1) == 0) return;
     end
     fail("HIST_STATUS.busy did not clear");
@@ -503,10 +503,10 @@
 
   // Stop counting and wait until the last counted crossing is in the bins
   task automatic hist_freeze();
-    reg_write(RegHistControl, 0);
+    i2c.reg_write(RegHistControl, 0);
     hist_wait_idle();
-    reg_check_model(RegHistStatus, "HIST_STATUS");
-    reg_check_model(RegHistCount, "HIST_COUNT");
+    i2c.reg_check_model(RegHistStatus, "HIST_STATUS");
+    i2c.reg_check_model(RegHistCount, "HIST_COUNT");
   endtask
 
   // Random crossings and one at full load, every bin read, crossing limit, clear
@@ -515,44 +515,44 @@
 
     options_to_model();
     bring_up();
-    reg_check_model(RegHistControl, "HIST_CONTROL");
-    reg_check_model(RegHistCount, "HIST_COUNT");
-    reg_write(RegHistControl, HistControlEnable);
-    reg_check_model(RegHistControl, "HIST_CONTROL");
+    i2c.reg_check_model(RegHistControl, "HIST_CONTROL");
+    i2c.reg_check_model(RegHistCount, "HIST_COUNT");
+    i2c.reg_write(RegHistControl, HistControlEnable);
+    i2c.reg_check_model(RegHistControl, "HIST_CONTROL");
     run_random(3);
     hist_freeze();
     hist_read_bins(0, 32, "after three random crossings");
 
     $display("tb: a crossing while frozen is not counted");
     run_random(1);
-    drain();
+    sb.drain();
     hist_read_bins(0, 16, "frozen");
 
     $display("tb: a full-load crossing and more random crossings");
-    reg_write(RegHistControl, HistControlEnable);
+    i2c.reg_write(RegHistControl, HistControlEnable);
     handle = gen_crossing(60, 20, 20, 6, 0, 512, 512);
-    run_crossing(handle, xing_defaults(640));
+    hits.run_crossing(handle, xing_defaults(640));
     mask_write(1, 4, 10 << 4, 'hFFFF);
     run_random(2);
-    drain();
+    sb.drain();
     hist_freeze();
     hist_read_bins(0, HistBins, "every bin");
     hist_read_bins(1010, 24, "read across the wrap");
 
     $display("tb: clear, then count two crossings of three");
-    reg_write(RegHistControl, HistControlClear);
-    reg_check_model(RegHistCount, "HIST_COUNT after clear");
+    i2c.reg_write(RegHistControl, HistControlClear);
+    i2c.reg_check_model(RegHistCount, "HIST_COUNT after clear");
     hist_read_bins(512 + 300, 16, "after clear");
-    reg_write(RegHistCrossings, 2);
-    reg_write(RegHistControl, HistControlEnable);
+    i2c.reg_write(RegHistCrossings, 2);
+    i2c.reg_write(RegHistControl, HistControlEnable);
     run_random(3);
-    drain();
+    sb.drain();
     hist_wait_idle();
-    reg_check_model(RegHistStatus, "HIST_STATUS with the limit reached");
-    reg_check_model(RegHistCount, "HIST_COUNT with the limit reached");
-    reg_check_model(RegHistCrossings, "HIST_CROSSINGS");
+    i2c.reg_check_model(RegHistStatus, "HIST_STATUS with the limit reached");
+    i2c.reg_check_model(RegHistCount, "HIST_COUNT with the limit reached");
+    i2c.reg_check_model(RegHistCrossings, "HIST_CROSSINGS");
     hist_read_bins(200, 64, "two of three crossings");
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Bins saturate at 65,535 after 257 crossings with fully hot columns
@@ -561,7 +561,7 @@
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 257;
     options_to_model();
     bring_up();
-    reg_write(RegHistControl, HistControlEnable);
+    i2c.reg_write(RegHistControl, HistControlEnable);
     $display("tb: %0d crossings with columns 10, 11 and 330 fully hot", crossings);
     for (int index = 0; index < crossings; index++) begin
       int handle;
@@ -574,20 +574,20 @@
       end
       hm_gen_pixel(1, 12, index % 256, 150, 5);
       void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
-      run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(handle, xing_defaults(640));
       if (index % 64 == 63) $display("tb: %0d crossings sent", index + 1);
     end
-    drain();
+    sb.drain();
     hist_freeze();
     if (hm_hist_bin(10) != 65535) fail("model bin of column 10 did not saturate");
     hist_read_bins(0, 16, "layer 0 near the hot columns");
     hist_read_bins(512 + 320, 16, "layer 1 near the hot column");
 
     $display("tb: clear and count one more crossing");
-    reg_write(RegHistControl, HistControlClear | HistControlEnable);
-    reg_check_model(RegHistCount, "HIST_COUNT after clear");
+    i2c.reg_write(RegHistControl, HistControlClear | HistControlEnable);
+    i2c.reg_check_model(RegHistCount, "HIST_COUNT after clear");
     run_random(1);
-    drain();
+    sb.drain();
     hist_freeze();
     hist_read_bins(0, 16, "layer 0 after clear");
     hist_read_bins(512 + 320, 16, "layer 1 after clear");
@@ -597,16 +597,16 @@
   task automatic test_hist_reduced();
     options_to_model();
     bring_up();
-    reg_write(RegHistControl, HistControlEnable);
-    reg_write(RegHistCrossings, 5);
-    reg_write(RegHistAddr, 7);
-    reg_check_model(RegHistControl, "HIST_CONTROL");
-    reg_check_model(RegHistCrossings, "HIST_CROSSINGS");
-    reg_check_model(RegHistAddr, "HIST_ADDR");
+    i2c.reg_write(RegHistControl, HistControlEnable);
+    i2c.reg_write(RegHistCrossings, 5);
+    i2c.reg_write(RegHistAddr, 7);
+    i2c.reg_check_model(RegHistControl, "HIST_CONTROL");
+    i2c.reg_check_model(RegHistCrossings, "HIST_CROSSINGS");
+    i2c.reg_check_model(RegHistAddr, "HIST_ADDR");
     run_random(2);
-    drain();
-    reg_check_model(RegHistCount, "HIST_COUNT");
-    reg_check_model(RegHistStatus, "HIST_STATUS");
+    sb.drain();
+    i2c.reg_check_model(RegHistCount, "HIST_COUNT");
+    i2c.reg_check_model(RegHistStatus, "HIST_STATUS");
     hist_read_bins(0, 32, "reduced build");
   endtask
 

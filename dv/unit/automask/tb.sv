@@ -2,14 +2,13 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned NumCrossings = 3000;
   localparam int unsigned PoolSize = 48;
   localparam int unsigned NumPixels = 1 << AutomaskPixelWidth;
-
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
 
   logic            [                   2:0] rst_tmr_n;
   logic                                     rst_n;
@@ -82,7 +81,6 @@ module tb;
 
   cycle_t schedule[$];
 
-  int errors = 0;
   int hits_checked = 0;
   int masked_seen = 0;
   int entered_seen = 0;
@@ -91,13 +89,6 @@ module tb;
   int bypass_cases = 0;
   int clears = 0;
   int upsets = 0;
-
-  task automatic fail(string message);
-    errors++;
-    if (errors < 20) begin
-      $error("%s", message);
-    end
-  endtask
 
   function automatic void model_reset();
     foreach (model_entry[entry]) model_entry[entry] = '{valid: 0, active: 0, pixel: 0};
@@ -478,12 +469,7 @@ module tb;
         bypass_cases == 0 || clears == 0) begin
       fail("a case was not reached");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

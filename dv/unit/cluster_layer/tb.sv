@@ -2,6 +2,8 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   import "DPI-C" function int tbc_generate(
@@ -112,7 +114,6 @@ module tb;
     int    open_max;
   } pending_t;
 
-  logic                               clk = 1'b0;
   logic           [              2:0] rst_tmr_n;
   logic                               rst_n;
 
@@ -140,7 +141,6 @@ module tb;
   logic                               seu;
 
   int                                 seed;
-  int                                 errors = 0;
   longint                             cycle = 0;
   int                                 crossings_started = 0;
   int                                 crossings_done = 0;
@@ -164,13 +164,6 @@ module tb;
   longint                             end_gap_min = -1;
   string                              end_gap_min_name = "";
   int                                 length_max = 0;
-
-  always #5 clk = ~clk;
-
-  function automatic void fail(string message);
-    $display("tb: ERROR: %s", message);
-    errors++;
-  endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -647,13 +640,7 @@ module tb;
              start_gap_min, length_max);
     $display("tb: figure: closest crossing ends %0d cycles apart (%s)", end_gap_min,
              end_gap_min_name);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $error("tb: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

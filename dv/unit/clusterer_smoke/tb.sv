@@ -2,6 +2,8 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   typedef struct {
@@ -23,7 +25,6 @@ module tb;
     int tot;
   } pixel_t;
 
-  logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic [2:0] rst_tmr_n;
   logic [BusesPerLayer-1:0] valid;
@@ -47,10 +48,8 @@ module tb;
   expect_t seen[$];
   cluster_stats_t last_stats;
   int crossing_index;
-  int errors;
   int cycle;
 
-  always #5 clk = ~clk;
   assign rst_tmr_n = {3{rst_n}};
 
   hsl_cluster_layer #(
@@ -326,12 +325,7 @@ module tb;
     expect_cluster(2, 302, 43, 0, 10, 12, 0, 0, 0);
     run_back_to_back("back_to_back");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $error("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

@@ -2,12 +2,13 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import "DPI-C" function int crc16_ref_word(input int crc, input int word);
   import "DPI-C" function int crc16_ref_check();
 
   localparam int unsigned Cycles = 20000;
 
-  logic        clk = 1'b0;
   logic        rst_n;
   logic        clear;
   logic        en;
@@ -15,10 +16,7 @@ module tb;
   logic [15:0] crc;
 
   logic [15:0] expected;
-  int          errors;
   int          words;
-
-  always #5 clk = ~clk;
 
   hsl_crc16 u_dut (
     .clk_i  (clk),
@@ -83,12 +81,7 @@ module tb;
     en = 1'b0;
     @(negedge clk);
     $display("tb: %0d words checked", words);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

@@ -2,14 +2,13 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   localparam int unsigned NumDepths = 4;
   localparam int unsigned Depths[NumDepths] = '{1, 2, 4, 5};
 
-  logic                 clk = 1'b0;
   logic [NumDepths-1:0] done;
-  int                   errors[NumDepths];
-
-  always #5 clk = ~clk;
+  int                   bench_errors[NumDepths];
 
   for (genvar index = 0; index < NumDepths; index++) begin : g_depth
     fifo_bench #(
@@ -17,7 +16,7 @@ module tb;
     ) u_bench (
       .clk_i   (clk),
       .done_o  (done[index]),
-      .errors_o(errors[index])
+      .errors_o(bench_errors[index])
     );
   end
 
@@ -26,13 +25,8 @@ module tb;
     $display("tb: FIFO at depths 1, 2, 4 and 5");
     wait (&done);
     total = 0;
-    foreach (errors[index]) total += errors[index];
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", total);
-    end
-    $finish;
+    foreach (bench_errors[index]) total += bench_errors[index];
+    finish_test(total);
   end
 
 endmodule

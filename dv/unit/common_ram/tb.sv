@@ -2,15 +2,14 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   localparam int unsigned NumShapes = 5;
   localparam int unsigned Depths[NumShapes] = '{1024, 256, 256, 256, 1024};
   localparam int unsigned Widths[NumShapes] = '{22, 48, 72, 156, 39};
 
-  logic                 clk = 1'b0;
   logic [NumShapes-1:0] done;
-  int                   errors[NumShapes];
-
-  always #5 clk = ~clk;
+  int                   bench_errors[NumShapes];
 
   for (genvar index = 0; index < NumShapes; index++) begin : g_shape
     ram_bench #(
@@ -19,7 +18,7 @@ module tb;
     ) u_bench (
       .clk_i   (clk),
       .done_o  (done[index]),
-      .errors_o(errors[index])
+      .errors_o(bench_errors[index])
     );
   end
 
@@ -32,13 +31,8 @@ module tb;
 `endif
     wait (&done);
     total = 0;
-    foreach (errors[index]) total += errors[index];
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", total);
-    end
-    $finish;
+    foreach (bench_errors[index]) total += bench_errors[index];
+    finish_test(total);
   end
 
 endmodule

@@ -2,18 +2,16 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   localparam int unsigned Trials = 200;
 
-  logic       clk = 1'b0;
   logic       rst_async_n;
   logic [2:0] rst_tmr_n;
   logic       rst_n;
   logic [3:0] sync_d;
   logic [3:0] sync_q;
   logic [3:0] sync_expected[3];
-  int         errors;
-
-  always #5 clk = ~clk;
 
   hsl_reset_sync u_reset_sync (
     .clk_i     (clk),
@@ -128,12 +126,7 @@ module tb;
       end
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

@@ -2,16 +2,15 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned NumWidths = 5;
   localparam int unsigned Widths[NumWidths] = '{16, 22, 32, StoreDataWidth, TableWordBits};
 
-  logic clk = 1'b0;
   logic [NumWidths-1:0] done;
-  int errors[NumWidths];
-
-  always #5 clk = ~clk;
+  int                   bench_errors[NumWidths];
 
   for (genvar index = 0; index < NumWidths; index++) begin : g_width
     secded_bench #(
@@ -21,7 +20,7 @@ module tb;
     ) u_bench (
       .clk_i   (clk),
       .done_o  (done[index]),
-      .errors_o(errors[index])
+      .errors_o(bench_errors[index])
     );
   end
 
@@ -30,13 +29,8 @@ module tb;
     $display("tb: SECDED at data widths 16, 22, 32, %0d and %0d", StoreDataWidth, TableWordBits);
     wait (&done);
     total = 0;
-    foreach (errors[index]) total += errors[index];
-    if (total == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", total);
-    end
-    $finish;
+    foreach (bench_errors[index]) total += bench_errors[index];
+    finish_test(total);
   end
 
 endmodule

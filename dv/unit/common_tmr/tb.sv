@@ -2,11 +2,12 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   localparam int unsigned Width = 8;
   localparam logic [Width-1:0] ResetValue = 8'h5A;
   localparam int unsigned Cycles = 20000;
 
-  logic             clk = 1'b0;
   logic [2:0]       rst_n;
   logic             en;
   logic [Width-1:0] d;
@@ -16,11 +17,8 @@ module tb;
   // Expected value and the upset applied before the current edge
   logic [Width-1:0] expected;
   logic [2:0]       upset_copy;
-  int               errors;
   int               upsets;
   int               loads;
-
-  always #5 clk = ~clk;
 
   hsl_tmr_reg #(
     .Width     (Width),
@@ -164,12 +162,7 @@ module tb;
     en = 1'b0;
     @(negedge clk);
     $display("tb: %0d loads, %0d upsets", loads, upsets);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

@@ -2,6 +2,8 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned MaxClusters = 300;
@@ -9,11 +11,8 @@ module tb;
   localparam int unsigned BudgetTops = 192;
   localparam int unsigned BudgetTail = 256;
 
-  logic clk = 1'b0;
   logic rst_n;
   logic [2:0] rst_tmr_n;
-
-  always #5 clk = !clk;
 
   logic         [ NumLayers-1:0][NumRegions-1:0] cluster_valid;
   cluster_t     [ NumLayers-1:0][NumRegions-1:0] cluster;
@@ -66,18 +65,12 @@ module tb;
 
   entry_t streams[NumLayers][NumRegions][$];
 
-  int errors = 0;
   longint cycle = 0;
   longint done_cycle[NumSlots];
   longint first_cand_cycle[NumSlots];
   longint end_cycle[NumSlots];
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic fail(input string message);
-    $display("tb: FAIL %s", message);
-    errors++;
-  endtask
 
   function automatic cluster_t make_cluster(input int col_half, input int row_half,
                                             input int time_min, input int width_class,
@@ -422,13 +415,7 @@ module tb;
     repeat (4) @(posedge clk);
     check_directed();
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $error("tb: %0d errors", errors);
-      $display("TEST FAILED");
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

@@ -2,6 +2,8 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   import "DPI-C" function int tbp_generate(
@@ -114,7 +116,6 @@ module tb;
     int     stall_cycles;
   } crossing_t;
 
-  logic clk = 1'b0;
   logic [2:0] rst_tmr_n;
   logic rst_n;
 
@@ -147,7 +148,6 @@ module tb;
   logic seu;
 
   int seed;
-  int errors = 0;
   longint cycle = 0;
   int prepared = 0;
   int ended = 0;
@@ -169,8 +169,6 @@ module tb;
   int layer_skipped[NumLayers] = '{0, 0};
   longint progress_cycle = 0;
 
-  always #5 clk = ~clk;
-
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(negedge clk) begin
@@ -182,11 +180,6 @@ module tb;
     rst_n = drive_rst_n;
     rst_tmr_n = {3{drive_rst_n}};
   end
-
-  function automatic void fail(string message);
-    $display("tb: ERROR: %s", message);
-    errors++;
-  endfunction
 
   hsl_correlation dut (
       .clk_i              (clk),
@@ -667,13 +660,7 @@ module tb;
     $display("tb: figure: %0d candidates accepted in %0d crossings", candidates_total, ended);
     $display("tb: figure: largest correlation time %0d cycles after the later done (%s)",
              lane_cycles_max, lane_cycles_max_name);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $error("tb: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

@@ -2,13 +2,12 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
-  logic clk = 1'b0;
   logic rst_n;
   logic [2:0] rst_tmr_n;
-
-  always #5 clk = !clk;
 
   logic         [ NumLayers-1:0][NumRegions-1:0] cluster_valid;
   cluster_t     [ NumLayers-1:0][NumRegions-1:0] cluster;
@@ -52,13 +51,6 @@ module tb;
       .store_double_o     (store_double),
       .seu_o              (seu)
   );
-
-  int errors = 0;
-
-  task automatic fail(input string message);
-    $display("tb: FAIL %s", message);
-    errors++;
-  endtask
 
   // Cluster streams of one crossing, per layer and region
   cluster_t streams[NumLayers][NumRegions][$];
@@ -271,12 +263,7 @@ module tb;
       end
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

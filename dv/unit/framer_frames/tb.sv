@@ -2,6 +2,8 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned Crossings = 40;
@@ -9,7 +11,6 @@ module tb;
   localparam int unsigned Fields = 2 * BodyWords;
   localparam logic [31:0] Idle = 32'hBCBC_BCBC;
 
-  logic                           clk = 1'b0;
   logic                           rst_n;
 
   crossing_tag_t  [ NumSlots-1:0] tags;
@@ -38,7 +39,6 @@ module tb;
   back_stats_t                    end_of            [Crossings];
   stub_t                          stubs_of          [Crossings] [        $];
 
-  int                             errors;
   int                             frames_seen;
   int                             frames_sent;
   int                             stubs_seen;
@@ -60,8 +60,6 @@ module tb;
     assign store_stats[layer]   = store_stats_lane[layer];
     assign store_valid[layer]   = store_valid_lane[layer];
   end
-
-  always #5 clk = ~clk;
 
   hsl_framer u_dut (
       .clk_i                (clk),
@@ -422,9 +420,7 @@ module tb;
       errors++;
       $error("voter mismatch without upsets");
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   end
 
   initial begin

@@ -2,10 +2,9 @@
 
 module tb;
 
-  import hsl_pkg::*;
+  `include "hsl_unit_tb.svh"
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
+  import hsl_pkg::*;
 
   logic          [          2:0]                    rst_tmr_n;
   logic                                             rst_n;
@@ -70,7 +69,6 @@ module tb;
   } events_t;
 
   int          now;
-  int          errors;
   front_slot_t slot_log   [int];
   cfg_front_t  cfg_log    [int];
   events_t     event_log  [int];
@@ -445,12 +443,7 @@ module tb;
     end
     check(!seu, "no voter mismatch");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

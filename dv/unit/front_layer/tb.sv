@@ -4,15 +4,14 @@ module tb #(
     parameter bit TimeWalkEnable = 1'b1
 );
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned Layer = 0;
   localparam int unsigned Spacing = 640;
   localparam int unsigned NumCauses = 6;
   localparam int unsigned PinToLast = 9;
-
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
 
   logic          [               2:0]                    rst_tmr_n;
   logic                                                  rst_n;
@@ -130,7 +129,6 @@ module tb #(
   crossing_t  expected_stats  [            $];
   hit_word_t  sent            [BusesPerLayer] [$];
   int         now;
-  int         errors;
   int         crossings;
   int         slot_next;
   longint     reject_expected [    NumCauses];
@@ -817,12 +815,7 @@ module tb #(
              single_expected, double_expected);
     $display("tb: %0d hits clustered, %0d masked, rejects by cause %p", clustered_total,
              masked_total, reject_expected);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

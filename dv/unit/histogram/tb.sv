@@ -2,11 +2,12 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned BinMax = 65535;
 
-  logic                                       clk = 1'b0;
   logic                                       rst_n;
 
   front_slot_t                                slot;
@@ -20,8 +21,6 @@ module tb;
   hist_status_t                               status;
   logic        [BusesPerLayer-1:0][HistBinWidth-1:0] rdata;
   logic                                       seu;
-
-  always #5 clk = ~clk;
 
   // Intake outputs trail the front slot by one cycle, and the flush by one more
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,12 +63,6 @@ module tb;
   // Reference bins and crossing count, written from the specification
   int unsigned model_bins [BusesPerLayer][ColsPerBus];
   int unsigned model_count;
-  int          errors = 0;
-
-  task automatic fail(string message);
-    errors++;
-    $error("%s", message);
-  endtask
 
   // Accepted words of one bus: strictly increasing pixels, in column-then-row order
   typedef struct {
@@ -247,18 +240,12 @@ module tb;
     clear();
     check_bins("clear");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
   initial begin
     #50ms;
-    $display("TEST FAILED: time-out");
-    $finish;
+    time_out();
   end
 
   logic unused_seu;

@@ -2,13 +2,14 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned MaxCrossings = 64;
   localparam int unsigned CodeWidth = StubWidth + StubCheckWidth;
   localparam int unsigned StubsPerWord = 4;
 
-  logic                                          clk = 1'b0;
   logic                                          rst_n;
 
   cfg_back_t   [              NumSlots-1:0]      cfg_back;
@@ -37,7 +38,6 @@ module tb;
   back_stats_t                                   sent_end          [MaxCrossings];
   int                                            pending           [MaxCrossings] [stub_t];
   int                                            crossing_out;
-  int                                            errors;
   int                                            single_events;
   int                                            double_events;
   int                                            taken_stubs;
@@ -60,8 +60,6 @@ module tb;
     assign stub_valid[lane] = stub_valid_lane[lane];
     assign stub[lane] = stub_lane[lane];
   end
-
-  always #5 clk = ~clk;
 
   hsl_packer u_dut (
       .clk_i          (clk),
@@ -367,15 +365,12 @@ module tb;
       errors++;
       $error("voter mismatch without upsets");
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   end
 
   initial begin
     repeat (500000) @(posedge clk);
-    $display("TEST FAILED: time-out");
-    $finish;
+    time_out();
   end
 
 endmodule

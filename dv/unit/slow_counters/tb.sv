@@ -2,22 +2,20 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned Saturated = 16'hFFFF;
 
-  logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
   logic                   clear = 1'b0;
   counter_events_t        events = '0;
   logic            [15:0] addr = '0;
   logic            [15:0] rdata;
 
-  int                     errors = 0;
   int unsigned            expected     [int];
   int                     counter_addrs[$];
-
-  always #5 clk = ~clk;
 
   hsl_counter_bank u_dut (
       .clk_i   (clk),
@@ -210,12 +208,7 @@ module tb;
     clear = 1'b0;
     compare_all("clear from saturation");
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
 endmodule

@@ -2,6 +2,8 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam logic [6:0] Device = 7'h48;
@@ -28,12 +30,9 @@ module tb;
   localparam logic [15:0] TableAddr = 16'h0400;
   localparam logic [15:0] TableData0 = 16'h0401;
 
-  logic clk = 1'b0;
   logic ext_rst_n;
   logic [2:0] rst_tmr_n;
   logic rst_n;
-
-  always #5 clk = ~clk;
 
   hsl_reset_sync u_reset_sync (
       .clk_i     (clk),
@@ -155,13 +154,6 @@ module tb;
       .hist_status_i    ('0),
       .hist_rdata_i     ('0)
   );
-
-  int errors = 0;
-
-  task automatic fail(string message);
-    errors++;
-    $error("%s", message);
-  endtask
 
   task automatic cycles(int count);
     repeat (count) @(negedge clk);
@@ -1093,18 +1085,12 @@ module tb;
     test_upsets();
     test_resets();
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
   initial begin
     #(50_000_000);
-    $display("TEST FAILED: time-out");
-    $finish;
+    time_out();
   end
 
 endmodule

@@ -2,13 +2,14 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned SegmentWords = 16;
   localparam int unsigned CaptureWords = 512;
   localparam int unsigned Lanes = NumLayers * BusesPerLayer;
 
-  logic                                            clk = 1'b0;
   logic                                            rst_n;
 
   front_slot_t                                     slot;
@@ -29,8 +30,6 @@ module tb;
   spy_status_t                                     status;
   spy_events_t                                     events;
   logic                                            seu;
-
-  always #5 clk = ~clk;
 
   // Intake outputs trail the front slot by one cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -92,7 +91,6 @@ module tb;
   capture_t    captures[int];
   int unsigned pending_decision[$];
   int unsigned captured_queue[$];
-  int          errors = 0;
   int          segments_seen = 0;
   int          captures_seen = 0;
   int          skips_seen = 0;
@@ -108,11 +106,6 @@ module tb;
   int unsigned crossing_number = 0;
   int unsigned slot_index = 0;
   bit          monitor_enable = 1'b1;
-
-  task automatic fail(string message);
-    errors++;
-    $error("%s", message);
-  endtask
 
   function automatic logic [15:0] crc_step(input logic [15:0] crc, input logic [31:0] data,
                                            input int bits);
@@ -504,19 +497,13 @@ module tb;
     check_counts("after reset");
 
     idle(20);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(errors);
   end
 
   // Keep the run bounded
   initial begin
     #20ms;
-    $display("TEST FAILED: time-out");
-    $finish;
+    time_out();
   end
 
   logic unused_seu;

@@ -2,6 +2,8 @@
 
 module tb;
 
+  `include "hsl_unit_tb.svh"
+
   import hsl_pkg::*;
 
   localparam int unsigned Crossings = 24;
@@ -14,7 +16,6 @@ module tb;
     stub_t [1:0] stub;
   } pair_t;
 
-  logic clk = 1'b0;
   logic rst_n;
 
   // DUT ports
@@ -52,7 +53,6 @@ module tb;
 
   pair_t expected_pairs[NumRegions][$];
   back_stats_t expected_ends[$];
-  int errors;
   int stubs_seen;
   int ends_seen;
   int lookups_done;
@@ -82,8 +82,6 @@ module tb;
     assign cand_valid[region] = cand_valid_lane[region];
     assign cand[region] = cand_lane[region];
   end
-
-  always #5 clk = ~clk;
 
   hsl_table u_dut (
       .clk_i                 (clk),
@@ -575,15 +573,12 @@ module tb;
       errors++;
       $error("voter mismatch without upsets");
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(errors);
   end
 
   initial begin
     repeat (2000000) @(posedge clk);
-    $display("TEST FAILED: time-out");
-    $finish;
+    time_out();
   end
 
 endmodule
