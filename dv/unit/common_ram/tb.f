@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 +incdir+rtl/common
 rtl/common/hsl_ram_sp.sv
 dv/unit/common_ram/ram_bench.sv

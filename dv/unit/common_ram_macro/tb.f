@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 +define+HSL_RAM_MACROS
 +define+FUNCTIONAL
 +incdir+rtl/common

@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 +incdir+rtl/common
 rtl/common/hsl_sync.sv
 rtl/common/hsl_reset_sync.sv

@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 -GTimeWalkEnable=0
 +incdir+rtl/common
 rtl/pkg/hsl_pkg.sv
