@@ -77,9 +77,10 @@ Environment
    * - ``dv/tb/hsl_ram_probe.sv``
      - RAM error injector, bound into every ``hsl_ram_sp``. A request selects RAMs by depth, width and parts of
        the instance path, and flips chosen bits of one word at once, after the next write or read of it, or
-       just before the next read. It can also set or compare a whole word, which the table preload uses. Waiting for an access lets a test hit a word whose address it cannot know,
-       such as the first store word of a crossing or a buffer word on its way out. ``+ram_list`` prints
-       every RAM with its shape and path.
+       just before the next read. Waiting for an access lets a test hit a word whose address it cannot know,
+       such as the first store word of a crossing or a buffer word on its way out. A request can also set or
+       compare a whole word, which the table preload uses. ``+ram_list`` prints every RAM with its shape and
+       path.
 
 Checks
 ------
@@ -512,14 +513,95 @@ so CI raises it to 1,500 seconds. Reading all 1,024 histogram bins over I2C take
 Run time
 ~~~~~~~~
 
-A top-level test compiles in about 2.5 seconds, so its run time is almost all simulated cycles. Bring-up takes
-75,288 cycles from reset release to a running block, and about 67,000 of them are the 24 table words written
-over I2C at the fastest specified SCL half period of 12 cycles. A test that loads the table therefore spends
-most of its time there (75,288 of the 83,942 cycles of ``table_double``). The tests that need no stubs
-(``init_order``, ``cluster_table_full``, ``cluster_last_column``, ``mask_errors``) leave the table empty and
-take 19,538 to 56,489 cycles, and the SRAM error checks that need stubs share one bring-up per case instead of
-one per check. The runner starts the top-level tests first, so that the short unit tests fill the end of the
-run.
+A top-level test spends about 4 seconds of CPU time compiling and elaborating (6.6 seconds of wall time when
+it stops at once) and the rest simulating. The runner passes a cache folder to the simulator, but the folder
+stayed empty and every test compiled again, which at 4 seconds a test is a small share of the run.
+
+Bring-up takes 9,347 cycles from reset release to a running block. All table words but the last are written
+into both copies of the shadow bank through the RAM probes, SECDED encoded by the model's own encoder, while
+the model takes the same ``TABLE_ADDR`` and ``TABLE_DATA`` writes that an I2C load gives it. The last word is
+written over I2C, so that ``TABLE_ADDR`` and the data registers end as they would after a full load. Writing
+all 24 words over I2C took 75,288 cycles, 67,000 of them in the table writes. The I2C controller already runs
+at the shortest SCL half period that the specification allows (12 cycles), so no register access can be made
+shorter, and ``hist_bins`` stays the longest test because it reads 1,176 bins, about 508,000 cycles. Before
+the change it simulated 663,948 cycles in 424 seconds, 75,288 of them in bring-up.
+
+The load path is still checked in full. ``startup``, ``startup_reduced``, ``reset_mid``, ``swap_mid``,
+``table_scrub``, ``automask_reset_mid`` and ``spy_reset`` write every word of a table over I2C, and after each
+such load the testbench compares every written word in both copies of the shadow bank, data and check bits,
+with the model's word. The first of these runs showed that the shadow write stores exactly the model's code
+word, check bits above the data, which is what the preload writes. A preloaded table is checked by every
+lookup as before, because each stub's accept decision and quality is compared with the model's table. With
+``+table_i2c`` the bring-up loads the whole table over I2C again.
+
+The figures below were measured side by side, before and after the change, on a shared machine with a load
+average of about 40, which is why the wall times are about twice the CPU times. CPU time is the simulator's
+user and system time. A bring-up cycle, with the block idle and I2C running, costs about a fifth of a cycle
+with traffic, so the saving in time is smaller than the saving in cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles before
+     - Cycles after
+     - CPU time before
+     - CPU time after
+     - Wall time before
+     - Wall time after
+   * - ``rejects``
+     - 96,254
+     - 30,313
+     - 87 s
+     - 55 s
+     - 196 s
+     - 124 s
+   * - ``random_a``
+     - 98,958
+     - 33,017
+     - 99 s
+     - 64 s
+     - 254 s
+     - 164 s
+   * - ``latency``
+     - 81,983
+     - 16,043
+     - 82 s
+     - 48 s
+     - 200 s
+     - 120 s
+   * - ``table_double``
+     - 83,938
+     - 17,996
+     -
+     -
+     - 129 s
+     - 91 s
+   * - ``sensor_edge`` (82 table words)
+     - not finished
+     - 26,190
+     -
+     - 53 s
+     - over 840 s
+     - 122 s
+
+The ``sensor_edge`` run before the change was stopped after 14 minutes while it was still writing its 82 table
+words over I2C (about 230,000 cycles). The simulator had restarted that run once after an internal fault.
+
+After the change every unit test passed (59 runs of 29 testbenches). Of the 54 top-level cases, 38 were run
+with the new testbench and passed, except ``spy_secded``, the known failure, whose ``CNT_SPY_SINGLE`` read 69
+in this run (59 before) after 98 words with a single error. The other 16 (``automask_reset_mid``,
+``automask_seu``, ``close_order``, ``cluster_last_column``, ``cluster_table_full``, ``config_change``,
+``duplicate``, ``hist_bins``, ``hist_saturation``, ``id_mismatch``, ``mask_traffic``, ``resync_hot``, ``seu``,
+``spy_reset``, ``watchdog`` and ``watchdog_edge``) were not run after the change, because the shared machine
+gave each simulation 14 to 45 percent of a core at the time.
+
+Every case file now gives ``+gen_seed``. A seed drawn by the testbench depends on the number of processes
+declared before the test selection in ``tb``, which the split changed, so the cases that drew it were given the
+value drawn before, and they drive the same crossings. Other draws of the test process (upset targets, the
+signal pairs of the spy cases, stray hits in idle cycles) are not pinned and differ from before.
+
+The runner starts the top-level tests first, so that the short unit tests fill the end of the run.
 
 Gate-level runs
 ---------------
