@@ -588,13 +588,11 @@ with traffic, so the saving in time is smaller than the saving in cycles.
 The ``sensor_edge`` run before the change was stopped after 14 minutes while it was still writing its 82 table
 words over I2C (about 230,000 cycles). The simulator had restarted that run once after an internal fault.
 
-After the change every unit test passed (59 runs of 29 testbenches). Of the 54 top-level cases, 38 were run
+After the change every unit test passed (59 runs of 29 testbenches). Of the 54 top-level cases, 50 were run
 with the new testbench and passed, except ``spy_secded``, the known failure, whose ``CNT_SPY_SINGLE`` read 69
-in this run (59 before) after 98 words with a single error. The other 16 (``automask_reset_mid``,
-``automask_seu``, ``close_order``, ``cluster_last_column``, ``cluster_table_full``, ``config_change``,
-``duplicate``, ``hist_bins``, ``hist_saturation``, ``id_mismatch``, ``mask_traffic``, ``resync_hot``, ``seu``,
-``spy_reset``, ``watchdog`` and ``watchdog_edge``) were not run after the change, because the shared machine
-gave each simulation 14 to 45 percent of a core at the time.
+in this run (59 before) after 98 words with a single error. ``automask_seu``, ``hist_bins``,
+``hist_saturation`` and ``seu`` were not run after the change, because the shared machine gave each simulation
+14 to 45 percent of a core at the time.
 
 Every case file now gives ``+gen_seed``. A seed drawn by the testbench depends on the number of processes
 declared before the test selection in ``tb``, which the split changed, so the cases that drew it were given the
