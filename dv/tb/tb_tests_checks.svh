@@ -35,13 +35,13 @@
 
   // Wait for the frames and for the last counted crossing to reach the bins
   task automatic hist_settle();
-    drain();
+    sb.drain();
     hist_wait_idle();
   endtask
 
   task automatic hist_check_state(input string label);
-    reg_check_model(RegHistCount, {"HIST_COUNT ", label});
-    reg_check_model(RegHistStatus, {"HIST_STATUS ", label});
+    i2c.reg_check_model(RegHistCount, {"HIST_COUNT ", label});
+    i2c.reg_check_model(RegHistStatus, {"HIST_STATUS ", label});
   endtask
 
   // Reset in mid-crossing clears the bins and HIST_COUNT, and counting then starts from zero
@@ -51,9 +51,9 @@
 
     options_to_model();
     bring_up();
-    reg_write(RegHistCrossings, 5);
-    reg_write(RegHistControl, HistControlEnable);
-    for (int index = 0; index < 2; index++) run_crossing(hist_column_crossing(index), xing_defaults(640));
+    i2c.reg_write(RegHistCrossings, 5);
+    i2c.reg_write(RegHistControl, HistControlEnable);
+    for (int index = 0; index < 2; index++) hits.run_crossing(hist_column_crossing(index), xing_defaults(640));
     hist_settle();
     hist_check_state("after two counted crossings");
     hist_read_columns("before reset");
@@ -64,7 +64,7 @@
     opts = xing_defaults(640);
     opts.model = 1'b0;
     fork
-      run_crossing(handle, opts);
+      hits.run_crossing(handle, opts);
       begin
         repeat (230) @(posedge clk);
         #(2.1ns) rst_n = 1'b0;
@@ -75,27 +75,27 @@
         #(3.3ns) rst_n = 1'b1;
         @(posedge clk);
         reset_release_cycle = cycle;
-        i2c_start_now = 1'b1;
-        reg_check(RegHistCount, 0, "HIST_COUNT in the first cycle after reset");
+        i2c.start_now = 1'b1;
+        i2c.reg_check(RegHistCount, 0, "HIST_COUNT in the first cycle after reset");
       end
     join
     hm_xing_discard(handle, 0);
-    reg_check_model(RegHistControl, "HIST_CONTROL after reset");
-    reg_check_model(RegHistCrossings, "HIST_CROSSINGS after reset");
+    i2c.reg_check_model(RegHistControl, "HIST_CONTROL after reset");
+    i2c.reg_check_model(RegHistCrossings, "HIST_CROSSINGS after reset");
     hist_check_state("after reset");
     hist_read_columns("after reset");
 
     $display("tb: counting after reset starts from zero");
-    wait_status_bit(StatusInitDone, 1'b1);
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
     load_table(table_bends);
     set_control(1'b0, 1'b0, 1'b1);
     set_control(1'b1, 1'b0);
-    wait_status_bit(StatusRunning, 1'b1);
-    reg_write(RegHistControl, HistControlEnable);
-    run_crossing(hist_column_crossing(3), xing_defaults(640));
+    i2c.wait_status_bit(StatusRunning, 1'b1);
+    i2c.reg_write(RegHistControl, HistControlEnable);
+    hits.run_crossing(hist_column_crossing(3), xing_defaults(640));
     hist_freeze();
     hist_read_columns("one crossing after reset");
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // CONTROL.clear_counters, between crossings and inside a counted one, leaves bins and HIST_COUNT
@@ -104,14 +104,14 @@
 
     options_to_model();
     bring_up();
-    reg_write(RegHistControl, HistControlEnable);
-    for (int index = 0; index < 2; index++) run_crossing(hist_column_crossing(index), xing_defaults(640));
+    i2c.reg_write(RegHistControl, HistControlEnable);
+    for (int index = 0; index < 2; index++) hits.run_crossing(hist_column_crossing(index), xing_defaults(640));
     hist_settle();
-    reg_check_model(RegCntFrames, "CNT_FRAMES before the clear");
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES before the clear");
 
     $display("tb: counter clear between crossings");
     set_control(1'b1, 1'b0, 1'b0, 1'b1);
-    reg_check_model(RegCntFrames, "CNT_FRAMES after the clear");
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES after the clear");
     hist_check_state("after the counter clear");
     hist_read_columns("after the counter clear");
 
@@ -126,57 +126,57 @@
                  last_start_cycle);
       end
       begin
-        idle_cycles(700);
-        run_crossing(handle, xing_defaults(640));
+        hits.idle_cycles(700);
+        hits.run_crossing(handle, xing_defaults(640));
       end
     join
     hist_settle();
     hist_check_state("after a clear inside a counted crossing");
-    reg_check_model(RegCntFrames, "CNT_FRAMES");
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
     hist_read_columns("after a clear inside a counted crossing");
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // HIST_STATUS.done follows HIST_COUNT and HIST_CROSSINGS as a level
   task automatic test_hist_done_level();
     options_to_model();
     bring_up();
-    reg_write(RegHistCrossings, 2);
-    reg_write(RegHistControl, HistControlEnable);
+    i2c.reg_write(RegHistCrossings, 2);
+    i2c.reg_write(RegHistControl, HistControlEnable);
     hist_check_state("before counting");
-    for (int index = 0; index < 3; index++) run_crossing(hist_column_crossing(index), xing_defaults(640));
+    for (int index = 0; index < 3; index++) hits.run_crossing(hist_column_crossing(index), xing_defaults(640));
     hist_settle();
     hist_check_state("with the limit of 2 reached after 3 crossings");
 
     $display("tb: limit lowered below the count, done stays set");
-    reg_write(RegHistCrossings, 1);
+    i2c.reg_write(RegHistCrossings, 1);
     hist_check_state("with the limit lowered to 1");
 
     $display("tb: limit raised above the count, done clears and counting resumes");
-    reg_write(RegHistCrossings, 4);
+    i2c.reg_write(RegHistCrossings, 4);
     hist_check_state("with the limit raised to 4");
-    run_crossing(hist_column_crossing(3), xing_defaults(640));
+    hits.run_crossing(hist_column_crossing(3), xing_defaults(640));
     hist_settle();
     hist_check_state("after one more crossing");
-    for (int index = 0; index < 2; index++) run_crossing(hist_column_crossing(4 + index), xing_defaults(640));
+    for (int index = 0; index < 2; index++) hits.run_crossing(hist_column_crossing(4 + index), xing_defaults(640));
     hist_settle();
     hist_check_state("with the limit of 4 reached");
     hist_read_columns("limit of 4");
 
     $display("tb: no limit, done clears");
-    reg_write(RegHistCrossings, 0);
+    i2c.reg_write(RegHistCrossings, 0);
     hist_check_state("without a limit");
-    run_crossing(hist_column_crossing(6), xing_defaults(640));
+    hits.run_crossing(hist_column_crossing(6), xing_defaults(640));
     hist_settle();
     hist_check_state("one crossing without a limit");
 
     $display("tb: done does not depend on the enable");
-    reg_write(RegHistCrossings, 3);
+    i2c.reg_write(RegHistCrossings, 3);
     hist_freeze();
-    reg_write(RegHistControl, HistControlClear);
+    i2c.reg_write(RegHistControl, HistControlClear);
     hist_check_state("after a histogram clear with a limit of 3");
     hist_read_columns("after a histogram clear");
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
 
@@ -211,13 +211,13 @@
                               input int double_expected, input string label);
     int status;
     longint started;
-    reg_write(RegControl, control_value | (1 << ControlReadbackStart));
+    i2c.reg_write(RegControl, control_value | (1 << ControlReadbackStart));
     started = cycle;
-    wait_status_bit(StatusReadbackBusy, 1'b0);
+    i2c.wait_status_bit(StatusReadbackBusy, 1'b0);
     $display("tb: %s: readback_busy seen clear %0d cycles after the start", label, cycle - started);
-    reg_check(RegReadbackCrc0, int'(crc0), {"READBACK_CRC0 ", label});
-    reg_check(RegReadbackCrc1, int'(crc1), {"READBACK_CRC1 ", label});
-    reg_read(RegStatus, status);
+    i2c.reg_check(RegReadbackCrc0, int'(crc0), {"READBACK_CRC0 ", label});
+    i2c.reg_check(RegReadbackCrc1, int'(crc1), {"READBACK_CRC1 ", label});
+    i2c.reg_read(RegStatus, status);
     if (((status >> StatusReadbackSingle) & 1) != single_expected ||
         ((status >> StatusReadbackDouble) & 1) != double_expected) begin
       fail($sformatf("%s: STATUS 0x%04h, expected readback_single %0d readback_double %0d", label, status,
@@ -238,8 +238,8 @@
     addrs = {RegCntTableSingle, RegCntTableDouble, RegCntScrubSingle, RegCntScrubDouble};
     names = {"CNT_TABLE_SINGLE", "CNT_TABLE_DOUBLE", "CNT_SCRUB_SINGLE", "CNT_SCRUB_DOUBLE"};
     bring_up();
-    reg_check(RegReadbackCrc0, 'hFFFF, "READBACK_CRC0 before any readback");
-    reg_check(RegReadbackCrc1, 'hFFFF, "READBACK_CRC1 before any readback");
+    i2c.reg_check(RegReadbackCrc0, 'hFFFF, "READBACK_CRC0 before any readback");
+    i2c.reg_check(RegReadbackCrc1, 'hFFFF, "READBACK_CRC1 before any readback");
     shadow = hm_bank_select() ^ 1;
     load_table(0);
     clean = table_crc(shadow);
@@ -269,7 +269,7 @@
     end
     readback_run(clean, clean, 0, 0, "after the rewrite");
     run_random(2);
-    drain();
+    sb.drain();
     check_counters(addrs, names);
   endtask
 
@@ -289,30 +289,30 @@
     // Stage three halves first, so that one short transfer completes the word during the pass
     staged = {5, 'h1111, 'h2222, 'h3333};
     burst_write(RegTableAddr, staged);
-    reg_write(RegControl, control_value | (1 << ControlReadbackStart));
+    i2c.reg_write(RegControl, control_value | (1 << ControlReadbackStart));
     started = cycle;
     hm_readback_running(1);
-    reg_write(RegTableData0 + 3, 'h4444);
+    i2c.reg_write(RegTableData0 + 3, 'h4444);
     $display("tb: shadow word completed %0d cycles after the readback start", cycle - started);
-    reg_read(RegStatus, status);
+    i2c.reg_read(RegStatus, status);
     $display("tb: STATUS 0x%04h %0d cycles after the readback start", status, cycle - started);
-    wait_status_bit(StatusReadbackBusy, 1'b0);
+    i2c.wait_status_bit(StatusReadbackBusy, 1'b0);
     hm_readback_running(0);
     $display("tb: readback_busy seen clear %0d cycles after the start", cycle - started);
-    reg_check(RegReadbackCrc0, int'(clean), "READBACK_CRC0 after a refused write");
-    reg_check(RegReadbackCrc1, int'(clean), "READBACK_CRC1 after a refused write");
-    reg_check(RegStatus, 3 | (int'(shadow == 0) << StatusBankSelect) | (1 << StatusShadowRefused),
+    i2c.reg_check(RegReadbackCrc0, int'(clean), "READBACK_CRC0 after a refused write");
+    i2c.reg_check(RegReadbackCrc1, int'(clean), "READBACK_CRC1 after a refused write");
+    i2c.reg_check(RegStatus, 3 | (int'(shadow == 0) << StatusBankSelect) | (1 << StatusShadowRefused),
               "STATUS after a write refused during the readback");
-    reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED");
-    reg_check_model(RegTableAddr, "TABLE_ADDR after the refused write");
+    i2c.reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED");
+    i2c.reg_check_model(RegTableAddr, "TABLE_ADDR after the refused write");
 
     $display("tb: the same word written after the pass is taken");
-    reg_write(RegStatus, 1 << StatusShadowRefused);
+    i2c.reg_write(RegStatus, 1 << StatusShadowRefused);
     staged = {5, 'h1111, 'h2222, 'h3333, 'h4444};
     burst_write(RegTableAddr, staged);
     readback_run(table_crc(shadow), table_crc(shadow), 0, 0, "after the accepted write");
-    reg_check(RegStatus, 3 | (int'(shadow == 0) << StatusBankSelect), "STATUS at the end");
-    reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED at the end");
+    i2c.reg_check(RegStatus, 3 | (int'(shadow == 0) << StatusBankSelect), "STATUS at the end");
+    i2c.reg_check_model(RegCntShadowRefused, "CNT_SHADOW_REFUSED at the end");
   endtask
 
   // SECDED counters
@@ -342,24 +342,24 @@
     bottoms = '{'{1'b1, 1'b1}, '{1'b1, 1'b1}, '{1'b0, 1'b1}, '{1'b0, 1'b1}};
     kinds = '{1, 2, 1, 2};
     bring_up();
-    reg_write(RegRowTolerance, 8);
-    run_crossing(store_count_crossing(1'b1, 1'b1), xing_defaults(640));
-    drain();
+    i2c.reg_write(RegRowTolerance, 8);
+    hits.run_crossing(store_count_crossing(1'b1, 1'b1), xing_defaults(640));
+    sb.drain();
     for (int step = 0; step < 4; step++) begin
       $display("tb: %s error in the top word of region 3, bottoms in region 3 %0d and region 4 %0d",
                kinds[step] == 1 ? "single" : "double", bottoms[step][0], bottoms[step][1]);
       ram_error("g_store[1].,g_region[3].", 256, 48, -1,
                 kinds[step] == 1 ? 512'(1) << 17 : (512'(1) << 6) | (512'(1) << 33), RamFlipAfterWrite, 1);
       hm_store_error(1, 510, 200, kinds[step]);
-      run_crossing(store_count_crossing(bottoms[step][0], bottoms[step][1]), xing_defaults(640));
-      drain();
+      hits.run_crossing(store_count_crossing(bottoms[step][0], bottoms[step][1]), xing_defaults(640));
+      sb.drain();
       if (ram_applied != 1) fail("the store error was not planted");
       check_counters(addrs, names);
     end
     run_random(1);
-    drain();
+    sb.drain();
     check_counters(addrs, names);
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   // Each stub has its own code: an error in the word of a lone stub counts one stub
@@ -386,13 +386,13 @@
       hm_stub_buffer_error_every(kind);
       handle = hm_xing_new();
       push_pair(handle, 9, 64 * (step + 2) + 30, 40 + 30 * step);
-      run_crossing(handle, xing_defaults(640));
-      drain();
+      hits.run_crossing(handle, xing_defaults(640));
+      sb.drain();
       if (ram_applied != 1) fail("the stub buffer error was not planted");
       check_counters(addrs, names);
     end
     run_random(1);
-    drain();
+    sb.drain();
     check_counters(addrs, names);
   endtask
 
@@ -466,8 +466,8 @@
     targets = '{5, 7, 10, 6};
     kinds = '{1, 2, 2, 1};
     bring_up();
-    run_crossing(frag_crossing(), xing_defaults(640));
-    drain();
+    hits.run_crossing(frag_crossing(), xing_defaults(640));
+    sb.drain();
     check_counters(addrs, names);
     for (int step = 0; step < 4; step++) begin
       bit planted;
@@ -475,17 +475,17 @@
                kinds[step] == 1 ? "single" : "double", targets[step], FragBoundary);
       hm_frag_error(1, FragBoundary, 1, frag_row(targets[step]), kinds[step]);
       fork
-        run_crossing(frag_crossing(), xing_defaults(640));
+        hits.run_crossing(frag_crossing(), xing_defaults(640));
         frag_plant(targets[step], kinds[step] == 1 ? 512'(1) << (7 + 9 * step) :
                                   (512'(1) << (2 + step)) | (512'(1) << (40 + step)), planted);
       join
-      drain();
+      sb.drain();
       check_counters(addrs, names);
     end
     run_random(2);
-    drain();
+    sb.drain();
     check_counters(addrs, names);
-    check_reject_counters();
+    sb.check_reject_counters();
   endtask
 
   task automatic run_checks_test(input string name, output bit found);
