@@ -10,6 +10,8 @@ cd "$(dirname "$0")/../.."
 
 BUILD=${BUILD:-build}
 THRESHOLD=${COVERAGE_THRESHOLD:-90}
+# Coverage counting slows the top-level tests, so they get the time-out of a loaded CI machine
+export SIM_TIMEOUT=${SIM_TIMEOUT:-1500}
 out=$BUILD/coverage
 report=$out/report
 start=$SECONDS
@@ -53,7 +55,6 @@ verilator_coverage --annotate "$report/annotated" --annotate-min 1 "$report/merg
 report_status=0
 python3 dv/coverage/report.py "$report/merged.dat" \
   --exclusions dv/coverage/exclusions.txt \
-  --prefix rtl/ \
   --threshold "$THRESHOLD" \
   --missed "$report/missed.txt" \
   --covers "$report/covers.txt" | tee "$report/summary.txt" || report_status=$?
