@@ -215,12 +215,13 @@ def main():
         handle.writelines(text + "\n" for text in missed)
     print(f"coverage: {len(missed)} points not reached, listed in {args.missed}")
 
-    # Name the RTL files that no point reached, such as a module no test elaborates
-    silent = sorted(str(path) for path in Path(args.prefix).rglob("*.sv") if str(path) not in totals)
-    if silent:
-        print(f"coverage: files without any point: {' '.join(silent)}")
-
+    # A module that no test elaborates has no point, so it would drop out of the totals
     status = 0
+    silent = sorted(str(path) for path in Path(args.prefix).rglob("*.sv") if str(path) not in totals)
+    for path in silent:
+        if not path.endswith("_pkg.sv"):
+            print(f"coverage: {path} has no point; no test elaborated it")
+            status = 1
     for rule in rules:
         if not rule["used"]:
             print(f"coverage: exclusion {rule['where']} takes no point")
