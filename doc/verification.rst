@@ -410,7 +410,8 @@ Every test except those below passed, with every frame equal to the model's. The
 were also run from random initial values of the design and passed. The mutants M26, M28, M29, M37 and M40 are
 killed by ``mask_errors``, ``init_order``, ``cluster_last_column`` and ``cluster_table_full``. In Verilator,
 ``init_order``, ``cluster_table_full``, ``table_double`` and ``sram_errors`` passed with the same received-hit
-counts, trailers and counter values as in the simulator. The rest of the top-level suite has not been run in Verilator yet.
+counts, trailers and counter values as in the simulator on an earlier revision. The rest of the top-level suite
+has not been run in Verilator yet (see Coverage below).
 
 .. list-table::
    :header-rows: 1
@@ -504,6 +505,55 @@ most of its time there (75,288 of the 83,942 cycles of ``table_double``). The te
 take 19,538 to 56,489 cycles, and the SRAM error checks that need stubs share one bring-up per case instead of
 one per check. The runner starts the top-level tests first, so that the short unit tests fill the end of the
 run.
+
+Coverage
+~~~~~~~~
+
+Coverage was measured from the unit tests alone. Of the 59 unit tests, 50 were built with coverage and run in
+Verilator from random initial values, and all passed. Over the RTL files that these tests elaborate, they
+reached 99.2% of the line points (603 of 608) and 98.8% of the branch points (899 of 910), with 41 points
+excluded. This is not the sign-off figure, because no top-level test finished in Verilator, and
+``hsl_top``, ``hsl_slow_ctrl``, ``hsl_regbank``, ``hsl_i2c_target``, ``hsl_i2c_filter``, ``hsl_framer`` and
+``hsl_ram_sp_tile`` were elaborated by none of the runs. The coverage build of ``unit/slow_ctrl`` does not
+finish in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - RTL folder
+     - Lines
+     - Branches
+     - Excluded points
+   * - ``rtl/back``
+     - 97.8% (226 of 231)
+     - 98.9% (352 of 356)
+     - 19
+   * - ``rtl/cluster``
+     - 100% (216 of 216)
+     - 99.2% (359 of 362)
+     - 0
+   * - ``rtl/common``
+     - 100% (30 of 30)
+     - 100% (46 of 46)
+     - 22
+   * - ``rtl/ctrl`` (counter bank only)
+     - 100% (22 of 22)
+     - 83.3% (5 of 6)
+     - 0
+   * - ``rtl/front``
+     - 100% (109 of 109)
+     - 97.9% (137 of 140)
+     - 0
+
+Of the 17 cover properties that these runs elaborate, 14 were hit. ``hsl_table.ReadbackRestart``,
+``hsl_table.RepairDropped`` and ``hsl_correlation.AbortRunning`` were not, and the top-level tests meant to
+reach them (``table_scrub`` for the first two) have not completed in Verilator.
+
+The top-level testbench with coverage is large. Its C++ is about 176 MB of fast-path and 105 MB of
+slow-path code, and a fast-path file of 1.47 MB took 57.7 s of CPU to compile at ``-Os``. Verilator's
+``-j 2`` also groups the output into two fast-path and two slow-path files, which are then compiled one
+each, so ``--output-groups 0`` is needed for a parallel build.
 
 Gate-level runs
 ---------------
