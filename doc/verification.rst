@@ -509,13 +509,13 @@ run.
 Coverage
 ~~~~~~~~
 
-Coverage was measured from the unit tests alone. Of the 59 unit tests, 54 were built with coverage and run in
+Coverage was measured from the unit tests alone. Of the 59 unit tests, 55 were built with coverage and run in
 Verilator from random initial values, and all passed. Over the RTL files that these tests elaborate, they
 reached 99.1% of the line points (628 of 634) and 98.3% of the branch points (942 of 958), with 41 points
 excluded. This is not the sign-off figure, because no top-level test finished in Verilator, and ``hsl_top``,
 ``hsl_slow_ctrl``, ``hsl_regbank``, ``hsl_i2c_target``, ``hsl_i2c_filter`` and ``hsl_ram_sp_tile`` were
 elaborated by none of the runs. The coverage build of ``unit/slow_ctrl`` does not finish in Verilator, and
-``unit/correlation_abort`` and ``unit/correlation_dt_window`` were not run.
+``unit/correlation_abort`` was not run.
 
 .. list-table::
    :header-rows: 1
