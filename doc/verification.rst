@@ -479,7 +479,8 @@ Every test except those below passed, with every frame equal to the model's. The
 were also run from random initial values of the design and passed. The mutants M26, M28, M29, M37 and M40 are
 killed by ``mask_errors``, ``init_order``, ``cluster_last_column`` and ``cluster_table_full``. In Verilator,
 ``init_order``, ``cluster_table_full``, ``table_double`` and ``sram_errors`` passed with the same received-hit
-counts, trailers and counter values as in the simulator. The rest of the top-level suite has not been run in Verilator yet.
+counts, trailers and counter values as in the simulator on an earlier revision. The rest of the top-level suite
+has not been run in Verilator yet (see Coverage below).
 
 .. list-table::
    :header-rows: 1
@@ -702,6 +703,55 @@ by a full run, because the shared machine could not finish one in the time avail
 a top-level test, and the simulator keeps no compiled image for a run that starts the design from random
 state, so ``SIM_CACHE`` shares nothing between tests or mutants. Most of a top-level test is its bring-up,
 described above.
+
+Coverage
+~~~~~~~~
+
+Coverage was measured from the unit tests alone. Of the 59 unit tests, 55 were built with coverage and run in
+Verilator from random initial values, and all passed. Over the RTL files that these tests elaborate, they
+reached 99.1% of the line points (628 of 634) and 98.3% of the branch points (942 of 958), with 41 points
+excluded. This is not the sign-off figure, because no top-level test finished in Verilator, and ``hsl_top``,
+``hsl_slow_ctrl``, ``hsl_regbank``, ``hsl_i2c_target``, ``hsl_i2c_filter`` and ``hsl_ram_sp_tile`` were
+elaborated by none of the runs. The coverage build of ``unit/slow_ctrl`` does not finish in Verilator, and
+``unit/correlation_abort`` was not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - RTL folder
+     - Lines
+     - Branches
+     - Excluded points
+   * - ``rtl/back``
+     - 97.7% (251 of 257)
+     - 97.8% (395 of 404)
+     - 19
+   * - ``rtl/cluster``
+     - 100% (216 of 216)
+     - 99.2% (359 of 362)
+     - 0
+   * - ``rtl/common``
+     - 100% (30 of 30)
+     - 100% (46 of 46)
+     - 22
+   * - ``rtl/ctrl`` (counter bank only)
+     - 100% (22 of 22)
+     - 83.3% (5 of 6)
+     - 0
+   * - ``rtl/front``
+     - 100% (109 of 109)
+     - 97.9% (137 of 140)
+     - 0
+
+Of the 17 cover properties that these runs elaborate, 14 were hit. ``hsl_table.ReadbackRestart``,
+``hsl_table.RepairDropped`` and ``hsl_correlation.AbortRunning`` were not, and the top-level tests meant to
+reach them (``table_scrub`` for the first two) have not completed in Verilator.
+
+The top-level testbench with coverage is large. Its C++ is about 176 MB of fast-path and 105 MB of
+slow-path code, and a fast-path file of 1.47 MB took 57.7 s of CPU to compile at ``-Os``. Verilator's
+``-j 2`` also groups the output into two fast-path and two slow-path files, which are then compiled one
+each, so ``--output-groups 0`` is needed for a parallel build.
 
 Gate-level runs
 ---------------
