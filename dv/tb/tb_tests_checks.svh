@@ -182,9 +182,7 @@
 
   // Readback
 
-  // Table words live in eight region macros of 256 words, and the 64 data bits fill RAM bits 63:0
-  localparam int TableMacroWords = 256;
-
+  // Table words live in eight region macros of TableMacroWords words, and the 64 data bits fill RAM bits 63:0
   function automatic string table_macro(input int copy, input int bank, input int word);
     return $sformatf("u_table.,g_lane[%0d].,g_copy[%0d].,g_bank[%0d].", word / TableMacroWords, copy, bank);
   endfunction
