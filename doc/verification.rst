@@ -782,11 +782,11 @@ same cell models, with specify paths off, in about 2 minutes, and the 48,739 cyc
    * - ``make gate-tmr``
      - 446 triplicated registers, 43,497 copy bits in the RTL and 43,497 copy flops in the netlist
    * - ``make gate-seu``
-     - Fails in the project simulator (Icarus cannot compile the netlist). ``i2c_sda_oe_o`` of the netlist
-       leads the recording by one cycle at every I2C acknowledge, from cycle 242 of the table load on, so the
-       run ends with 470 differences in 48,739 cycles (85 frame words and 3 trailers compared, 200 upsets).
-       The bench prints the first 20 differences only, and these are all ``i2c_sda_oe_o``, so whether any frame
-       word differs under the upsets is not yet known.
+     - Passes in the project simulator (Icarus cannot compile the netlist): 200 upsets between cycles 29,422 and
+       31,769, 48,739 cycles, 85 frame words and 3 trailers compared, no difference. A first run showed
+       ``i2c_sda_oe_o`` one cycle ahead of the recording at every I2C acknowledge. The same replay of the RTL
+       showed the same lead, so the replay compared each edge's outputs with the line before the one they belong
+       to. The replay now reads a line before it compares, and the RTL replay and the netlist both pass.
    * - ``make gate-reset``
      - Passes in the project simulator. The netlist starts from X, and from the release of reset on every control
        output is known and equal to the recording for the 200 cycles checked (219 cycles in all).
@@ -832,7 +832,6 @@ Not covered
 
 The following are not checked by the top-level tests:
 
-* Errors in the fragment stores of the boundary mergers, which no test injects.
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
 * An auto-mask clear whose outcome the specification leaves free (a crossing that starts less than 8 cycles after
@@ -843,4 +842,4 @@ The following are not checked by the top-level tests:
   is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
   truncates.
-* The 20,000-flip upset run in CI. On the synthesized netlist the upset run does not pass (see above).
+* The 20,000-flip upset run in CI. The netlist upset run takes 200 upsets and runs outside CI.
