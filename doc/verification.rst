@@ -308,6 +308,10 @@ review.
        of them with region offsets from -16 to 15. Every frame must be exact, and the crossing at 8 must meet
        the latency target.
      - Window capacity, W2
+   * - ``even_regions_wide_latency``
+     - The same crossings, and the two at a row tolerance of 511 must also meet the latency target. Listed as a
+       known failure (709 cycles).
+     - Latency target
    * - ``window_overflow``
      - 240 tops crowded into one band of region 3 around a column of bottoms, then the same crowd across the
        boundary of bands 0 and 1 at a row tolerance of 40, then random crossings. The crowded crossings are

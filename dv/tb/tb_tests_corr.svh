@@ -90,7 +90,7 @@
                index, shifts[index], tolerances[index]);
       hits.run_crossing(handle, xing_defaults(1200));
 
-      // Hold the latency target where it applies, a row tolerance of 8 or less
+      // Hold the latency target at a row tolerance of 8 here, and at 511 only when asked
       if (index == 0) begin
         sb.drain();
         check_latency(700);
@@ -98,7 +98,12 @@
       end
     end
     sb.drain();
-    $display("tb: latency at a row tolerance of 511: %0d cycles, outside the target", hm_latency_max());
+    if ($test$plusargs("wide_latency")) begin
+      check_latency(700);
+    end else begin
+      $display("tb: latency at a row tolerance of 511: %0d cycles (checked by even_regions_wide_latency)",
+               hm_latency_max());
+    end
     report_checks("even_regions");
   endtask
 
