@@ -24,11 +24,13 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
   while its lane's entries are full is counted.
 - ToT time-walk and column-group time correction.
 - Column-streaming clustering at one hit per cycle per bus, with an open-cluster table of 64 entries, a flagged
-  one-pixel fallback when it is full, and a merge of fragments across the seven bus boundaries of each layer.
+  one-pixel fallback when it is full, and a merge of fragments across the seven bus boundaries of each layer
+  through SECDED-protected fragment stores.
 - Per-region cluster stores with SECDED, double-buffered by crossing, with head and tail bands marked for each
   crossing's own bend window and region offset.
 - Eight correlator lanes that search their own and the neighbouring regions through a window of four row bands
-  of 32 entries, and keep the best two candidates of each bottom cluster.
+  of 32 entries, compare each bottom cluster with every band its row reach covers in one cycle, and keep the
+  best two candidates.
 - Acceptance table in two copies of active and shadow banks, eight region macros each, with SECDED on every
   lookup, a programmable default decision on a double error, a scrubber, a readback CRC and a swap at a
   requested crossing boundary.
@@ -80,6 +82,7 @@ These targets run on their own, outside the per-landing CI:
 | `make synth` | Synthesis of the default build and timing at the slow and fast corners before placement |
 | `make gate-tmr` | Every copy bit of every triplicated register has a flop of its own in the netlist |
 | `make gate-seu`, `make gate-reset` | One recorded top-level case replayed on the netlist with 200 upsets, and from unknown state |
+| `make equiv-units` | Equivalence of the netlists of the smaller units with their RTL |
 
 ## Measured results
 
@@ -88,11 +91,18 @@ Each figure names the make target that measured it. Figures that are missing wer
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met at a row tolerance of 8 or less: 616 cycles with 504 stubs passed in regions 0 to 3 and a rejected second candidate per bottom cluster, 575 to 581 cycles with 480 stubs at full rate, 519 to 532 cycles under full load, 683 cycles with the spy sampling every crossing, 692 cycles with 256 clusters in every region. Missed above 8 (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`) |
-| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997. In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active (204 of them in its registers) | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
+| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met at a row tolerance of 8: 616 cycles with 504 stubs passed in regions 0 to 3, 579 cycles with 480 stubs at full rate, 683 cycles with the spy sampling every crossing, 690 cycles with 256 clusters in every region. Missed at a row tolerance of 511 with 256 clusters in every region: 709 cycles with 512 stubs (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`) |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (before the fragment-store SECDED and the four-band comparison were added). In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
+| No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Not met before placement, on the design before the auto-mask, spy readout, histograms and row-band window were added: slow corner worst setup slack -2.674 ns (the clusterers only, every other unit +2.08 ns or better), fast corner +4.707 ns | `make synth` |
-| Triplication survives synthesis | 352 triplicated registers, 19,005 of 19,005 copy bits with a flop of their own | `make gate-tmr` |
+| Both corners close at 96 MHz | Setup met before placement: worst slack +1.157 ns at the slow corner (spy sender) and +4.726 ns at the fast corner, with ideal clocks. Hold is left to layout (see Known issues) | `make synth` |
+| Triplication survives synthesis | 446 triplicated registers, 43,497 of 43,497 copy bits with a flop of their own | `make gate-tmr` |
+| Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,739 cycles, 85 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
+| Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
+
+The synthesis figures are of the design before the fragment-store SECDED and the four-band comparison were
+added. Synthesized alone at the slow corner, the changed boundary merger has +2.954 ns of setup slack and a
+correlator lane with the four-band comparison +4.43 ns.
 
 Other figures:
 
@@ -101,7 +111,9 @@ Other figures:
 | Clustering throughput | 8.00 hits per cycle per layer under full load | `make test` (`unit/cluster_layer`) |
 | Auto-mask detection, `N` 16 and `T` 8 | A hot pixel on a quiet bus is masked from the ninth crossing, one on a bus with 200 other hits per crossing from crossing 59 | `make test` (`top/automask_hot_busy`) |
 | Correlator window | At most 28 tops of one band in a bottom's reach with 256 clusters in every region, so no drop below the capacity of 32 | `make test` (`top/even_regions`) |
-| Size before placement | 5,770,636 cells, 677,449 flops, 171 SRAM macros, 95.0 mm², on the design before the auto-mask, spy readout, histograms and row-band window were added | `make synth` |
+| Size before placement | 6,161,325 cells, 750,475 flops, 173 SRAM macros, 101.4 mm² | `make synth` |
+| Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
+| Line and branch coverage | 99.1% of lines and 98.3% of branches of the files that 55 of the 59 unit tests elaborate. The top-level tests have not run in Verilator on this revision, so the top, slow control, register bank and I2C target have no figure | `dv/coverage/report.py` over the unit tests' Verilator coverage data (not a full `make coverage`) |
 
 Latency is counted from the cycle in which the last hit of the crossing is on the pins to the last trailer word,
 with `IDLE_CLOSE` set to 8.
@@ -110,25 +122,19 @@ with `IDLE_CLOSE` set to 8.
 
 | Item | Reason |
 |---|---|
-| Slow corner misses 96 MHz | After two rounds of fixes to the clusterers, the last full synthesis (after the first round) gave -2.674 ns in the last-column scan (`hsl_cluster_last_scan.sv`). The second round rewrote that scan as a tree and was not resynthesized as a whole. The bus-0 clusterer synthesized alone still misses by 0.27 ns, from the label stage to the control register in `hsl_clusterer.sv`. |
-| Synthesis does not include the latest units | `make synth` last ran before the auto-mask, the spy readout, the histograms and the row-band correlator window were merged. The auto-mask lane synthesized alone meets 96 MHz at the slow corner (6,455 cells). The histogram bin update puts a 64-to-1 select before a 16-bit saturating add in one stage and has not been timed. |
-| Hold before placement | -1.009 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs and output ports with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
-| Gate-level upset and reset runs not run | `make gate-seu` and `make gate-reset` exist, but the netlist of 5.8 million cells was not replayed. No equivalence check of the netlist was run. |
-| Design size | 677,449 flops and 95 mm² before placement, mostly the clusterers' edge-row stores held in flops. Synthesis runs at low effort with the units built apart, because a flat build at medium effort ran out of memory. |
-| Reads past the end of 66-entry arrays | Synthesis warns that the netlist can give any value where simulation gives X, at `hsl_cluster_close_keys.sv` (two places), `hsl_cluster_records.sv`, `hsl_cluster_emitter.sv` and `hsl_clusterer.sv`. These have not been analysed. |
-| Latency above a row tolerance of 8 | A bottom cluster is then compared with up to four row bands, one per cycle. With 256 clusters in every region at a row tolerance of 511 the trailer left 1,200 to 1,257 cycles after the last hit, against the 700 of the specification (`top/even_regions`). |
+| Latency at a row tolerance of 511 | With 256 clusters in every region the trailer leaves 709 cycles after the last hit with 512 stubs passed, against the 700 of the specification. After the first candidate, the 512 stub words keep the output busy. About 100 cycles go to reading the neighbour's tail band and the tops within the first bottom cluster's reach, one top per cycle, and closing the gap would need a second top stream per lane. `top/even_regions_wide_latency` checks the target and is listed in `dv/tests/known_failures.txt`. |
+| Hold before placement | -1.009 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs, output ports and short register paths with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
+| Synthesis of the latest RTL | `make synth` ran on the design before the fragment-store SECDED and the four-band comparison. Those units were synthesized alone (see Measured results). |
+| Netlist runs | Icarus 13 could not compile the 6.2-million-cell netlist within 12 GB, so `make gate-seu` and `make gate-reset` were run in the project simulator (`GATE_SIMULATOR=simulator`). The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
+| Design size | 750,475 flops and 101 mm² before placement, mostly the clusterers' edge-row stores held in flops. Synthesis runs at low effort with the units built apart, because a flat build at medium effort ran out of memory. |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
-| Add before compare outside the correlator | `hsl_packer.sv` (two places), `hsl_table_lane.sv` and `hsl_cluster_layer.sv` (three places) still add before a compare in one stage. Synthesis shows no failing path there. |
-| `top/spy_secded` fails | `CNT_SPY_SINGLE` reads 59 after 98 spy buffer words with a planted single error were read and sent corrected. Whether the test plants some errors before the capture rewrites them or the counter misses events is not settled. |
+| Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage, and the clusterers meet the slow corner with +2.2 ns. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. A clear written within the few cycles around a crossing start where the specification leaves its outcome free is not tested. |
-| Open points of the specification | Whether reset and `CONTROL.clear_counters` clear the histogram bins and `HIST_COUNT`, whether `HIST_STATUS.done` is sticky, the readback CRC over an uncorrectable word, a shadow write during a readback, and whether the store and stub-buffer error counters count per stub, per word or per read. The model takes one reading of each, and the tests do not depend on them. |
-| Coverage not measured | `make coverage` was not run on this revision and is not in CI. Four top-level cases (`init_order`, `cluster_table_full`, `table_double`, `sram_errors`) have passed in Verilator with the simulator's figures, and the others have not been run there. The cover points `ReadbackRestart` and `RepairDropped` are exercised by `top/table_scrub` but not confirmed. |
-| Random initial state | Top-level tests start the design from random values in the simulator. Unit tests do so only in Verilator. |
-| Errors in the fragment stores | No test injects errors into the boundary mergers' fragment stores. |
-| Testbench structure | The bus-functional models, monitor and scoreboard are still tasks of `dv/tb/tb.sv`, not files of their own. |
-| Test run time | Every top-level test that needs stubs loads the table over I2C, about 67,000 cycles, and `top/hist_bins` reads every bin over I2C, about 450,000 cycles. |
-| Waived mutant | M13 is proved equivalent and waived. |
+| Coverage | `make coverage` is not in CI. The Verilator build of the top testbench with coverage takes about two CPU hours, and top-level tests in that build did not finish in 25 CPU minutes, so no top-level test has run in Verilator on this revision and the 90% sign-off figure is not reached. The cover points `ReadbackRestart`, `RepairDropped` and `AbortRunning` are not hit by the unit tests. |
+| Stimulus drawn by the testbench | Idle bus data, stray hits, upset targets and the spy tests' signal pairs come from the testbench's own random stream, so they differ between simulators and changed when the testbench was split. Every case file pins the generator seed. |
+| Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
+| Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 
 ## Layout
 
