@@ -294,8 +294,8 @@ were worked through the changed plan before its RTL was written.
        subtractions and 253 key compares, four times the earlier figures, and about 8,900 pipeline flops
        instead of about 3,000.
      - Medium
-     - Accepted, because a bottom then takes one cycle at any row tolerance. ``even_regions`` at 511 gives 709
-       cycles with 512 stubs, against 690 cycles with 505 stubs at 8. The rest of the gap to 700 cycles is the
+     - Accepted, because a bottom then takes one cycle at any row tolerance. ``even_regions`` at 511 gives 710
+       cycles with 512 stubs, against 693 cycles with 505 stubs at 8. The rest of the gap to 700 cycles is the
        top stream that a lane reads before its first bottom is ready, and it stays in the known issues.
      - ``even_regions``
 

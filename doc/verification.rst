@@ -310,7 +310,7 @@ review.
      - Window capacity, W2
    * - ``even_regions_wide_latency``
      - The same crossings, and the two at a row tolerance of 511 must also meet the latency target. Listed as a
-       known failure (709 cycles).
+       known failure (710 cycles).
      - Latency target
    * - ``window_overflow``
      - 240 tops crowded into one band of region 3 around a column of bottoms, then the same crowd across the
@@ -493,19 +493,19 @@ has not been run in Verilator yet (see Coverage below).
    * - Measurement
      - Result
    * - Latency, 504 passing stubs in regions 0 to 3 (``latency``)
-     - 616 cycles from the last hit to the last trailer word, both crossings, every frame exact
+     - 617 cycles from the last hit to the last trailer word, both crossings, every frame exact
    * - Latency, signal-rich random crossings (``latency``)
      - 252 to 266 cycles with 151 to 165 stubs
    * - Full load, 4,096 hits per layer at 640-cycle spacing (``full_load``)
-     - every hit accounted for, no correlation aborted, no top dropped by the window, 519 to 532 cycles from
+     - every hit accounted for, no correlation aborted, no top dropped by the window, 518 to 532 cycles from
        the last hit to the last trailer word
    * - Full rate in clusters of two to four pixels, 4,096 hits per layer (``cluster_rate``)
-     - every frame exact with 480 stubs passed, no top dropped, 575 to 581 cycles from the last hit to the last
+     - every frame exact with 480 stubs passed, no top dropped, 578 cycles from the last hit to the last
        trailer word
    * - 256 clusters per region and layer, bend window 15 (``even_regions``)
-     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 690 cycles from the last
-       hit to the last trailer word with 505 stubs at a row tolerance of 8. At 511, 709 and 627 cycles with
-       512 and 448 stubs, so the latency target is missed by 9 cycles
+     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 693 cycles from the last
+       hit to the last trailer word with 505 stubs at a row tolerance of 8. At 511, 710 and 630 cycles with
+       512 and 448 stubs, so the latency target is missed by 10 cycles
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
@@ -526,7 +526,7 @@ has not been run in Verilator yet (see Coverage below).
        as the model's
    * - Latency with the spy sampling every crossing, a 512-word capture followed by 504 passing stubs
        (``spy_latency``)
-     - 683 cycles from the last hit to the last trailer word, one of five sampled crossings skipped
+     - 636 cycles from the last hit to the last trailer word, one of five sampled crossings skipped
    * - Full load with the spy sampling every crossing (``spy_full_load``)
      - 647 to 649 cycles from the last hit to the last trailer word, two of four sampled crossings skipped, 64
        segments

@@ -91,7 +91,7 @@ Each figure names the make target that measured it. Figures that are missing wer
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met at a row tolerance of 8: 616 cycles with 504 stubs passed in regions 0 to 3, 579 cycles with 480 stubs at full rate, 683 cycles with the spy sampling every crossing, 690 cycles with 256 clusters in every region. Missed at a row tolerance of 511 with 256 clusters in every region: 709 cycles with 512 stubs (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`) |
+| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met at a row tolerance of 8: 617 cycles with 504 stubs passed in regions 0 to 3, 578 cycles with 480 stubs at full rate, 518 to 532 cycles under full load, 636 cycles with the spy sampling every crossing, 693 cycles with 256 clusters in every region. Missed at a row tolerance of 511 with 256 clusters in every region: 710 cycles with 512 stubs (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (before the fragment-store SECDED and the four-band comparison were added). In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
@@ -122,7 +122,7 @@ with `IDLE_CLOSE` set to 8.
 
 | Item | Reason |
 |---|---|
-| Latency at a row tolerance of 511 | With 256 clusters in every region the trailer leaves 709 cycles after the last hit with 512 stubs passed, against the 700 of the specification. After the first candidate, the 512 stub words keep the output busy. About 100 cycles go to reading the neighbour's tail band and the tops within the first bottom cluster's reach, one top per cycle, and closing the gap would need a second top stream per lane. `top/even_regions_wide_latency` checks the target and is listed in `dv/tests/known_failures.txt`. |
+| Latency at a row tolerance of 511 | With 256 clusters in every region the trailer leaves 710 cycles after the last hit with 512 stubs passed, against the 700 of the specification. After the first candidate, the 512 stub words keep the output busy. About 100 cycles go to reading the neighbour's tail band and the tops within the first bottom cluster's reach, one top per cycle, and closing the gap would need a second top stream per lane. `top/even_regions_wide_latency` checks the target and is listed in `dv/tests/known_failures.txt`. |
 | Hold before placement | -1.009 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs, output ports and short register paths with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
 | Synthesis of the latest RTL | `make synth` ran on the design before the fragment-store SECDED and the four-band comparison. Those units were synthesized alone (see Measured results). |
 | Netlist runs | Icarus 13 could not compile the 6.2-million-cell netlist within 12 GB, so `make gate-seu` and `make gate-reset` were run in the project simulator (`GATE_SIMULATOR=simulator`). The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
