@@ -495,7 +495,7 @@ has not been run in Verilator yet (see Coverage below).
    * - Latency, 504 passing stubs in regions 0 to 3 (``latency``)
      - 617 cycles from the last hit to the last trailer word, both crossings, every frame exact
    * - Latency, signal-rich random crossings (``latency``)
-     - 252 to 266 cycles with 151 to 165 stubs
+     - 253 to 267 cycles with 151 to 165 stubs
    * - Full load, 4,096 hits per layer at 640-cycle spacing (``full_load``)
      - every hit accounted for, no correlation aborted, no top dropped by the window, 518 to 532 cycles from
        the last hit to the last trailer word
