@@ -103,12 +103,15 @@ run_mutant() {
     fi
   fi
 
-  # A failure kills the mutant only if its testbenches still compile
+  # A failure kills the mutant only if its testbenches still compile. Only errors
+  # in the mutated file count, so that a compile of the unchanged tree that fails
+  # for another reason (a loaded machine) cannot turn a kill into "no build".
   if [[ -z $verdict ]]; then
     (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit STOP_AFTER_FAILURE=1 dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || true
     failed=$(awk '/^(FAIL|KNOWN-FAIL) / && !/: timed out/ { printf "%s ", $2 }' "$copy.log")
     timed_out=$(awk '/^(FAIL|KNOWN-FAIL) .*: timed out/ { printf "%s ", $2 }' "$copy.log")
-    if [[ -n $failed && -n $(comm -13 <(compile_errors "$copy" .) <(compile_errors "$copy" "$copy")) ]]; then
+    if [[ -n $failed && -n $(comm -13 <(compile_errors "$copy" . | grep -F "${file[$id]}:" || true) \
+                                       <(compile_errors "$copy" "$copy" | grep -F "${file[$id]}:" || true)) ]]; then
       verdict="no build" detail+="see $copy.log"
     elif [[ -n $failed ]]; then
       verdict=killed detail+="by ${failed% }"
