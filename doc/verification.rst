@@ -771,10 +771,10 @@ unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` t
 reset on, and equal to the recording for 200 cycles.
 
 The replay runs in Icarus Verilog by default. Icarus 13 could not hold the full netlist: on a netlist of 5.8
-million cells (2 GB of Verilog, the current one has 6.2 million) and under a 12 GB memory limit, its compiler
+million cells (2 GB of Verilog, the current one has 6.6 million) and under a 12 GB memory limit, its compiler
 stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file. You can therefore run the
 replay in the project simulator instead with ``GATE_SIMULATOR=simulator``. It compiles the same netlist with the
-same cell models, with specify paths off, in about 2 minutes, and the 48,739 cycles of the recording take about
+same cell models, with specify paths off, in about 2 minutes, and the 48,321 cycles of the recording take about
 5 minutes more, in up to 15 GB.
 
 .. list-table::
@@ -784,13 +784,15 @@ same cell models, with specify paths off, in about 2 minutes, and the 48,739 cyc
    * - Target
      - Result
    * - ``make gate-tmr``
-     - 446 triplicated registers, 43,497 copy bits in the RTL and 43,497 copy flops in the netlist
+     - 446 triplicated registers, 43,527 copy bits in the RTL and 43,527 copy flops in the netlist
    * - ``make gate-seu``
-     - Passes in the project simulator (Icarus cannot compile the netlist): 200 upsets between cycles 29,422 and
-       31,769, 48,739 cycles, 85 frame words and 3 trailers compared, no difference. A first run showed
+     - Passes in the project simulator (Icarus cannot compile the netlist): 200 upsets between cycles 29,430 and
+       31,510, 48,321 cycles, 90 frame words and 3 trailers compared, no difference. A first run showed
        ``i2c_sda_oe_o`` one cycle ahead of the recording at every I2C acknowledge. The same replay of the RTL
        showed the same lead, so the replay compared each edge's outputs with the line before the one they belong
-       to. The replay now reads a line before it compares, and the RTL replay and the netlist both pass.
+       to. The replay now reads a line before it compares. The recorded case loads the table over I2C
+       (``+table_i2c``), because the replay drives only pins and cannot repeat the RAM-probe preload of the
+       other tests.
    * - ``make gate-reset``
      - Passes in the project simulator. The netlist starts from X, and from the release of reset on every control
        output is known and equal to the recording for the 200 cycles checked (219 cycles in all).

@@ -95,14 +95,10 @@ Each figure names the make target that measured it. Figures that are missing wer
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (before the fragment-store SECDED and the four-band comparison were added). In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Setup met before placement: worst slack +1.157 ns at the slow corner (spy sender) and +4.726 ns at the fast corner, with ideal clocks. Hold is left to layout (see Known issues) | `make synth` |
-| Triplication survives synthesis | 446 triplicated registers, 43,497 of 43,497 copy bits with a flop of their own | `make gate-tmr` |
-| Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,739 cycles, 85 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
+| Both corners close at 96 MHz | Setup met before placement with ideal clocks: worst slack +0.939 ns at the slow corner (spy sender, every other unit +2.0 ns or better) and FASTSLACK at the fast corner. Hold is left to layout (see Known issues) | `make synth` |
+| Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
+| Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,321 cycles, 90 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
-
-The synthesis figures are of the design before the fragment-store SECDED and the four-band comparison were
-added. Synthesized alone at the slow corner, the changed boundary merger has +2.954 ns of setup slack and a
-correlator lane with the four-band comparison +4.43 ns.
 
 Other figures:
 
@@ -111,7 +107,7 @@ Other figures:
 | Clustering throughput | 8.00 hits per cycle per layer under full load | `make test` (`unit/cluster_layer`) |
 | Auto-mask detection, `N` 16 and `T` 8 | A hot pixel on a quiet bus is masked from the ninth crossing, one on a bus with 200 other hits per crossing from crossing 59 | `make test` (`top/automask_hot_busy`) |
 | Correlator window | At most 28 tops of one band in a bottom's reach with 256 clusters in every region, so no drop below the capacity of 32 | `make test` (`top/even_regions`) |
-| Size before placement | 6,161,325 cells, 750,475 flops, 173 SRAM macros, 101.4 mm² | `make synth` |
+| Size before placement | 6,582,988 cells, 800,211 flops, 173 SRAM macros, 108.0 mm² | `make synth` |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
 | Line and branch coverage | 99.1% of lines and 98.3% of branches of the files that 55 of the 59 unit tests elaborate. The top-level tests have not run in Verilator on this revision, so the top, slow control, register bank and I2C target have no figure | `dv/coverage/report.py` over the unit tests' Verilator coverage data (not a full `make coverage`) |
 
@@ -123,12 +119,12 @@ with `IDLE_CLOSE` set to 8.
 | Item | Reason |
 |---|---|
 | Latency at a row tolerance of 511 | With 256 clusters in every region the trailer leaves 710 cycles after the last hit with 512 stubs passed, against the 700 of the specification. After the first candidate, the 512 stub words keep the output busy. About 100 cycles go to reading the neighbour's tail band and the tops within the first bottom cluster's reach, one top per cycle, and closing the gap would need a second top stream per lane. `top/even_regions_wide_latency` checks the target and is listed in `dv/tests/known_failures.txt`. |
+| Setup margin after layout | Synthesis's own estimate of the layout (wires, clock tree, port buffers) misses the 10.42 ns clock by 0.58 ns, on the clusterer's path from the label stage to the group record (`hsl_clusterer.sv`), where the timer with ideal clocks and no wires finds at least +2.7 ns in the cluster layers. Whether the routed design closes is open until `make pnr` exists. |
 | Hold before placement | -1.009 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs, output ports and short register paths with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
-| Synthesis of the latest RTL | `make synth` ran on the design before the fragment-store SECDED and the four-band comparison. Those units were synthesized alone (see Measured results). |
-| Netlist runs | Icarus 13 could not compile the 6.2-million-cell netlist within 12 GB, so `make gate-seu` and `make gate-reset` were run in the project simulator (`GATE_SIMULATOR=simulator`). The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
-| Design size | 750,475 flops and 101 mm² before placement, mostly the clusterers' edge-row stores held in flops. Synthesis runs at low effort with the units built apart, because a flat build at medium effort ran out of memory. |
+| Netlist runs | Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so `make gate-seu` and `make gate-reset` were run in the project simulator (`GATE_SIMULATOR=simulator`). The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
+| Design size | 800,211 flops and 108 mm² before placement, mostly the clusterers' edge-row stores held in flops. Synthesis runs at low effort with the units built apart, because a flat build at medium effort ran out of memory. |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
-| Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage, and the clusterers meet the slow corner with +2.2 ns. |
+| Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage, and the cluster layers meet the slow corner with +2.7 ns. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. A clear written within the few cycles around a crossing start where the specification leaves its outcome free is not tested. |
 | Coverage | `make coverage` is not in CI. The Verilator build of the top testbench with coverage takes about two CPU hours, and top-level tests in that build did not finish in 25 CPU minutes, so no top-level test has run in Verilator on this revision and the 90% sign-off figure is not reached. The cover points `ReadbackRestart`, `RepairDropped` and `AbortRunning` are not hit by the unit tests. |
