@@ -95,7 +95,7 @@ Each figure names the make target that measured it. Figures that are missing wer
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (before the fragment-store SECDED and the four-band comparison were added). In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Setup met before placement with ideal clocks: worst slack +0.939 ns at the slow corner (spy sender, every other unit +2.0 ns or better) and FASTSLACK at the fast corner. Hold is left to layout (see Known issues) | `make synth` |
+| Both corners close at 96 MHz | Setup met before placement with ideal clocks: worst slack +0.939 ns at the slow corner (spy sender, every other unit +2.0 ns or better) and +4.673 ns at the fast corner. Hold is left to layout (see Known issues) | `make synth` |
 | Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,321 cycles, 90 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
@@ -120,7 +120,7 @@ with `IDLE_CLOSE` set to 8.
 |---|---|
 | Latency at a row tolerance of 511 | With 256 clusters in every region the trailer leaves 710 cycles after the last hit with 512 stubs passed, against the 700 of the specification. After the first candidate, the 512 stub words keep the output busy. About 100 cycles go to reading the neighbour's tail band and the tops within the first bottom cluster's reach, one top per cycle, and closing the gap would need a second top stream per lane. `top/even_regions_wide_latency` checks the target and is listed in `dv/tests/known_failures.txt`. |
 | Setup margin after layout | Synthesis's own estimate of the layout (wires, clock tree, port buffers) misses the 10.42 ns clock by 0.58 ns, on the clusterer's path from the label stage to the group record (`hsl_clusterer.sv`), where the timer with ideal clocks and no wires finds at least +2.7 ns in the cluster layers. Whether the routed design closes is open until `make pnr` exists. |
-| Hold before placement | -1.009 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs, output ports and short register paths with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
+| Hold before placement | -0.998 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs, output ports and short register paths with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
 | Netlist runs | Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so `make gate-seu` and `make gate-reset` were run in the project simulator (`GATE_SIMULATOR=simulator`). The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
 | Design size | 800,211 flops and 108 mm² before placement, mostly the clusterers' edge-row stores held in flops. Synthesis runs at low effort with the units built apart, because a flat build at medium effort ran out of memory. |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
