@@ -115,6 +115,7 @@ verilator_build() {
   # Testbench code is not held to the RTL lint rules, which make lint checks
   if [[ -f $out/$1.args ]] && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
       --x-assign unique --x-initial unique "${extra[@]}" --top-module tb -Mdir "$build/verilator/$1" -j 2 \
+      --output-groups 0 --unroll-count 100 --unroll-stmts 1000000 -MAKEFLAGS "-f $PWD/dv/verilator_build.mk" \
       -f "$out/$1.args" >"$out/$1.build.log" 2>&1; then
     echo "build: $1 done"
   else

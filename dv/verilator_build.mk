@@ -1,0 +1,13 @@
+# C++ build settings for the Verilator testbenches, read after the generated makefile
+
+OPT_FAST = -O1
+OPT_SLOW = -O1
+OPT_GLOBAL = -O1
+
+# Build the file of the testbench's initial process without optimisation. It is one coroutine that
+# holds every test task inlined, which gcc takes far longer to optimise than the rest of the bench,
+# and it runs only a few statements per cycle. The precompiled header is built with other options,
+# so this file reads the plain header instead.
+initial_objects := $(patsubst %.cpp,%.o,$(shell grep -l 'eval_initial__TOP__Vtiming__0__1.$(VM_PREFIX)___024root. vlSelf. {' $(VM_PREFIX)___024root__*.cpp 2>/dev/null))
+$(initial_objects): private OPT_FAST = -O0
+$(initial_objects): private VK_PCH_I_FAST = -include $(VM_PREFIX)__pch.h
