@@ -748,10 +748,25 @@ Of the 17 cover properties that these runs elaborate, 14 were hit. ``hsl_table.R
 ``hsl_table.RepairDropped`` and ``hsl_correlation.AbortRunning`` were not, and the top-level tests meant to
 reach them (``table_scrub`` for the first two) have not completed in Verilator.
 
-The top-level testbench with coverage is large. Its C++ is about 176 MB of fast-path and 105 MB of
-slow-path code, and a fast-path file of 1.47 MB took 57.7 s of CPU to compile at ``-Os``. Verilator's
-``-j 2`` also groups the output into two fast-path and two slow-path files, which are then compiled one
-each, so ``--output-groups 0`` is needed for a parallel build.
+The top-level testbench builds and runs in Verilator, but no top-level test has yet been run with
+coverage, so the figures above are still those of the unit tests. Without coverage, ``init_order`` passed
+from random initial values with the simulator's figures (the first STATUS read 918 cycles after the release
+of reset, init done seen after 2,331 cycles, 19,538 cycles in all), at about 63 cycles per second.
+``latency`` ran at about 36 cycles per second and was stopped after 9,773 of its 16,043 cycles. The
+reject counts of ``init_order`` differ between the two simulators because the stray hits of the idle cycles
+are drawn with ``$urandom``, whose sequence each simulator generates in its own way. Both runs match the
+model.
+
+Nearly all of that run time went into the SECDED decoders. Their loop over the data bits, and the loop of
+the position function that it calls, are longer than Verilator's default unroll limit of 64, so they ran as
+loops in every decoder in every cycle. ``dv/run_tests.sh`` therefore verilates with ``--unroll-count 100
+--unroll-stmts 1000000``, which removes those loops. The top-level verilation then takes about 590 CPU
+seconds and 5.8 GB, against 400 s and 1.9 GB before. It also passes ``--output-groups 0``, so that make
+compiles about 170 small files in parallel instead of two large ones, and reads ``dv/verilator_build.mk``,
+which compiles at ``-O1``. The file that holds the testbench's initial process is the exception. It is a
+single function of about 200,000 lines with every test task inlined, and it is compiled at ``-O0`` (3
+minutes), because at ``-O1`` it had not finished after 10 minutes. The other files of the top-level
+testbench took 1,574 CPU seconds at ``-O1``.
 
 Gate-level runs
 ---------------
