@@ -770,9 +770,9 @@ testbench took 1,574 CPU seconds at ``-O1``.
 
 With these settings ``init_order`` took 127 CPU seconds and ``latency`` 103, about 155 cycles per second,
 and both passed with the simulator's figures. In ``latency`` these are a latency of 617 cycles, five frames
-checked, at most 504 passing stubs and 16,043 cycles. The simulator took 87 and 161 s for the two tests in a CI run of
-the same revision. The coverage build, the other top-level tests and the reduced build were not run with
-these settings.
+checked, at most 504 passing stubs and 16,043 cycles. The simulator took 87 and 161 s for the two tests in
+a CI run of the same revision. The coverage build, the other top-level tests and the reduced build were not
+run with these settings.
 
 Gate-level runs
 ---------------
