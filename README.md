@@ -109,7 +109,7 @@ Other figures:
 | Correlator window | At most 28 tops of one band in a bottom's reach with 256 clusters in every region, so no drop below the capacity of 32 | `make test` (`top/even_regions`) |
 | Size before placement | 6,582,988 cells, 800,211 flops, 173 SRAM macros, 108.0 mm² | `make synth` |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
-| Line and branch coverage | 99.1% of lines and 98.3% of branches of the files that 55 of the 59 unit tests elaborate. The top-level tests have not run in Verilator on this revision, so the top, slow control, register bank and I2C target have no figure | `dv/coverage/report.py` over the unit tests' Verilator coverage data (not a full `make coverage`) |
+| Line and branch coverage | 99.1% of lines and 98.3% of branches of the files that 55 of the 59 unit tests elaborate. The top-level tests have not run with coverage, so the top, slow control, register bank and I2C target have no figure | `dv/coverage/report.py` over the unit tests' Verilator coverage data (not a full `make coverage`) |
 
 Latency is counted from the cycle in which the last hit of the crossing is on the pins to the last trailer word,
 with `IDLE_CLOSE` set to 8.
@@ -127,7 +127,7 @@ with `IDLE_CLOSE` set to 8.
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage, and the cluster layers meet the slow corner with +2.7 ns. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. A clear written within the few cycles around a crossing start where the specification leaves its outcome free is not tested. |
-| Coverage | `make coverage` is not in CI. The Verilator build of the top testbench with coverage takes about two CPU hours, and top-level tests in that build did not finish in 25 CPU minutes, so no top-level test has run in Verilator on this revision and the 90% sign-off figure is not reached. The cover points `ReadbackRestart`, `RepairDropped` and `AbortRunning` are not hit by the unit tests. |
+| Coverage and Verilator | `make coverage` is not in CI and has no top-level figure, so the 90% sign-off figure is not reached and the cover points `ReadbackRestart`, `RepairDropped` and `AbortRunning` are unconfirmed. Top-level runs in Verilator were slow because the SECDED decoders' bit loops stayed as run-time loops. With those loops unrolled, `top/init_order` and `top/latency` pass in Verilator with the simulator's figures, but the other top-level cases and the coverage build of the top have not run there. One top-level verilation takes about 6 GB. |
 | Stimulus drawn by the testbench | Idle bus data, stray hits, upset targets and the spy tests' signal pairs come from the testbench's own random stream, so they differ between simulators and changed when the testbench was split. Every case file pins the generator seed. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
