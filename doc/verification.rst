@@ -791,12 +791,11 @@ single flips into triplicated flops named from the netlist, and requires every o
 unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known from the release of
 reset on, and equal to the recording for 200 cycles.
 
-The replay runs in Icarus Verilog by default. Icarus 13 could not hold the full netlist: on a netlist of 5.8
-million cells (2 GB of Verilog, the current one has 6.6 million) and under a 12 GB memory limit, its compiler
-stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file. You can therefore run the
-replay in the project simulator instead with ``GATE_SIMULATOR=simulator``. It compiles the same netlist with the
-same cell models, with specify paths off, in about 2 minutes, and the 48,321 cycles of the recording take about
-5 minutes more, in up to 15 GB.
+The replay runs in the project simulator. It compiles the netlist with the kit's cell models, with specify
+paths off, in about 2 minutes, and the 48,321 cycles of the recording take about 5 minutes more, in up to
+15 GB. ``GATE_SIMULATOR=icarus`` runs the same replay in Icarus Verilog, which can hold a smaller netlist
+only: on a netlist of 5.8 million cells (2 GB of Verilog, the current one has 6.6 million) and under a 12 GB
+memory limit, its compiler stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file.
 
 .. list-table::
    :header-rows: 1

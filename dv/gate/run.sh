@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Gate-level runs of the synthesized netlist in Icarus Verilog.
+# Gate-level runs of the synthesized netlist
 # Usage: dv/gate/run.sh tmr|seu|reset
 #   tmr    checks that every copy bit of the triplicated registers has a flop
 #   seu    replays a recorded top-level case with upsets in triplicated flops
 #   reset  starts from unknown state and checks the outputs after reset
 # Environment: BUILD, SIM_RUN, PDK_ROOT; NETLIST (default BUILD/synth/hsl_top.v),
-# GATE_UPSETS (200), GATE_SEED (1), GATE_SIMULATOR (icarus, or simulator for the
-# project simulator through SIM_RUN, for a netlist that Icarus cannot hold).
+# GATE_UPSETS (200), GATE_SEED (1), GATE_SIMULATOR (simulator, the project
+# simulator through SIM_RUN, or icarus for a netlist small enough for it).
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -86,7 +86,7 @@ run_args=("+pins=$pins")
 cell_models=("$kit/sg13g2_stdcell/verilog/sg13g2_stdcell.v" "$kit/sg13g2_stdcell/verilog/sg13g2_udp.v")
 log=$out_dir/gate_$mode.log
 sim_status=0
-case ${GATE_SIMULATOR:-icarus} in
+case ${GATE_SIMULATOR:-simulator} in
   icarus)
     echo "gate: compiling the netlist in Icarus"
     iverilog -g2012 -gno-specify -DFUNCTIONAL "${defines[@]}" -I "$out_dir" -s hsl_gate_tb \

@@ -63,15 +63,16 @@ You need the tools listed in `tools/README.rst` on the path and `PDK_ROOT` set t
 make ci
 ```
 
-It runs these targets in turn, and `.ci/run` installs the packages it needs and calls it:
+It runs these targets side by side, the mutants once the tests have ended, and `.ci/run` installs the
+packages it needs and calls it:
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build without options |
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the SECDED code, the voter, swap at a crossing boundary and packer conservation |
-| `make mutants` | The deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
 | `make test` | Every unit and top-level test on fixed seeds with assertions on |
+| `make mutants` | The deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
 
 These targets run on their own, outside the per-landing CI:
 
@@ -121,7 +122,7 @@ with `IDLE_CLOSE` set to 8.
 | Latency at a row tolerance of 511 | With 256 clusters in every region the trailer leaves 710 cycles after the last hit with 512 stubs passed, against the 700 of the specification. After the first candidate, the 512 stub words keep the output busy. About 100 cycles go to reading the neighbour's tail band and the tops within the first bottom cluster's reach, one top per cycle, and closing the gap would need a second top stream per lane. `top/even_regions_wide_latency` checks the target and is listed in `dv/tests/known_failures.txt`. |
 | Setup margin after layout | Synthesis's own estimate of the layout (wires, clock tree, port buffers) misses the 10.42 ns clock by 0.58 ns, on the clusterer's path from the label stage to the group record (`hsl_clusterer.sv`), where the timer with ideal clocks and no wires finds at least +2.7 ns in the cluster layers. Whether the routed design closes is open until `make pnr` exists. |
 | Hold before placement | -0.998 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs, output ports and short register paths with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
-| Netlist runs | Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so `make gate-seu` and `make gate-reset` were run in the project simulator (`GATE_SIMULATOR=simulator`). The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
+| Netlist runs | Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so `make gate-seu` and `make gate-reset` run in the project simulator. The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
 | Design size | 800,211 flops and 108 mm² before placement, mostly the clusterers' edge-row stores held in flops. Synthesis runs at low effort with the units built apart, because a flat build at medium effort ran out of memory. |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage, and the cluster layers meet the slow corner with +2.7 ns. |
