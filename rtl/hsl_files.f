@@ -1,7 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/hsl_pkg.sv
 rtl/back/hsl_correlator_pkg.sv
-rtl/common/hsl_crc16.sv
 rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/common/hsl_ram_sp_macro.sv

@@ -107,20 +107,6 @@ module hsl_framer
     return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
   endfunction
 
-  // CRC-16 over the upper half word only
-  function automatic logic [15:0] crc16_half(input logic [15:0] crc_in, input logic [15:0] half);
-    logic [15:0] crc;
-    crc = crc_in;
-    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
-      if (crc[15] ^ half[bit_index]) begin
-        crc = {crc[14:0], 1'b0} ^ CrcPoly;
-      end else begin
-        crc = {crc[14:0], 1'b0};
-      end
-    end
-    return crc;
-  endfunction
-
   // Sequencer and record bookkeeping
   hsl_tmr_reg #(
       .Width($bits(sequencer_t)),

@@ -236,19 +236,6 @@ module hsl_spy_sender
   end
 
   // CRC over the words as they leave; the last half word carries it
-  function automatic logic [15:0] crc16_half(input logic [15:0] crc_in, input logic [15:0] half);
-    logic [15:0] crc;
-    crc = crc_in;
-    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
-      if (crc[15] ^ half[bit_index]) begin
-        crc = {crc[14:0], 1'b0} ^ CrcPoly;
-      end else begin
-        crc = {crc[14:0], 1'b0};
-      end
-    end
-    return crc;
-  endfunction
-
   assign s2_word = (s2_kind_q == KindBody2) ? {s2_word_q[31:16], crc16_half(crc_q, s2_word_q[31:16])}
                                             : s2_word_q;
 

@@ -436,18 +436,23 @@ package hsl_pkg;
     RejWindow   = 3'd6
   } reject_cause_e;
 
-  // CRC-16 step over one 32-bit word, MSB first, no reflection
-  function automatic logic [15:0] crc16_word(input logic [15:0] crc_in, input logic [31:0] word);
+  // CRC-16 step over one half word, MSB first, no reflection
+  function automatic logic [15:0] crc16_half(input logic [15:0] crc_in, input logic [15:0] half);
     logic [15:0] crc;
     crc = crc_in;
-    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
-      if (crc[15] ^ word[bit_index]) begin
+    for (int bit_index = 15; bit_index >= 0; bit_index--) begin
+      if (crc[15] ^ half[bit_index]) begin
         crc = {crc[14:0], 1'b0} ^ CrcPoly;
       end else begin
         crc = {crc[14:0], 1'b0};
       end
     end
     return crc;
+  endfunction
+
+  // CRC-16 step over one 32-bit word
+  function automatic logic [15:0] crc16_word(input logic [15:0] crc_in, input logic [31:0] word);
+    return crc16_half(crc16_half(crc_in, word[31:16]), word[15:0]);
   endfunction
 
   // Auto-mask

@@ -40,6 +40,12 @@ int crc16_ref_word(int crc, int word) {
   return result;
 }
 
+/* Advance the CRC over one 16-bit half word, most significant byte first */
+int crc16_ref_half(int crc, int half) {
+  uint16_t result = crc_byte((uint16_t)crc, (uint8_t)((unsigned)half >> 8));
+  return crc_byte(result, (uint8_t)half);
+}
+
 /* Published check value of this CRC (init 0xFFFF, no reflection) over "123456789" */
 int crc16_ref_check(void) {
   const char *text = "123456789";

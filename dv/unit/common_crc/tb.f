@@ -1,5 +1,4 @@
 +incdir+dv/unit/common
 +incdir+rtl/common
 rtl/pkg/hsl_pkg.sv
-rtl/common/hsl_crc16.sv
 dv/unit/common_crc/tb.sv

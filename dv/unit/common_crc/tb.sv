@@ -1,86 +1,70 @@
-// CRC-16 accumulator test against the C reference
+// CRC-16 functions against the C reference
 
 module tb;
 
   `include "hsl_unit_tb.svh"
 
+  import hsl_pkg::*;
+
   import "DPI-C" function int crc16_ref_word(input int crc, input int word);
+  import "DPI-C" function int crc16_ref_half(input int crc, input int half);
   import "DPI-C" function int crc16_ref_check();
 
-  localparam int unsigned Cycles = 20000;
+  localparam int unsigned Words = 20000;
 
-  logic        rst_n;
-  logic        clear;
-  logic        en;
-  logic [31:0] data;
   logic [15:0] crc;
-
   logic [15:0] expected;
-  int          words;
-
-  hsl_crc16 u_dut (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .clear_i(clear),
-    .en_i   (en),
-    .data_i (data),
-    .crc_o  (crc)
-  );
-
-  // Step the reference on each edge
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expected <= 16'hFFFF;
-    end else if (clear) begin
-      expected <= 16'hFFFF;
-    end else if (en) begin
-      expected <= 16'(crc16_ref_word(int'(expected), int'(data)));
-      words++;
-    end
-  end
-
-  CrcMatches: assert property (@(posedge clk) crc == expected)
-  else begin
-    errors++;
-    $error("crc %h, reference %h", crc, expected);
-  end
+  logic [31:0] word;
+  logic [15:0] half;
+  int          frames;
 
   initial begin
     errors = 0;
-    words = 0;
-    clear = 1'b0;
-    en = 1'b0;
-    data = '0;
+    frames = 0;
 
     if (crc16_ref_check() != 1) begin
       errors++;
       $error("C reference misses the check value of 123456789");
     end
 
-    // Make a falling edge even when the simulator starts the reset low
-    rst_n = 1'b1;
-    #1;
-    rst_n = 1'b0;
-    repeat (2) @(negedge clk);
-    rst_n = 1'b1;
+    // Check the published value through the word and half-word steps
+    crc = crc16_word(CrcInit, "1234");
+    crc = crc16_word(crc, "5678");
+    crc = crc16_half(crc, {8'h39, 8'h00});
+    expected = 16'(crc16_ref_half(int'(crc16_ref_word(int'(crc16_ref_word(16'hFFFF, "1234")), "5678")),
+                                  int'({8'h39, 8'h00})));
+    if (crc != expected) begin
+      errors++;
+      $error("fixed text: crc %h, reference %h", crc, expected);
+    end
 
-    $display("tb: %0d cycles of random words, clears and resets", Cycles);
-    for (int cycle = 0; cycle < Cycles; cycle++) begin
+    // Run frames of random words, each closed by a half word
+    $display("tb: %0d random words in frames of up to 64 words", Words);
+    crc = CrcInit;
+    expected = 16'hFFFF;
+    for (int index = 0; index < Words; index++) begin
       @(negedge clk);
-      clear = ($urandom_range(63) == 0);
-      en = !clear && ($urandom_range(3) != 0);
-      data = $urandom;
-      if ($urandom_range(4999) == 0) begin
-        rst_n = 1'b0;
-        @(negedge clk);
-        rst_n = 1'b1;
+      word = $urandom;
+      crc = crc16_word(crc, word);
+      expected = 16'(crc16_ref_word(int'(expected), int'(word)));
+      if ($urandom_range(63) == 0) begin
+        half = 16'($urandom);
+        crc = crc16_half(crc, half);
+        expected = 16'(crc16_ref_half(int'(expected), int'(half)));
+        frames++;
+      end
+      if (crc != expected) begin
+        errors++;
+        $error("word %0d: crc %h, reference %h", index, crc, expected);
+        break;
+      end
+      if (frames > 0 && $urandom_range(63) == 0) begin
+        crc = CrcInit;
+        expected = 16'hFFFF;
       end
     end
 
-    @(negedge clk);
-    en = 1'b0;
-    @(negedge clk);
-    $display("tb: %0d words checked", words);
+    $display("tb: %0d words and %0d closing half words checked", Words, frames);
     finish_test(errors);
   end
 
