@@ -195,16 +195,6 @@ package hsl_correlator_pkg;
     logic [SlotWidth-1:0] slot;
   } done_mark_t;
 
-  // Count the set bits of a 16-bit vector
-  function automatic logic [4:0] count_ones(input logic [15:0] bits);
-    logic [4:0] total;
-    total = '0;
-    for (int unsigned index = 0; index < 16; index++) begin
-      total = total + 5'(bits[index]);
-    end
-    return total;
-  endfunction
-
   // Add with saturation at the counter width
   function automatic logic [CountWidth-1:0] add_saturate(input logic [CountWidth-1:0] base,
                                                          input logic [4:0] increment);

@@ -188,15 +188,6 @@ module hsl_table
     return crc16_word(crc16_word(crc, word[63:32]), word[31:0]);
   endfunction
 
-  // Count set bits of a lane event vector
-  function automatic logic [EventWidth-1:0] count_events(input logic [2*NumRegions-1:0] events);
-    logic [EventWidth-1:0] total;
-    total = '0;
-    for (int index = 0; index < 2 * NumRegions; index++) begin
-      total += EventWidth'(events[index]);
-    end
-    return total;
-  endfunction
 
   // Encode the zero word written at start-up
   hsl_secded_enc #(
@@ -587,8 +578,8 @@ module hsl_table
       lookup_double_q   <= '0;
       crossing_double_q <= '0;
     end else begin
-      lookup_single_q <= count_events(lane_single);
-      lookup_double_q <= count_events(lane_double);
+      lookup_single_q <= EventWidth'(count_ones(OnesInputWidth'(lane_single)));
+      lookup_double_q <= EventWidth'(count_ones(OnesInputWidth'(lane_double)));
       if (end_fire) begin
         crossing_double_q <= '0;
       end else begin

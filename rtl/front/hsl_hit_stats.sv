@@ -33,15 +33,6 @@ module hsl_hit_stats
   localparam int unsigned BacklogWidth = 10;
   localparam logic [EventWidth-1:0] MaxEvents = '1;
 
-  function automatic logic [LaneCountWidth-1:0] lane_count(input logic [BusesPerLayer-1:0] lanes);
-    logic [LaneCountWidth-1:0] count;
-    count = '0;
-    for (int lane = 0; lane < BusesPerLayer; lane++) begin
-      count += LaneCountWidth'(lanes[lane]);
-    end
-    return count;
-  endfunction
-
   function automatic logic [CountWidth-1:0] add_saturating(input logic [CountWidth-1:0] count,
                                                            input logic [LaneCountWidth-1:0] step);
     logic [CountWidth:0] sum;
@@ -68,19 +59,19 @@ module hsl_hit_stats
       single_count_q   <= '0;
       double_count_q   <= '0;
     end else begin
-      received_count_q <= lane_count(received_i);
+      received_count_q <= LaneCountWidth'(count_ones(OnesInputWidth'(received_i)));
       for (int cause = 0; cause < NumRejectCauses; cause++) begin
         logic [BusesPerLayer-1:0] cause_lanes;
         for (int lane = 0; lane < BusesPerLayer; lane++) begin
           cause_lanes[lane] = reject_i[lane][cause];
         end
-        reject_count_q[cause] <= lane_count(cause_lanes);
+        reject_count_q[cause] <= LaneCountWidth'(count_ones(OnesInputWidth'(cause_lanes)));
       end
-      passed_count_q  <= lane_count(passed_i);
-      masked_count_q  <= lane_count(masked_i);
+      passed_count_q  <= LaneCountWidth'(count_ones(OnesInputWidth'(passed_i)));
+      masked_count_q  <= LaneCountWidth'(count_ones(OnesInputWidth'(masked_i)));
       lookup_double_q <= |lookup_double_i;
-      single_count_q  <= lane_count(single_i);
-      double_count_q  <= lane_count(double_i);
+      single_count_q  <= LaneCountWidth'(count_ones(OnesInputWidth'(single_i)));
+      double_count_q  <= LaneCountWidth'(count_ones(OnesInputWidth'(double_i)));
     end
   end
 

@@ -74,6 +74,19 @@ package hsl_pkg;
     return hamming_bits + 1;
   endfunction
 
+  // Set bits of a vector of up to 16 flags
+  localparam int unsigned OnesInputWidth = 16;
+  localparam int unsigned OnesCountWidth = $clog2(OnesInputWidth + 1);
+
+  function automatic logic [OnesCountWidth-1:0] count_ones(input logic [OnesInputWidth-1:0] bits);
+    logic [OnesCountWidth-1:0] total;
+    total = '0;
+    for (int index = 0; index < OnesInputWidth; index++) begin
+      total += OnesCountWidth'(bits[index]);
+    end
+    return total;
+  endfunction
+
   // Hit word as delivered on a bus; even parity over all 32 bits
   typedef struct packed {
     logic [ColWidth-1:0] col;
