@@ -150,6 +150,8 @@ The runs are walked while the crossing streams, in the order the specification g
   queue two cycles after it is fetched. A run read with a double error enters the queue marked, never pairs
   and closes its fragment at that boundary as a merge would, so the fragment is dropped unless it has
   already merged.
+  Each side places one ``hsl_cluster_fragment_store``, which holds the SRAM with its SECDED encoder and
+  decoder, the buffer of recent fragments and the read register.
 
 Each walk step compares the left run at the head with the first two right runs in parallel. When the first
 right run ends before the left run and can neither pair nor leave as a lone fragment, its step would only move

@@ -1320,10 +1320,10 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
        bank ``k`` is in lane ``r = w[10:8]`` at address ``w[7:0]``.
    * - Fragment stores
      - ``{check[7:0], data[70:0]}`` (left), ``{check[7:0], data[69:0]}`` (right)
-     - ``g_layer[l].u_cluster.g_merger[b].u_merger.u_left_store`` holds the last-column fragments of bus
-       ``b - 1`` and ``u_right_store`` the first-column fragments of bus ``b``, 512 words each. Fragment
-       ``n`` of its side (numbered from 0 in the order in which the fragments of that side leave the
-       clusterer in the crossing) is at address ``{s[0], n[7:0]}`` for crossing slot ``s``. Its word is
+     - ``g_layer[l].u_cluster.g_merger[b].u_merger.u_left_store.u_ram`` holds the last-column fragments
+       of bus ``b - 1`` and ``u_right_store.u_ram`` the first-column fragments of bus ``b``, 512 words
+       each. Fragment ``n`` of its side (numbered from 0 in the order in which the fragments of that side
+       leave the clusterer in the crossing) is at address ``{s[0], n[7:0]}`` for crossing slot ``s``. Its word is
        written once, when the fragment leaves the clusterer, and every read of it comes later and before the
        crossing's trailer is sent.
    * - Spy buffer

@@ -49,9 +49,6 @@ module hsl_boundary_merger
 
   `include "hsl_assert.svh"
 
-  localparam int unsigned BankWidth = $clog2(NumBanks);
-  localparam int unsigned StoreDepth = NumBanks * NumRows;
-  localparam int unsigned StoreIndexWidth = $clog2(StoreDepth);
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned RecentDepth = 4;
   localparam int unsigned RightDepth = 6;
@@ -152,107 +149,29 @@ module hsl_boundary_merger
   logic [TimeWidth-1:0] window;
   assign window = toa_window_i[ctrl_q.walk_tag];
 
-  // Left fragment store, written as fragments leave the left clusterer
-  localparam int unsigned LeftDataWidth = $bits(left_word_t);
-  localparam int unsigned LeftCheckWidth = secded_check_width(LeftDataWidth);
+  // Fragment stores, written as fragments leave the clusterers on either side
+  localparam int unsigned LeftWidth = $bits(left_word_t);
+  localparam int unsigned RightWidth = $bits(right_word_t);
 
-  logic                                          left_read;
-  logic                                          left_inflight_q;
-  run_t                                          left_run_q;
-  logic       [             StoreIndexWidth-1:0] left_addr;
-  left_word_t                                    left_wdata;
-  logic       [              LeftCheckWidth-1:0] left_wcheck;
-  logic       [LeftCheckWidth+LeftDataWidth-1:0] left_rcode;
-  logic       [LeftCheckWidth+LeftDataWidth-1:0] left_code_q;
-  left_word_t                                    left_rdata;
-  logic                                          left_rsingle;
-  logic                                          left_rdouble;
-  run_t                                          left_run_in;
+  logic        left_read;
+  logic        left_inflight_q;
+  run_t        left_run_q;
+  left_word_t  left_wdata;
+  logic        left_rsingle;
+  logic        left_rdouble;
+  run_t        left_run_in;
+  logic        right_read;
+  logic        right_inflight_q;
+  run_t        right_run_q;
+  right_word_t right_wdata;
+  logic        right_rsingle;
+  logic        right_rdouble;
+  run_t        run_in;
 
   assign left_run_in = run_t'(left_run_i);
   assign left_wdata = '{record: raw_t'(left_record_i), wide: left_wide_i, silent: left_silent_i};
-  assign left_addr = left_valid_i ? {left_tag_i[BankWidth-1:0], left_frag_i} :
-                                    {left_run_tag_i[BankWidth-1:0], left_run_in.frag};
-
-  hsl_secded_enc #(
-      .DataWidth(LeftDataWidth)
-  ) u_left_encode (
-      .data_i (left_wdata),
-      .check_o(left_wcheck)
-  );
-
-  hsl_ram_sp #(
-      .Depth(StoreDepth),
-      .Width(LeftCheckWidth + LeftDataWidth)
-  ) u_left_store (
-      .clk_i  (clk_i),
-      .req_i  (left_valid_i || left_read),
-      .we_i   (left_valid_i),
-      .addr_i (left_addr),
-      .wdata_i({left_wcheck, left_wdata}),
-      .rdata_o(left_rcode)
-  );
-
-  hsl_secded_dec #(
-      .DataWidth(LeftDataWidth)
-  ) u_left_decode (
-      .data_i  (left_code_q[LeftDataWidth-1:0]),
-      .check_i (left_code_q[LeftCheckWidth+LeftDataWidth-1:LeftDataWidth]),
-      .data_o  (left_rdata),
-      .single_o(left_rsingle),
-      .double_o(left_rdouble)
-  );
-
-  // Right fragment store, written as fragments leave the right clusterer
-  localparam int unsigned RightDataWidth = $bits(right_word_t);
-  localparam int unsigned RightCheckWidth = secded_check_width(RightDataWidth);
-
-  logic                                             right_read;
-  logic                                             right_inflight_q;
-  run_t                                             right_run_q;
-  logic        [               StoreIndexWidth-1:0] right_addr;
-  right_word_t                                      right_wdata;
-  logic        [               RightCheckWidth-1:0] right_wcheck;
-  logic        [RightCheckWidth+RightDataWidth-1:0] right_rcode;
-  logic        [RightCheckWidth+RightDataWidth-1:0] right_code_q;
-  right_word_t                                      right_rdata;
-  logic                                             right_rsingle;
-  logic                                             right_rdouble;
-  run_t                                             run_in;
-
   assign run_in = run_t'(run_i);
   assign right_wdata = '{record: raw_t'(right_record_i), wide: right_wide_i};
-  assign right_addr = right_valid_i ? {right_tag_i[BankWidth-1:0], right_frag_i} :
-                                      {run_tag_i[BankWidth-1:0], run_in.frag};
-
-  hsl_secded_enc #(
-      .DataWidth(RightDataWidth)
-  ) u_right_encode (
-      .data_i (right_wdata),
-      .check_o(right_wcheck)
-  );
-
-  hsl_ram_sp #(
-      .Depth(StoreDepth),
-      .Width(RightCheckWidth + RightDataWidth)
-  ) u_right_store (
-      .clk_i  (clk_i),
-      .req_i  (right_valid_i || right_read),
-      .we_i   (right_valid_i),
-      .addr_i (right_addr),
-      .wdata_i({right_wcheck, right_wdata}),
-      .rdata_o(right_rcode)
-  );
-
-  hsl_secded_dec #(
-      .DataWidth(RightDataWidth)
-  ) u_right_decode (
-      .data_i  (right_code_q[RightDataWidth-1:0]),
-      .check_i (right_code_q[RightCheckWidth+RightDataWidth-1:RightDataWidth]),
-      .data_o  (right_rdata),
-      .single_o(right_rsingle),
-      .double_o(right_rdouble)
-  );
 
   // Walk queues
   logic                                   left_push;
@@ -279,9 +198,7 @@ module hsl_boundary_merger
   left_word_t                             left_word;
   right_word_t                            right_word;
   logic                                   left_bypass_q;
-  left_word_t                             left_bypass_word_q;
   logic                                   right_bypass_q;
-  right_word_t                            right_bypass_word_q;
 
   // Fetched runs wait one cycle for their word, so that the decoder starts from a flop and not
   // from the SRAM output
@@ -296,9 +213,56 @@ module hsl_boundary_merger
   fetch_t left_fetch_q;
   fetch_t right_fetch_q;
 
-  assign left_word = left_fetch_q.bypass ? left_word_t'(left_code_q[LeftDataWidth-1:0]) : left_rdata;
-  assign right_word = right_fetch_q.bypass ? right_word_t'(right_code_q[RightDataWidth-1:0]) :
-                                             right_rdata;
+  logic left_recent_hit;
+  logic recent_hit;
+
+  hsl_cluster_fragment_store #(
+      .Width      (LeftWidth),
+      .NumBanks   (NumBanks),
+      .RecentDepth(RecentDepth)
+  ) u_left_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (left_valid_i),
+      .write_tag_i  (left_tag_i),
+      .write_frag_i (left_frag_i),
+      .write_word_i (left_wdata),
+      .fetch_tag_i  (left_run_tag_i),
+      .fetch_frag_i (left_run_in.frag),
+      .recent_hit_o (left_recent_hit),
+      .fetch_i      (left_run_ready_o),
+      .read_i       (left_read),
+      .load_i       (left_inflight_q),
+      .load_recent_i(left_bypass_q),
+      .word_recent_i(left_fetch_q.bypass),
+      .word_o       (left_word),
+      .single_o     (left_rsingle),
+      .double_o     (left_rdouble)
+  );
+
+  hsl_cluster_fragment_store #(
+      .Width      (RightWidth),
+      .NumBanks   (NumBanks),
+      .RecentDepth(RecentDepth)
+  ) u_right_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (right_valid_i),
+      .write_tag_i  (right_tag_i),
+      .write_frag_i (right_frag_i),
+      .write_word_i (right_wdata),
+      .fetch_tag_i  (run_tag_i),
+      .fetch_frag_i (run_in.frag),
+      .recent_hit_o (recent_hit),
+      .fetch_i      (run_ready_o),
+      .read_i       (right_read),
+      .load_i       (right_inflight_q),
+      .load_recent_i(right_bypass_q),
+      .word_recent_i(right_fetch_q.bypass),
+      .word_o       (right_word),
+      .single_o     (right_rsingle),
+      .double_o     (right_rdouble)
+  );
 
   // Store reads in flight, and their errors
   logic left_store_read;
@@ -425,89 +389,22 @@ module hsl_boundary_merger
     end
   end
 
-  // Fetch left runs as the left clusterer scans its last column. Fragments written in the last
-  // few cycles are served from flops, as on the right.
-  typedef struct packed {
-    logic                 valid;
-    logic [SlotWidth-1:0] tag;
-    logic [RowWidth-1:0]  frag;
-    left_word_t           word;
-  } left_recent_t;
-
-  logic                           walk_done;
-  logic                           left_run_is_eoc;
-  left_recent_t [RecentDepth-1:0] left_recent_q;
-  logic                           left_recent_hit;
-  left_word_t                     left_recent_word;
+  // Fetch left runs as the left clusterer scans its last column
+  logic walk_done;
+  logic left_run_is_eoc;
 
   assign left_run_is_eoc = left_run_in.eoc;
-
-  always_comb begin
-    left_recent_hit  = 1'b0;
-    left_recent_word = '0;
-    for (int index = RecentDepth - 1; index >= 0; index--) begin
-      if (left_recent_q[index].valid && left_recent_q[index].tag == left_run_tag_i &&
-          left_recent_q[index].frag == left_run_in.frag) begin
-        left_recent_hit  = 1'b1;
-        left_recent_word = left_recent_q[index].word;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      left_recent_q <= '0;
-    end else if (left_valid_i) begin
-      left_recent_q <= {
-        left_recent_q[RecentDepth-2:0],
-        left_recent_t'{valid: 1'b1, tag: left_tag_i, frag: left_frag_i, word: left_wdata}
-      };
-    end
-  end
 
   assign left_run_ready_o = left_run_valid_i && (left_credit_q != '0) &&
                             (left_run_is_eoc || left_recent_hit || !left_valid_i);
   assign left_read = left_run_ready_o && !left_run_is_eoc && !left_recent_hit;
 
-  // Fetch right runs as the right clusterer scans them
+  // Fetch right runs as the right clusterer scans them. Fragments written in the last few cycles
+  // are served from flops on both sides, so runs keep flowing while fragments are still being
+  // written.
   logic run_is_eoc;
 
   assign run_is_eoc = run_in.eoc;
-  // Fragments written in the last few cycles are served from flops, so runs keep flowing while
-  // fragments are still being written
-  typedef struct packed {
-    logic                 valid;
-    logic [SlotWidth-1:0] tag;
-    logic [RowWidth-1:0]  frag;
-    right_word_t          word;
-  } recent_t;
-
-  recent_t     [RecentDepth-1:0] recent_q;
-  logic                          recent_hit;
-  right_word_t                   recent_word;
-
-  always_comb begin
-    recent_hit  = 1'b0;
-    recent_word = '0;
-    for (int index = RecentDepth - 1; index >= 0; index--) begin
-      if (recent_q[index].valid && recent_q[index].tag == run_tag_i &&
-          recent_q[index].frag == run_in.frag) begin
-        recent_hit  = 1'b1;
-        recent_word = recent_q[index].word;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recent_q <= '0;
-    end else if (right_valid_i) begin
-      recent_q <= {
-        recent_q[RecentDepth-2:0],
-        recent_t'{valid: 1'b1, tag: right_tag_i, frag: right_frag_i, word: right_wdata}
-      };
-    end
-  end
 
   assign run_ready_o = run_valid_i && (right_credit_q != '0) &&
                        (run_is_eoc || recent_hit || !right_valid_i);
@@ -547,8 +444,6 @@ module hsl_boundary_merger
       right_inflight_q <= 1'b0;
       left_bypass_q <= 1'b0;
       right_bypass_q <= 1'b0;
-      left_bypass_word_q <= '0;
-      right_bypass_word_q <= '0;
       right_run_q <= '0;
       right_eoc_q <= 1'b0;
       left_run_q <= '0;
@@ -560,8 +455,6 @@ module hsl_boundary_merger
       left_bypass_q    <= left_run_ready_o && left_recent_hit;
       right_inflight_q <= run_ready_o;
       right_bypass_q   <= run_ready_o && recent_hit;
-      if (left_run_ready_o) left_bypass_word_q <= left_recent_word;
-      if (run_ready_o) right_bypass_word_q <= recent_word;
       if (left_run_ready_o) begin
         left_run_q <= left_run_in;
         left_eoc_q <= left_run_is_eoc;
@@ -594,16 +487,6 @@ module hsl_boundary_merger
           tag: right_run_tag_q,
           run: right_run_q
       };
-    end
-  end
-
-  // A word from the write path takes the place of the code word and skips the decoder
-  always_ff @(posedge clk_i) begin
-    if (left_inflight_q) begin
-      left_code_q <= left_bypass_q ? {{LeftCheckWidth{1'b0}}, left_bypass_word_q} : left_rcode;
-    end
-    if (right_inflight_q) begin
-      right_code_q <= right_bypass_q ? {{RightCheckWidth{1'b0}}, right_bypass_word_q} : right_rcode;
     end
   end
 

@@ -227,30 +227,31 @@ module tb;
   endfunction
 
   for (genvar boundary = 1; boundary < BusesPerLayer; boundary++) begin : g_plant
-    localparam int LeftWidth = $bits(dut.g_merger[boundary].u_merger.u_left_store.wdata_i);
-    localparam int RightWidth = $bits(dut.g_merger[boundary].u_merger.u_right_store.wdata_i);
+    localparam int LeftWidth = $bits(dut.g_merger[boundary].u_merger.u_left_store.u_ram.wdata_i);
+    localparam int RightWidth = $bits(dut.g_merger[boundary].u_merger.u_right_store.u_ram.wdata_i);
     logic       left_written = 1'b0;
     logic       right_written = 1'b0;
     logic [8:0] left_address;
     logic [8:0] right_address;
 
     always @(posedge clk) begin
-      left_written <= (store_error_bits != 0) && dut.g_merger[boundary].u_merger.u_left_store.req_i &&
-                      dut.g_merger[boundary].u_merger.u_left_store.we_i;
-      left_address <= 9'(dut.g_merger[boundary].u_merger.u_left_store.addr_i);
+      left_written <= (store_error_bits != 0) &&
+                      dut.g_merger[boundary].u_merger.u_left_store.u_ram.req_i &&
+                      dut.g_merger[boundary].u_merger.u_left_store.u_ram.we_i;
+      left_address <= 9'(dut.g_merger[boundary].u_merger.u_left_store.u_ram.addr_i);
       right_written <= (store_error_bits != 0) &&
-                       dut.g_merger[boundary].u_merger.u_right_store.req_i &&
-                       dut.g_merger[boundary].u_merger.u_right_store.we_i;
-      right_address <= 9'(dut.g_merger[boundary].u_merger.u_right_store.addr_i);
+                       dut.g_merger[boundary].u_merger.u_right_store.u_ram.req_i &&
+                       dut.g_merger[boundary].u_merger.u_right_store.u_ram.we_i;
+      right_address <= 9'(dut.g_merger[boundary].u_merger.u_right_store.u_ram.addr_i);
     end
 
     always @(negedge clk) begin
       if (left_written) begin
-        dut.g_merger[boundary].u_merger.u_left_store.mem[left_address] ^=
+        dut.g_merger[boundary].u_merger.u_left_store.u_ram.mem[left_address] ^=
             LeftWidth'(error_mask(int'(left_address), boundary, 0, LeftWidth));
       end
       if (right_written) begin
-        dut.g_merger[boundary].u_merger.u_right_store.mem[right_address] ^=
+        dut.g_merger[boundary].u_merger.u_right_store.u_ram.mem[right_address] ^=
             RightWidth'(error_mask(int'(right_address), boundary, 1, RightWidth));
       end
     end
