@@ -5,9 +5,8 @@ module hsl_boundary_merger
 #(
     parameter int unsigned Boundary = 1,
     parameter int unsigned NumBanks = NumSlots,
-    localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + RowWidth,
-    localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
+    localparam int unsigned RawWidth = $bits(cluster_raw_t),
+    localparam int unsigned RunWidth = $bits(cluster_run_t)
 ) (
     input  logic                                    clk_i,
     input  logic     [          2:0]                rst_tmr_ni,
@@ -60,41 +59,19 @@ module hsl_boundary_merger
   localparam int unsigned SideRight = 1;
 
   typedef struct packed {
-    logic [ColWidth-1:0]    col_min;
-    logic [ColWidth-1:0]    col_max;
-    logic [RowWidth-1:0]    row_min;
-    logic [RowWidth-1:0]    row_max;
-    logic [TimeWidth-1:0]   time_min;
-    logic [TotSumWidth-1:0] tot_sum;
-    logic                   overflow;
-    logic                   in_first;
-    logic [RowWidth-1:0]    first_row_max;
-    logic                   in_last;
-    logic [RowWidth-1:0]    last_row_max;
-  } raw_t;
-
-  typedef struct packed {
-    logic [RowWidth-1:0]  first;
-    logic [RowWidth-1:0]  last;
-    logic [TimeWidth-1:0] time_min;
-    logic                 eoc;
-    logic [RowWidth-1:0]  frag;
-  } run_t;
-
-  typedef struct packed {
-    raw_t record;
+    cluster_raw_t record;
     logic wide;
     logic silent;
   } left_word_t;
 
   typedef struct packed {
-    raw_t record;
+    cluster_raw_t record;
     logic wide;
   } right_word_t;
 
   // Walk entries: runs with their bounds prepared for one-compare tests
   typedef struct packed {
-    raw_t                 record;
+    cluster_raw_t         record;
     logic                 wide;
     logic                 silent;
     logic                 lost;
@@ -109,7 +86,7 @@ module hsl_boundary_merger
   } left_item_t;
 
   typedef struct packed {
-    raw_t                 record;
+    cluster_raw_t         record;
     logic                 wide;
     logic                 lost;
     logic                 eoc;
@@ -124,8 +101,8 @@ module hsl_boundary_merger
   typedef struct packed {
     logic valid;
     logic pair;
-    raw_t first;
-    raw_t second;
+    cluster_raw_t first;
+    cluster_raw_t second;
     logic [SlotWidth-1:0] tag;
   } event_t;
 
@@ -153,25 +130,26 @@ module hsl_boundary_merger
   localparam int unsigned LeftWidth = $bits(left_word_t);
   localparam int unsigned RightWidth = $bits(right_word_t);
 
-  logic        left_read;
-  logic        left_inflight_q;
-  run_t        left_run_q;
-  left_word_t  left_wdata;
-  logic        left_rsingle;
-  logic        left_rdouble;
-  run_t        left_run_in;
-  logic        right_read;
-  logic        right_inflight_q;
-  run_t        right_run_q;
-  right_word_t right_wdata;
-  logic        right_rsingle;
-  logic        right_rdouble;
-  run_t        run_in;
+  logic         left_read;
+  logic         left_inflight_q;
+  cluster_run_t left_run_q;
+  left_word_t   left_wdata;
+  logic         left_rsingle;
+  logic         left_rdouble;
+  cluster_run_t left_run_in;
+  logic         right_read;
+  logic         right_inflight_q;
+  cluster_run_t right_run_q;
+  right_word_t  right_wdata;
+  logic         right_rsingle;
+  logic         right_rdouble;
+  cluster_run_t run_in;
 
-  assign left_run_in = run_t'(left_run_i);
-  assign left_wdata = '{record: raw_t'(left_record_i), wide: left_wide_i, silent: left_silent_i};
-  assign run_in = run_t'(run_i);
-  assign right_wdata = '{record: raw_t'(right_record_i), wide: right_wide_i};
+  assign left_run_in = cluster_run_t'(left_run_i);
+  assign left_wdata = '{record: cluster_raw_t'(left_record_i), wide: left_wide_i,
+                        silent: left_silent_i};
+  assign run_in = cluster_run_t'(run_i);
+  assign right_wdata = '{record: cluster_raw_t'(right_record_i), wide: right_wide_i};
 
   // Walk queues
   logic                                   left_push;
@@ -207,7 +185,7 @@ module hsl_boundary_merger
     logic                 bypass;
     logic                 eoc;
     logic [SlotWidth-1:0] tag;
-    run_t                 run;
+    cluster_run_t         run;
   } fetch_t;
 
   fetch_t left_fetch_q;
@@ -668,7 +646,7 @@ module hsl_boundary_merger
 
   typedef struct packed {
     logic                 valid;
-    raw_t                 record;
+    cluster_raw_t         record;
     logic [SlotWidth-1:0] tag;
   } m1_t;
 
@@ -695,7 +673,7 @@ module hsl_boundary_merger
       m3_valid_q <= 1'b0;
       m3_q <= '0;
     end else begin
-      raw_t union_record;
+      cluster_raw_t union_record;
       logic [TotSumWidth:0] tot_total;
       cluster_t finished;
       union_record = m1_in.first;

@@ -7,8 +7,7 @@ module hsl_cluster_emitter
     parameter int unsigned NumNeighbours = 4,
     localparam int unsigned LabelWidth = $clog2(NumEntries),
     localparam int unsigned FragWidth = RowWidth,
-    localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + RowWidth
+    localparam int unsigned RawWidth = $bits(cluster_raw_t)
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -50,20 +49,6 @@ module hsl_cluster_emitter
 
   typedef logic [LabelWidth-1:0] label_t;
   typedef logic [TotSumWidth-1:0] tot_t;
-
-  typedef struct packed {
-    logic [ColWidth-1:0]    col_min;
-    logic [ColWidth-1:0]    col_max;
-    logic [RowWidth-1:0]    row_min;
-    logic [RowWidth-1:0]    row_max;
-    logic [TimeWidth-1:0]   time_min;
-    logic [TotSumWidth-1:0] tot_sum;
-    logic                   overflow;
-    logic                   in_first;
-    logic [RowWidth-1:0]    first_row_max;
-    logic                   in_last;
-    logic [RowWidth-1:0]    last_row_max;
-  } raw_t;
 
   function automatic tot_t add_sat(input tot_t a, input tot_t b);
     logic [TotSumWidth:0] total;
@@ -172,16 +157,16 @@ module hsl_cluster_emitter
   end
 
   // Emission pipeline
-  logic                   e1_valid_q;
-  label_t                 e1_label_q;
-  logic   [SlotWidth-1:0] e1_tag_q;
-  raw_t                   e1_record;
-  logic   [  FragWidth:0] frag_counter_q;
-  logic   [  FragWidth:0] last_frag_counter_q;
+  logic                         e1_valid_q;
+  label_t                       e1_label_q;
+  logic         [SlotWidth-1:0] e1_tag_q;
+  cluster_raw_t                 e1_record;
+  logic         [  FragWidth:0] frag_counter_q;
+  logic         [  FragWidth:0] last_frag_counter_q;
 
   typedef struct packed {
     logic                 valid;
-    raw_t                 record;
+    cluster_raw_t         record;
     label_t               label;
     logic                 bypass;
     logic [SlotWidth-1:0] tag;
@@ -193,7 +178,7 @@ module hsl_cluster_emitter
 
   typedef struct packed {
     logic                 valid;
-    raw_t                 record;
+    cluster_raw_t         record;
     logic [SlotWidth-1:0] tag;
     logic [FragWidth-1:0] frag;
     logic [FragWidth-1:0] last_frag;

@@ -7,7 +7,7 @@ module hsl_cluster_last_scan
     localparam int unsigned BankWidth  = $clog2(NumBanks),
     localparam int unsigned FragWidth  = RowWidth,
     localparam int unsigned EntryWidth = 2 + TimeWidth + FragWidth,
-    localparam int unsigned RunWidth   = 3 * RowWidth + TimeWidth + 1
+    localparam int unsigned RunWidth   = $bits(cluster_run_t)
 ) (
     input  logic                                              clk_i,
     input  logic [          2:0]                              rst_tmr_ni,
@@ -34,16 +34,8 @@ module hsl_cluster_last_scan
   } entry_t;
 
   typedef struct packed {
-    logic [RowWidth-1:0]  first;
-    logic [RowWidth-1:0]  last;
-    logic [TimeWidth-1:0] time_min;
-    logic                 eoc;
-    logic [FragWidth-1:0] frag;
-  } run_t;
-
-  typedef struct packed {
     logic                 valid;
-    run_t                 run;
+    cluster_run_t         run;
     logic [SlotWidth-1:0] tag;
   } run_out_t;
 

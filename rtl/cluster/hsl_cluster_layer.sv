@@ -7,9 +7,8 @@ module hsl_cluster_layer
     // Crossing banks of the boundary-column rows and the merger stores. Two are enough when
     // crossing starts keep their 640-cycle spacing, and each unit asserts it.
     parameter int unsigned CrossingBanks = 2,
-    localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + RowWidth,
-    localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
+    localparam int unsigned RawWidth = $bits(cluster_raw_t),
+    localparam int unsigned RunWidth = $bits(cluster_run_t)
 ) (
     input  logic                               clk_i,
     input  logic           [              2:0] rst_tmr_ni,
@@ -38,20 +37,6 @@ module hsl_cluster_layer
   localparam int unsigned BodyDepth = 128;
   localparam int unsigned BodyWidth = $bits(cluster_t) + 1 + SlotWidth;
   localparam int unsigned SettleCycles = 3;
-
-  typedef struct packed {
-    logic [ColWidth-1:0]    col_min;
-    logic [ColWidth-1:0]    col_max;
-    logic [RowWidth-1:0]    row_min;
-    logic [RowWidth-1:0]    row_max;
-    logic [TimeWidth-1:0]   time_min;
-    logic [TotSumWidth-1:0] tot_sum;
-    logic                   overflow;
-    logic                   in_first;
-    logic [RowWidth-1:0]    first_row_max;
-    logic                   in_last;
-    logic [RowWidth-1:0]    last_row_max;
-  } raw_t;
 
   // Control state, triplicated
   typedef struct packed {
@@ -140,10 +125,10 @@ module hsl_cluster_layer
     );
   end
 
-  raw_t [BusesPerLayer-1:0] emit_raw;
+  cluster_raw_t [BusesPerLayer-1:0] emit_raw;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_raw
-    assign emit_raw[bus] = raw_t'(emit_record[bus]);
+    assign emit_raw[bus] = cluster_raw_t'(emit_record[bus]);
   end
 
   // Route each emitted cluster to its region queue or to a boundary merger

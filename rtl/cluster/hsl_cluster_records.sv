@@ -7,8 +7,7 @@ module hsl_cluster_records
     parameter int unsigned NumEntries = OpenClusterEntries + 2,
     parameter int unsigned NumNeighbours = 4,
     localparam int unsigned LabelWidth = $clog2(NumEntries),
-    localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + RowWidth
+    localparam int unsigned RawWidth = $bits(cluster_raw_t)
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -32,21 +31,6 @@ module hsl_cluster_records
   localparam int unsigned LastLocalCol = ColsPerBus - 1;
   localparam bit HasLast = (Bus != BusesPerLayer - 1);
   localparam logic [ColWidth-1:0] BusFirstCol = ColWidth'(Bus * ColsPerBus);
-
-  // Raw cluster record; the first and last column fields feed the boundary merger
-  typedef struct packed {
-    logic [ColWidth-1:0]    col_min;
-    logic [ColWidth-1:0]    col_max;
-    logic [RowWidth-1:0]    row_min;
-    logic [RowWidth-1:0]    row_max;
-    logic [TimeWidth-1:0]   time_min;
-    logic [TotSumWidth-1:0] tot_sum;
-    logic                   overflow;
-    logic                   in_first;
-    logic [RowWidth-1:0]    first_row_max;
-    logic                   in_last;
-    logic [RowWidth-1:0]    last_row_max;
-  } raw_t;
 
   // Record fold operands: the hit first, then the four neighbour slots
   localparam int unsigned NumFold = NumNeighbours + 1;
@@ -80,13 +64,13 @@ module hsl_cluster_records
     return result;
   endfunction
 
-  raw_t [NumEntries-1:0] rec_q;
+  cluster_raw_t [NumEntries-1:0] rec_q;
 
   // Reads cover exactly the table's entries. Every label names an entry, and one past the end
   // would read zero.
-  function automatic raw_t record_at(input raw_t [NumEntries-1:0] records,
-                                     input logic [LabelWidth-1:0] label);
-    raw_t result;
+  function automatic cluster_raw_t record_at(input cluster_raw_t [NumEntries-1:0] records,
+                                             input logic [LabelWidth-1:0] label);
+    cluster_raw_t result;
     result = '0;
     for (int entry = 0; entry < NumEntries; entry++) begin
       if (label == LabelWidth'(entry)) result = records[entry];
@@ -96,11 +80,11 @@ module hsl_cluster_records
 
   // Record update. Every pair of operands is compared at once, so a minimum or maximum over the
   // hit and its four neighbours costs one compare.
-  raw_t merged_record;
+  cluster_raw_t merged_record;
   logic rec_unused;
 
   always_comb begin
-    raw_t [NumNeighbours-1:0] other;
+    cluster_raw_t [NumNeighbours-1:0] other;
     fold_t col_values;
     fold_t row_values;
     fold_t time_values;

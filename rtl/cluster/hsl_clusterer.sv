@@ -5,9 +5,8 @@ module hsl_clusterer
 #(
     parameter int unsigned Bus = 0,
     parameter int unsigned NumBanks = NumSlots,
-    localparam int unsigned RawWidth = 2 * ColWidth + 2 * RowWidth + TimeWidth + TotSumWidth + 1 +
-                                     1 + RowWidth + 1 + RowWidth,
-    localparam int unsigned RunWidth = 3 * RowWidth + TimeWidth + 1
+    localparam int unsigned RawWidth = $bits(cluster_raw_t),
+    localparam int unsigned RunWidth = $bits(cluster_run_t)
 ) (
     input  logic                       clk_i,
     input  logic       [          2:0] rst_tmr_ni,

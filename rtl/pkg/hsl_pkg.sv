@@ -189,6 +189,30 @@ package hsl_pkg;
     logic                       frag_last;
   } cluster_t;
 
+  // Open-cluster record of a clusterer; the first and last column fields feed the boundary merger
+  typedef struct packed {
+    logic [ColWidth-1:0]    col_min;
+    logic [ColWidth-1:0]    col_max;
+    logic [RowWidth-1:0]    row_min;
+    logic [RowWidth-1:0]    row_max;
+    logic [TimeWidth-1:0]   time_min;
+    logic [TotSumWidth-1:0] tot_sum;
+    logic                   overflow;
+    logic                   in_first;
+    logic [RowWidth-1:0]    first_row_max;
+    logic                   in_last;
+    logic [RowWidth-1:0]    last_row_max;
+  } cluster_raw_t;
+
+  // Run of one fragment in a boundary column, or the end of the column
+  typedef struct packed {
+    logic [RowWidth-1:0]  first;
+    logic [RowWidth-1:0]  last;
+    logic [TimeWidth-1:0] time_min;
+    logic                 eoc;
+    logic [RowWidth-1:0]  frag;
+  } cluster_run_t;
+
   // Boundary-column run of a fragment, used by the boundary merger
   typedef struct packed {
     logic [RowWidth-1:0]  row_first;
