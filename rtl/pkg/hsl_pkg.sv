@@ -74,6 +74,19 @@ package hsl_pkg;
     return hamming_bits + 1;
   endfunction
 
+  // Set bits of a vector of up to 16 flags
+  localparam int unsigned OnesInputWidth = 16;
+  localparam int unsigned OnesCountWidth = $clog2(OnesInputWidth + 1);
+
+  function automatic logic [OnesCountWidth-1:0] count_ones(input logic [OnesInputWidth-1:0] bits);
+    logic [OnesCountWidth-1:0] total;
+    total = '0;
+    for (int index = 0; index < OnesInputWidth; index++) begin
+      total += OnesCountWidth'(bits[index]);
+    end
+    return total;
+  endfunction
+
   // Hit word as delivered on a bus; even parity over all 32 bits
   typedef struct packed {
     logic [ColWidth-1:0] col;
@@ -175,6 +188,30 @@ package hsl_pkg;
     logic                       frag_first;
     logic                       frag_last;
   } cluster_t;
+
+  // Open-cluster record of a clusterer; the first and last column fields feed the boundary merger
+  typedef struct packed {
+    logic [ColWidth-1:0]    col_min;
+    logic [ColWidth-1:0]    col_max;
+    logic [RowWidth-1:0]    row_min;
+    logic [RowWidth-1:0]    row_max;
+    logic [TimeWidth-1:0]   time_min;
+    logic [TotSumWidth-1:0] tot_sum;
+    logic                   overflow;
+    logic                   in_first;
+    logic [RowWidth-1:0]    first_row_max;
+    logic                   in_last;
+    logic [RowWidth-1:0]    last_row_max;
+  } cluster_raw_t;
+
+  // Run of one fragment in a boundary column, or the end of the column
+  typedef struct packed {
+    logic [RowWidth-1:0]  first;
+    logic [RowWidth-1:0]  last;
+    logic [TimeWidth-1:0] time_min;
+    logic                 eoc;
+    logic [RowWidth-1:0]  frag;
+  } cluster_run_t;
 
   // Boundary-column run of a fragment, used by the boundary merger
   typedef struct packed {
