@@ -177,7 +177,8 @@ A bottom with at least one candidate gives one entry of the lane's 16-entry outp
 ``cand_valid_o[r] = 2'b01`` or ``2'b11`` with the better candidate in position 0. A bottom is compared only
 while the queue has room for every bottom already in the pipeline, so a stalled table stalls the lane and
 loses nothing. The bottom and top read pointers keep credit counters of the places left in their queues, taken
-by a read and given back when an entry leaves or a read returns nothing, so no request waits on a sum.
+by a read and given back when an entry leaves or a read returns nothing, so no request waits on a sum. The
+credit counters are triplicated and reset at each crossing start.
 
 End of a crossing
 ~~~~~~~~~~~~~~~~~

@@ -371,3 +371,31 @@ SECDED was added.
        dropped unless it had merged already, and the crossing's trailer flag ``fragment_double`` is set. The
        read word is registered before it is decoded, to keep the decoder off the SRAM output path.
      - ``cluster_layer`` unit test (single and double errors planted in every store word after its write)
+
+Reading of the RTL
+------------------
+
+The RTL was read against the specification once every unit ran at the top level. The cases below were shown
+by a directed run or worked through the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - One flipped bit in a flow-control counter that no crossing resets: the credit of a table lane, the word
+       credit of the packer, or the count of a queue that is never cleared. Forcing the credit of table lane 0
+       or the packer's word credit to zero for one cycle after two crossings stopped the output for good (4
+       frames missing after 20,000 cycles). A wrong count in the stub queue of a table lane lost stubs in later
+       frames.
+     - High
+     - Every queue keeps its pointers and count in a triplicated register, and so do the credit counters of
+       the correlator lanes. The table lanes and the packer work out the free queue room from the voted count
+       and the valid bits in flight and keep no credit counter.
+     - ``seu_flow_control`` (one upset in every queue pointer and credit register under traffic), ``seu``,
+       ``common_fifo``

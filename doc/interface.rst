@@ -1300,7 +1300,10 @@ Every configuration register, control state machine and crossing sequencer is tr
 rewritten from the majority every cycle, so one upset is corrected within a cycle and does not change the
 output. The crossing boundary markers and crossing slot numbers that follow the hits down the lanes travel in
 triplicated delay lines shared by the lanes of a layer, so one upset can neither hang a lane nor move it into
-another crossing. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
+another crossing. The pointers and counts of every queue and the correlator lanes' credit counters are
+triplicated as well. Where a lane reserves queue room for reads in flight without a credit counter, the room is
+worked out from the voted count and the valid bits in flight, so an upset in a valid bit changes at most the
+words in flight. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
 triplicated too, so one upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 

@@ -18,9 +18,9 @@ by ``address[3:0]``.
 A lookup takes four cycles: the RAM read, a register on the read data, the SECDED decode with entry select and
 the default decision, and the lane's stub queue. The queue holds four pairs, and ``cand_ready_o`` is low
 whenever the queue could not take every lookup in flight, so a lane whose stubs are not taken stalls its own
-lookups and no other lane. A credit counter of the free queue places gives this without adding the lookups in
-flight to the queue count. A lookup takes a credit, and it is given back when its pair leaves the queue or when
-neither of its candidates is accepted. Only accepted candidates leave, as ``stub_valid_o[r][1:0]``, and both stubs of a
+lookups and no other lane. The room is worked out each cycle from the queue count and the valid bits of the two
+stages in flight, which is a 3-bit compare. No credit counter is kept, because an upset in one would change the
+lane's flow control for good, while an upset in a valid bit is gone once that lookup has left. Only accepted candidates leave, as ``stub_valid_o[r][1:0]``, and both stubs of a
 pair are taken together by ``stub_ready_i[r]``.
 
 .. list-table:: Lane stalls
@@ -112,9 +112,9 @@ has room. Otherwise it is truncated. Room is kept per word, so a stub can only b
 previous contents have all been read. When the output is blocked the buffer therefore holds between 1,021 and
 1,024 stubs.
 
-The reader fetches up to two words ahead into a small queue and sends one stub per cycle. A credit counter of
-the free queue places decides whether a fetch may start, and each fetched word carries the index of its last
-stub, so neither decision adds before it compares. A stub whose word
+The reader fetches up to two words ahead into a small queue and sends one stub per cycle. A fetch may start
+while the queue count and the read in flight leave a free place, and each fetched word carries the index of
+its last stub, so neither decision needs more than a 2-bit compare. A stub whose word
 shows a double error is dropped and counted as truncated, and the crossing's end record gets
 ``stub_buffer_double``. Counting it as truncated keeps ``stubs_emitted + stubs_truncated = stubs_passed`` true
 in every trailer. The end record of a crossing is queued (up to four) with the stream position where its

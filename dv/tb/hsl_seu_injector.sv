@@ -15,7 +15,7 @@ module hsl_seu_injector #(
 
   // Register, then wait for this instance to be picked
   initial begin
-    index = seu_register();
+    index = seu_register($sformatf("%m"));
     forever begin
       @(seu_fire);
       if (seu_target == index) begin

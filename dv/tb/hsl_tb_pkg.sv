@@ -239,10 +239,12 @@ package hsl_tb_pkg;
   int seu_bit = 0;
   int seu_done = 0;
   string seu_last_path;
+  string seu_paths[$];
   event seu_fire;
 
-  function automatic int seu_register();
+  function automatic int seu_register(input string path);
     seu_register = seu_registered;
+    seu_paths.push_back(path);
     seu_registered++;
   endfunction
 

@@ -56,6 +56,7 @@ module hsl_correlator_lane
   lane_ctrl_t ctrl_q;
   lane_ctrl_t ctrl_d;
   logic       ctrl_mismatch;
+  logic [4:0] queue_mismatch;
   logic       active;
 
   assign active = ctrl_q.run && !ctrl_q.aborted && !abort_i;
@@ -64,6 +65,7 @@ module hsl_correlator_lane
   logic [  StoreCountWidth-1:0] bottom_limit;
   logic                         bottom_at_end;
   logic [BottomCreditWidth-1:0] bottom_credit_q;
+  logic [BottomCreditWidth-1:0] bottom_credit_d;
   logic                         bottom_req;
 
   assign bottom_limit = ctrl_q.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
@@ -77,6 +79,7 @@ module hsl_correlator_lane
   logic       [StoreCountWidth-1:0] top_limit;
   logic                             top_at_end;
   logic       [ TopCreditWidth-1:0] top_credit_q;
+  logic       [ TopCreditWidth-1:0] top_credit_d;
   logic                             top_req;
   top_phase_e                       top_next_phase;
 
@@ -176,7 +179,7 @@ module hsl_correlator_lane
       .mismatch_o(ctrl_mismatch)
   );
 
-  assign seu_o = ctrl_mismatch;
+  assign seu_o = ctrl_mismatch || (|queue_mismatch);
   assign remaining_o = ctrl_q.remaining;
 
   // Reads in flight
@@ -287,16 +290,17 @@ module hsl_correlator_lane
       .Width($bits(bottom_t)),
       .Depth(BottomQueueDepth)
   ) u_bottom_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(flush),
-      .push_i (bounds_valid_q && !flush),
-      .data_i (bounds_q),
-      .full_o (bottom_queue_full),
-      .pop_i  (head_load),
-      .data_o (next_bottom),
-      .empty_o(bottom_queue_empty),
-      .count_o(bottom_queue_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (flush),
+      .push_i    (bounds_valid_q && !flush),
+      .data_i    (bounds_q),
+      .full_o    (bottom_queue_full),
+      .pop_i     (head_load),
+      .data_o    (next_bottom),
+      .empty_o   (bottom_queue_empty),
+      .count_o   (bottom_queue_count),
+      .seu_o     (queue_mismatch[0])
   );
 
   // Free places for bottom reads: taken by a read, given back when a bottom leaves the queue
@@ -305,23 +309,33 @@ module hsl_correlator_lane
 
   assign bottom_unused = bottom_inflight_q[StoreReadLatency-1] && !(bottom_valid_i && !bottom_double_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bottom_credit_q <= BottomCreditWidth'(BottomQueueDepth);
-    end else if (start_i) begin
-      bottom_credit_q <= BottomCreditWidth'(BottomQueueDepth);
+  always_comb begin
+    if (start_i) begin
+      bottom_credit_d = BottomCreditWidth'(BottomQueueDepth);
     end else begin
       case ({
         bottom_req, head_load, bottom_unused
       })
-        3'b100: bottom_credit_q <= bottom_credit_q - 1'b1;
-        3'b010, 3'b001: bottom_credit_q <= bottom_credit_q + 1'b1;
-        3'b011: bottom_credit_q <= bottom_credit_q + BottomCreditWidth'(2);
-        3'b111: bottom_credit_q <= bottom_credit_q + 1'b1;
-        default: bottom_credit_q <= bottom_credit_q;
+        3'b100: bottom_credit_d = bottom_credit_q - 1'b1;
+        3'b010, 3'b001: bottom_credit_d = bottom_credit_q + 1'b1;
+        3'b011: bottom_credit_d = bottom_credit_q + BottomCreditWidth'(2);
+        3'b111: bottom_credit_d = bottom_credit_q + 1'b1;
+        default: bottom_credit_d = bottom_credit_q;
       endcase
     end
   end
+
+  hsl_tmr_reg #(
+      .Width(BottomCreditWidth),
+      .ResetValue(BottomCreditWidth'(BottomQueueDepth))
+  ) u_bottom_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (bottom_credit_d),
+      .q_o       (bottom_credit_q),
+      .mismatch_o(queue_mismatch[3])
+  );
 
   // Top queue, with the bands each top enters
   logic                                     top_queue_empty;
@@ -348,38 +362,49 @@ module hsl_correlator_lane
       .Width($bits(top_entry_t)),
       .Depth(TopQueueDepth)
   ) u_top_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(flush),
-      .push_i (top_valid_i && active),
-      .data_i (top_in),
-      .full_o (top_queue_full),
-      .pop_i  (top_pop),
-      .data_o (top_head),
-      .empty_o(top_queue_empty),
-      .count_o(top_queue_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (flush),
+      .push_i    (top_valid_i && active),
+      .data_i    (top_in),
+      .full_o    (top_queue_full),
+      .pop_i     (top_pop),
+      .data_o    (top_head),
+      .empty_o   (top_queue_empty),
+      .count_o   (top_queue_count),
+      .seu_o     (queue_mismatch[1])
   );
 
   // A granted read that returns nothing (a double error) gives its place back
   assign top_returned_empty = top_inflight_q[StoreReadLatency-1] && !top_valid_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      top_credit_q <= TopCreditWidth'(TopQueueDepth);
-    end else if (start_i) begin
-      top_credit_q <= TopCreditWidth'(TopQueueDepth);
+  always_comb begin
+    if (start_i) begin
+      top_credit_d = TopCreditWidth'(TopQueueDepth);
     end else begin
       case ({
         top_req && top_grant_i, top_pop, top_returned_empty
       })
-        3'b100: top_credit_q <= top_credit_q - 1'b1;
-        3'b010, 3'b001: top_credit_q <= top_credit_q + 1'b1;
-        3'b011: top_credit_q <= top_credit_q + TopCreditWidth'(2);
-        3'b111: top_credit_q <= top_credit_q + 1'b1;
-        default: top_credit_q <= top_credit_q;
+        3'b100: top_credit_d = top_credit_q - 1'b1;
+        3'b010, 3'b001: top_credit_d = top_credit_q + 1'b1;
+        3'b011: top_credit_d = top_credit_q + TopCreditWidth'(2);
+        3'b111: top_credit_d = top_credit_q + 1'b1;
+        default: top_credit_d = top_credit_q;
       endcase
     end
   end
+
+  hsl_tmr_reg #(
+      .Width(TopCreditWidth),
+      .ResetValue(TopCreditWidth'(TopQueueDepth))
+  ) u_top_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (top_credit_d),
+      .q_o       (top_credit_q),
+      .mismatch_o(queue_mismatch[4])
+  );
 
   // Window
   logic                               window_write;
@@ -562,16 +587,17 @@ module hsl_correlator_lane
       .Width($bits(cand_pair_t)),
       .Depth(OutQueueDepth)
   ) u_out_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (out_push),
-      .data_i (out_in),
-      .full_o (out_full),
-      .pop_i  (out_pop),
-      .data_o (out_head),
-      .empty_o(out_empty),
-      .count_o(out_queue_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (out_push),
+      .data_i    (out_in),
+      .full_o    (out_full),
+      .pop_i     (out_pop),
+      .data_o    (out_head),
+      .empty_o   (out_empty),
+      .count_o   (out_queue_count),
+      .seu_o     (queue_mismatch[2])
   );
 
   assign out_pop = cand_ready_i && !out_empty;

@@ -87,7 +87,7 @@ module hsl_packer
   read_state_t                                                        read_d;
   crossing_state_t                                                    crossing_q;
   crossing_state_t                                                    crossing_d;
-  logic            [                         2:0]                     mismatch;
+  logic            [                         4:0]                     mismatch;
 
   // Merge
   logic            [               LaneWidth-1:0]                     next_lane_q;
@@ -133,7 +133,7 @@ module hsl_packer
   logic                                                               word_full;
   logic                                                               word_empty;
   logic            [$clog2(WordQueueDepth+1)-1:0]                     word_count;
-  logic            [$clog2(WordQueueDepth+1)-1:0]                     word_credit_q;
+  logic                                                               word_room;
   word_entry_t                                                        word_entry;
   word_entry_t                                                        word_head;
   logic            [               CodeWidth-1:0]                     emit_code;
@@ -306,7 +306,7 @@ module hsl_packer
   assign fetch_same_word = read_q.fetch[PtrWidth-1:LaneIndexWidth]
       == write_q.committed[PtrWidth-1:LaneIndexWidth];
   assign fetch_last = fetch_same_word ? write_q.committed[LaneIndexWidth-1:0] - 1'b1 : '1;
-  assign want_read = (read_q.fetch != write_q.committed) && (word_credit_q != '0);
+  assign want_read = (read_q.fetch != write_q.committed) && word_room;
   assign ram_write = (stage_fill != write_q.written) && (!write_q.phase || !want_read);
   assign ram_read = want_read && !ram_write;
   assign ram_req = ram_write || ram_read;
@@ -362,36 +362,29 @@ module hsl_packer
     end
   end
 
-  // Fetch words into a two-entry queue, then emit one stub per cycle
+  // Fetch words into a two-entry queue, then emit one stub per cycle. A read needs a free queue
+  // place for its word, which is worked out from the voted count and read flag, so no separate
+  // credit can drift after an upset.
+  assign word_room = (32'(word_count) + 32'(read_q.in_flight)) < WordQueueDepth;
   assign word_push = read_q.in_flight;
   assign word_entry.word = ram_rdata;
   assign word_entry.last = read_q.last;
-
-  // Free word queue places: taken by a read, given back when a word leaves
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_credit_q <= $bits(word_credit_q)'(WordQueueDepth);
-    end else if (ram_read && !word_pop) begin
-      word_credit_q <= word_credit_q - 1'b1;
-    end else if (word_pop && !ram_read) begin
-      word_credit_q <= word_credit_q + 1'b1;
-    end
-  end
 
   hsl_fifo #(
       .Width($bits(word_entry_t)),
       .Depth(WordQueueDepth)
   ) u_word_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (word_push),
-      .data_i (word_entry),
-      .full_o (word_full),
-      .pop_i  (word_pop),
-      .data_o (word_head),
-      .empty_o(word_empty),
-      .count_o(word_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (word_push),
+      .data_i    (word_entry),
+      .full_o    (word_full),
+      .pop_i     (word_pop),
+      .data_o    (word_head),
+      .empty_o   (word_empty),
+      .count_o   (word_count),
+      .seu_o     (mismatch[3])
   );
 
   assign emit_code = word_head.word[read_q.emit[LaneIndexWidth-1:0]*CodeWidth+:CodeWidth];
@@ -482,16 +475,17 @@ module hsl_packer
       .Width($bits(end_entry_t)),
       .Depth(EndQueueDepth)
   ) u_end_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (end_fire),
-      .data_i (end_entry),
-      .full_o (end_push_full),
-      .pop_i  (out_end_fire),
-      .data_o (end_head),
-      .empty_o(end_empty),
-      .count_o(end_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (end_fire),
+      .data_i    (end_entry),
+      .full_o    (end_push_full),
+      .pop_i     (out_end_fire),
+      .data_o    (end_head),
+      .empty_o   (end_empty),
+      .count_o   (end_count),
+      .seu_o     (mismatch[4])
   );
 
   // Stubs lost to a double error count as truncated, so the trailer still balances
@@ -532,9 +526,8 @@ module hsl_packer
   `HSL_ASSERT(EndSlotInOrder, end_fire |-> end_i.slot == crossing_q.slot, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StageOverflow, write_d.count > StageCountWidth'(StageSlots), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(WordQueueOverflow, word_push && word_full, clk_i, rst_ni)
-  `HSL_ASSERT(WordCreditKept,
-              32'(word_credit_q) + 32'(word_count) + 32'(read_q.in_flight) == WordQueueDepth,
-              clk_i, rst_ni)
+  `HSL_ASSERT(WordRoomKept, 32'(word_count) + 32'(read_q.in_flight) <= WordQueueDepth, clk_i,
+              rst_ni)
   `HSL_ASSERT(KeptNextInStep, crossing_q.kept_next == crossing_q.kept + 1'b1, clk_i, rst_ni)
   `HSL_ASSERT(SpaceInRange, read_q.space <= SpaceWidth'(BufferStubs), clk_i, rst_ni)
   `HSL_ASSERT(FetchBehindCommit, (write_q.committed - read_q.fetch) <= PtrWidth'(BufferStubs),

@@ -87,6 +87,7 @@ module hsl_table
   // Lanes
   logic [NumRegions-1:0] lane_enable;
   logic [NumRegions-1:0] lane_busy;
+  logic [NumRegions-1:0] lane_seu;
   logic [NumRegions-1:0][1:0] lane_single;
   logic [NumRegions-1:0][1:0] lane_double;
   logic [NumRegions-1:0] lane_fire;
@@ -264,7 +265,7 @@ module hsl_table
       .mismatch_o(mismatch[4])
   );
 
-  assign seu_o = |mismatch;
+  assign seu_o = (|mismatch) || (|lane_seu);
 
   // Step the start-up writer
   always_comb begin
@@ -556,6 +557,7 @@ module hsl_table
         .Region(region)
     ) u_lane (
         .clk_i             (clk_i),
+        .rst_tmr_ni        (rst_tmr_ni),
         .rst_ni            (rst_ni),
         .lookup_enable_i   (lane_enable[region]),
         .cand_valid_i      (cand_valid_i[region]),
@@ -574,7 +576,8 @@ module hsl_table
         .stub_ready_i      (stub_ready_i[region]),
         .busy_o            (lane_busy[region]),
         .single_o          (lane_single[region]),
-        .double_o          (lane_double[region])
+        .double_o          (lane_double[region]),
+        .seu_o             (lane_seu[region])
     );
 
     assign lane_fire[region] = cand_ready_o[region] && (|cand_valid_i[region]);

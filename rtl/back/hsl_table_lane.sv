@@ -6,6 +6,7 @@ module hsl_table_lane
     parameter int unsigned Region = 0
 ) (
     input  logic                                                          clk_i,
+    input  logic       [               2:0]                               rst_tmr_ni,
     input  logic                                                          rst_ni,
     input  logic                                                          lookup_enable_i,
     input  logic       [               1:0]                               cand_valid_i,
@@ -24,7 +25,8 @@ module hsl_table_lane
     input  logic                                                          stub_ready_i,
     output logic                                                          busy_o,
     output logic       [               1:0]                               single_o,
-    output logic       [               1:0]                               double_o
+    output logic       [               1:0]                               double_o,
+    output logic                                                          seu_o
 );
 
   `include "hsl_assert.svh"
@@ -33,7 +35,6 @@ module hsl_table_lane
   localparam int unsigned NumCands = 2;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
-  localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
   localparam int unsigned EntryIndexWidth = 4;
   localparam int unsigned FirstCopy = (Region >= NumRegions / 2) ? 1 : 0;
 
@@ -74,8 +75,8 @@ module hsl_table_lane
   logic                                                                                fifo_full;
   logic                                                                                fifo_empty;
   logic         [FifoCountWidth-1:0]                                                   fifo_count;
-  logic         [   CreditWidth-1:0]                                                   credit_q;
-  logic                                                                                lookup_unused;
+  logic         [FifoCountWidth-1:0]                                                   in_flight;
+  logic                                                                                room;
   stub_pair_t                                                                          fifo_head;
 
   // RAM ports
@@ -85,26 +86,13 @@ module hsl_table_lane
   logic         [NumTableCopies-1:0][           NumBanks-1:0][TableMacroAddrWidth-1:0] ram_addr;
   logic         [NumTableCopies-1:0][           NumBanks-1:0][      TableRamWidth-1:0] ram_wdata;
 
-  // Reserve queue room for every lookup in flight. A credit is taken by a lookup and given
-  // back when its pair leaves the queue or when neither stub of the pair is accepted.
-  assign cand_ready_o = lookup_enable_i && (credit_q != '0);
+  // Reserve queue room for every lookup in flight. The free room is worked out from the queue
+  // count and the valid bits of the RAM stages instead of kept in a credit counter, so an upset in
+  // any of them is gone once the words in flight have left.
+  assign in_flight = FifoCountWidth'(|s1_valid_q) + FifoCountWidth'(|s2_valid_q);
+  assign room = (fifo_count + in_flight) < FifoCountWidth'(FifoDepth);
+  assign cand_ready_o = lookup_enable_i && room;
   assign fire = cand_ready_o && (|cand_valid_i);
-  assign lookup_unused = (|s2_valid_q) && !fifo_push;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_q <= CreditWidth'(FifoDepth);
-    end else begin
-      case ({
-        fire, lookup_unused, fifo_pop
-      })
-        3'b100: credit_q <= credit_q - 1'b1;
-        3'b010, 3'b001, 3'b111: credit_q <= credit_q + 1'b1;
-        3'b011: credit_q <= credit_q + CreditWidth'(2);
-        default: credit_q <= credit_q;
-      endcase
-    end
-  end
 
   for (genvar cand = 0; cand < NumCands; cand++) begin : g_word
     assign cand_word[cand] = cand_i[cand].addr[TableAddrWidth-RegionWidth-1:EntryIndexWidth];
@@ -219,16 +207,17 @@ module hsl_table_lane
       .Width(PairWidth),
       .Depth(FifoDepth)
   ) u_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (fifo_push),
-      .data_i (result),
-      .full_o (fifo_full),
-      .pop_i  (fifo_pop),
-      .data_o (fifo_head),
-      .empty_o(fifo_empty),
-      .count_o(fifo_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (fifo_push),
+      .data_i    (result),
+      .full_o    (fifo_full),
+      .pop_i     (fifo_pop),
+      .data_o    (fifo_head),
+      .empty_o   (fifo_empty),
+      .count_o   (fifo_count),
+      .seu_o     (seu_o)
   );
 
   assign stub_valid_o = fifo_empty ? '0 : fifo_head.valid;
@@ -237,9 +226,7 @@ module hsl_table_lane
 
   `HSL_ASSERT_NEVER(LookupMaintClash, |(lookup_req & maint_req_i), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(PushWhenFull, fifo_push && fifo_full, clk_i, rst_ni)
-  `HSL_ASSERT(CreditKept,
-              32'(credit_q) + 32'(fifo_count) + 32'(|s1_valid_q) + 32'(|s2_valid_q) == FifoDepth,
-              clk_i, rst_ni)
+  `HSL_ASSERT(RoomKept, 32'(fifo_count) + 32'(in_flight) <= FifoDepth, clk_i, rst_ni)
   `HSL_ASSERT(
       CandRegion,
       fire |-> (cand_i[0].addr.region == RegionWidth'(Region) || !cand_valid_i[0]) && (cand_i[1].addr.region == RegionWidth'(Region) || !cand_valid_i[1]),

@@ -137,6 +137,9 @@ module hsl_boundary_merger
 
   ctrl_t ctrl_q;
   ctrl_t ctrl_d;
+  logic  ctrl_seu;
+  logic  left_fifo_seu;
+  logic  out_fifo_seu;
 
   hsl_tmr_reg #(
       .Width($bits(ctrl_t))
@@ -146,8 +149,10 @@ module hsl_boundary_merger
       .en_i      (1'b1),
       .d_i       (ctrl_d),
       .q_o       (ctrl_q),
-      .mismatch_o(seu_o)
+      .mismatch_o(ctrl_seu)
   );
+
+  assign seu_o = ctrl_seu || left_fifo_seu || out_fifo_seu;
 
   logic [TimeWidth-1:0] window;
   assign window = toa_window_i[ctrl_q.walk_tag];
@@ -361,16 +366,17 @@ module hsl_boundary_merger
       .Width($bits(left_item_t)),
       .Depth(FifoDepth)
   ) u_left_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (left_push),
-      .data_i (left_item),
-      .full_o (),
-      .pop_i  (left_pop),
-      .data_o (left_head),
-      .empty_o(left_empty),
-      .count_o(left_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (left_push),
+      .data_i    (left_item),
+      .full_o    (),
+      .pop_i     (left_pop),
+      .data_o    (left_head),
+      .empty_o   (left_empty),
+      .count_o   (left_count),
+      .seu_o     (left_fifo_seu)
   );
 
   // Right walk queue with its first two runs visible
@@ -866,16 +872,17 @@ module hsl_boundary_merger
       .Width(OutWidth),
       .Depth(OutDepth)
   ) u_out_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (m3_valid_q),
-      .data_i (m3_q),
-      .full_o (),
-      .pop_i  (out_pop_i),
-      .data_o (out_word),
-      .empty_o(out_empty),
-      .count_o(out_count)
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (m3_valid_q),
+      .data_i    (m3_q),
+      .full_o    (),
+      .pop_i     (out_pop_i),
+      .data_o    (out_word),
+      .empty_o   (out_empty),
+      .count_o   (out_count),
+      .seu_o     (out_fifo_seu)
   );
 
   // Places in the output queue. Every cycle with room reserves one for the emission stage, and

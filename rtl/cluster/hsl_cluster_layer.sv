@@ -190,6 +190,7 @@ module hsl_cluster_layer
   logic    [BusesPerLayer-1:0]                          body_empty;
   logic    [BusesPerLayer-1:0]                          body_pop;
   logic    [BusesPerLayer-1:0][$clog2(BodyDepth+1)-1:0] body_count;
+  logic    [BusesPerLayer-1:0]                          body_seu;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_body
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,16 +236,17 @@ module hsl_cluster_layer
         .Width(BodyWidth),
         .Depth(BodyDepth)
     ) u_body_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .clear_i(1'b0),
-        .push_i (body_push_q[bus]),
-        .data_i (body_word_q[bus]),
-        .full_o (),
-        .pop_i  (body_pop[bus]),
-        .data_o (body_head[bus]),
-        .empty_o(body_empty[bus]),
-        .count_o(body_count[bus])
+        .clk_i     (clk_i),
+        .rst_tmr_ni(rst_tmr_ni),
+        .clear_i   (1'b0),
+        .push_i    (body_push_q[bus]),
+        .data_i    (body_word_q[bus]),
+        .full_o    (),
+        .pop_i     (body_pop[bus]),
+        .data_o    (body_head[bus]),
+        .empty_o   (body_empty[bus]),
+        .count_o   (body_count[bus]),
+        .seu_o     (body_seu[bus])
     );
 
     // Stop selecting before the queue can overflow with the stages in flight
@@ -577,7 +579,7 @@ module hsl_cluster_layer
     end
   end
 
-  assign seu_o = ctrl_seu || (|bus_seu) || (|merge_seu);
+  assign seu_o = ctrl_seu || (|bus_seu) || (|merge_seu) || (|body_seu);
 
   // Sensor-edge buses leave some routes and fields unused
   logic unused;

@@ -6,7 +6,7 @@ module hsl_fifo #(
   localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
   input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input  logic [2:0]            rst_tmr_ni,
   input  logic                  clear_i,
   input  logic                  push_i,
   input  logic [Width-1:0]      data_i,
@@ -14,17 +14,24 @@ module hsl_fifo #(
   input  logic                  pop_i,
   output logic [Width-1:0]      data_o,
   output logic                  empty_o,
-  output logic [CountWidth-1:0] count_o
+  output logic [CountWidth-1:0] count_o,
+  output logic                  seu_o
 );
 
   `include "hsl_assert.svh"
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
+  // Pointers and count sequence the whole queue, so they are triplicated
+  typedef struct packed {
+    logic [PtrWidth-1:0]   write_ptr;
+    logic [PtrWidth-1:0]   read_ptr;
+    logic [CountWidth-1:0] count;
+  } pointers_t;
+
   logic [Depth-1:0][Width-1:0] storage_q;
-  logic [PtrWidth-1:0]         write_ptr_q;
-  logic [PtrWidth-1:0]         read_ptr_q;
-  logic [CountWidth-1:0]       count_q;
+  pointers_t                   pointers_q;
+  pointers_t                   pointers_d;
   logic                        do_push;
   logic                        do_pop;
 
@@ -32,40 +39,48 @@ module hsl_fifo #(
   assign do_pop = pop_i && !empty_o;
 
   // Advance pointers and count
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      count_q <= '0;
-    end else if (clear_i) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      count_q <= '0;
+  always_comb begin
+    pointers_d = pointers_q;
+    if (clear_i) begin
+      pointers_d = '0;
     end else begin
       if (do_push) begin
-        write_ptr_q <= (write_ptr_q == PtrWidth'(Depth - 1)) ? '0 : write_ptr_q + 1'b1;
+        pointers_d.write_ptr = (pointers_q.write_ptr == PtrWidth'(Depth - 1))
+            ? '0 : pointers_q.write_ptr + 1'b1;
       end
       if (do_pop) begin
-        read_ptr_q <= (read_ptr_q == PtrWidth'(Depth - 1)) ? '0 : read_ptr_q + 1'b1;
+        pointers_d.read_ptr = (pointers_q.read_ptr == PtrWidth'(Depth - 1))
+            ? '0 : pointers_q.read_ptr + 1'b1;
       end
-      count_q <= count_q + CountWidth'(do_push) - CountWidth'(do_pop);
+      pointers_d.count = pointers_q.count + CountWidth'(do_push) - CountWidth'(do_pop);
     end
   end
+
+  hsl_tmr_reg #(
+    .Width($bits(pointers_t))
+  ) u_pointers (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_tmr_ni),
+    .en_i      (1'b1),
+    .d_i       (pointers_d),
+    .q_o       (pointers_q),
+    .mismatch_o(seu_o)
+  );
 
   // Store data
   always_ff @(posedge clk_i) begin
     if (do_push) begin
-      storage_q[write_ptr_q] <= data_i;
+      storage_q[pointers_q.write_ptr] <= data_i;
     end
   end
 
-  assign data_o = storage_q[read_ptr_q];
-  assign full_o = (count_q == CountWidth'(Depth));
-  assign empty_o = (count_q == '0);
-  assign count_o = count_q;
+  assign data_o = storage_q[pointers_q.read_ptr];
+  assign full_o = (pointers_q.count == CountWidth'(Depth));
+  assign empty_o = (pointers_q.count == '0);
+  assign count_o = pointers_q.count;
 
-  `HSL_ASSERT_NEVER(PushWhenFull, push_i && full_o, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(PopWhenEmpty, pop_i && empty_o, clk_i, rst_ni)
-  `HSL_ASSERT(CountInRange, count_q <= CountWidth'(Depth), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(PushWhenFull, push_i && full_o, clk_i, &rst_tmr_ni)
+  `HSL_ASSERT_NEVER(PopWhenEmpty, pop_i && empty_o, clk_i, &rst_tmr_ni)
+  `HSL_ASSERT(CountInRange, pointers_q.count <= CountWidth'(Depth), clk_i, &rst_tmr_ni)
 
 endmodule

@@ -21,6 +21,7 @@ module fifo_bench #(
   logic [Width-1:0]      pop_data;
   logic                  empty;
   logic [CountWidth-1:0] count;
+  logic                  seu;
 
   logic [Width-1:0] model[$];
   int               errors;
@@ -32,16 +33,17 @@ module fifo_bench #(
     .Width(Width),
     .Depth(Depth)
   ) u_dut (
-    .clk_i  (clk_i),
-    .rst_ni (rst_n),
-    .clear_i(clear),
-    .push_i (push),
-    .data_i (push_data),
-    .full_o (full),
-    .pop_i  (pop),
-    .data_o (pop_data),
-    .empty_o(empty),
-    .count_o(count)
+    .clk_i     (clk_i),
+    .rst_tmr_ni({3{rst_n}}),
+    .clear_i   (clear),
+    .push_i    (push),
+    .data_i    (push_data),
+    .full_o    (full),
+    .pop_i     (pop),
+    .data_o    (pop_data),
+    .empty_o   (empty),
+    .count_o   (count),
+    .seu_o     (seu)
   );
 
   // Compare flags, count and head word with the model before each edge

@@ -1,6 +1,7 @@
 +incdir+dv/unit/common
 +incdir+rtl/common
 rtl/pkg/hsl_pkg.sv
+rtl/common/hsl_tmr_reg.sv
 rtl/common/hsl_fifo.sv
 dv/unit/common_fifo/fifo_bench.sv
 dv/unit/common_fifo/tb.sv
