@@ -399,3 +399,12 @@ by a directed run or worked through the code.
        and the valid bits in flight and keep no credit counter.
      - ``seu_flow_control`` (one upset in every queue pointer and credit register under traffic), ``seu``,
        ``common_fifo``
+   * - D2
+     - A second time-correction write while one waited was dropped with no flag or count. One 31-word I2C
+       transfer to ``TIMEWALK0`` during back-to-back crossings (windows of 512 cycles at 640-cycle spacing) lost 4
+       writes, and later frames differed from the model.
+     - Medium
+     - Each layer queues two writes, which covers the fastest I2C rate against the longest busy stretch, as the
+       specification gives. No write is lost.
+     - ``time_corr_burst`` (31 ``TIMEWALK0`` and 16 ``OFFSET1`` words in two transfers during traffic, every
+       entry read back, frames against the model)

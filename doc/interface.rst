@@ -376,6 +376,12 @@ where ``TIMEWALK`` entries are unsigned 8-bit values, ``OFFSET`` entries are sig
 is clamped to the range 0 to 255. In the reduced build the time-walk term is zero. A table write waits until
 no window is open, and a read returns the entry as applied, so a write still waiting is not yet visible.
 
+Each layer queues up to two table writes, which are applied in the order written, so you can write a whole
+table in one I2C transfer during traffic and no write is lost. The tables count as busy from a crossing start
+until 16 cycles after its window closes, which is at most 783 cycles (a 512-cycle window restarted by a real
+start at the end of a ``WD_GUARD`` of 255). At the fastest I2C rate (SCL half period of 12 cycles) a word
+arrives every 432 cycles, so at most two writes can arrive while the tables are busy.
+
 Hit accounting
 ~~~~~~~~~~~~~~
 
@@ -1252,7 +1258,8 @@ Where requests meet
    * - Mask write during traffic
      - The write waits until no window is open, so it never applies within a crossing.
    * - Time-correction table write during traffic
-     - The write waits until no window is open.
+     - The write waits until no window is open. Up to two writes per layer wait, so a burst of any length is
+       applied in full.
    * - Shadow table write while a swap is pending
      - Refused and flagged. Software must wait for ``STATUS.swap_pending`` to clear.
    * - Shadow table write during a readback

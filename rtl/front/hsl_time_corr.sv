@@ -30,46 +30,66 @@ module hsl_time_corr
   localparam int unsigned GroupWidth = $clog2(GroupsPerBus);
   localparam int unsigned DiffWidth = TimeWidth + 2;
 
+  // Two writes wait at most: the fastest I2C transfer delivers one word every 432 cycles, and
+  // a window with its drain and a watchdog guard keeps the tables busy for at most 783 cycles.
+  localparam int unsigned QueueDepth = 2;
+
   typedef struct packed {
     logic                        pending;
     logic                        is_offset;
     logic [OffsetIndexWidth-1:0] index;
     logic [EntryWidth-1:0]       wdata;
-  } write_state_t;
+  } write_entry_t;
 
-  // Queue a table write until no window is open
-  write_state_t       write_q;
-  write_state_t       write_d;
+  typedef struct packed {write_entry_t [QueueDepth-1:0] entry;} write_queue_t;
+
+  // Queue table writes until no window is open
+  write_queue_t       queue_q;
+  write_queue_t       queue_d;
+  write_queue_t       queue_shifted;
+  logic               placed;
+  write_entry_t       write_q;
   logic               write_match;
   logic               apply;
   logic         [2:0] tmr_mismatch;
 
   assign write_match = access_i.we && (access_i.layer == 1'(Layer));
+  assign write_q = queue_q.entry[0];
   assign apply = write_q.pending && window_idle_i;
 
+  // Apply the head, then append the new write behind the last waiting one
   always_comb begin
-    write_d = write_q;
+    queue_shifted = queue_q;
     if (apply) begin
-      write_d.pending = 1'b0;
+      for (int place = 0; place < QueueDepth - 1; place++) begin
+        queue_shifted.entry[place] = queue_q.entry[place+1];
+      end
+      queue_shifted.entry[QueueDepth-1] = '0;
     end
-    if (write_match && (!write_q.pending || apply)) begin
-      write_d = '{
-          pending: 1'b1,
-          is_offset: access_i.is_offset,
-          index: access_i.index,
-          wdata: access_i.wdata
-      };
+
+    queue_d = queue_shifted;
+    placed  = 1'b0;
+    for (int place = 0; place < QueueDepth; place++) begin
+      if (write_match && !placed && !queue_shifted.entry[place].pending) begin
+        queue_d.entry[place] = '{
+            pending: 1'b1,
+            is_offset: access_i.is_offset,
+            index: access_i.index,
+            wdata: access_i.wdata
+        };
+        placed = 1'b1;
+      end
     end
   end
 
   hsl_tmr_reg #(
-      .Width($bits(write_state_t))
+      .Width($bits(write_queue_t))
   ) u_write (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
       .en_i      (1'b1),
-      .d_i       (write_d),
-      .q_o       (write_q),
+      .d_i       (queue_d),
+      .q_o       (queue_q),
       .mismatch_o(tmr_mismatch[0])
   );
 
@@ -187,7 +207,9 @@ module hsl_time_corr
 
   assign seu_o = |tmr_mismatch;
 
-  `HSL_ASSERT_NEVER(WriteOverrun, write_match && write_q.pending && !apply, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(WriteOverrun, write_match && queue_shifted.entry[QueueDepth-1].pending, clk_i,
+                    rst_ni)
+  `HSL_COVER(QueueFull, write_match && queue_shifted.entry[QueueDepth-2].pending, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, valid_o, clk_i, rst_ni)
 
 endmodule
