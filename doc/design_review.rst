@@ -408,3 +408,9 @@ by a directed run or worked through the code.
        specification gives. No write is lost.
      - ``time_corr_burst`` (31 ``TIMEWALK0`` and 16 ``OFFSET1`` words in two transfers during traffic, every
        entry read back, frames against the model)
+   * - D3
+     - The watchdog compared its saturating timer for equality with the limit. A write that lowered
+       ``WD_PERIOD`` below the cycles already counted meant that no start was inserted at all.
+     - Low
+     - The compare is greater or equal, so the start is inserted as soon as the lower limit applies.
+     - ``watchdog_lowered``, ``watchdog``, ``watchdog_edge``

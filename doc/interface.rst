@@ -203,9 +203,10 @@ the inserted one only while the inserted crossing's window is still open. Otherw
 
 The watchdog timer restarts at every crossing start, inserted or real, so a start is inserted in cycle
 ``S + WD_PERIOD + WD_TOLERANCE + 1`` after the previous start in cycle ``S``. A real start or a resync in that
-cycle wins and nothing is inserted. An inserted start closes an open window just as a real start does, and a
-calibration command in the same cycle applies to the inserted crossing. The watchdog is disarmed while the block
-is not running.
+cycle wins and nothing is inserted. If a write lowers ``WD_PERIOD`` or ``WD_TOLERANCE`` below the cycles already
+counted since the previous start, the start is inserted in the cycle after the new value applies. An inserted
+start closes an open window just as a real start does, and a calibration command in the same cycle applies to the
+inserted crossing. The watchdog is disarmed while the block is not running.
 
 Resync and calibration
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -119,11 +119,40 @@
     sb.drain();
   endtask
 
+  // A watchdog limit lowered below the cycles already counted still inserts a start
+  task automatic test_watchdog_lowered();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    i2c.reg_write(RegWdPeriod, 3000);
+    i2c.reg_write(RegWdTolerance, 100);
+    set_control(1'b1, 1'b1);
+    run_random(2, 640);
+
+    // Lower the period about 2,000 cycles after the last start; the insert follows at once
+    run_random(1, 1000);
+    $display("tb: WD_PERIOD lowered to 640 at cycle %0d", cycle);
+    i2c.reg_write(RegWdPeriod, 640);
+    handle = gen_crossing(0, 0, 0, 0, 0);
+    opts = xing_defaults(660);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    hits.run_crossing(handle, opts);
+
+    // Keep real starts inside the new limit, then disarm during traffic
+    run_random(2, 640);
+    random_with_write(3, 640, RegControl, 1);
+    sb.drain();
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+  endtask
+
   task automatic run_fixes_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "seu_flow_control": test_seu_flow_control();
       "time_corr_burst": test_time_corr_burst();
+      "watchdog_lowered": test_watchdog_lowered();
       default: found = 1'b0;
     endcase
   endtask

@@ -133,7 +133,7 @@ module hsl_crossing_ctrl
   assign late_start = real_start && state_q.open && guard_active;
   assign new_real_start = real_start && !late_start;
   assign watchdog_expired = run_i && state_q.wd_armed && watchdog_cfg_i.enable &&
-                            (state_q.wd_timer == state_q.wd_limit);
+                            (state_q.wd_timer >= state_q.wd_limit);
   assign insert_start = watchdog_expired && !real_start && !resync;
   assign new_start = new_real_start || insert_start;
   assign restart = new_start || late_start;
