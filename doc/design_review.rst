@@ -414,3 +414,10 @@ by a directed run or worked through the code.
      - Low
      - The compare is greater or equal, so the start is inserted as soon as the lower limit applies.
      - ``watchdog_lowered``, ``watchdog``, ``watchdog_edge``
+   * - D5
+     - A counter clear also dropped the events registered in the cycle before it, where the specification said
+       that only the increment of the clear cycle is lost.
+     - Low
+     - The specification now gives the two lost cycles. The behaviour keeps every counter at zero right after
+       a clear, which the counter bank asserts.
+     - ``slow_counters``, ``hist_clear_counters``

@@ -1255,7 +1255,8 @@ Where requests meet
    * - I2C read of a counter that increments during the transfer
      - The 16-bit value is sampled once, when the read of the word begins, so the two bytes belong together.
    * - Counter clear and an increment in the same cycle
-     - The clear wins and that increment is lost.
+     - The clear wins. Events of the clear cycle and of the cycle before it are lost, because events are
+       registered once before they are counted, and every counter reads zero in the cycle after the clear.
    * - Mask write during traffic
      - The write waits until no window is open, so it never applies within a crossing.
    * - Time-correction table write during traffic
