@@ -461,6 +461,21 @@ review.
        the top fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set
        with one merge and one stub fewer.
      - Fragment store SECDED
+   * - ``seu_flow_control``
+     - Every triplicated register that holds a queue pointer or count or a credit counter takes one upset in
+       one copy, in random order, twice over, while crossings run back to back. Every frame matches the model
+       and ``CNT_SEU`` counts every upset. Each group (table lanes, packer queues, cluster-layer body queues,
+       merger output queues, correlator credits and output queues) must have at least one such register.
+     - D1
+   * - ``time_corr_burst``
+     - One I2C transfer of 31 words to ``TIMEWALK0[1..31]`` and one of 16 words to ``OFFSET1`` at the fastest
+       SCL rate while crossings run back to back with 512-cycle windows. Every entry reads back as written and
+       every frame matches the model.
+     - D2, time correction
+   * - ``watchdog_lowered``
+     - ``WD_PERIOD`` lowered from 3,000 to 640 about 2,000 cycles after the last start. A start is inserted at
+       once and the next real start follows within the new limit.
+     - D3, watchdog
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
