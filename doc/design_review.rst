@@ -421,3 +421,11 @@ by a directed run or worked through the code.
      - The specification now gives the two lost cycles. The behaviour keeps every counter at zero right after
        a clear, which the counter bank asserts.
      - ``slow_counters``, ``hist_clear_counters``
+   * - D7
+     - The correlation unit's copy of the crossing's set and the lane settings derived from it, and the cluster
+       stores' keep bounds and band marks, were plain flops. They are rewritten every cycle, but an upset changed
+       the bend window, row tolerance, time range or band bound for one to three cycles, so stubs could change.
+     - Medium
+     - These copies are triplicated registers. They follow their sets every cycle and take no reset, as before,
+       so a crossing in the first cycle after a reset still sees them.
+     - ``seu`` (the copies are among its upset targets), ``corr_smoke``, ``correlation``, ``latency``

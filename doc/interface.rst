@@ -1312,8 +1312,10 @@ triplicated delay lines shared by the lanes of a layer, so one upset can neither
 another crossing. The pointers and counts of every queue and the correlator lanes' credit counters are
 triplicated as well. Where a lane reserves queue room for reads in flight without a credit counter, the room is
 worked out from the voted count and the valid bits in flight, so an upset in a valid bit changes at most the
-words in flight. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
-triplicated too, so one upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is
+words in flight. Copies that a unit derives from a configuration set to meet timing, such as the correlator
+lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. Each cycle in which a
+voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is triplicated too, so one upset in it
+resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 
 The SRAM words below are laid out so that a testbench can plant errors in them. Instance paths are below

@@ -96,11 +96,21 @@ module hsl_cluster_store
       .mismatch_o(mark_mismatch[2])
   );
 
-  // Time range that can still form a stub, per crossing slot
-  logic signed [TimeBoundWidth-1:0] keep_low_q [NumSlots];
-  logic signed [TimeBoundWidth-1:0] keep_high_q[NumSlots];
-  logic signed [TimeBoundWidth-1:0] high_base_q[NumSlots];
-  logic signed [TimeBoundWidth-1:0] high_span_q[NumSlots];
+  // Time range that can still form a stub, per crossing slot. The bounds are triplicated like the
+  // sets they come from, so an upset cannot change which clusters are kept. They follow the sets
+  // every cycle and take no reset, so a crossing right after a reset already sees them.
+  localparam logic [2:0] CopyNoReset = '1;
+
+  typedef struct packed {
+    logic signed [TimeBoundWidth-1:0] keep_low;
+    logic signed [TimeBoundWidth-1:0] keep_high;
+    logic signed [TimeBoundWidth-1:0] high_base;
+    logic signed [TimeBoundWidth-1:0] high_span;
+  } keep_bounds_t;
+
+  keep_bounds_t [NumSlots-1:0] keep_q;
+  keep_bounds_t [NumSlots-1:0] keep_d;
+  logic         [NumSlots-1:0] keep_mismatch;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_bounds
     logic signed [TimeBoundWidth-1:0] dt_min;
@@ -117,12 +127,21 @@ module hsl_cluster_store
         {TimeBoundWidth{1'b1}}
     );
 
-    always_ff @(posedge clk_i) begin
-      keep_low_q[slot]  <= edge_low + dt_min;
-      high_base_q[slot] <= edge_high + dt_min;
-      high_span_q[slot] <= span;
-      keep_high_q[slot] <= high_base_q[slot] + high_span_q[slot];
-    end
+    assign keep_d[slot].keep_low = edge_low + dt_min;
+    assign keep_d[slot].high_base = edge_high + dt_min;
+    assign keep_d[slot].high_span = span;
+    assign keep_d[slot].keep_high = keep_q[slot].high_base + keep_q[slot].high_span;
+
+    hsl_tmr_reg #(
+        .Width($bits(keep_bounds_t))
+    ) u_keep (
+        .clk_i     (clk_i),
+        .rst_ni    (CopyNoReset),
+        .en_i      (1'b1),
+        .d_i       (keep_d[slot]),
+        .q_o       (keep_q[slot]),
+        .mismatch_o(keep_mismatch[slot])
+    );
   end
 
   // Head and tail band marks per crossing slot. The head band of region r holds what the bottoms
@@ -130,35 +149,67 @@ module hsl_cluster_store
   // by the order slack. Only the top store's bands are read.
   typedef logic signed [BandThresholdWidth-1:0] threshold_t;
 
+  typedef struct packed {
+    threshold_t reach;
+    threshold_t limit;
+  } band_mark_t;
+
   band_limits_t [NumSlots-1:0][NumRegions-1:0] band_limits_q;
+  logic         [NumSlots-1:0][NumRegions-1:0] head_mismatch;
+  logic         [NumSlots-1:0][NumRegions-1:0] tail_mismatch;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_band_slot
     for (genvar region = 0; region < NumRegions; region++) begin : g_band_region
       if (IsTop && (region > 0)) begin : g_head
-        threshold_t head_reach_q;
+        band_mark_t head_d;
+        band_mark_t head_q;
 
-        always_ff @(posedge clk_i) begin
-          head_reach_q <= threshold_t'($signed(
-              cfg_back_i[slot].region_offset[region-1]
-          )) + threshold_t'(cfg_back_i[slot].bend_window);
-          band_limits_q[slot][region].head_above <= head_reach_q + threshold_t'(OrderSlack - 1);
-        end
+        assign head_d.reach = threshold_t'($signed(
+            cfg_back_i[slot].region_offset[region-1]
+        )) + threshold_t'(cfg_back_i[slot].bend_window);
+        assign head_d.limit = head_q.reach + threshold_t'(OrderSlack - 1);
+
+        hsl_tmr_reg #(
+            .Width($bits(band_mark_t))
+        ) u_head (
+            .clk_i     (clk_i),
+            .rst_ni    (CopyNoReset),
+            .en_i      (1'b1),
+            .d_i       (head_d),
+            .q_o       (head_q),
+            .mismatch_o(head_mismatch[slot][region])
+        );
+
+        assign band_limits_q[slot][region].head_above = head_q.limit;
       end else begin : g_no_head
         assign band_limits_q[slot][region].head_above = threshold_t'(StoreEntriesPerRegion);
+        assign head_mismatch[slot][region] = 1'b0;
       end
 
       if (IsTop && (region < NumRegions - 1)) begin : g_tail
-        threshold_t tail_reach_q;
+        band_mark_t tail_d;
+        band_mark_t tail_q;
 
-        always_ff @(posedge clk_i) begin
-          tail_reach_q <= threshold_t'($signed(
-              cfg_back_i[slot].region_offset[region+1]
-          )) - threshold_t'(cfg_back_i[slot].bend_window);
-          band_limits_q[slot][region].tail_below <= tail_reach_q +
-                                                    threshold_t'(RegionCols - OrderSlack);
-        end
+        assign tail_d.reach = threshold_t'($signed(
+            cfg_back_i[slot].region_offset[region+1]
+        )) - threshold_t'(cfg_back_i[slot].bend_window);
+        assign tail_d.limit = tail_q.reach + threshold_t'(RegionCols - OrderSlack);
+
+        hsl_tmr_reg #(
+            .Width($bits(band_mark_t))
+        ) u_tail (
+            .clk_i     (clk_i),
+            .rst_ni    (CopyNoReset),
+            .en_i      (1'b1),
+            .d_i       (tail_d),
+            .q_o       (tail_q),
+            .mismatch_o(tail_mismatch[slot][region])
+        );
+
+        assign band_limits_q[slot][region].tail_below = tail_q.limit;
       end else begin : g_no_tail
         assign band_limits_q[slot][region].tail_below = '0;
+        assign tail_mismatch[slot][region] = 1'b0;
       end
     end
   end
@@ -219,8 +270,8 @@ module hsl_cluster_store
         .in_valid_i    (in_valid_q[region]),
         .in_cluster_i  (in_cluster_q[region]),
         .in_edge_i     (in_edge_q[region]),
-        .keep_low_i    (keep_low_q[ctrl_q.write_slot]),
-        .keep_high_i   (keep_high_q[ctrl_q.write_slot]),
+        .keep_low_i    (keep_q[ctrl_q.write_slot].keep_low),
+        .keep_high_i   (keep_q[ctrl_q.write_slot].keep_high),
         .band_limits_i (band_limits_q[ctrl_q.write_slot][region]),
         .claim_i       (claim),
         .write_buffer_i(write_buffer),
@@ -240,7 +291,8 @@ module hsl_cluster_store
   end
 
   assign any_store = |region_store;
-  assign seu_o = ctrl_mismatch || (|mark_mismatch) || (|region_mismatch);
+  assign seu_o = ctrl_mismatch || (|mark_mismatch) || (|region_mismatch) || (|keep_mismatch) ||
+      (|head_mismatch) || (|tail_mismatch);
 
   // Count discards and full drops per crossing
   logic         [           4:0] discard_step_q;

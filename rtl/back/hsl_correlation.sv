@@ -88,41 +88,81 @@ module hsl_correlation
     );
   end
 
-  // Per-crossing lane settings
-  cfg_back_t                    cfg_q;
-  lane_cfg_t [  NumRegions-1:0] lane_cfg_q;
-  logic                         scan_q;
-  logic      [RowHalfWidth-1:0] entry_tolerance_q;
+  // Per-crossing lane settings. They are triplicated like the sets they come from, because an upset
+  // in a plain copy would change the decisions of the cycles until it is rewritten. They follow the
+  // sets every cycle and take no reset, so a crossing in the first cycle after a reset sees them.
+  localparam logic [2:0] CopyNoReset = '1;
+
+  typedef struct packed {
+    logic                    scan;
+    logic [RowHalfWidth-1:0] entry_tolerance;
+  } band_cfg_t;
+
+  cfg_back_t                  cfg_q;
+  band_cfg_t                  band_cfg_d;
+  band_cfg_t                  band_cfg_q;
+  lane_cfg_t [NumRegions-1:0] lane_cfg_d;
+  lane_cfg_t [NumRegions-1:0] lane_cfg_q;
+  logic      [NumRegions+1:0] cfg_mismatch;
+
+  hsl_tmr_reg #(
+      .Width($bits(cfg_back_t))
+  ) u_cfg (
+      .clk_i     (clk_i),
+      .rst_ni    (CopyNoReset),
+      .en_i      (1'b1),
+      .d_i       (cfg_back_i[seq_q.slot]),
+      .q_o       (cfg_q),
+      .mismatch_o(cfg_mismatch[0])
+  );
 
   // Tops enter every band within the row tolerance up to ReplicateTolerance, and only their own
   // band above it
-  always_ff @(posedge clk_i) begin
-    scan_q <= (cfg_q.row_tolerance > RowHalfWidth'(ReplicateTolerance));
-    entry_tolerance_q <= (cfg_q.row_tolerance > RowHalfWidth'(ReplicateTolerance)) ? '0 :
-                                                                                    cfg_q.row_tolerance;
-  end
+  assign band_cfg_d.scan = (cfg_q.row_tolerance > RowHalfWidth'(ReplicateTolerance));
+  assign band_cfg_d.entry_tolerance = band_cfg_d.scan ? '0 : cfg_q.row_tolerance;
 
-  always_ff @(posedge clk_i) begin
-    cfg_q <= cfg_back_i[seq_q.slot];
-    for (int region = 0; region < NumRegions; region++) begin
-      lane_cfg_q[region].offset <= $signed(cfg_q.region_offset[region]);
-      lane_cfg_q[region].bend_window <= cfg_q.bend_window;
-      lane_cfg_q[region].bend_reach <= 5'(cfg_q.bend_window) + 5'(OrderSlack);
-      lane_cfg_q[region].row_tolerance <= cfg_q.row_tolerance;
-      lane_cfg_q[region].scan <= scan_q;
+  hsl_tmr_reg #(
+      .Width($bits(band_cfg_t))
+  ) u_band_cfg (
+      .clk_i     (clk_i),
+      .rst_ni    (CopyNoReset),
+      .en_i      (1'b1),
+      .d_i       (band_cfg_d),
+      .q_o       (band_cfg_q),
+      .mismatch_o(cfg_mismatch[1])
+  );
+
+  for (genvar region = 0; region < NumRegions; region++) begin : g_lane_cfg
+    always_comb begin
+      lane_cfg_d[region].offset = $signed(cfg_q.region_offset[region]);
+      lane_cfg_d[region].bend_window = cfg_q.bend_window;
+      lane_cfg_d[region].bend_reach = 5'(cfg_q.bend_window) + 5'(OrderSlack);
+      lane_cfg_d[region].row_tolerance = cfg_q.row_tolerance;
+      lane_cfg_d[region].scan = band_cfg_q.scan;
       for (int band = 0; band < NumBands; band++) begin
-        lane_cfg_q[region].band_low[band] <= (band == 0) ? '0 :
-            RowBoundWidth'(band * BandRows) - RowBoundWidth'(entry_tolerance_q);
-        lane_cfg_q[region].band_high[band] <= (band == NumBands - 1) ? '1 :
-            RowBoundWidth'(band * BandRows + BandRows - 1) + RowBoundWidth'(entry_tolerance_q);
+        lane_cfg_d[region].band_low[band] = (band == 0) ? '0 :
+            RowBoundWidth'(band * BandRows) - RowBoundWidth'(band_cfg_q.entry_tolerance);
+        lane_cfg_d[region].band_high[band] = (band == NumBands - 1) ? '1 :
+            RowBoundWidth'(band * BandRows + BandRows - 1) +
+            RowBoundWidth'(band_cfg_q.entry_tolerance);
       end
-      lane_cfg_q[region].dt_min <= cfg_q.dt_min;
-      lane_cfg_q[region].dt_max <= (TimeWidth + 2)'(cfg_q.dt_min) + $signed(
-          (TimeWidth + 2)'((8 << cfg_q.dt_shift) - 1)
-      );
-      lane_cfg_q[region].dt_shift <= cfg_q.dt_shift;
-      lane_cfg_q[region].rt_edge <= cfg_q.rt_edge[3:1];
+      lane_cfg_d[region].dt_min = cfg_q.dt_min;
+      lane_cfg_d[region].dt_max = (TimeWidth + 2)'(cfg_q.dt_min) +
+          $signed((TimeWidth + 2)'((8 << cfg_q.dt_shift) - 1));
+      lane_cfg_d[region].dt_shift = cfg_q.dt_shift;
+      lane_cfg_d[region].rt_edge = cfg_q.rt_edge[3:1];
     end
+
+    hsl_tmr_reg #(
+        .Width($bits(lane_cfg_t))
+    ) u_lane_cfg (
+        .clk_i     (clk_i),
+        .rst_ni    (CopyNoReset),
+        .en_i      (1'b1),
+        .d_i       (lane_cfg_d[region]),
+        .q_o       (lane_cfg_q[region]),
+        .mismatch_o(cfg_mismatch[2+region])
+    );
   end
 
   // Lanes
@@ -554,7 +594,8 @@ module hsl_correlation
   assign end_o = end_q;
   assign cand_slot_o = seq_q.slot;
 
-  assign seu_o = seq_mismatch || conflict_mismatch || final_mismatch || (|store_mismatch) || (|lane_mismatch);
+  assign seu_o = seq_mismatch || conflict_mismatch || final_mismatch || (|store_mismatch) ||
+      (|lane_mismatch) || (|cfg_mismatch);
 
   // Sink unused store outputs
   logic unused_outputs;
