@@ -429,3 +429,13 @@ by a directed run or worked through the code.
      - These copies are triplicated registers. They follow their sets every cycle and take no reset, as before,
        so a crossing in the first cycle after a reset still sees them.
      - ``seu`` (the copies are among its upset targets), ``corr_smoke``, ``correlation``, ``latency``
+   * - D6
+     - Tags, back sets and trailer records are kept per crossing slot, and nothing in the RTL stops crossing
+       N + 4 from taking the slot of crossing N before N's trailer is sent, which would give N's trailer the
+       number of N + 4.
+     - Low
+     - No change to the logic. The stub buffer truncates and the spy skips rather than hold a crossing back, so
+       the output stays well within four crossings. The framer asserts that the tag of the slot it frames stays
+       unchanged until the trailer header is sent, and the specification states the rule.
+     - ``slot_reuse_overload`` (every trailer ended at most 2,146 cycles after its crossing's start, against
+       2,560), ``stub_buffer_full``, ``spy_full_load``

@@ -173,7 +173,10 @@ first of these events:
 Crossing starts must be at least 640 cycles apart, and ``WD_PERIOD`` must be at least 640. The one exception is
 a real start that arrives just after the guard interval of an inserted one (see `Watchdog`_), so no more than two
 crossing starts ever fall within 640 cycles. Inside the block each crossing occupies one of four crossing slots,
-used in turn from slot 0 after reset. A hit word that arrives while no window is open is rejected
+used in turn from slot 0 after reset. A slot holds its crossing's number, flags and trailer counts until the
+trailer has been sent, and the crossing four starts later takes the slot again, at least 2,560 cycles after the
+first one started. The output cannot fall that far behind, because the stub buffer truncates a crossing rather
+than hold it back and the spy skips a sampled crossing while its buffer is busy. A hit word that arrives while no window is open is rejected
 as out of window (see `Hit intake`_). It belongs to no crossing and is counted only in the layer's
 ``CNT_REJ_WINDOW`` counter.
 

@@ -476,6 +476,11 @@ review.
      - ``WD_PERIOD`` lowered from 3,000 to 640 about 2,000 cycles after the last start. A start is inserted at
        once and the next real start follows within the new limit.
      - D3, watchdog
+   * - ``slot_reuse_overload``
+     - Eight crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024 and every
+       crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
+       that a slot keeps its tag until the trailer header is sent must hold, and every frame balances.
+     - D6, crossing slots
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
@@ -533,6 +538,13 @@ has not been run in Verilator yet (see Coverage below).
        each stub of a word dropped 2 stubs, counted as truncated
    * - Full stub buffer (``stub_buffer_full``)
      - 2 of 4 crossings of 1,016 passing stubs truncated by the full buffer, every trailer balanced
+   * - Full stub buffers on eight crossings at 640-cycle spacing, every crossing spied on a full bus
+       (``slot_reuse_overload``)
+     - 6 of 8 crossings truncated by the full buffer, 6 of 8 spy captures skipped, every trailer ended at most
+       1,635 cycles after the crossing's last hit and so at most 2,146 cycles after its start, and the slot
+       assertion held
+   * - Upsets in every queue pointer and credit register (``seu_flow_control``)
+     - 188 upsets in 94 registers over 11 frames, no frame difference, ``CNT_SEU`` 376
    * - Auto-mask, ``N`` 16 and ``T`` 8 (``automask_hot_busy``)
      - the quiet-bus pixel masked from the ninth crossing, the pixel at local column 60 of the bus with 200
        other hits masked from crossing 59, 60 frames with no difference

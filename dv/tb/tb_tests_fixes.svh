@@ -147,12 +147,55 @@
     i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
   endtask
 
+  // Full stub buffers on every crossing at minimum spacing with every crossing spied, so the output lags
+  task automatic test_slot_reuse_overload();
+    int crossings;
+
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 8;
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 3, 0);
+    i2c.reg_write(RegStubLimit, 1024);
+    i2c.reg_write(RegBendWindow, 1);
+    hm_set_buffer_loose(1);
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int col = 2; col < 510; col++) begin
+        for (int pair = 0; pair < 2; pair++) begin
+          int row;
+          row = (col * 7 + index * 3) % 120 + 128 * pair;
+          hm_gen_pixel(0, col, row, 20, 6);
+          hm_gen_pixel(1, col, row, 20, 6);
+        end
+      end
+
+      // Fill the spied bus to a whole capture
+      for (int col = 192; col < 256; col++) begin
+        for (int row = 250; row < 256; row++) hm_gen_pixel(0, col, row, 20, 6);
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+      hits.run_crossing(handle, xing_defaults(640));
+    end
+    spy_drain();
+    hm_set_buffer_loose(0);
+    $display("tb: %0d overloaded crossings, %0d truncated by a full buffer", crossings,
+             hm_buffer_truncated_frames());
+    i2c.reg_write(RegStubLimit, 600);
+    i2c.reg_write(RegBendWindow, 8);
+    run_random(1);
+    sb.drain();
+    sb.check_reject_counters();
+  endtask
+
   task automatic run_fixes_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "seu_flow_control": test_seu_flow_control();
       "time_corr_burst": test_time_corr_burst();
       "watchdog_lowered": test_watchdog_lowered();
+      "slot_reuse_overload": test_slot_reuse_overload();
       default: found = 1'b0;
     endcase
   endtask

@@ -379,6 +379,10 @@ module hsl_framer
   `HSL_ASSERT(EndOfSlot, seq_q.state == FrameWait |-> end_q.slot == seq_q.slot, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(RecordOverrun, |(arrivals & records_q), clk_i, rst_ni)
   `HSL_ASSERT(
+      SlotHeldToTrailer,
+      (seq_q.state == FrameStubs) || (seq_q.state == FrameWait) || (seq_q.state == FrameTrailerHeader) |-> $stable
+      (tag), clk_i, rst_ni)
+  `HSL_ASSERT(
       StubsBalance,
       (seq_q.state == FrameTrailerBody) && (seq_q.word == '0) && (body_q.stubs_passed != '1) |-> {1'b0, body_q.stubs_emitted} + {1'b0, body_q.stubs_truncated} == {1'b0, body_q.stubs_passed},
       clk_i, rst_ni)
