@@ -439,3 +439,13 @@ by a directed run or worked through the code.
        unchanged until the trailer header is sent, and the specification states the rule.
      - ``slot_reuse_overload`` (every trailer ended at most 2,146 cycles after its crossing's start, against
        2,560), ``stub_buffer_full``, ``spy_full_load``
+   * - D4
+     - The crossing controller clamps ``WINDOW_LENGTH`` and ``HIT_CAP``, and the packer ``STUB_LIMIT``, although
+       the register bank already drives them clamped. In the packer the clamp sits in front of the admission
+       compare.
+     - Low
+     - None. Each clamp is against a constant, so it is an OR of the upper bits and a select. Unit synthesis
+       with and without the clamps differed by less than the spread between runs (packer 3.40 ns of slack with
+       the clamp and 3.29 ns without, crossing controller 1.39 ns and 1.55 ns). The unit tests of both units
+       drive unclamped values and check the clamp, so each unit stays safe on its own.
+     - ``front_crossing``, ``packer_flow``, ``slow_ctrl``
