@@ -414,31 +414,6 @@ by a directed run or worked through the code.
      - Low
      - The compare is greater or equal, so the start is inserted as soon as the lower limit applies.
      - ``watchdog_lowered``, ``watchdog``, ``watchdog_edge``
-   * - D5
-     - A counter clear also dropped the events registered in the cycle before it, where the specification said
-       that only the increment of the clear cycle is lost.
-     - Low
-     - The specification now gives the two lost cycles. The behaviour keeps every counter at zero right after
-       a clear, which the counter bank asserts.
-     - ``slow_counters``, ``hist_clear_counters``
-   * - D7
-     - The correlation unit's copy of the crossing's set and the lane settings derived from it, and the cluster
-       stores' keep bounds and band marks, were plain flops. They are rewritten every cycle, but an upset changed
-       the bend window, row tolerance, time range or band bound for one to three cycles, so stubs could change.
-     - Medium
-     - These copies are triplicated registers. They follow their sets every cycle and take no reset, as before,
-       so a crossing in the first cycle after a reset still sees them.
-     - ``seu`` (the copies are among its upset targets), ``corr_smoke``, ``correlation``, ``latency``
-   * - D6
-     - Tags, back sets and trailer records are kept per crossing slot, and nothing in the RTL stops crossing
-       N + 4 from taking the slot of crossing N before N's trailer is sent, which would give N's trailer the
-       number of N + 4.
-     - Low
-     - No change to the logic. The stub buffer truncates and the spy skips rather than hold a crossing back, so
-       the output stays well within four crossings. The framer asserts that the tag of the slot it frames stays
-       unchanged until the trailer header is sent, and the specification states the rule.
-     - ``slot_reuse_overload`` (every trailer ended at most 2,146 cycles after its crossing's start, against
-       2,560), ``stub_buffer_full``, ``spy_full_load``
    * - D4
      - The crossing controller clamps ``WINDOW_LENGTH`` and ``HIT_CAP``, and the packer ``STUB_LIMIT``, although
        the register bank already drives them clamped. In the packer the clamp sits in front of the admission
@@ -449,3 +424,28 @@ by a directed run or worked through the code.
        the clamp and 3.29 ns without, crossing controller 1.39 ns and 1.55 ns). The unit tests of both units
        drive unclamped values and check the clamp, so each unit stays safe on its own.
      - ``front_crossing``, ``packer_flow``, ``slow_ctrl``
+   * - D5
+     - A counter clear also dropped the events registered in the cycle before it, where the specification said
+       that only the increment of the clear cycle is lost.
+     - Low
+     - The specification now gives the two lost cycles. The behaviour keeps every counter at zero right after
+       a clear, which the counter bank asserts.
+     - ``slow_counters``, ``hist_clear_counters``
+   * - D6
+     - Tags, back sets and trailer records are kept per crossing slot, and nothing in the RTL stops crossing
+       N + 4 from taking the slot of crossing N before N's trailer is sent, which would give N's trailer the
+       number of N + 4.
+     - Low
+     - No change to the logic. The stub buffer truncates and the spy skips rather than hold a crossing back, so
+       the output stays well within four crossings. The framer asserts that the tag of the slot it frames stays
+       unchanged until the trailer header is sent, and the specification states the rule.
+     - ``slot_reuse_overload`` (every trailer ended at most 2,146 cycles after its crossing's start, against
+       2,560), ``stub_buffer_full``, ``spy_full_load``
+   * - D7
+     - The correlation unit's copy of the crossing's set and the lane settings derived from it, and the cluster
+       stores' keep bounds and band marks, were plain flops. They are rewritten every cycle, but an upset changed
+       the bend window, row tolerance, time range or band bound for one to three cycles, so stubs could change.
+     - Medium
+     - These copies are triplicated registers. They follow their sets every cycle and take no reset, as before,
+       so a crossing in the first cycle after a reset still sees them.
+     - ``seu`` (the copies are among its upset targets), ``corr_smoke``, ``correlation``, ``latency``
