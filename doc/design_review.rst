@@ -371,3 +371,81 @@ SECDED was added.
        dropped unless it had merged already, and the crossing's trailer flag ``fragment_double`` is set. The
        read word is registered before it is decoded, to keep the decoder off the SRAM output path.
      - ``cluster_layer`` unit test (single and double errors planted in every store word after its write)
+
+Reading of the RTL
+------------------
+
+The RTL was read against the specification once every unit ran at the top level. The cases below were shown
+by a directed run or worked through the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - One flipped bit in a flow-control counter that no crossing resets: the credit of a table lane, the word
+       credit of the packer, or the count of a queue that is never cleared. Forcing the credit of table lane 0
+       or the packer's word credit to zero for one cycle after two crossings stopped the output for good (4
+       frames missing after 20,000 cycles). A wrong count in the stub queue of a table lane lost stubs in later
+       frames.
+     - High
+     - Every queue keeps its pointers and count in a triplicated register, and so do the credit counters of
+       the correlator lanes. The table lanes and the packer work out the free queue room from the voted count
+       and the valid bits in flight and keep no credit counter.
+     - ``seu_flow_control`` (one upset in every queue pointer and credit register under traffic), ``seu``,
+       ``common_fifo``
+   * - D2
+     - A second time-correction write while one waited was dropped with no flag or count. One 31-word I2C
+       transfer to ``TIMEWALK0`` during back-to-back crossings (windows of 512 cycles at 640-cycle spacing) lost 4
+       writes, and later frames differed from the model.
+     - Medium
+     - Each layer queues two writes, which covers the fastest I2C rate against the longest busy stretch, as the
+       specification gives. No write is lost.
+     - ``time_corr_burst`` (31 ``TIMEWALK0`` and 16 ``OFFSET1`` words in two transfers during traffic, every
+       entry read back, frames against the model)
+   * - D3
+     - The watchdog compared its saturating timer for equality with the limit. A write that lowered
+       ``WD_PERIOD`` below the cycles already counted meant that no start was inserted at all.
+     - Low
+     - The compare is greater or equal, so the start is inserted as soon as the lower limit applies.
+     - ``watchdog_lowered``, ``watchdog``, ``watchdog_edge``
+   * - D4
+     - The crossing controller clamps ``WINDOW_LENGTH`` and ``HIT_CAP``, and the packer ``STUB_LIMIT``, although
+       the register bank already drives them clamped. In the packer the clamp sits in front of the admission
+       compare.
+     - Low
+     - None. Each clamp is against a constant, so it is an OR of the upper bits and a select. Unit synthesis
+       with and without the clamps differed by less than the spread between runs (packer 3.40 ns of slack with
+       the clamp and 3.29 ns without, crossing controller 1.39 ns and 1.55 ns). The unit tests of both units
+       drive unclamped values and check the clamp, so each unit stays safe on its own.
+     - ``front_crossing``, ``packer_flow``, ``slow_ctrl``
+   * - D5
+     - A counter clear also dropped the events registered in the cycle before it, where the specification said
+       that only the increment of the clear cycle is lost.
+     - Low
+     - The specification now gives the two lost cycles. The behaviour keeps every counter at zero right after
+       a clear, which the counter bank asserts.
+     - ``slow_counters``, ``hist_clear_counters``
+   * - D6
+     - Tags, back sets and trailer records are kept per crossing slot, and nothing in the RTL stops crossing
+       N + 4 from taking the slot of crossing N before N's trailer is sent, which would give N's trailer the
+       number of N + 4.
+     - Low
+     - No change to the logic. The stub buffer truncates and the spy skips rather than hold a crossing back, so
+       the output stays well within four crossings. The framer asserts that the tag of the slot it frames stays
+       unchanged until the trailer header is sent, and the specification states the rule.
+     - ``slot_reuse_overload`` (every trailer ended at most 2,146 cycles after its crossing's start, against
+       2,560), ``stub_buffer_full``, ``spy_full_load``
+   * - D7
+     - The correlation unit's copy of the crossing's set and the lane settings derived from it, and the cluster
+       stores' keep bounds and band marks, were plain flops. They are rewritten every cycle, but an upset changed
+       the bend window, row tolerance, time range or band bound for one to three cycles, so stubs could change.
+     - Medium
+     - These copies are triplicated registers. They follow their sets every cycle and take no reset, as before,
+       so a crossing in the first cycle after a reset still sees them.
+     - ``seu`` (the copies are among its upset targets), ``corr_smoke``, ``correlation``, ``latency``

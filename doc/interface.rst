@@ -173,7 +173,10 @@ first of these events:
 Crossing starts must be at least 640 cycles apart, and ``WD_PERIOD`` must be at least 640. The one exception is
 a real start that arrives just after the guard interval of an inserted one (see `Watchdog`_), so no more than two
 crossing starts ever fall within 640 cycles. Inside the block each crossing occupies one of four crossing slots,
-used in turn from slot 0 after reset. A hit word that arrives while no window is open is rejected
+used in turn from slot 0 after reset. A slot holds its crossing's number, flags and trailer counts until the
+trailer has been sent, and the crossing four starts later takes the slot again, at least 2,560 cycles after the
+first one started. The output cannot fall that far behind, because the stub buffer truncates a crossing rather
+than hold it back and the spy skips a sampled crossing while its buffer is busy. A hit word that arrives while no window is open is rejected
 as out of window (see `Hit intake`_). It belongs to no crossing and is counted only in the layer's
 ``CNT_REJ_WINDOW`` counter.
 
@@ -203,9 +206,10 @@ the inserted one only while the inserted crossing's window is still open. Otherw
 
 The watchdog timer restarts at every crossing start, inserted or real, so a start is inserted in cycle
 ``S + WD_PERIOD + WD_TOLERANCE + 1`` after the previous start in cycle ``S``. A real start or a resync in that
-cycle wins and nothing is inserted. An inserted start closes an open window just as a real start does, and a
-calibration command in the same cycle applies to the inserted crossing. The watchdog is disarmed while the block
-is not running.
+cycle wins and nothing is inserted. If a write lowers ``WD_PERIOD`` or ``WD_TOLERANCE`` below the cycles already
+counted since the previous start, the start is inserted in the cycle after the new value applies. An inserted
+start closes an open window just as a real start does, and a calibration command in the same cycle applies to the
+inserted crossing. The watchdog is disarmed while the block is not running.
 
 Resync and calibration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -375,6 +379,12 @@ The time of a hit relative to the crossing is
 where ``TIMEWALK`` entries are unsigned 8-bit values, ``OFFSET`` entries are signed 8-bit values and the result
 is clamped to the range 0 to 255. In the reduced build the time-walk term is zero. A table write waits until
 no window is open, and a read returns the entry as applied, so a write still waiting is not yet visible.
+
+Each layer queues up to two table writes, which are applied in the order written, so you can write a whole
+table in one I2C transfer during traffic and no write is lost. The tables count as busy from a crossing start
+until 16 cycles after its window closes, which is at most 783 cycles (a 512-cycle window restarted by a real
+start at the end of a ``WD_GUARD`` of 255). At the fastest I2C rate (SCL half period of 12 cycles) a word
+arrives every 432 cycles, so at most two writes can arrive while the tables are busy.
 
 Hit accounting
 ~~~~~~~~~~~~~~
@@ -1248,11 +1258,13 @@ Where requests meet
    * - I2C read of a counter that increments during the transfer
      - The 16-bit value is sampled once, when the read of the word begins, so the two bytes belong together.
    * - Counter clear and an increment in the same cycle
-     - The clear wins and that increment is lost.
+     - The clear wins. Events of the clear cycle and of the cycle before it are lost, because events are
+       registered once before they are counted, and every counter reads zero in the cycle after the clear.
    * - Mask write during traffic
      - The write waits until no window is open, so it never applies within a crossing.
    * - Time-correction table write during traffic
-     - The write waits until no window is open.
+     - The write waits until no window is open. Up to two writes per layer wait, so a burst of any length is
+       applied in full.
    * - Shadow table write while a swap is pending
      - Refused and flagged. Software must wait for ``STATUS.swap_pending`` to clear.
    * - Shadow table write during a readback
@@ -1300,8 +1312,13 @@ Every configuration register, control state machine and crossing sequencer is tr
 rewritten from the majority every cycle, so one upset is corrected within a cycle and does not change the
 output. The crossing boundary markers and crossing slot numbers that follow the hits down the lanes travel in
 triplicated delay lines shared by the lanes of a layer, so one upset can neither hang a lane nor move it into
-another crossing. Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is
-triplicated too, so one upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is
+another crossing. The pointers and counts of every queue and the correlator lanes' credit counters are
+triplicated as well. Where a lane reserves queue room for reads in flight without a credit counter, the room is
+worked out from the voted count and the valid bits in flight, so an upset in a valid bit changes at most the
+words in flight. Copies that a unit derives from a configuration set to meet timing, such as the correlator
+lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. Each cycle in which a
+voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is triplicated too, so one upset in it
+resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 
 The SRAM words below are laid out so that a testbench can plant errors in them. Instance paths are below

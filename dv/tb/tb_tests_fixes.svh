@@ -1,0 +1,201 @@
+// Top-level tests of upsets in flow control, configuration writes during traffic and overload
+
+  // Upsets in every queue pointer and credit counter under traffic
+  task automatic test_seu_flow_control();
+    string groups[$] = '{"u_table.g_lane", "u_packer.u_word_queue", "u_packer.u_end_queue",
+                         "u_body_fifo", "u_merger.u_out_fifo", "u_bottom_credit", "u_top_credit",
+                         "u_out_queue"};
+    int targets[$];
+    int rounds;
+    int done;
+    int seu_count;
+
+    if (!$value$plusargs("seu_rounds=%d", rounds)) rounds = 2;
+    bring_up();
+
+    // Collect the queue pointers and credits among the triplicated registers
+    foreach (seu_paths[index]) begin
+      if (text_contains(seu_paths[index], ".u_pointers.") ||
+          text_contains(seu_paths[index], "_credit.")) begin
+        targets.push_back(index);
+      end
+    end
+    $display("tb: %0d of %0d triplicated registers hold queue pointers or credits", targets.size(),
+             seu_registered);
+    foreach (groups[group]) begin
+      int members = 0;
+      foreach (targets[index]) begin
+        if (text_contains(seu_paths[targets[index]], groups[group])) members++;
+      end
+      $display("tb: %0d of them in %s", members, groups[group]);
+      if (members == 0) fail($sformatf("no triplicated queue pointer or credit in %s", groups[group]));
+    end
+
+    // Flip one bit of one copy of each, in random order, while crossings run back to back
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          int handle;
+          handle = gen_crossing(60, 15, 15, 4, 120);
+          hits.run_crossing(handle, xing_defaults(640));
+        end
+      end
+      begin
+        for (int round = 0; round < rounds; round++) begin
+          targets.shuffle();
+          foreach (targets[index]) begin
+            int seen_before;
+            repeat ($urandom_range(10, 60)) @(posedge clk);
+            seen_before = seu_done;
+            seu_target = targets[index];
+            seu_copy = $urandom_range(0, 2);
+            seu_bit = $urandom_range(0, 1023);
+            ->seu_fire;
+            while (seu_done == seen_before) @(posedge clk);
+          end
+          $display("tb: round %0d, %0d upsets injected, last %s", round + 1, targets.size(), seu_last_path);
+        end
+        done = 1;
+      end
+    join
+    sb.drain();
+    i2c.reg_read(RegCntSeu, seu_count);
+    $display("tb: CNT_SEU = %0d after %0d upsets", seu_count, rounds * targets.size());
+    if (seu_count < rounds * targets.size()) fail("CNT_SEU counted fewer cycles than upsets");
+    sb.check_reject_counters();
+  endtask
+
+  // Long time-correction bursts while crossings run back to back: no write is lost
+  task automatic test_time_corr_burst();
+    int walk[$];
+    int offset[$];
+    int seen[$];
+    int done;
+    bit acked;
+
+    for (int index = 1; index < 32; index++) walk.push_back(index);
+    for (int index = 0; index < 16; index++) offset.push_back((index * 5) % 7);
+    bring_up();
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          int handle;
+          handle = gen_crossing(60, 15, 15, 4, 120);
+          hits.run_crossing(handle, xing_defaults(640));
+        end
+      end
+      begin
+        repeat (300) @(posedge clk);
+        $display("tb: 31-word TIMEWALK0 burst starts at cycle %0d", cycle);
+        burst_write(RegTimewalk0 + 1, walk);
+        $display("tb: 16-word OFFSET1 burst starts at cycle %0d", cycle);
+        burst_write(RegOffset0 + 64, offset);
+        $display("tb: bursts end at cycle %0d", cycle);
+        repeat (2000) @(posedge clk);
+        done = 1;
+      end
+    join
+    sb.drain();
+
+    // Read every entry back as applied
+    i2c.read(RegTimewalk0 + 1, walk.size(), seen, acked);
+    if (!acked) fail("TIMEWALK0 read not acknowledged");
+    foreach (walk[index]) begin
+      if (seen[index] != walk[index]) begin
+        fail($sformatf("TIMEWALK0[%0d] reads %0d, written %0d", index + 1, seen[index], walk[index]));
+      end
+    end
+    i2c.read(RegOffset0 + 64, offset.size(), seen, acked);
+    if (!acked) fail("OFFSET1 read not acknowledged");
+    foreach (offset[index]) begin
+      if (seen[index] != offset[index]) begin
+        fail($sformatf("OFFSET1[%0d] reads %0d, written %0d", index, seen[index], offset[index]));
+      end
+    end
+    $display("tb: %0d time-correction entries read back", walk.size() + offset.size());
+    run_random(2);
+    sb.drain();
+  endtask
+
+  // A watchdog limit lowered below the cycles already counted still inserts a start
+  task automatic test_watchdog_lowered();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    i2c.reg_write(RegWdPeriod, 3000);
+    i2c.reg_write(RegWdTolerance, 100);
+    set_control(1'b1, 1'b1);
+    run_random(2, 640);
+
+    // Lower the period about 2,000 cycles after the last start; the insert follows at once
+    run_random(1, 1000);
+    $display("tb: WD_PERIOD lowered to 640 at cycle %0d", cycle);
+    i2c.reg_write(RegWdPeriod, 640);
+    handle = gen_crossing(0, 0, 0, 0, 0);
+    opts = xing_defaults(660);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    hits.run_crossing(handle, opts);
+
+    // Keep real starts inside the new limit, then disarm during traffic
+    run_random(2, 640);
+    random_with_write(3, 640, RegControl, 1);
+    sb.drain();
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+  endtask
+
+  // Full stub buffers on every crossing at minimum spacing with every crossing spied, so the output lags
+  task automatic test_slot_reuse_overload();
+    int crossings;
+
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 8;
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 3, 0);
+    i2c.reg_write(RegStubLimit, 1024);
+    i2c.reg_write(RegBendWindow, 1);
+    hm_set_buffer_loose(1);
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int col = 2; col < 510; col++) begin
+        for (int pair = 0; pair < 2; pair++) begin
+          int row;
+          row = (col * 7 + index * 3) % 120 + 128 * pair;
+          hm_gen_pixel(0, col, row, 20, 6);
+          hm_gen_pixel(1, col, row, 20, 6);
+        end
+      end
+
+      // Fill the spied bus to a whole capture
+      for (int col = 192; col < 256; col++) begin
+        for (int row = 250; row < 256; row++) hm_gen_pixel(0, col, row, 20, 6);
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+      hits.run_crossing(handle, xing_defaults(640));
+    end
+    spy_drain();
+    hm_set_buffer_loose(0);
+    $display("tb: %0d overloaded crossings, %0d truncated by a full buffer", crossings,
+             hm_buffer_truncated_frames());
+    i2c.reg_write(RegStubLimit, 600);
+    i2c.reg_write(RegBendWindow, 8);
+    run_random(1);
+    sb.drain();
+    sb.check_reject_counters();
+  endtask
+
+  task automatic run_fixes_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "seu_flow_control": test_seu_flow_control();
+      "time_corr_burst": test_time_corr_burst();
+      "watchdog_lowered": test_watchdog_lowered();
+      "slot_reuse_overload": test_slot_reuse_overload();
+      default: found = 1'b0;
+    endcase
+  endtask
