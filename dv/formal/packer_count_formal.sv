@@ -195,11 +195,15 @@ module packer_count_formal
       && (u_dut.u_read_reg.copy0_q == u_dut.u_read_reg.copy1_q)
       && (u_dut.u_read_reg.copy1_q == u_dut.u_read_reg.copy2_q)
       && (u_dut.u_crossing_reg.copy0_q == u_dut.u_crossing_reg.copy1_q)
-      && (u_dut.u_crossing_reg.copy1_q == u_dut.u_crossing_reg.copy2_q);
+      && (u_dut.u_crossing_reg.copy1_q == u_dut.u_crossing_reg.copy2_q)
+      && (u_dut.u_end_queue.u_pointers.copy0_q == u_dut.u_end_queue.u_pointers.copy1_q)
+      && (u_dut.u_end_queue.u_pointers.copy1_q == u_dut.u_end_queue.u_pointers.copy2_q)
+      && (u_dut.u_word_queue.u_pointers.copy0_q == u_dut.u_word_queue.u_pointers.copy1_q)
+      && (u_dut.u_word_queue.u_pointers.copy1_q == u_dut.u_word_queue.u_pointers.copy2_q);
 
-  assign queue_pointers_agree = (u_dut.u_end_queue.count_q <= 3'(EndQueueDepth))
-      && (u_dut.u_end_queue.write_ptr_q == 2'(u_dut.u_end_queue.read_ptr_q
-          + u_dut.u_end_queue.count_q));
+  assign queue_pointers_agree = (u_dut.u_end_queue.pointers_q.count <= 3'(EndQueueDepth))
+      && (u_dut.u_end_queue.pointers_q.write_ptr == 2'(u_dut.u_end_queue.pointers_q.read_ptr
+          + u_dut.u_end_queue.pointers_q.count));
 
   back_stats_t entry_stats;
 
@@ -209,15 +213,15 @@ module packer_count_formal
     queued_admitted_agree  = 1'b1;
     queue_stats_agree      = 1'b1;
     for (int index = 0; index < EndQueueDepth; index++) begin
-      if (3'(index) < u_dut.u_end_queue.count_q) begin
+      if (3'(index) < u_dut.u_end_queue.pointers_q.count) begin
         entry_stats = back_stats_t'(u_dut.u_end_queue.storage_q[
-            2'(u_dut.u_end_queue.read_ptr_q + 2'(index))][$bits(back_stats_t)+PosWidth-1:PosWidth]);
+            2'(u_dut.u_end_queue.pointers_q.read_ptr + 2'(index))][$bits(back_stats_t)+PosWidth-1:PosWidth]);
         if ((entry_stats.slot != SlotWidth'(out_seq_q + SeqWidth'(index)))
             || (entry_stats.stubs_passed != CountWidth'(passed_q[out_seq_q+SeqWidth'(index)]))
             || (entry_stats.stubs_truncated != truncated_at_q[out_seq_q+SeqWidth'(index)])) begin
           queue_stats_agree = 1'b0;
         end
-        if (u_dut.u_end_queue.storage_q[2'(u_dut.u_end_queue.read_ptr_q + 2'(index))][PosWidth-1:0]
+        if (u_dut.u_end_queue.storage_q[2'(u_dut.u_end_queue.pointers_q.read_ptr + 2'(index))][PosWidth-1:0]
             != boundary_at_q[out_seq_q+SeqWidth'(index)]) begin
           queue_boundaries_agree = 1'b0;
         end
@@ -243,7 +247,7 @@ module packer_count_formal
       assert (!out_end_valid || (out_end.stubs_passed == CountWidth'(passed_q[out_seq_q])));
       // Helper invariants that make the count checks inductive
       CopiesAgreeCounts : assert (copies_agree);
-      QueueCountCounts : assert (u_dut.u_end_queue.count_q == 3'(in_seq_q - out_seq_q));
+      QueueCountCounts : assert (u_dut.u_end_queue.pointers_q.count == 3'(in_seq_q - out_seq_q));
       QueuePointersCounts : assert (queue_pointers_agree);
       QueueStats : assert (queue_stats_agree);
       OpenPassed :
@@ -271,7 +275,7 @@ module packer_count_formal
       CopiesAgree : assert (copies_agree);
       WritePosition : assert (PosWidth'(u_dut.write_q.base + u_dut.write_q.count) == admit_pos_q);
       EmitPosition : assert (u_dut.read_q.emit == emit_pos_q);
-      QueueCount : assert (u_dut.u_end_queue.count_q == 3'(in_seq_q - out_seq_q));
+      QueueCount : assert (u_dut.u_end_queue.pointers_q.count == 3'(in_seq_q - out_seq_q));
       QueuePointers : assert (queue_pointers_agree);
       QueueBoundaries : assert (queue_boundaries_agree);
       LastEnd : assert (last_end_pos_q == boundary_at_q[out_seq_q-1'b1]);
