@@ -789,6 +789,7 @@
   `include "tb_tests_automask.svh"
   `include "tb_tests_spy.svh"
   `include "tb_tests_checks.svh"
+  `include "tb_tests_corners.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -818,6 +819,7 @@
         if (!found) run_test_corr(name, found);
         if (!found) run_spy_test(name, found);
         if (!found) run_checks_test(name, found);
+        if (!found) run_corner_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end
