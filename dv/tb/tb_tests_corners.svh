@@ -341,7 +341,7 @@
   // each compared bottom gives exactly two passing stubs and the packer, at two stubs a cycle, needs
   // over 2,048 cycles for one crossing. Crossings 640 cycles apart then abort the correlation of the
   // crossing two before them.
-  task automatic test_correlation_abort();
+  task automatic test_aborted_correlation();
     int aborted;
     int checked;
 
@@ -408,8 +408,115 @@
     hm_require_exact(1);
     run_random(2);
     sb.drain();
-    report_checks("correlation_abort");
+    report_checks("aborted_correlation");
     i2c.reg_check_model(RegCntTableDouble, "CNT_TABLE_DOUBLE");
+    sb.check_reject_counters();
+  endtask
+
+  // Single flips in random SRAM words
+
+  localparam int RegCntSpyDouble = 'h083D;
+
+  typedef struct {
+    int ram;
+    int word;
+    int bit_index;
+    int wait_cycles;
+  } sram_flip_t;
+
+  // One flip in each of many random words of every SRAM, under traffic. Every single error is corrected,
+  // so every frame must be exact and no double-error counter may move. Half of the words are drawn
+  // from the first 32 of a RAM, where the stores and fragment stores place the words of a crossing.
+  task automatic test_sram_single_flips();
+    string       paths[$];
+    int          depths[$];
+    int          widths[$];
+    sram_flip_t  flips[$];
+    bit          used[string];
+    int          count;
+    int          crossings;
+    int          planted;
+    int          done;
+    int          single_total;
+    int          value;
+    int          double_addrs[$];
+    string       double_names[$];
+    int          single_addrs[$];
+
+    if (!$value$plusargs("flips=%d", count)) count = 300;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 8;
+    double_addrs = {RegCntMaskDouble, RegCntStoreDouble, RegCntTableDouble, RegCntScrubDouble,
+                    RegCntStubBufferDouble, RegCntFragDouble, RegCntSpyDouble};
+    double_names = {"CNT_MASK_DOUBLE", "CNT_STORE_DOUBLE", "CNT_TABLE_DOUBLE", "CNT_SCRUB_DOUBLE",
+                    "CNT_STUB_BUFFER_DOUBLE", "CNT_FRAG_DOUBLE", "CNT_SPY_DOUBLE"};
+    single_addrs = {RegCntMaskSingle, RegCntStoreSingle, RegCntTableSingle, RegCntScrubSingle,
+                    RegCntStubBufferSingle, RegCntFragSingle};
+
+    // Every RAM that a probe reached, with its shape
+    foreach (ram_paths[index]) begin
+      int depth;
+      int width;
+      string path;
+      void'($sscanf(ram_paths[index], "%d x %d %s", depth, width, path));
+      paths.push_back(path);
+      depths.push_back(depth);
+      widths.push_back(width);
+    end
+    $display("tb: %0d RAMs take part", paths.size());
+    if (paths.size() == 0) fail("no RAM registered");
+
+    // Draw every flip before the traffic, so that the generator's crossings do not depend on timing
+    while (flips.size() < count && paths.size() > 0) begin
+      sram_flip_t flip;
+      string key;
+      flip.ram = hm_gen_random(paths.size());
+      flip.word = hm_gen_random(flips.size() % 2 == 0 ? depths[flip.ram] : 32);
+      flip.bit_index = hm_gen_random(widths[flip.ram]);
+      flip.wait_cycles = 8 + hm_gen_random(24);
+      key = $sformatf("%0d:%0d", flip.ram, flip.word);
+      if (used.exists(key)) continue;
+      used[key] = 1'b1;
+      flips.push_back(flip);
+    end
+
+    bring_up();
+    hm_require_exact(1);
+    done = 0;
+    planted = 0;
+    fork
+      begin
+        for (int index = 0; index < crossings; index++) begin
+          hits.run_crossing(gen_crossing(60, 15, 15, 4, 120), xing_defaults(640));
+        end
+        done = 1;
+      end
+      begin
+        ram_verbose = 1'b0;
+        foreach (flips[index]) begin
+          if (done) break;
+          repeat (flips[index].wait_cycles) @(posedge clk);
+          ram_error(paths[flips[index].ram], depths[flips[index].ram], widths[flips[index].ram],
+                    flips[index].word, 512'(1) << flips[index].bit_index);
+          if (ram_applied != 1) begin
+            fail($sformatf("flip in word %0d of %s reached %0d RAMs", flips[index].word,
+                           paths[flips[index].ram], ram_applied));
+          end
+          planted++;
+        end
+        ram_verbose = 1'b1;
+      end
+    join
+    sb.drain();
+    $display("tb: %0d single flips planted during %0d crossings", planted, crossings);
+    check_counters(double_addrs, double_names);
+    single_total = 0;
+    foreach (single_addrs[index]) begin
+      i2c.reg_read(single_addrs[index], value);
+      single_total += value;
+    end
+    $display("tb: %0d corrected words counted by the SECDED counters", single_total);
+    if (single_total == 0) fail("no planted error was read");
+    report_checks("sram_single_flips");
     sb.check_reject_counters();
   endtask
 
@@ -418,7 +525,8 @@
     case (name)
       "readback_restart": test_readback_restart();
       "scrub_repair_dropped": test_scrub_repair_dropped();
-      "correlation_abort": test_correlation_abort();
+      "aborted_correlation": test_aborted_correlation();
+      "sram_single_flips": test_sram_single_flips();
       default: found = 1'b0;
     endcase
   endtask
