@@ -282,7 +282,7 @@ were worked through the changed plan before its RTL was written.
      - A bottom is now issued in exactly one cycle and counted as processed in that cycle, so an abort finds it
        either not issued (counted in ``bottoms_unprocessed``) or issued (its candidates are delivered). No merge
        state is kept between bottoms.
-     - ``correlation_abort``, ``correlation_abort_timing``
+     - ``correlation_abort``, ``correlation_abort_timing``, ``aborted_correlation``
    * - B5
      - One stage that makes ``bend`` and then negates it adds twice.
      - Medium

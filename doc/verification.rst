@@ -70,7 +70,9 @@ Environment
      - The test cases, selected by ``+test=NAME``. ``tb_tests_errors.svh`` holds the SRAM error, readback,
        start-up and open-cluster table cases, ``tb_tests_corr.svh`` the correlator capacity and corner cases,
        ``tb_tests_automask.svh`` the auto-mask cases, which add hot pixels that fire on a schedule of crossings
-       and buses filled to a given number of hits, and ``tb_tests_spy.svh`` the spy and histogram cases.
+       and buses filled to a given number of hits, ``tb_tests_spy.svh`` the spy and histogram cases, and
+       ``tb_tests_corners.svh`` the readback restart, dropped scrub repair, aborted correlation and random SRAM
+       flip cases.
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
@@ -461,6 +463,77 @@ review.
        the top fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set
        with one merge and one stub fewer.
      - Fragment store SECDED
+   * - ``readback_restart``
+     - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
+       ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached
+       to a crossing start 900 cycles into a pass, and a swap by ``CONTROL`` while stopped, 1,140 cycles into a
+       pass, each restart the readback on the new shadow bank. Before each swap a double error sits in a word
+       that only the first part of the pass reads, and after it a single error in a word that only the
+       restarted pass reads. ``STATUS`` sampled after 2,200 cycles still shows ``readback_busy``, and the
+       pass ends with the CRCs of the new shadow bank, ``readback_single`` set and ``readback_double`` clear.
+       Every ``STATUS`` read compares all ten bits.
+     - Readback restart, ``STATUS``
+   * - ``scrub_repair_dropped``
+     - Both banks hold random words. In each of three rounds a single error is planted in every word of every
+       macro of the active bank, so the scrubber has a repair pending in every cycle, and a swap follows 644,
+       1,144 and 2,144 cycles later under traffic. Every frame is exact. The new active bank must then hold
+       exactly the model's words in both copies, so no repair was written into it. The errors left in the old
+       bank are counted, and ``CNT_SCRUB_SINGLE`` must have risen by the words repaired plus at most six
+       repairs dropped at the bank change. ``CNT_SCRUB_DOUBLE`` stays 0.
+     - Dropped scrub repair
+   * - ``aborted_correlation``
+     - Five crossings of an even grid of 256 clusters per region and layer, with a table that accepts every
+       bend and a row tolerance of 511, so every bottom gives exactly two passing stubs and a crossing needs
+       over 2,048 cycles in the packer. The first crossing has 4,000 cycles and the other four 640, so the
+       next crossing but one aborts the second and the third. From the trailers as received: fewer
+       bottoms unprocessed than stored, two passed stubs for each compared bottom, and the stub limit of 64
+       emitted. The first and the last crossing must not be aborted, and random crossings afterwards are
+       exact.
+     - Aborted correlation, design review B4
+   * - ``sram_single_flips``
+     - A single flip in each of 244 random words of the 111 RAMs (half of them among the first 32 words of a
+       RAM) during eight random crossings, never twice in one word. Every frame must be exact, and no
+       double-error counter may move.
+     - No silent corruption from a single flip
+
+Requirement corner cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each corner case of the requirements, and each error case of the SRAMs, has a directed top-level test checked
+against the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Tests
+   * - A cluster spanning a bus boundary whose top match lies in the neighbour region
+     - ``boundary_neighbour``
+   * - A bend window past the sensor edge, at columns 0 and 511, with region offsets that push it out
+     - ``sensor_edge``
+   * - A swap request mid-crossing
+     - ``swap_mid``
+   * - A double error on the word that the scrubber is correcting
+     - ``table_scrub`` (the second error lands between the scrub read and the repair write, while random
+       crossings run)
+   * - Resync mid-crossing with one column fully hot
+     - ``resync_hot``
+   * - Single and double errors in the mask, store and stub buffer SRAMs, read back over I2C
+     - ``mask_errors``, ``sram_errors``, ``store_error_counting``, ``stub_buffer_error_counting``
+   * - Single and double errors in the table, fragment store and spy buffer SRAMs
+     - ``table_double``, ``table_scrub``, ``readback_uncorrectable``, ``fragment_store_errors``,
+       ``spy_secded``
+   * - A single flip in any SRAM word
+     - ``sram_single_flips``
+   * - Truncation by a full stub buffer across crossings
+     - ``stub_buffer_full``
+   * - ``READBACK_CRC0`` and ``READBACK_CRC1``
+     - ``readback_uncorrectable``, ``readback_write_refused``, ``readback_restart``, ``table_scrub``
+   * - Every ``STATUS`` bit
+     - ``readback_restart`` compares the whole register, ``swap_mid`` and ``readback_write_refused`` see
+       ``swap_pending`` and ``shadow_refused`` set. ``mask_busy`` and ``mask_refused`` are read only as clear
+       (see `Not covered`_).
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
@@ -513,6 +586,18 @@ has not been run in Verilator yet (see Coverage below).
        window in the design)
    * - Double error on the word the scrubber corrects (``table_scrub``)
      - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
+   * - Readback restarted by a swap (``readback_restart``)
+     - swaps 903 cycles (running) and 1,140 cycles (stopped) into a pass, ``readback_busy`` clear 4,329 and
+       4,104 cycles after the start, the CRCs of the new shadow bank and ``readback_single`` alone
+   * - Swap with a scrub repair pending (``scrub_repair_dropped``)
+     - 4,096 single errors in each of three rounds, 2,618, 2,002 and 914 of them left in the old bank, and
+       ``CNT_SCRUB_SINGLE`` two above the words repaired in every round. The new active bank held the model's
+       words exactly
+   * - Correlation slower than the crossing period (``aborted_correlation``)
+     - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
+       1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
+   * - Single flips in random SRAM words (``sram_single_flips``)
+     - 244 flips in 111 RAMs, 54 corrections counted, all 8 frames exact, no double error counted
    * - Stub buffer errors (``sram_errors``)
      - a single error in each stub of a word corrected 3 times without a frame change, a double error in
        each stub of a word dropped 2 stubs, counted as truncated
@@ -861,6 +946,10 @@ The following are not checked by the top-level tests:
 
 * ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
   rates a single-word transfer takes longer than a window.
+* ``STATUS.mask_busy`` set. A mask write is held for at most one window, and a ``STATUS`` read is sampled
+  about 930 cycles after it begins, so every test sees the bit clear.
+* Double flips in random SRAM words. The model cannot tell which frames such a flip may change, so double
+  errors are planted only where each test knows the effect.
 * An auto-mask clear whose outcome the specification leaves free (a crossing that starts less than 8 cycles after
   the write, or 17 to 23 cycles after the window before it). The model fails a test that reaches such a start.
 * Upsets in the lane registers that carry a hit to the auto-mask compare, which are not triplicated.
