@@ -837,6 +837,13 @@ Of the 17 cover properties that these runs elaborate, 14 were hit. ``hsl_table.R
 ``hsl_table.RepairDropped`` and ``hsl_correlation.AbortRunning`` were not, and the top-level tests meant to
 reach them (``table_scrub`` for the first two) have not completed in Verilator.
 
+The top-level tests ``readback_restart``, ``scrub_repair_dropped`` and ``aborted_correlation`` aim at these
+three properties and show each event at the ports. The restarted readbacks are still busy 2,200 cycles after
+their start and end with the CRCs of the new shadow bank. In every round of ``scrub_repair_dropped``
+``CNT_SCRUB_SINGLE`` counts two words more than were repaired, which are the two copies of a word read just
+before the bank change and not written back. ``aborted_correlation`` reports ``bottoms_unprocessed`` in two
+frames. Their cover counts in Verilator have not been read yet.
+
 The top-level testbench builds and runs in Verilator, but no top-level test has yet been run with
 coverage, so the figures above are still those of the unit tests. Without coverage, ``init_order`` passed
 from random initial values with the simulator's figures (the first STATUS read 918 cycles after the release
