@@ -840,8 +840,8 @@ reach them (``table_scrub`` for the first two) have not completed in Verilator.
 The top-level tests ``readback_restart``, ``scrub_repair_dropped`` and ``aborted_correlation`` aim at these
 three properties and show each event at the ports. The restarted readbacks are still busy 2,200 cycles after
 their start and end with the CRCs of the new shadow bank. In every round of ``scrub_repair_dropped``
-``CNT_SCRUB_SINGLE`` counts two words more than were repaired, which are the two copies of a word read just
-before the bank change and not written back. ``aborted_correlation`` reports ``bottoms_unprocessed`` in two
+``CNT_SCRUB_SINGLE`` counts two words more than were repaired, which fits one repair in each copy read
+before the bank change and dropped. ``aborted_correlation`` reports ``bottoms_unprocessed`` in two
 frames. Their cover counts in Verilator have not been read yet.
 
 The top-level testbench builds and runs in Verilator, but no top-level test has yet been run with
