@@ -790,6 +790,7 @@
   `include "tb_tests_spy.svh"
   `include "tb_tests_checks.svh"
   `include "tb_tests_fixes.svh"
+  `include "tb_tests_corners.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -820,6 +821,7 @@
         if (!found) run_spy_test(name, found);
         if (!found) run_checks_test(name, found);
         if (!found) run_fixes_test(name, found);
+        if (!found) run_corner_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end
