@@ -6,8 +6,9 @@ module tb;
 
   import hsl_pkg::*;
 
-  localparam int unsigned NumWidths = 5;
-  localparam int unsigned Widths[NumWidths] = '{16, 22, 32, StoreDataWidth, TableWordBits};
+  // Fragment store words are 70 bits (right) and 71 bits (left)
+  localparam int unsigned NumWidths = 7;
+  localparam int unsigned Widths[NumWidths] = '{16, 22, 32, StoreDataWidth, TableWordBits, 70, 71};
 
   logic [NumWidths-1:0] done;
   int                   bench_errors[NumWidths];
@@ -26,7 +27,7 @@ module tb;
 
   initial begin
     int total;
-    $display("tb: SECDED at data widths 16, 22, 32, %0d and %0d", StoreDataWidth, TableWordBits);
+    $display("tb: SECDED at data widths 16, 22, 32, %0d, %0d, 70 and 71", StoreDataWidth, TableWordBits);
     wait (&done);
     total = 0;
     foreach (bench_errors[index]) total += bench_errors[index];
