@@ -481,7 +481,8 @@ double error is dropped and counted in ``store_double``. The limit of 256 per re
 applies even while other regions have room.
 
 The store is double-buffered by crossing. If a crossing's first cluster needs the buffer of a crossing that is
-still being correlated, the correlation of the older crossing stops at once. Its bottom clusters not yet
+still being correlated, the correlation of the older crossing stops at once. A crossing in which a layer stores
+no cluster takes the buffer when that layer has finished clustering it, with the same effect. Its bottom clusters not yet
 processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set exactly when
 that count is not zero. A bottom cluster counts as processed once it has been compared, so the stored bottom
 clusters of an aborted crossing equal the processed ones plus ``bottoms_unprocessed``. Bottom clusters already
