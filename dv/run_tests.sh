@@ -74,6 +74,8 @@ run_test() {
   local name=$1 bench=${test_bench[$1]} seed=${test_seed[$1]} start=$SECONDS status=0 reason="" verdict=PASS
   local log=$out/${1//\//_}.log binary=$build/verilator/${test_bench[$1]}/Vtb extra=()
   read -r -a plusargs <<<"${test_args[$name]}"
+  # Give the seed to the testbench too, which seeds its own random streams from it
+  plusargs=("+seed=$seed" "${plusargs[@]}")
   if [[ $seed == invalid ]]; then
     reason="no seed in the case file"
   elif ((verilator)); then

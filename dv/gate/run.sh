@@ -22,7 +22,7 @@ kit=$PDK_ROOT/ihp-sg13g2/libs.ref
 # Recorded case: random crossings with a small table, so the I2C load stays short
 case_seed=21
 # The replay can only drive pins, so the table is loaded over I2C, not through the RAM probes
-case_args=(+test=random +crossings=3 +table_bends=0 +table_i2c)
+case_args=(+seed=$case_seed +test=random +crossings=3 +table_bends=0 +table_i2c)
 
 case $mode in
   tmr | seu | reset) ;;

@@ -10,15 +10,19 @@ module hsl_seu_injector #(
 
   import hsl_tb_pkg::*;
 
-  int index;
+  string path;
+  int rank;
   logic [Width-1:0] flipped;
 
   // Register, then wait for this instance to be picked
   initial begin
-    index = seu_register();
+    path = $sformatf("%m");
+    seu_register(path);
+    rank = -1;
     forever begin
       @(seu_fire);
-      if (seu_target == index) begin
+      if (rank < 0) rank = seu_rank(path);
+      if (seu_target == rank) begin
         flip(seu_copy, seu_bit % Width);
       end
     end

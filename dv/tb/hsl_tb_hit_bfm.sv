@@ -14,6 +14,7 @@ interface hsl_tb_hit_bfm #(
 );
 
   import hsl_tb_pkg::*;
+  import hsl_tb_random_pkg::*;
 
   localparam int unsigned NumLanes = NumLayers * BusesPerLayer;
 
@@ -96,7 +97,7 @@ interface hsl_tb_hit_bfm #(
           index[lane]++;
         end else begin
           valid_next[lane/BusesPerLayer][lane%BusesPerLayer] = 1'b0;
-          data_next[lane/BusesPerLayer][lane%BusesPerLayer] = $urandom;
+          data_next[lane/BusesPerLayer][lane%BusesPerLayer] = random_word(StreamData);
         end
       end
       hit_valid_o <= valid_next;
@@ -143,10 +144,13 @@ interface hsl_tb_hit_bfm #(
       for (int lane = 0; lane < NumLanes; lane++) begin
         int bus;
         bus = lane % BusesPerLayer;
-        if ($urandom_range(0, NumLanes - 1) < stray_per_cycle) begin
+        if (random_range(StreamStray, NumLanes - 1) < stray_per_cycle) begin
+          int col;
+          int row;
+          col = bus * 64 + int'(random_range(StreamStray, 63));
+          row = int'(random_range(StreamStray, 255));
           valid_next[lane/BusesPerLayer][bus] = 1'b1;
-          data_next[lane/BusesPerLayer][bus] =
-              hm_hit_word(bus * 64 + $urandom_range(0, 63), $urandom_range(0, 255), 10, 5);
+          data_next[lane/BusesPerLayer][bus] = hm_hit_word(col, row, 10, 5);
           if (rst_ni === 1'b1) hm_rej_window(lane / BusesPerLayer);
         end
       end

@@ -232,18 +232,28 @@ package hsl_tb_pkg;
     return opts;
   endfunction
 
-  // Upset injection: every bound injector registers here at time zero
-  int seu_registered = 0;
-  int seu_target = -1;
-  int seu_copy = 0;
-  int seu_bit = 0;
-  int seu_done = 0;
+  // Upset injection: every bound injector registers its path here at time zero
+  int    seu_registered = 0;
+  string seu_paths[$];
+  int    seu_target = -1;
+  int    seu_copy = 0;
+  int    seu_bit = 0;
+  int    seu_done = 0;
   string seu_last_path;
-  event seu_fire;
+  event  seu_fire;
 
-  function automatic int seu_register();
-    seu_register = seu_registered;
+  function automatic void seu_register(input string path);
+    seu_paths.push_back(path);
     seu_registered++;
+  endfunction
+
+  // Number a register by the order of its path, since simulators start the injectors in their own
+  // order and seu_target must pick the same register in each
+  function automatic int seu_rank(input string path);
+    seu_rank = 0;
+    foreach (seu_paths[index]) begin
+      if (seu_paths[index] < path) seu_rank++;
+    end
   endfunction
 
   // RAM error injection: every bound probe whose RAM matches the request flips the mask in one word

@@ -1,4 +1,5 @@
 +incdir+dv/tb
+dv/tb/hsl_tb_random_pkg.sv
 dv/tb/hsl_tb_pkg.sv
 dv/tb/hsl_seu_injector.sv
 dv/tb/hsl_ram_probe.sv

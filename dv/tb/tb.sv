@@ -9,6 +9,7 @@ module tb #(
 );
 
   import hsl_tb_pkg::*;
+  import hsl_tb_random_pkg::*;
 
   localparam int unsigned NumLayers = 2;
   localparam int unsigned BusesPerLayer = 8;
@@ -126,11 +127,13 @@ module tb #(
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     void'($value$plusargs("table_bends=%d", table_bends));
     table_over_i2c = $test$plusargs("table_i2c");
-    // Take the generator seed from the case file, so that every simulator drives the same crossings.
-    // The draw is kept so that the later draws of this process stay as they were.
-    seed_value = $urandom;
-    void'($value$plusargs("gen_seed=%d", seed_value));
+    // Seed the crossing generator and the random streams from the case file, never from the
+    // simulator's own generator, so that every simulator drives the same stimulus
+    if (!$value$plusargs("gen_seed=%d", seed_value) && !$value$plusargs("seed=%d", seed_value)) begin
+      $fatal(1, "tb: neither +gen_seed nor +seed is given");
+    end
     hm_gen_seed(seed_value);
+    random_seed(seed_value);
     $display("tb: test %s, build spy %0d time walk %0d histograms %0d, generator seed %0d",
              test_name, SpyEnable, TimeWalkEnable, HistogramEnable, seed_value);
     hits.idle();

@@ -702,16 +702,16 @@
       begin
         for (int index = 0; index < flips && seu_registered > 0; index++) begin
           int seen_before;
-          repeat ($urandom_range(3, 12)) @(posedge clk);
+          repeat (random_range(StreamUpset, 12, 3)) @(posedge clk);
           seen_before = seu_done;
-          seu_target = $urandom_range(0, seu_registered - 1);
-          seu_copy = $urandom_range(0, 2);
-          seu_bit = $urandom_range(0, 1023);
+          seu_target = int'(random_range(StreamUpset, seu_registered - 1));
+          seu_copy = int'(random_range(StreamUpset, 2));
+          seu_bit = int'(random_range(StreamUpset, 1023));
           ->seu_fire;
           while (seu_done == seen_before) @(posedge clk);
           if (index % 1000 == 999) $display("tb: %0d upsets injected, last %s", index + 1, seu_last_path);
         end
-        $display("tb: %0d upsets injected", flips);
+        $display("tb: %0d upsets injected, last %s", flips, seu_last_path);
         done = 1;
       end
     join

@@ -102,10 +102,10 @@
       int col;
       int row;
       int toa;
-      col = $urandom_range(4, 507);
+      col = int'(random_range(StreamMain, 507, 4));
       if (col / 64 == avoid_bus) col = (col + 64) % 448 + 4;
-      row = $urandom_range(0, 255);
-      toa = $urandom_range(10, 90);
+      row = int'(random_range(StreamMain, 255));
+      toa = int'(random_range(StreamMain, 90, 10));
       hm_gen_pixel(0, col, row, toa, 6);
       hm_gen_pixel(1, col, row, toa, 6);
     end
@@ -327,7 +327,7 @@
       waited++;
     end
     if (!hm_spy_in_segment()) fail("no spy segment on the output before the reset");
-    repeat ($urandom_range(2, 12)) @(posedge clk);
+    repeat (random_range(StreamTiming, 12, 2)) @(posedge clk);
     #(2.1ns) rst_n = 1'b0;
     $display("tb: reset asserted at cycle %0d inside a spy segment: %0d", cycle,
              hm_spy_in_segment());
