@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -223,14 +224,14 @@ module tb;
     previous_last = -1;
 
     for (int index = 0; index < PoolSize; index++) begin
-      pool[index] = $urandom_range(0, NumPixels - 1);
+      pool[index] = random_range(StreamMain, 0, NumPixels - 1);
       rate[index] = (index < 10) ? 95 : ((index < 24) ? 55 : 15);
     end
 
     for (int crossing = 0; crossing < NumCrossings; crossing++) begin
       // Change the settings now and then, including values that are clamped
-      if ($urandom_range(0, 29) == 0) begin
-        case ($urandom_range(
+      if (random_range(StreamMain, 0, 29) == 0) begin
+        case (random_range(StreamMain,
             0, 5
         ))
           0: begin
@@ -238,30 +239,30 @@ module tb;
             threshold_setting = 500;
           end
           1: begin
-            crossings_setting = $urandom_range(0, 3);
-            threshold_setting = $urandom_range(0, 5);
+            crossings_setting = random_range(StreamMain, 0, 3);
+            threshold_setting = random_range(StreamMain, 0, 5);
           end
           default: begin
-            crossings_setting = $urandom_range(2, 12);
-            threshold_setting = $urandom_range(1, crossings_setting + 2);
+            crossings_setting = random_range(StreamMain, 2, 12);
+            threshold_setting = random_range(StreamMain, 1, crossings_setting + 2);
           end
         endcase
       end
-      enable = ($urandom_range(0, 19) != 0);
+      enable = (random_range(StreamMain, 0, 19) != 0);
       crossing_set = make_set(enable, crossings_setting, threshold_setting);
 
       // Gap before the crossing, and sometimes a clear in it
       join_previous = 0;
-      if (crossing == 0 || $urandom_range(0, 2) == 0) begin
-        int gap = $urandom_range(1, 5);
-        bit do_clear = (crossing > 0) && ($urandom_range(0, 14) == 0);
+      if (crossing == 0 || random_range(StreamMain, 0, 2) == 0) begin
+        int gap = random_range(StreamMain, 1, 5);
+        bit do_clear = (crossing > 0) && (random_range(StreamMain, 0, 14) == 0);
         if (do_clear) gap = 5;
         for (int cycle = 0; cycle < gap; cycle++) begin
-          schedule.push_back('{valid: 0, pixel: $urandom_range(0, NumPixels - 1), passed: 1,
+          schedule.push_back('{valid: 0, pixel: random_range(StreamMain, 0, NumPixels - 1), passed: 1,
                              last: 0, clear: do_clear && cycle == 2, set: crossing_set});
         end
       end else begin
-        join_previous = (previous_last >= 0) && ($urandom_range(0, 1) == 0);
+        join_previous = (previous_last >= 0) && (random_range(StreamMain, 0, 1) == 0);
       end
 
       // Pick this crossing's pixels: pool pixels at their rates, then noise
@@ -269,18 +270,18 @@ module tb;
       floor_pixel = join_previous ? previous_last : 0;
       if (join_previous) pixels.push_back(previous_last);
       foreach (pool[index]) begin
-        if ($urandom_range(0, 99) < rate[index] && pool[index] >= floor_pixel) begin
+        if (random_range(StreamMain, 0, 99) < rate[index] && pool[index] >= floor_pixel) begin
           pixels.push_back(pool[index]);
         end
       end
-      noise = $urandom_range(0, 3) == 0 ? $urandom_range(20, 60) : $urandom_range(0, 8);
-      repeat (noise) pixels.push_back($urandom_range(floor_pixel, NumPixels - 1));
+      noise = random_range(StreamMain, 0, 3) == 0 ? random_range(StreamMain, 20, 60) : random_range(StreamMain, 0, 8);
+      repeat (noise) pixels.push_back(random_range(StreamMain, floor_pixel, NumPixels - 1));
       pixels = pixels.unique();
       pixels.sort();
 
       // End some crossings on a pool pixel, and others on a new pixel at the end of the bus,
       // so that the next crossing meets the decision just taken
-      case ($urandom_range(
+      case (random_range(StreamMain,
           0, 3
       ))
         0: begin
@@ -293,7 +294,7 @@ module tb;
           if (cut >= 0) pixels = pixels[0:cut];
         end
         1: begin
-          int top = $urandom_range(NumPixels - 64, NumPixels - 1);
+          int top = random_range(StreamMain, NumPixels - 64, NumPixels - 1);
           while (pixels.size() > 0 && pixels[$] >= top) void'(pixels.pop_back());
           pixels.push_back(top);
         end
@@ -302,16 +303,16 @@ module tb;
 
       // Lay the hits out in cycles, with the last marker on the final cycle
       foreach (pixels[index]) begin
-        bit passed = ($urandom_range(0, 19) != 0);
-        if (index > 0 && $urandom_range(0, 2) == 0) begin
-          schedule.push_back('{valid: 0, pixel: $urandom_range(0, NumPixels - 1), passed: 1,
+        bit passed = (random_range(StreamMain, 0, 19) != 0);
+        if (index > 0 && random_range(StreamMain, 0, 2) == 0) begin
+          schedule.push_back('{valid: 0, pixel: random_range(StreamMain, 0, NumPixels - 1), passed: 1,
                              last: 0, clear: 0, set: crossing_set});
         end
         schedule.push_back('{valid: 1, pixel: pixels[index], passed: passed, last: 0, clear: 0,
                            set: crossing_set});
       end
-      if (pixels.size() == 0 || $urandom_range(0, 3) == 0) begin
-        schedule.push_back('{valid: 0, pixel: $urandom_range(0, NumPixels - 1), passed: 1,
+      if (pixels.size() == 0 || random_range(StreamMain, 0, 3) == 0) begin
+        schedule.push_back('{valid: 0, pixel: random_range(StreamMain, 0, NumPixels - 1), passed: 1,
                            last: 1, clear: 0, set: crossing_set});
         previous_last = -1;
       end else begin
@@ -360,18 +361,18 @@ module tb;
 
   // Flip one copy of a triplicated state bit
   task automatic upset();
-    int choice = $urandom_range(0, 2);
+    int choice = random_range(StreamMain, 0, 2);
     case (choice)
       0: begin
-        int bit_index = $urandom_range(0, $bits(u_dut.u_candidates.copy1_q) - 1);
+        int bit_index = random_range(StreamMain, 0, $bits(u_dut.u_candidates.copy1_q) - 1);
         u_dut.u_candidates.copy1_q[bit_index] = ~u_dut.u_candidates.copy1_q[bit_index];
       end
       1: begin
-        int bit_index = $urandom_range(0, $bits(u_dut.u_entries.copy0_q) - 1);
+        int bit_index = random_range(StreamMain, 0, $bits(u_dut.u_entries.copy0_q) - 1);
         u_dut.u_entries.copy0_q[bit_index] = ~u_dut.u_entries.copy0_q[bit_index];
       end
       default: begin
-        int bit_index = $urandom_range(0, $bits(u_dut.u_compare.copy2_q) - 1);
+        int bit_index = random_range(StreamMain, 0, $bits(u_dut.u_compare.copy2_q) - 1);
         u_dut.u_compare.copy2_q[bit_index] = ~u_dut.u_compare.copy2_q[bit_index];
       end
     endcase
@@ -459,7 +460,7 @@ module tb;
 
       @(posedge clk);
       #1;
-      if ($urandom_range(0, 49) == 0) upset();
+      if (random_range(StreamMain, 0, 49) == 0) upset();
     end
 
     $display("automask: %0d hits, %0d masked, %0d entered, %0d full, %0d released, %0d clears",

@@ -4,4 +4,5 @@ rtl/pkg/hsl_pkg.sv
 -y rtl/cluster
 -y rtl/common
 +libext+.sv
+dv/tb/hsl_tb_random_pkg.sv
 dv/unit/cluster_layer/tb.sv

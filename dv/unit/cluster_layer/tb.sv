@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -379,9 +380,7 @@ module tb;
 
   function automatic cfg_back_t random_cfg(int toa_window);
     cfg_back_t cfg;
-    logic [127:0] random_bits;
-    random_bits = {$urandom, $urandom, $urandom, $urandom};
-    cfg = cfg_back_t'(random_bits[$bits(cfg_back_t)-1:0]);
+    cfg = cfg_back_t'(random_bits(StreamMain, $bits(cfg_back_t)));
     cfg.toa_window = TimeWidth'(toa_window);
     return cfg;
   endfunction
@@ -473,9 +472,9 @@ module tb;
     if (lead < 0) lead = 0;
     for (int idle = 0; idle < lead; idle++) begin
       drive_valid = '0;
-      drive_hit   = timed_hit_t'($urandom);
+      drive_hit   = timed_hit_t'(random_word(StreamMain));
       drive_last  = 1'b0;
-      drive_slot  = SlotWidth'($urandom);
+      drive_slot  = SlotWidth'(random_word(StreamMain));
       @(posedge clk);
     end
 
@@ -492,10 +491,10 @@ module tb;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
         int col, row, time_rel, tot;
         drive_valid[bus] = 1'b0;
-        drive_hit[bus]   = timed_hit_t'($urandom);
+        drive_hit[bus]   = timed_hit_t'(random_word(StreamMain));
         // Drop the bubble when the bus needs every cycle left in the window
         if (position[bus] < count[bus] && (count[bus] - position[bus] >= cycles_left ||
-                                           int'($urandom_range(
+                                           int'(random_range(StreamMain,
                 99
             )) >= job.gap_percent)) begin
           tbc_hit(model_slot, bus, position[bus], col, row, time_rel, tot);
@@ -516,7 +515,7 @@ module tb;
         drive_slot = SlotWidth'(slot_of(index));
       end else begin
         drive_last = 1'b0;
-        drive_slot = SlotWidth'($urandom);
+        drive_slot = SlotWidth'(random_word(StreamMain));
       end
       @(posedge clk);
       if (remaining == 0) begin
@@ -611,7 +610,7 @@ module tb;
     int random_crossings;
     int full_load_crossings;
 
-    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
+    if (!$value$plusargs("seed=%d", seed)) $fatal(1, "tb: +seed is not given");
     if (!$value$plusargs("random=%d", random_crossings)) random_crossings = 24;
     if (!$value$plusargs("full=%d", full_load_crossings)) full_load_crossings = 3;
     $display("tb: cluster layer test, seed %0d", seed);
@@ -665,31 +664,17 @@ module tb;
 
     // Random crossings on this seed
     for (int index = 0; index < random_crossings; index++) begin
-      automatic int toa_choice = int'($urandom_range(9));
+      automatic int toa_choice = int'(random_range(StreamMain, 9));
       automatic int toa = (toa_choice == 9) ? 255 : toa_choice;
-      automatic int lead_choice = int'($urandom_range(2));
-      automatic int lead = (lead_choice == 2) ? LeadLate : lead_choice * int'($urandom_range(200));
-      jobs.push_back(make_job(
-                     $sformatf(
-                         "random_%0d", index
-                     ),
-                     KindRandom,
-                     int'($urandom_range(
-                         1200, 50
-                     )),
-                     toa,
-                     int'($urandom_range(
-                         3
-                     )) * 20,
-                     int'($urandom_range(
-                         3
-                     )),
-                     lead,
-                     int'($urandom_range(
-                         1
-                     )) * int'($urandom_range(
-                         40))
-                     ));
+      automatic int lead_choice = int'(random_range(StreamMain, 2));
+      automatic int lead = (lead_choice == 2) ? LeadLate : lead_choice * int'(random_range(StreamMain, 200));
+      automatic int param = int'(random_range(StreamMain, 1200, 50));
+      automatic int gap_percent = int'(random_range(StreamMain, 3)) * 20;
+      automatic int tail = int'(random_range(StreamMain, 3));
+      automatic int spaced = int'(random_range(StreamMain, 1));
+      automatic int extra_spacing = spaced * int'(random_range(StreamMain, 40));
+      jobs.push_back(make_job($sformatf("random_%0d", index), KindRandom, param, toa, gap_percent,
+                              tail, lead, extra_spacing));
     end
 
     // Reset while crossings are in flight, then traffic from the first cycle after the release

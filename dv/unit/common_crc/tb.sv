@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import "DPI-C" function int crc16_ref_word(input int crc, input int word);
   import "DPI-C" function int crc16_ref_check();
@@ -67,10 +68,10 @@ module tb;
     $display("tb: %0d cycles of random words, clears and resets", Cycles);
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
-      clear = ($urandom_range(63) == 0);
-      en = !clear && ($urandom_range(3) != 0);
-      data = $urandom;
-      if ($urandom_range(4999) == 0) begin
+      clear = (random_range(StreamMain, 63) == 0);
+      en = !clear && (random_range(StreamMain, 3) != 0);
+      data = random_word(StreamMain);
+      if (random_range(StreamMain, 4999) == 0) begin
         rst_n = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;

@@ -2,12 +2,15 @@
 
 module fifo_bench #(
   parameter int unsigned Depth = 4,
-  parameter int unsigned Cycles = 20000
+  parameter int unsigned Cycles = 20000,
+  parameter int          Stream = 0
 ) (
   input  logic clk_i,
   output logic done_o,
   output int   errors_o
 );
+
+  import hsl_tb_random_pkg::*;
 
   localparam int unsigned Width = 16;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
@@ -101,15 +104,15 @@ module fifo_bench #(
       @(negedge clk_i);
       // Swing between filling and draining phases
       if (cycle % 200 == 0) begin
-        bias = $urandom_range(3);
+        bias = random_range(Stream, 3);
       end
-      push = !full && ($urandom_range(3) < bias + 1);
-      pop = !empty && ($urandom_range(3) >= bias);
-      push_data = Width'($urandom);
-      clear = ($urandom_range(999) == 0);
+      push = !full && (random_range(Stream, 3) < bias + 1);
+      pop = !empty && (random_range(Stream, 3) >= bias);
+      push_data = Width'(random_word(Stream));
+      clear = (random_range(Stream, 999) == 0);
 
       // Reset in mid-traffic now and then
-      if ($urandom_range(4999) == 0) begin
+      if (random_range(Stream, 4999) == 0) begin
         rst_n = 1'b0;
         model.delete();
         #1;

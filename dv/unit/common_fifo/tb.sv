@@ -12,7 +12,8 @@ module tb;
 
   for (genvar index = 0; index < NumDepths; index++) begin : g_depth
     fifo_bench #(
-      .Depth(Depths[index])
+      .Depth (Depths[index]),
+      .Stream(hsl_tb_random_pkg::StreamLane + index)
     ) u_bench (
       .clk_i   (clk),
       .done_o  (done[index]),

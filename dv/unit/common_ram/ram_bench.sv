@@ -3,12 +3,15 @@
 module ram_bench #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 48,
-  parameter int unsigned Cycles = 20000
+  parameter int unsigned Cycles = 20000,
+  parameter int          Stream = 0
 ) (
   input  logic clk_i,
   output logic done_o,
   output int   errors_o
 );
+
+  import hsl_tb_random_pkg::*;
 
   localparam int unsigned AddrWidth = $clog2(Depth);
 
@@ -61,10 +64,10 @@ module ram_bench #(
   end
 
   // Draw a word with random bits
-  function automatic logic [Width-1:0] random_word();
+  function automatic logic [Width-1:0] random_data();
     logic [Width-1:0] word;
     for (int index = 0; index < Width; index += 32) begin
-      word = (word << 32) | Width'($urandom);
+      word = (word << 32) | Width'(random_word(Stream));
     end
     return word;
   endfunction
@@ -83,14 +86,14 @@ module ram_bench #(
     // Fill a few words, then mix reads of written words with writes and idles
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk_i);
-      req = ($urandom_range(7) != 0);
-      we = (model.size() < 8) || ($urandom_range(2) == 0);
-      wdata = random_word();
+      req = (random_range(Stream, 7) != 0);
+      we = (model.size() < 8) || (random_range(Stream, 2) == 0);
+      wdata = random_data();
       if (we || model.size() == 0) begin
         we = 1'b1;
-        addr = AddrWidth'($urandom_range(Depth - 1));
+        addr = AddrWidth'(random_range(Stream, Depth - 1));
       end else begin
-        addr = AddrWidth'(written[$urandom_range(written.size() - 1)]);
+        addr = AddrWidth'(written[random_range(Stream, written.size() - 1)]);
       end
     end
 

@@ -14,7 +14,8 @@ module tb;
   for (genvar index = 0; index < NumShapes; index++) begin : g_shape
     ram_bench #(
       .Depth(Depths[index]),
-      .Width(Widths[index])
+      .Width (Widths[index]),
+      .Stream(hsl_tb_random_pkg::StreamLane + index)
     ) u_bench (
       .clk_i   (clk),
       .done_o  (done[index]),

@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   localparam int unsigned Trials = 200;
 
@@ -60,8 +61,8 @@ module tb;
       errors++;
       $error("reset not applied at once: %b %b %h", rst_tmr_n, rst_n, sync_q);
     end
-    repeat ($urandom_range(3, 1)) @(posedge clk);
-    #($urandom_range(8, 1));
+    repeat (random_range(StreamMain, 3, 1)) @(posedge clk);
+    #(random_range(StreamMain, 8, 1));
     rst_async_n = 1'b1;
     @(posedge clk);
     #1;
@@ -90,10 +91,10 @@ module tb;
 
     $display("tb: %0d reset pulses at random phases", Trials);
     for (int trial = 0; trial < Trials; trial++) begin
-      reset_pulse($urandom_range(30, 1));
-      repeat ($urandom_range(10, 4)) begin
+      reset_pulse(random_range(StreamMain, 30, 1));
+      repeat (random_range(StreamMain, 10, 4)) begin
         @(negedge clk);
-        sync_d = 4'($urandom);
+        sync_d = 4'(random_word(StreamMain));
       end
     end
 

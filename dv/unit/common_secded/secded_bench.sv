@@ -6,12 +6,15 @@ module secded_bench
   parameter int unsigned DataWidth = 16,
   parameter int unsigned AllPairWords = 4,
   parameter int unsigned RandomPairs = 4000,
-  parameter int unsigned Words = 32
+  parameter int unsigned Words = 32,
+  parameter int          Stream = 0
 ) (
   input  logic clk_i,
   output logic done_o,
   output int   errors_o
 );
+
+  import hsl_tb_random_pkg::*;
 
   localparam int unsigned CheckWidth = secded_check_width(DataWidth);
   localparam int unsigned CodeWidth = DataWidth + CheckWidth;
@@ -83,10 +86,10 @@ module secded_bench
   end
 
   // Draw a word with random bits
-  function automatic logic [DataWidth-1:0] random_word();
+  function automatic logic [DataWidth-1:0] random_data();
     logic [DataWidth-1:0] word;
     for (int index = 0; index < DataWidth; index += 32) begin
-      word = (word << 32) | DataWidth'($urandom);
+      word = (word << 32) | DataWidth'(random_word(Stream));
     end
     return word;
   endfunction
@@ -113,7 +116,7 @@ module secded_bench
       case (word_index)
         0: word = '0;
         1: word = '1;
-        default: word = random_word();
+        default: word = random_data();
       endcase
 
       apply(word, '0);
@@ -134,9 +137,9 @@ module secded_bench
     for (int pair = 0; pair < RandomPairs; pair++) begin
       int first;
       int second;
-      first = $urandom_range(CodeWidth - 1);
-      second = (first + 1 + $urandom_range(CodeWidth - 2)) % CodeWidth;
-      apply(random_word(), (CodeWidth'(1) << first) | (CodeWidth'(1) << second));
+      first = random_range(Stream, CodeWidth - 1);
+      second = (first + 1 + random_range(Stream, CodeWidth - 2)) % CodeWidth;
+      apply(random_data(), (CodeWidth'(1) << first) | (CodeWidth'(1) << second));
     end
 
     @(negedge clk_i);

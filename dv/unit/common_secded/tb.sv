@@ -16,7 +16,8 @@ module tb;
     secded_bench #(
       .DataWidth(Widths[index]),
       .AllPairWords(8),
-      .RandomPairs(20000)
+      .RandomPairs(20000),
+      .Stream     (hsl_tb_random_pkg::StreamLane + index)
     ) u_bench (
       .clk_i   (clk),
       .done_o  (done[index]),

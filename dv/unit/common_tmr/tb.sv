@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   localparam int unsigned Width = 8;
   localparam logic [Width-1:0] ResetValue = 8'h5A;
@@ -138,16 +139,16 @@ module tb;
     $display("tb: %0d cycles of random loads and single-copy upsets", Cycles);
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
-      en = ($urandom_range(3) == 0);
-      d = Width'($urandom);
+      en = (random_range(StreamMain, 3) == 0);
+      d = Width'(random_word(StreamMain));
       // Leave a clean cycle after each upset so that the correction is seen
       if (upset_copy != '0) begin
         upset_copy = '0;
-      end else if ($urandom_range(1) == 0) begin
+      end else if (random_range(StreamMain, 1) == 0) begin
         int copy;
         logic [Width-1:0] mask;
-        copy = $urandom_range(2);
-        mask = Width'($urandom) | Width'(1);
+        copy = random_range(StreamMain, 2);
+        mask = Width'(random_word(StreamMain)) | Width'(1);
         upset(copy, mask);
         upset_copy[copy] = 1'b1;
         upsets++;

@@ -5,4 +5,5 @@ rtl/back/hsl_correlator_pkg.sv
 -y rtl/back
 -y rtl/common
 +libext+.sv
+dv/tb/hsl_tb_random_pkg.sv
 dv/unit/correlation/tb.sv

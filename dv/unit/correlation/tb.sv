@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -209,10 +210,10 @@ module tb;
   always @(posedge clk) begin
     automatic int percent = crossings.size() > 0 ? crossings[0].ready_percent : 100;
     for (int region = 0; region < NumRegions; region++) begin
-      cand_ready[region] <= !hold_ready && stall_left == 0 && (int'($urandom_range(99)) < percent);
+      cand_ready[region] <= !hold_ready && stall_left == 0 && (int'(random_range(StreamReady, 99)) < percent);
     end
     if (stall_left > 0) stall_left = stall_left - 1;
-    end_ready <= ($urandom_range(3) != 0);
+    end_ready <= (random_range(StreamReady, 3) != 0);
   end
 
   // Crossings are numbered from the last reset
@@ -385,9 +386,7 @@ module tb;
 
   function automatic cfg_back_t crossing_cfg(int model_slot);
     cfg_back_t cfg;
-    logic [127:0] random_bits;
-    random_bits = {$urandom, $urandom, $urandom, $urandom};
-    cfg = cfg_back_t'(random_bits[$bits(cfg_back_t)-1:0]);
+    cfg = cfg_back_t'(random_bits(StreamMain, $bits(cfg_back_t)));
     cfg.bend_window = 4'(tbp_cfg(model_slot, 0));
     cfg.row_tolerance = RowHalfWidth'(tbp_cfg(model_slot, 1));
     cfg.dt_min = (TimeWidth + 1)'(tbp_cfg(model_slot, 2));
@@ -475,6 +474,7 @@ module tb;
       int remaining = 0;
       int gap_percent;
       int epoch;
+      int pause;
       while (layer_queue[layer].size() == 0 && count + layer_skipped[layer] < total) @(posedge clk);
       if (count + layer_skipped[layer] >= total) break;
       epoch = reset_epoch;
@@ -491,8 +491,8 @@ module tb;
           int col_half, row_half, width_class, time_min, tot_sum, wide, overflow, edge_flag;
           drive_valid[layer][region] = 1'b0;
           drive_edge[layer][region] = 1'b0;
-          drive_cluster[layer][region] = cluster_t'({$urandom, $urandom});
-          if (position[region] < length[region] && int'($urandom_range(99)) >= gap_percent) begin
+          drive_cluster[layer][region] = cluster_t'(random_bits(StreamLane + layer, $bits(cluster_t)));
+          if (position[region] < length[region] && int'(random_range(StreamLane + layer, 99)) >= gap_percent) begin
             tbp_cluster(model_slot, layer, region, position[region], col_half, row_half,
                         width_class, time_min, tot_sum, wide, overflow, edge_flag);
             drive_valid[layer][region] = 1'b1;
@@ -517,7 +517,9 @@ module tb;
         if (jobs[index].skip_wait) hold_ready = 1'b0;
       end
       drive_valid[layer] = '0;
-      repeat (int'($urandom_range(1)) * int'($urandom_range(60))) @(posedge clk);
+      pause = int'(random_range(StreamLane + layer, 1));
+      pause *= int'(random_range(StreamLane + layer, 60));
+      repeat (pause) @(posedge clk);
       if (epoch != reset_epoch) begin
         layer_done[layer]++;
         continue;
@@ -526,7 +528,7 @@ module tb;
       drive_done_slot[layer] = SlotWidth'(slot_of(index));
       @(posedge clk);
       drive_done[layer] = 1'b0;
-      drive_done_slot[layer] = SlotWidth'($urandom);
+      drive_done_slot[layer] = SlotWidth'(random_word(StreamLane + layer));
       foreach (crossings[position]) begin
         if (crossings[position].index == index) begin
           crossings[position].done_cycle[layer] = cycle;
@@ -559,7 +561,7 @@ module tb;
     int random_crossings;
     longint wait_start;
 
-    if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom);
+    if (!$value$plusargs("seed=%d", seed)) $fatal(1, "tb: +seed is not given");
     if (!$value$plusargs("random=%d", random_crossings)) random_crossings = 16;
     $display("tb: correlation test, seed %0d", seed);
 
@@ -603,18 +605,10 @@ module tb;
 
     // Random crossings with random settings
     for (int index = 0; index < random_crossings; index++) begin
-      jobs.push_back(make_job(
-                     $sformatf(
-                         "random_%0d", index
-                     ),
-                     KindRandom,
-                     1,
-                     int'($urandom_range(
-                         3
-                     )) * 25,
-                     int'($urandom_range(
-                         100, 30))
-                     ));
+      automatic int gap_percent = int'(random_range(StreamMain, 3)) * 25;
+      automatic int ready_percent = int'(random_range(StreamMain, 100, 30));
+      jobs.push_back(make_job($sformatf("random_%0d", index), KindRandom, 1, gap_percent,
+                              ready_percent));
     end
 
     // Reset while a crossing is correlated and while one is stored, then traffic from the first cycle

@@ -3,6 +3,7 @@
 // Included inside module tb by the abort tests
 
 import hsl_pkg::*;
+import hsl_tb_random_pkg::*;
 
 // Stimulus grid: bottoms sit on columns 16 half-pixels apart with 16 rows each, so a top
 // within two half-pixels of its own bottom is out of reach of every other bottom
@@ -124,9 +125,9 @@ endfunction
 // Table stand-in: held lanes see cand_ready low, the others a random share of cycles
 always @(negedge clk) begin
   for (int region = 0; region < NumRegions; region++) begin
-    cand_ready[region] = !hold[region] && (int'($urandom_range(99)) < ready_percent);
+    cand_ready[region] = !hold[region] && (int'(random_range(StreamReady, 99)) < ready_percent);
   end
-  end_ready = !end_hold && ($urandom_range(3) != 0);
+  end_ready = !end_hold && (random_range(StreamReady, 3) != 0);
 end
 
 // Settings shared by every slot
@@ -519,11 +520,11 @@ task automatic send_clusters(crossing_c entry, int layer, int limit = -1);
     any = 1'b0;
     for (int region = 0; region < NumRegions; region++) begin
       cluster_valid[layer][region] = 1'b0;
-      cluster[layer][region] = cluster_t'({$urandom, $urandom});
+      cluster[layer][region] = cluster_t'(random_bits(StreamLane + layer, $bits(cluster_t)));
       if (entry.sent[layer][region] < entry.clusters[layer][region].size() &&
           (limit < 0 || count < limit)) begin
         any = 1'b1;
-        if (int'($urandom_range(99)) >= gap_percent) begin
+        if (int'(random_range(StreamLane + layer, 99)) >= gap_percent) begin
           cluster_valid[layer][region] = 1'b1;
           cluster[layer][region] = entry.clusters[layer][region][entry.sent[layer][region]];
           entry.sent[layer][region]++;
@@ -540,7 +541,7 @@ task automatic send_done(crossing_c entry, int layer);
   cluster_done_slot[layer] = SlotWidth'(entry.index % NumSlots);
   @(negedge clk);
   cluster_done[layer] = 1'b0;
-  cluster_done_slot[layer] = SlotWidth'($urandom);
+  cluster_done_slot[layer] = SlotWidth'(random_word(StreamLane + layer));
 endtask
 
 task automatic send_crossing(crossing_c entry);
@@ -608,8 +609,8 @@ endtask
 
 function automatic crossing_c normal_crossing(string name, int most);
   int counts[NumRegions];
-  foreach (counts[region]) counts[region] = int'($urandom_range(most));
-  counts[$urandom_range(NumRegions-1)] = most;
+  foreach (counts[region]) counts[region] = int'(random_range(StreamMain, most));
+  counts[random_range(StreamMain, NumRegions-1)] = most;
   return make_crossing(name, counts, OutcomeNormal);
 endfunction
 

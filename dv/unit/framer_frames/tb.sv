@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -162,13 +163,13 @@ module tb;
   endfunction
 
   // A count that is often zero, sometimes large
-  function automatic logic [15:0] some_count();
-    case ($urandom_range(
+  function automatic logic [15:0] some_count(input int stream);
+    case (random_range(stream,
         3
     ))
       0, 1: return '0;
-      2: return 16'($urandom_range(20));
-      default: return 16'($urandom());
+      2: return 16'(random_range(stream, 20));
+      default: return 16'(random_word(stream));
     endcase
   endfunction
 
@@ -269,27 +270,25 @@ module tb;
     int unsigned slot;
     slot = crossing % NumSlots;
     for (int layer = 0; layer < NumLayers; layer++) begin
-      front_of[crossing][layer] = front_stats_t'({
-        $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
-      });
-      front_of[crossing][layer].counts.rej_parity = some_count();
-      front_of[crossing][layer].mask_double = ($urandom_range(4) == 0);
-      front_of[crossing][layer].hit_cap_reached = ($urandom_range(4) == 0);
+      front_of[crossing][layer] = front_stats_t'(random_bits(StreamMain, $bits(front_stats_t)));
+      front_of[crossing][layer].counts.rej_parity = some_count(StreamMain);
+      front_of[crossing][layer].mask_double = (random_range(StreamMain, 4) == 0);
+      front_of[crossing][layer].hit_cap_reached = (random_range(StreamMain, 4) == 0);
       front_of[crossing][layer].slot = SlotWidth'(slot);
-      cluster_of[crossing][layer] = cluster_stats_t'({$urandom(), $urandom(), $urandom()});
-      cluster_of[crossing][layer].table_full_clusters = some_count();
-      cluster_of[crossing][layer].fragments_merged = some_count();
+      cluster_of[crossing][layer] = cluster_stats_t'(random_bits(StreamMain, $bits(cluster_stats_t)));
+      cluster_of[crossing][layer].table_full_clusters = some_count(StreamMain);
+      cluster_of[crossing][layer].fragments_merged = some_count(StreamMain);
       cluster_of[crossing][layer].slot = SlotWidth'(slot);
-      store_of[crossing][layer] = store_stats_t'($urandom());
-      store_of[crossing][layer].store_region_full = some_count();
-      store_of[crossing][layer].clusters_discarded = some_count();
+      store_of[crossing][layer] = store_stats_t'(random_word(StreamMain));
+      store_of[crossing][layer].store_region_full = some_count(StreamMain);
+      store_of[crossing][layer].clusters_discarded = some_count(StreamMain);
       store_of[crossing][layer].slot = SlotWidth'(slot);
     end
     for (int kind = 0; kind < 3; kind++) begin
       for (int layer = 0; layer < NumLayers; layer++) begin
         automatic int k = kind;
         automatic int l = layer;
-        automatic int delay = $urandom_range(spread);
+        automatic int delay = random_range(StreamMain, spread);
         fork
           begin
             repeat (delay) @(posedge clk);
@@ -329,12 +328,12 @@ module tb;
     @(posedge clk);
     for (int index = 0; index < count; index++) begin
       stub_t value;
-      gap = ($urandom_range(2) == 0) ? $urandom_range(4, 1) : 0;
+      gap = (random_range(StreamData, 2) == 0) ? random_range(StreamData, 4, 1) : 0;
       if (gap != 0) begin
         stub_valid <= 1'b0;
         repeat (gap) @(posedge clk);
       end
-      value = stub_t'($urandom());
+      value = stub_t'(random_word(StreamData));
       stubs_of[crossing].push_back(value);
       stub <= value;
       stub_valid <= 1'b1;
@@ -343,16 +342,16 @@ module tb;
       @(posedge clk);
     end
     stub_valid <= 1'b0;
-    truncated = ($urandom_range(3) == 0) ? $urandom_range(50) : 0;
-    end_of[crossing] = back_stats_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    truncated = (random_range(StreamData, 3) == 0) ? random_range(StreamData, 50) : 0;
+    end_of[crossing] = back_stats_t'(random_bits(StreamData, $bits(back_stats_t)));
     end_of[crossing].slot = SlotWidth'(slot);
-    end_of[crossing].store_double = some_count();
-    end_of[crossing].window_dropped = some_count();
-    end_of[crossing].bottoms_unprocessed = some_count();
-    end_of[crossing].table_double = some_count();
+    end_of[crossing].store_double = some_count(StreamData);
+    end_of[crossing].window_dropped = some_count(StreamData);
+    end_of[crossing].bottoms_unprocessed = some_count(StreamData);
+    end_of[crossing].table_double = some_count(StreamData);
     end_of[crossing].stubs_truncated = 16'(truncated);
     end_of[crossing].stubs_passed = 16'(count + truncated);
-    end_of[crossing].stub_buffer_double = ($urandom_range(4) == 0);
+    end_of[crossing].stub_buffer_double = (random_range(StreamData, 4) == 0);
     end_in <= end_of[crossing];
     end_valid <= 1'b1;
     @(negedge clk);
@@ -392,7 +391,7 @@ module tb;
       begin
         for (int crossing = 0; crossing < Crossings; crossing++) begin
           while (frames_sent + 2 < crossing) @(posedge clk);
-          tag_of[crossing] = crossing_tag_t'({$urandom(), $urandom()});
+          tag_of[crossing] = crossing_tag_t'(random_bits(StreamMain, $bits(crossing_tag_t)));
           tag_of[crossing].number = 16'(crossing + 100);
           tags[crossing%NumSlots] = tag_of[crossing];
           send_records(crossing, (crossing % 5 == 0) ? 300 : 40);
@@ -403,7 +402,7 @@ module tb;
           while (frames_sent + 2 < crossing || tags[crossing%NumSlots].number != 16'(crossing + 100)) begin
             @(posedge clk);
           end
-          send_stream(crossing, (crossing % 7 == 3) ? 0 : $urandom_range(60));
+          send_stream(crossing, (crossing % 7 == 3) ? 0 : random_range(StreamData, 60));
           if (crossing % 10 == 9) $display("tb: %0d crossings sent", crossing + 1);
         end
       end

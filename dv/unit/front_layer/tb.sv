@@ -5,6 +5,7 @@ module tb #(
 );
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -159,7 +160,7 @@ module tb #(
     word.row = 8'(row);
     word.toa = 8'(toa);
     word.tot = 5'(tot);
-    word.spare = 1'($urandom_range(0, 1));
+    word.spare = 1'(random_range(StreamMain, 0, 1));
     word.parity = 1'b0;
     word.parity = (^word) ^ bad_parity;
     return word;
@@ -383,16 +384,16 @@ module tb #(
                                          output hit_word_t words[$]);
     int col;
     int row;
-    col = bus * ColsPerBus + $urandom_range(0, 6);
-    row = $urandom_range(0, 40);
+    col = bus * ColsPerBus + random_range(StreamMain, 0, 6);
+    row = random_range(StreamMain, 0, 40);
     words.delete();
     for (int index = 0; index < count; index++) begin
       int kind;
       int toa;
       int tot;
-      kind = $urandom_range(0, 99);
-      toa  = $urandom_range(0, 255);
-      tot  = $urandom_range(0, 31);
+      kind = random_range(StreamMain, 0, 99);
+      toa  = random_range(StreamMain, 0, 255);
+      tot  = random_range(StreamMain, 0, 31);
       if (kind < 10 && index > 0) begin
         words.push_back(make_word(col, row, toa, tot, 1'b0));
       end else if (kind < 15 && index > 0) begin
@@ -403,9 +404,9 @@ module tb #(
         words.push_back(make_word(((bus + 1) % BusesPerLayer) * ColsPerBus + 3, row, toa, tot, 1'b0
                         ));
       end else begin
-        row += $urandom_range(1, 9);
+        row += random_range(StreamMain, 1, 9);
         if (row > 255) begin
-          row = $urandom_range(0, 20);
+          row = random_range(StreamMain, 0, 20);
           col++;
         end
         if (col >= (bus + 1) * ColsPerBus) col = (bus + 1) * ColsPerBus - 1;
@@ -428,7 +429,7 @@ module tb #(
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
         int left;
         left = words[bus].size();
-        if (left > 0 && (left >= window - cycle || $urandom_range(0, 99) < 50)) begin
+        if (left > 0 && (left >= window - cycle || random_range(StreamMain, 0, 99) < 50)) begin
           hit_valid[Layer][bus] = 1'b1;
           hit_data[bus] = words[bus].pop_front();
           sent[bus].push_back(hit_data[bus]);
@@ -519,37 +520,37 @@ module tb #(
   // Flip one bit of one copy of a triplicated register, between clock edges
   task automatic upset();
     int which;
-    which = $urandom_range(0, 6);
+    which = random_range(StreamUpset, 0, 6);
     case (which)
       0: begin
-        int bit_index = $urandom_range(0, $bits(dut.u_marker.copy0_q) - 1);
+        int bit_index = random_range(StreamUpset, 0, $bits(dut.u_marker.copy0_q) - 1);
         dut.u_marker.copy0_q[bit_index] = ~dut.u_marker.copy0_q[bit_index];
       end
       1: begin
-        int bit_index = $urandom_range(0, $bits(u_ctrl.u_state.copy1_q) - 1);
+        int bit_index = random_range(StreamUpset, 0, $bits(u_ctrl.u_state.copy1_q) - 1);
         u_ctrl.u_state.copy1_q[bit_index] = ~u_ctrl.u_state.copy1_q[bit_index];
       end
       2: begin
-        int bit_index = $urandom_range(0, 7);
+        int bit_index = random_range(StreamUpset, 0, 7);
         dut.u_time_corr.g_offset[5].u_entry.copy2_q[bit_index] =
             ~dut.u_time_corr.g_offset[5].u_entry.copy2_q[bit_index];
       end
       3: begin
-        int bit_index = $urandom_range(0, $bits(dut.g_lane[2].u_mask.u_access.copy0_q) - 1);
+        int bit_index = random_range(StreamUpset, 0, $bits(dut.g_lane[2].u_mask.u_access.copy0_q) - 1);
         dut.g_lane[2].u_mask.u_access.copy0_q[bit_index] =
             ~dut.g_lane[2].u_mask.u_access.copy0_q[bit_index];
       end
       4: begin
-        int bit_index = $urandom_range(0, $bits(dut.g_lane[6].u_mask.u_init_count.copy1_q) - 1);
+        int bit_index = random_range(StreamUpset, 0, $bits(dut.g_lane[6].u_mask.u_init_count.copy1_q) - 1);
         dut.g_lane[6].u_mask.u_init_count.copy1_q[bit_index] =
             ~dut.g_lane[6].u_mask.u_init_count.copy1_q[bit_index];
       end
       5: begin
-        int bit_index = $urandom_range(0, $bits(u_ctrl.g_slot[1].u_tag.copy0_q) - 1);
+        int bit_index = random_range(StreamUpset, 0, $bits(u_ctrl.g_slot[1].u_tag.copy0_q) - 1);
         u_ctrl.g_slot[1].u_tag.copy0_q[bit_index] = ~u_ctrl.g_slot[1].u_tag.copy0_q[bit_index];
       end
       default: begin
-        int bit_index = $urandom_range(0, $bits(u_ctrl.u_cfg_front_delay.copy2_q) - 1);
+        int bit_index = random_range(StreamUpset, 0, $bits(u_ctrl.u_cfg_front_delay.copy2_q) - 1);
         u_ctrl.u_cfg_front_delay.copy2_q[bit_index] = ~u_ctrl.u_cfg_front_delay.copy2_q[bit_index];
       end
     endcase
@@ -604,7 +605,8 @@ module tb #(
     for (int address = 0; address < 64; address += 3) begin
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
         logic [15:0] data;
-        data = 16'($urandom) & 16'($urandom);
+        data = 16'(random_word(StreamMain));
+        data &= 16'(random_word(StreamMain));
         mask_write(bus, address, data);
         mask_model[bus][address] = data;
       end
@@ -612,14 +614,14 @@ module tb #(
     wait_mask_idle();
     for (int index = 0; index < 32; index++) begin
       logic [7:0] value;
-      value = 8'($urandom_range(0, 40));
+      value = 8'(random_range(StreamMain, 0, 40));
       table_write(1'b0, index, value);
       if (TimeWalkEnable) time_walk_model[index] = value;
       step();
     end
     for (int index = 0; index < 64; index++) begin
       logic [7:0] value;
-      value = 8'($urandom_range(0, 60)) - 8'd30;
+      value = 8'(random_range(StreamMain, 0, 60)) - 8'd30;
       table_write(1'b1, index, value);
       offset_model[index] = value;
       step();
@@ -758,7 +760,7 @@ module tb #(
       for (int index = 0; index < 4; index++) crossing(300, 80, Spacing - 300);
       begin
         for (int index = 0; index < 60; index++) begin
-          repeat ($urandom_range(20, 40)) @(posedge clk);
+          repeat (random_range(StreamUpset, 20, 40)) @(posedge clk);
           #3;
           upset();
         end

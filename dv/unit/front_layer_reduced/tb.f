@@ -14,4 +14,5 @@ rtl/front/hsl_time_corr.sv
 rtl/front/hsl_hit_stats.sv
 rtl/front/hsl_histogram.sv
 rtl/front/hsl_front_layer.sv
+dv/tb/hsl_tb_random_pkg.sv
 dv/unit/front_layer/tb.sv

@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -70,7 +71,7 @@ module tb;
     int unsigned row;
   } pixel_t;
 
-  function automatic void make_hits(ref pixel_t hits[$], input int unsigned count,
+  function automatic void make_hits(output pixel_t hits[$], input int unsigned count,
                                     input int unsigned hot_col, input int signed first_col);
     bit          taken[int];
     int unsigned lowest;
@@ -86,7 +87,7 @@ module tb;
     end
     for (int index = 0; index < count; index++) begin
       int unsigned key;
-      key = $urandom_range(ColsPerBus * NumRows - 1, lowest);
+      key = random_range(StreamMain, ColsPerBus * NumRows - 1, lowest);
       if (!taken.exists(key)) taken[key] = 1'b1;
     end
     foreach (taken[key]) hits.push_back('{col: key / NumRows, row: key % NumRows});
@@ -121,7 +122,7 @@ module tb;
         int unsigned remaining;
         remaining = hits[bus].size() - position[bus];
         accept_now[bus] = 1'b0;
-        if (remaining > 0 && (remaining >= length - cycle || $urandom_range(3) != 0)) begin
+        if (remaining > 0 && (remaining >= length - cycle || random_range(StreamMain, 3) != 0)) begin
           accept_now[bus] = 1'b1;
           col_now[bus] = 6'(hits[bus][position[bus]].col);
           position[bus]++;
@@ -204,9 +205,14 @@ module tb;
     // Random crossings, some back to back, with counting switched on and off
     cfg.enable = 1'b1;
     for (int crossing = 0; crossing < 30; crossing++) begin
+      int unsigned length;
+      int unsigned gap;
+      int unsigned per_bus;
       if (crossing % 7 == 6) cfg.enable = !cfg.enable;
-      run_crossing(100 + $urandom_range(400), (crossing % 3 == 0) ? 0 : $urandom_range(1, 20),
-                   $urandom_range(0, 90), ColsPerBus, crossing % 3 == 0);
+      length = 100 + random_range(StreamMain, 400);
+      gap = (crossing % 3 == 0) ? 0 : random_range(StreamMain, 1, 20);
+      per_bus = random_range(StreamMain, 0, 90);
+      run_crossing(length, gap, per_bus, ColsPerBus, crossing % 3 == 0);
     end
     check_bins("random");
 

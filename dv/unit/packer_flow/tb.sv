@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -88,9 +89,10 @@ module tb;
   end
 
   // Stubs carry the crossing and a running number, so each is unique
-  function automatic stub_t make_stub(input int unsigned crossing, input int unsigned index);
+  function automatic stub_t make_stub(input int stream, input int unsigned crossing,
+                                      input int unsigned index);
     stub_t value;
-    value = stub_t'($urandom());
+    value = stub_t'(random_word(stream));
     value.col_half = ColHalfWidth'(index);
     value.row_half = RowHalfWidth'(crossing);
     return value;
@@ -102,14 +104,14 @@ module tb;
     for (int index = 0; index < pairs; index++) begin
       logic  [1:0] valid;
       stub_t [1:0] pair;
-      gap = (gaps && $urandom_range(3) == 0) ? $urandom_range(3, 1) : 0;
+      gap = (gaps && random_range(StreamLane + lane, 3) == 0) ? random_range(StreamLane + lane, 3, 1) : 0;
       if (gap != 0) begin
         stub_valid_lane[lane] <= '0;
         repeat (gap) @(posedge clk);
       end
-      valid = 2'($urandom_range(3, 1));
+      valid = 2'(random_range(StreamLane + lane, 3, 1));
       for (int which = 0; which < 2; which++) begin
-        pair[which] = make_stub(crossing, next_index);
+        pair[which] = make_stub(StreamLane + lane, crossing, next_index);
         if (valid[which]) begin
           pending[crossing][pair[which]] = 1;
           offered[crossing]++;
@@ -135,13 +137,13 @@ module tb;
     next_index = 0;
     for (int lane = 0; lane < NumRegions; lane++) begin
       automatic int unsigned lane_index = lane;
-      automatic int unsigned count = gaps ? $urandom_range(pairs) : pairs;
+      automatic int unsigned count = gaps ? random_range(StreamMain, pairs) : pairs;
       fork
         drive_lane(crossing, lane_index, count, gaps);
       join_none
     end
     wait fork;
-    record = back_stats_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    record = back_stats_t'(random_bits(StreamMain, $bits(back_stats_t)));
     record.slot = SlotWidth'(slot);
     sent_end[crossing] = record;
     end_in <= record;
@@ -200,8 +202,8 @@ module tb;
   end
 
   always @(posedge clk) begin
-    out_ready <= ($urandom_range(99) < ready_percent);
-    out_end_ready <= ($urandom_range(99) < end_ready_percent);
+    out_ready <= (random_range(StreamReady, 99) < ready_percent);
+    out_end_ready <= (random_range(StreamReady, 99) < end_ready_percent);
   end
 
   initial begin
@@ -264,7 +266,7 @@ module tb;
     ready_percent = 80;
     end_ready_percent = 50;
     repeat (16) begin
-      run_crossing(crossing, 40, $urandom_range(300, 20), 1);
+      run_crossing(crossing, 40, random_range(StreamMain, 300, 20), 1);
       crossing++;
     end
 
@@ -310,11 +312,12 @@ module tb;
           fork
             begin
               for (int pair = 0; pair < 30; pair++) begin
+                stub_t upper;
+                stub_t lower;
+                upper = make_stub(StreamLane + lane_index, crossing, 2 * (lane_index * 30 + pair) + 1);
+                lower = make_stub(StreamLane + lane_index, crossing, 2 * (lane_index * 30 + pair));
                 stub_valid_lane[lane_index] <= 2'b11;
-                stub_lane[lane_index] <= {
-                  make_stub(crossing, 2 * (lane_index * 30 + pair) + 1),
-                  make_stub(crossing, 2 * (lane_index * 30 + pair))
-                };
+                stub_lane[lane_index] <= {upper, lower};
                 @(negedge clk);
                 pending[crossing][stub_lane[lane_index][0]] = 1;
                 pending[crossing][stub_lane[lane_index][1]] = 1;

@@ -7,5 +7,6 @@ rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/back/hsl_packer.sv
+dv/tb/hsl_tb_random_pkg.sv
 dv/formal/packer_check.sv
 dv/unit/packer_flow/tb.sv

@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -77,10 +78,8 @@ module tb;
 
   function automatic counter_events_t random_events(int density);
     counter_events_t value;
-    logic [127:0] bits;
-    bits  = {$urandom, $urandom, $urandom, $urandom};
-    value = counter_events_t'(bits[$bits(counter_events_t)-1:0]);
-    if ($urandom_range(99) >= density) value = '0;
+    value = counter_events_t'(random_bits(StreamMain, $bits(counter_events_t)));
+    if (random_range(StreamMain, 99) >= density) value = '0;
     return value;
   endfunction
 
@@ -145,7 +144,7 @@ module tb;
     for (int burst = 0; burst < 20; burst++) begin
       for (int cycle = 0; cycle < 200; cycle++) begin
         events = random_events(60);
-        clear  = ($urandom_range(299) == 0);
+        clear  = (random_range(StreamMain, 299) == 0);
         cycles(1);
       end
       clear = 1'b0;

@@ -9,4 +9,5 @@ rtl/ctrl/hsl_i2c_target.sv
 rtl/ctrl/hsl_regbank.sv
 rtl/ctrl/hsl_counter_bank.sv
 rtl/ctrl/hsl_slow_ctrl.sv
+dv/tb/hsl_tb_random_pkg.sv
 dv/unit/slow_ctrl/tb.sv

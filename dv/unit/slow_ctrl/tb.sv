@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -256,7 +257,7 @@ module tb;
   int glitch_count = 0;
 
   task automatic pulse_glitch(bit on_scl);
-    int width = $urandom_range(1, 3);
+    int width = random_range(StreamTiming, 1, 3);
     if (on_scl) scl_glitch = 1'b1;
     else sda_glitch = 1'b1;
     cycles(width);
@@ -522,10 +523,10 @@ module tb;
       logic [15:0] words[$];
       for (int word = 0; word < ranges[index][1]; word++) begin
         int addr = ranges[index][0] + word;
-        logic [15:0] value = 16'($urandom);
+        logic [15:0] value = 16'(random_word(StreamMain));
         if (addr == 'h0010 || addr == 'h0012 || addr == 'h0039) begin
           // Stay near the clamp limits half of the time
-          if ($urandom_range(1)) value = 16'($urandom_range(0, 1100)) | (value & 16'hF800);
+          if (random_range(StreamMain, 1)) value = 16'(random_range(StreamMain, 0, 1100)) | (value & 16'hF800);
         end
         words.push_back(value);
         model[addr] = value & rw_mask[addr];
@@ -554,7 +555,7 @@ module tb;
 
   `define UPSET(path) \
     begin \
-      upset_bit = $urandom_range($bits(path) - 1); \
+      upset_bit = random_range(StreamUpset, $bits(path) - 1); \
       upset_value = 512'(path); \
       upset_value[upset_bit] = ~upset_value[upset_bit]; \
       force path = upset_value; \
@@ -725,7 +726,7 @@ module tb;
     int first_log;
     $display("tb: time-correction tables");
     first_log = tc_log.size();
-    for (int index = 0; index < 32; index++) values.push_back(16'($urandom));
+    for (int index = 0; index < 32; index++) values.push_back(16'(random_word(StreamMain)));
     write_words(Device, Timewalk1, values);
     read_words(Device, Timewalk1, 32, words);
     foreach (values[index]) begin
@@ -733,7 +734,7 @@ module tb;
       if (words[index] !== {8'h00, values[index][7:0]}) fail("TIMEWALK1 read-back");
     end
     values = {};
-    for (int index = 0; index < 4; index++) values.push_back(16'($urandom));
+    for (int index = 0; index < 4; index++) values.push_back(16'(random_word(StreamMain)));
     write_words(Device, Offset0 + 62, values);
     if (offset_mem[0][62] !== values[0][7:0] || offset_mem[0][63] !== values[1][7:0] ||
         offset_mem[1][0] !== values[2][7:0] || offset_mem[1][1] !== values[3][7:0]) begin
@@ -759,7 +760,7 @@ module tb;
     // Layer 1, bus 5, word 1022
     write_reg(MaskAddr, {2'b00, 1'b1, 3'd5, 10'd1022});
     model['h0300] = {2'b00, 1'b1, 3'd5, 10'd1022};
-    for (int index = 0; index < 3; index++) values.push_back(16'($urandom));
+    for (int index = 0; index < 3; index++) values.push_back(16'(random_word(StreamMain)));
     // The register address advances after each word, so every MASK_DATA write is a transfer
     foreach (values[index]) write_reg(MaskData, values[index]);
     if (mask_log.size() - first_log != 3) fail("mask write requests");
@@ -818,7 +819,7 @@ module tb;
     write_reg(TableAddr, 16'h07FE);
     for (int word = 0; word < 3; word++) begin
       values = {};
-      for (int index = 0; index < 4; index++) values.push_back(16'($urandom));
+      for (int index = 0; index < 4; index++) values.push_back(16'(random_word(StreamMain)));
       write_words(Device, TableData0, values);
       if (table_log.size() != first_log + word + 1) begin
         fail("table write count");
@@ -969,8 +970,8 @@ module tb;
     injecting = 1'b1;
     fork
       while (injecting) begin
-        cycles($urandom_range(20, 60));
-        case ($urandom_range(
+        cycles(random_range(StreamUpset, 20, 60));
+        case (random_range(StreamUpset,
             5
         ))
           0: `UPSET(u_dut.u_regbank.u_regs.copy0_q)

@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -51,7 +52,7 @@ module tb;
     if (!rst_n) begin
       allow_q <= 1'b0;
     end else begin
-      allow_q <= ($urandom_range(99) < allow_percent);
+      allow_q <= (random_range(StreamReady, 99) < allow_percent);
     end
   end
 
@@ -287,8 +288,8 @@ module tb;
         int unsigned chance;
         spied = (lane / BusesPerLayer == capture.layer) && (lane % BusesPerLayer == capture.bus);
         chance = spied ? spied_percent : percent;
-        valid_now[lane/BusesPerLayer][lane%BusesPerLayer] = ($urandom_range(99) < chance);
-        word_now[lane/BusesPerLayer][lane%BusesPerLayer] = $urandom;
+        valid_now[lane/BusesPerLayer][lane%BusesPerLayer] = (random_range(StreamMain, 99) < chance);
+        word_now[lane/BusesPerLayer][lane%BusesPerLayer] = random_word(StreamMain);
         if (spied && valid_now[lane/BusesPerLayer][lane%BusesPerLayer]) begin
           capture.words.push_back(word_now[lane/BusesPerLayer][lane%BusesPerLayer]);
         end
@@ -316,8 +317,8 @@ module tb;
       @(negedge clk);
       slot = '{open: 1'b0, first: 1'b0, last: 1'b0, index: 2'(slot_index)};
       for (int lane = 0; lane < Lanes; lane++) begin
-        valid_now[lane/BusesPerLayer][lane%BusesPerLayer] = ($urandom_range(99) < percent);
-        word_now[lane/BusesPerLayer][lane%BusesPerLayer] = $urandom;
+        valid_now[lane/BusesPerLayer][lane%BusesPerLayer] = (random_range(StreamMain, 99) < percent);
+        word_now[lane/BusesPerLayer][lane%BusesPerLayer] = random_word(StreamMain);
       end
     end
 
@@ -405,7 +406,7 @@ module tb;
       cfg = '{enable: 1'b1, layer: ratio[0], bus: 3'(ratio * 3), ratio: 4'(ratio)};
       allow_percent = 60;
       for (int crossing = 0; crossing < 9; crossing++) begin
-        run_crossing(40 + $urandom_range(60), 300, 20, 40, 1'b0);
+        run_crossing(40 + random_range(StreamMain, 60), 300, 20, 40, 1'b0);
       end
       drain(5000);
       check_counts($sformatf("ratio %0d", ratio));

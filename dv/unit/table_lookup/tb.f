@@ -8,4 +8,5 @@ rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/back/hsl_table_lane.sv
 rtl/back/hsl_table.sv
+dv/tb/hsl_tb_random_pkg.sv
 dv/unit/table_lookup/tb.sv

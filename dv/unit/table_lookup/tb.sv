@@ -3,6 +3,7 @@
 module tb;
 
   `include "hsl_unit_tb.svh"
+  import hsl_tb_random_pkg::*;
 
   import hsl_pkg::*;
 
@@ -140,7 +141,7 @@ module tb;
   endfunction
 
   function automatic logic [TableRamWidth-1:0] random_word72();
-    return {$urandom(), $urandom(), $urandom()};
+    return TableRamWidth'(random_bits(StreamMain, TableRamWidth));
   endfunction
 
   // Flip bits of one stored word
@@ -167,8 +168,8 @@ module tb;
   function automatic logic [TableRamWidth-1:0] two_bits();
     int unsigned first;
     int unsigned second;
-    first = $urandom_range(TableRamWidth - 1);
-    do second = $urandom_range(TableRamWidth - 1); while (second == first);
+    first = random_range(StreamMain, TableRamWidth - 1);
+    do second = random_range(StreamMain, TableRamWidth - 1); while (second == first);
     return one_bit(first) | one_bit(second);
   endfunction
 
@@ -217,12 +218,12 @@ module tb;
     candidate_t candidate;
     logic [TableAddrWidth-1:0] addr;
     int unsigned word;
-    word = ($urandom_range(1) == 0) ? hot_word[region][$urandom_range(HotWords-1)] :
-        (region * TableWordsPerMacro + $urandom_range(TableWordsPerMacro - 1));
-    addr = {TableWordAddrWidth'(word), 4'($urandom())};
+    word = (random_range(StreamLane + region, 1) == 0) ? hot_word[region][random_range(StreamLane + region, HotWords-1)] :
+        (region * TableWordsPerMacro + random_range(StreamLane + region, TableWordsPerMacro - 1));
+    addr = {TableWordAddrWidth'(word), 4'(random_word(StreamLane + region))};
     candidate.addr = addr;
-    candidate.col_half = ColHalfWidth'($urandom());
-    candidate.row_half = RowHalfWidth'($urandom());
+    candidate.col_half = ColHalfWidth'(random_word(StreamLane + region));
+    candidate.row_half = RowHalfWidth'(random_word(StreamLane + region));
     return candidate;
   endfunction
 
@@ -236,12 +237,12 @@ module tb;
       logic [1:0] valid;
       candidate_t [1:0] pair;
       pair_t expected;
-      gap = ($urandom_range(3) == 0) ? $urandom_range(3, 1) : 0;
+      gap = (random_range(StreamLane + region, 3) == 0) ? random_range(StreamLane + region, 3, 1) : 0;
       if (gap != 0) begin
         cand_valid_lane[region] <= '0;
         repeat (gap) @(posedge clk);
       end
-      valid   = 2'($urandom_range(3, 1));
+      valid   = 2'(random_range(StreamLane + region, 3, 1));
       pair[0] = random_candidate(region);
       pair[1] = random_candidate(region);
       cand_valid_lane[region] <= valid;
@@ -277,7 +278,7 @@ module tb;
     @(posedge clk);
     for (int region = 0; region < NumRegions; region++) begin
       automatic int unsigned lane = region;
-      automatic int unsigned count = $urandom_range(pairs);
+      automatic int unsigned count = random_range(StreamMain, pairs);
       fork
         drive_lane(lane, count, slot);
       join_none
@@ -285,9 +286,9 @@ module tb;
     wait fork;
     record = '0;
     record.slot = SlotWidth'(slot);
-    record.store_double = 16'($urandom());
-    record.window_dropped = 16'($urandom());
-    record.table_double = 16'($urandom_range(3));
+    record.store_double = 16'(random_word(StreamMain));
+    record.window_dropped = 16'(random_word(StreamMain));
+    record.table_double = 16'(random_range(StreamMain, 3));
     expected_ends.push_back(record);
     expected_ends[$].table_double = record.table_double + 16'(model_doubles);
     end_in <= record;
@@ -353,9 +354,9 @@ module tb;
   // Backpressure from the packer side
   always @(posedge clk) begin
     for (int region = 0; region < NumRegions; region++) begin
-      stub_ready[region] <= random_ready ? ($urandom_range(3) != 0) : 1'b1;
+      stub_ready[region] <= random_ready ? (random_range(StreamReady, 3) != 0) : 1'b1;
     end
-    end_out_ready <= random_ready ? ($urandom_range(1) == 0) : 1'b1;
+    end_out_ready <= random_ready ? (random_range(StreamReady, 1) == 0) : 1'b1;
   end
 
   task automatic readback_check(input string label);
@@ -422,12 +423,12 @@ module tb;
     errors = 0;
     for (int slot = 0; slot < NumSlots; slot++) begin
       cfg_back[slot] = '0;
-      cfg_back[slot].default_decision = 4'($urandom());
+      cfg_back[slot].default_decision = 4'(random_word(StreamMain));
     end
     for (int region = 0; region < NumRegions; region++) begin
       for (int index = 0; index < HotWords; index++) begin
         hot_word[region][index] = region * TableWordsPerMacro +
-            $urandom_range(TableWordsPerMacro - 1, 128);
+            random_range(StreamMain, TableWordsPerMacro - 1, 128);
       end
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
@@ -444,7 +445,7 @@ module tb;
     // Load bank 1, check its readback, then swap it in while stopped
     $display("tb: loading the shadow bank");
     for (int word = 0; word < TableWordsPerBank; word++)
-    shadow_write(word, {$urandom(), $urandom()}, 0);
+    shadow_write(word, 64'(random_bits(StreamMain, 64)), 0);
     readback_check("loaded");
     inject(3, 1, 1, hot_word[3][0] % TableWordsPerMacro, one_bit(17));
     readback_check("single error");
@@ -465,7 +466,7 @@ module tb;
     // Double errors on hot words, some in each copy
     for (int region = 0; region < NumRegions; region++) begin
       int unsigned copy;
-      copy = $urandom_range(1);
+      copy = random_range(StreamMain, 1);
       inject(region, copy, 1, hot_word[region][1] % TableWordsPerMacro, two_bits());
       double_mark[copy][1][hot_word[region][1]] = 1;
     end
@@ -477,7 +478,7 @@ module tb;
     $display("tb: scrub repair under lookup load");
     active = u_dut.bank_q.active_bank;
     for (int index = 0; index < 4; index++) begin
-      repair_region[index] = $urandom_range(NumRegions - 1);
+      repair_region[index] = random_range(StreamMain, NumRegions - 1);
       repair_copy[index] = index % 2;
       repair_word[index] = 100 + index;
       peek_word = repair_word[index];
@@ -485,7 +486,7 @@ module tb;
       @(negedge clk);
       repair_value[index] = peek_value[repair_region[index]][repair_copy[index]][active];
       inject(repair_region[index], repair_copy[index], active, repair_word[index], one_bit(
-             $urandom_range(71)));
+             random_range(StreamMain, 71)));
     end
     fork
       begin
@@ -538,7 +539,7 @@ module tb;
           while (u_dut.bank_q.active_bank != 1'(new_bank)) @(posedge clk);
           repeat (2) @(posedge clk);
           for (int word = 0; word < 64; word++)
-          shadow_write(word * 32, {$urandom(), $urandom()}, 0);
+          shadow_write(word * 32, 64'(random_bits(StreamExtra, 64)), 0);
         end
       join
       number += 2;

@@ -8,5 +8,6 @@ rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/back/hsl_table_lane.sv
 rtl/back/hsl_table.sv
+dv/tb/hsl_tb_random_pkg.sv
 dv/formal/swap_table_check.sv
 dv/unit/table_lookup/tb.sv
