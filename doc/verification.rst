@@ -172,6 +172,22 @@ its random value until that edge, where silicon would already hold it in reset. 
 the mask RAMs, the fragment stores and the stub buffer were read at that edge, while ``rst_ni`` was low, and
 the check counted this simulation artifact as a design fault.
 
+Seeds and random stimulus
+-------------------------
+
+Every random value that a test drives is drawn by the testbench's own generators, so you get the same
+stimulus in the simulator and in Verilator. The crossings of a top-level test come from the C generator,
+seeded by ``+gen_seed``. All other draws come from the named streams of ``dv/tb/hsl_tb_random_pkg.sv``: the
+data of bus cycles without a hit, stray hits in idle cycles, upset targets and their spacing, the signal pairs
+and reset times of the spy cases, and every draw of the unit benches. Each stream is a splitmix64 sequence
+started from the seed and the stream's number. A process draws only from its own stream (a lane driver from
+``StreamLane`` plus its lane, backpressure from ``StreamReady``), so the values do not depend on the order in
+which a simulator runs the processes of one time step. The top-level testbench seeds the streams from
+``+gen_seed``, or else from the ``+seed`` that the runner passes with the case file's seed, and stops when
+neither is given. ``$urandom``, ``$random`` and ``randomize()`` are not used, because each simulator has its
+own sequence for them. Upset targets are numbered in the order of their instance paths, because the
+injectors register in whatever order the simulator starts them.
+
 Tests
 -----
 
@@ -645,8 +661,8 @@ words over I2C (about 230,000 cycles). The simulator had restarted that run once
 
 Every case file now gives ``+gen_seed``. A seed drawn by the testbench depends on the number of processes
 declared before the test selection in ``tb``, which the split changed, so the cases that drew it were given the
-value drawn before, and they drive the same crossings. Other draws of the test process (upset targets, the
-signal pairs of the spy cases, stray hits in idle cycles) are not pinned and differ from before.
+value drawn before, and they drive the same crossings. The other draws now come from the testbench's random
+streams (see Seeds and random stimulus).
 
 CI run time
 ~~~~~~~~~~~
