@@ -174,6 +174,41 @@ its random value until that edge, where silicon would already hold it in reset. 
 the mask RAMs, the fragment stores and the stub buffer were read at that edge, while ``rst_ni`` was low, and
 the check counted this simulation artifact as a design fault.
 
+Seeds and random stimulus
+-------------------------
+
+Every random value that a test drives is drawn by the testbench's own generators, so you get the same
+stimulus in the simulator and in Verilator. The crossings of a top-level test come from the C generator,
+seeded by ``+gen_seed``. All other draws come from the named streams of ``dv/tb/hsl_tb_random_pkg.sv``: the
+data of bus cycles without a hit, stray hits in idle cycles, upset targets and their spacing, the signal pairs
+and reset times of the spy cases, and every draw of the unit benches. Each stream is a splitmix64 sequence
+started from the seed and the stream's number. A process draws only from its own stream (a lane driver from
+``StreamLane`` plus its lane, backpressure from ``StreamReady``), so the values do not depend on the order in
+which a simulator runs the processes of one time step. The top-level testbench seeds the streams from
+``+gen_seed``, or else from the ``+seed`` that the runner passes with the case file's seed, and stops when
+neither is given. ``$urandom``, ``$random`` and ``randomize()`` are not used, because each simulator has its
+own sequence for them. Upset targets are numbered in the order of their instance paths, because the
+injectors register in whatever order the simulator starts them.
+
+With these streams every top-level case passed in the simulator (62 passed and the known failure
+``even_regions_wide_latency``), and so did all 59 unit runs. The cases below ran in both simulators from
+random initial values of the design, and every report line of the testbench and the model was the same in
+both (counts, latency, frames, stubs and register reads).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Figures that were equal in both simulators
+   * - ``init_order``
+     - ``CNT_REJ_window`` 0x002b and 0x0021, init done 2,331 cycles after the release of reset, 19,538 cycles
+   * - ``latency``
+     - 5 frames, latency 617 cycles, 504 stubs, 7 idle words inside frames, 16,043 cycles
+   * - ``random_a``
+     - 8 frames, latency 351 cycles, 60 stubs, 20 idle words inside frames, 33,017 cycles
+   * - ``seu``
+     - 1,000 upsets with the same last target, ``CNT_SEU`` 2,000, 14 frames, latency 126 cycles, 37,140 cycles
+
 Tests
 -----
 
@@ -757,8 +792,8 @@ words over I2C (about 230,000 cycles). The simulator had restarted that run once
 
 Every case file now gives ``+gen_seed``. A seed drawn by the testbench depends on the number of processes
 declared before the test selection in ``tb``, which the split changed, so the cases that drew it were given the
-value drawn before, and they drive the same crossings. Other draws of the test process (upset targets, the
-signal pairs of the spy cases, stray hits in idle cycles) are not pinned and differ from before.
+value drawn before, and they drive the same crossings. The other draws now come from the testbench's random
+streams (see Seeds and random stimulus).
 
 CI run time
 ~~~~~~~~~~~
@@ -876,9 +911,8 @@ coverage, so the figures above are still those of the unit tests. Without covera
 from random initial values with the simulator's figures (the first STATUS read 918 cycles after the release
 of reset, init done seen after 2,331 cycles, 19,538 cycles in all), at about 63 cycles per second.
 ``latency`` ran at about 36 cycles per second and was stopped after 9,773 of its 16,043 cycles. The
-reject counts of ``init_order`` differ between the two simulators because the stray hits of the idle cycles
-are drawn with ``$urandom``, whose sequence each simulator generates in its own way. Both runs match the
-model.
+reject counts of ``init_order`` then differed between the two simulators, because its stray hits were drawn
+with ``$urandom``. They now come from the testbench's random streams (see Seeds and random stimulus).
 
 Nearly all of that run time went into the SECDED decoders. Their loop over the data bits, and the loop of
 the position function that it calls, are longer than Verilator's default unroll limit of 64, so they ran as

@@ -13,19 +13,23 @@
     if (!$value$plusargs("seu_rounds=%d", rounds)) rounds = 2;
     bring_up();
 
-    // Collect the queue pointers and credits among the triplicated registers
+    // Collect the queue pointers and credits among the triplicated registers, by the rank of
+    // their paths, since each simulator registers the injectors in its own order
     foreach (seu_paths[index]) begin
       if (text_contains(seu_paths[index], ".u_pointers.") ||
           text_contains(seu_paths[index], "_credit.")) begin
-        targets.push_back(index);
+        targets.push_back(seu_rank(seu_paths[index]));
       end
     end
+    targets.sort();
     $display("tb: %0d of %0d triplicated registers hold queue pointers or credits", targets.size(),
              seu_registered);
     foreach (groups[group]) begin
       int members = 0;
-      foreach (targets[index]) begin
-        if (text_contains(seu_paths[targets[index]], groups[group])) members++;
+      foreach (seu_paths[index]) begin
+        if (seu_rank(seu_paths[index]) inside {targets} && text_contains(seu_paths[index], groups[group])) begin
+          members++;
+        end
       end
       $display("tb: %0d of them in %s", members, groups[group]);
       if (members == 0) fail($sformatf("no triplicated queue pointer or credit in %s", groups[group]));
@@ -43,14 +47,22 @@
       end
       begin
         for (int round = 0; round < rounds; round++) begin
-          targets.shuffle();
+          // Shuffle from the testbench's own stream
+          for (int index = targets.size() - 1; index > 0; index--) begin
+            int other;
+            int held;
+            other = int'(random_range(StreamUpset, index));
+            held = targets[index];
+            targets[index] = targets[other];
+            targets[other] = held;
+          end
           foreach (targets[index]) begin
             int seen_before;
-            repeat ($urandom_range(10, 60)) @(posedge clk);
+            repeat (random_range(StreamUpset, 60, 10)) @(posedge clk);
             seen_before = seu_done;
             seu_target = targets[index];
-            seu_copy = $urandom_range(0, 2);
-            seu_bit = $urandom_range(0, 1023);
+            seu_copy = int'(random_range(StreamUpset, 2));
+            seu_bit = int'(random_range(StreamUpset, 1023));
             ->seu_fire;
             while (seu_done == seen_before) @(posedge clk);
           end

@@ -5,6 +5,7 @@ module tb;
   `include "hsl_unit_tb.svh"
 
   import hsl_pkg::*;
+  import hsl_tb_random_pkg::*;
 
   import "DPI-C" function int crc16_ref_word(input int crc, input int word);
   import "DPI-C" function int crc16_ref_half(input int crc, input int half);
@@ -44,11 +45,11 @@ module tb;
     expected = 16'hFFFF;
     for (int index = 0; index < Words; index++) begin
       @(negedge clk);
-      word = $urandom;
+      word = random_word(StreamMain);
       crc = crc16_word(crc, word);
       expected = 16'(crc16_ref_word(int'(expected), int'(word)));
-      if ($urandom_range(63) == 0) begin
-        half = 16'($urandom);
+      if (random_range(StreamMain, 63) == 0) begin
+        half = 16'(random_word(StreamMain));
         crc = crc16_half(crc, half);
         expected = 16'(crc16_ref_half(int'(expected), int'(half)));
         frames++;
@@ -58,7 +59,7 @@ module tb;
         $error("word %0d: crc %h, reference %h", index, crc, expected);
         break;
       end
-      if (frames > 0 && $urandom_range(63) == 0) begin
+      if (frames > 0 && random_range(StreamMain, 63) == 0) begin
         crc = CrcInit;
         expected = 16'hFFFF;
       end
