@@ -6,6 +6,7 @@
                          "u_body_fifo", "u_merger.u_out_fifo", "u_bottom_credit", "u_top_credit",
                          "u_out_queue"};
     int targets[$];
+    string target_paths[$];
     int rounds;
     int done;
     int seu_count;
@@ -19,6 +20,7 @@
       if (text_contains(seu_paths[index], ".u_pointers.") ||
           text_contains(seu_paths[index], "_credit.")) begin
         targets.push_back(seu_rank(seu_paths[index]));
+        target_paths.push_back(seu_paths[index]);
       end
     end
     targets.sort();
@@ -26,10 +28,8 @@
              seu_registered);
     foreach (groups[group]) begin
       int members = 0;
-      foreach (seu_paths[index]) begin
-        if (seu_rank(seu_paths[index]) inside {targets} && text_contains(seu_paths[index], groups[group])) begin
-          members++;
-        end
+      foreach (target_paths[index]) begin
+        if (text_contains(target_paths[index], groups[group])) members++;
       end
       $display("tb: %0d of them in %s", members, groups[group]);
       if (members == 0) fail($sformatf("no triplicated queue pointer or credit in %s", groups[group]));
