@@ -40,8 +40,8 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
   their own CRC, from a SECDED buffer of two 512-word halves (build option).
 - Occupancy histograms with a 16-bit saturating bin per column per layer, counted at full rate and read over
   I2C (build option).
-- Triplicated configuration registers, state machines, crossing sequencers and auto-mask state, a triplicated
-  reset synchronizer, and SEU and SECDED counters.
+- Triplicated configuration registers, state machines, crossing sequencers, queue pointers, credit counters and
+  auto-mask state, a triplicated reset synchronizer, and SEU and SECDED counters.
 
 ## Documents
 
@@ -87,14 +87,17 @@ These targets run on their own, outside the per-landing CI:
 
 ## Measured results
 
-Each figure names the make target that measured it. Figures that are missing were not measured.
+Each figure names the make target that measured it. Figures that are missing were not measured. The figures
+of `make synth`, `make gate-tmr`, `make gate-seu`, `make gate-reset`, `make equiv-units` and `make seu-full`
+were measured on earlier RTL, before the queue pointers, credit counters, correlator lane settings, store
+bounds and cluster scan positions were triplicated (see Known issues).
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
 | Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met at a row tolerance of 8: 617 cycles with 504 stubs passed in regions 0 to 3, 578 cycles with 480 stubs at full rate, 518 to 532 cycles under full load, 636 cycles with the spy sampling every crossing, 693 cycles with 256 clusters in every region. Missed at a row tolerance of 511 with 256 clusters in every region: 710 cycles with 512 stubs (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`) |
-| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (before the fragment-store SECDED and the four-band comparison were added). In CI, 1,000 upsets with no difference, and 1,000 with the auto-mask active | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`) |
-| No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`) |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (on earlier RTL). In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
+| No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 244 random words of all 111 RAMs under traffic are corrected with every frame exact | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/sram_single_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Setup met before placement with ideal clocks: worst slack +0.939 ns at the slow corner (spy sender, every other unit +2.0 ns or better) and +4.673 ns at the fast corner. Hold is left to layout (see Known issues) | `make synth` |
 | Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
@@ -129,8 +132,11 @@ with `IDLE_CLOSE` set to 8.
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. A clear written within the few cycles around a crossing start where the specification leaves its outcome free is not tested. |
 | Coverage and Verilator | `make coverage` is not in CI and has no top-level figure, so the 90% sign-off figure is not reached and the cover points `ReadbackRestart`, `RepairDropped` and `AbortRunning` are unconfirmed. Top-level runs in Verilator were slow because the SECDED decoders' bit loops stayed as run-time loops. With those loops unrolled, `top/init_order` and `top/latency` pass in Verilator with the simulator's figures, but the other top-level cases and the coverage build of the top have not run there. One top-level verilation takes about 6 GB. |
-| Stimulus drawn by the testbench | Idle bus data, stray hits, upset targets and the spy tests' signal pairs come from the testbench's own random stream, so they differ between simulators and changed when the testbench was split. Every case file pins the generator seed. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
+| Netlist figures of earlier RTL | `make synth`, the gate-level runs, `make equiv-units` and `make seu-full` were not rerun after the queue pointers, credit counters, time-correction queue, correlator lane settings, store bounds and cluster scan positions were triplicated. Each changed unit was synthesized alone before and after at the slow corner: the correlation unit grew from 766,697 to 796,416 cells and its slack fell from +4.432 to +4.057 ns, the cluster stores grew by about 9,400 cells each, and no changed unit fell below +1.39 ns (crossing control, which moved within run-to-run spread). |
+| Flop arrays over 4,096 bits | Each clusterer holds its line buffer (256 x 22 bits) and its edge rows (2 x 256 x 18 bits) in flops, above the architecture's 4,096-bit limit for flop arrays, because every hit reads several neighbours and relabels rows in the same cycle, which a single-port macro cannot serve. |
+| STATUS bits never seen set | `STATUS.mask_busy` and `STATUS.mask_refused` are read only while clear. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so no test can catch them set. |
+| Random double flips | Double errors are planted only where a test knows which frames they may change, because the model cannot predict the effect of a random double flip. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 
 ## Layout
