@@ -300,7 +300,7 @@ module tb;
     ctrl_scl = 1'b0;
   endtask
 
-  task automatic start_condition();
+  task automatic bus_start();
     if (!ctrl_scl) begin
       if (hold_zero) ctrl_sda = 1'b1;
       cycles(quarter);
@@ -314,7 +314,7 @@ module tb;
     ctrl_scl = 1'b0;
   endtask
 
-  task automatic stop_condition();
+  task automatic bus_stop();
     if (hold_zero) ctrl_sda = 1'b0;
     cycles(quarter);
     ctrl_sda = 1'b0;
@@ -325,20 +325,82 @@ module tb;
     cycles(2 * quarter);
   endtask
 
-  task automatic send_byte(logic [7:0] value, output bit ack);
+  task automatic bus_send_byte(logic [7:0] value, output bit ack);
     bit line;
     for (int index = 7; index >= 0; index--) send_bit(value[index]);
     receive_bit(line);
     ack = !line;
   endtask
 
-  task automatic receive_byte(output logic [7:0] value, input bit ack);
+  task automatic bus_receive_byte(output logic [7:0] value, input bit ack);
     bit line;
     for (int index = 7; index >= 0; index--) begin
       receive_bit(line);
       value[index] = line;
     end
     send_bit(!ack);
+  endtask
+
+  // Bus engine
+  // The bus tasks hand each START, STOP and byte to this one process. Verilator
+  // expands a task at every call, and the bit-level tasks expanded into every
+  // register access made the bench too large to verilate.
+  typedef enum logic [1:0] {
+    BusStart,
+    BusStop,
+    BusSend,
+    BusReceive
+  } bus_op_e;
+
+  bus_op_e       bus_op;
+  logic    [7:0] bus_byte;
+  bit            bus_ack;
+  bit            bus_busy = 1'b0;
+
+  initial begin
+    forever begin
+      wait (bus_busy);
+      begin : bus_operation
+        case (bus_op)
+          BusStart: bus_start();
+          BusStop:  bus_stop();
+          BusSend:  bus_send_byte(bus_byte, bus_ack);
+          default:  bus_receive_byte(bus_byte, bus_ack);
+        endcase
+      end
+      bus_busy = 1'b0;
+    end
+  end
+
+  task automatic bus_request(bus_op_e op);
+    bus_op   = op;
+    bus_busy = 1'b1;
+    wait (!bus_busy);
+  endtask
+
+  // Stop the engine when the task that called it is disabled
+  task automatic bus_abort();
+    disable bus_operation;
+  endtask
+
+  task automatic start_condition();
+    bus_request(BusStart);
+  endtask
+
+  task automatic stop_condition();
+    bus_request(BusStop);
+  endtask
+
+  task automatic send_byte(logic [7:0] value, output bit ack);
+    bus_byte = value;
+    bus_request(BusSend);
+    ack = bus_ack;
+  endtask
+
+  task automatic receive_byte(output logic [7:0] value, input bit ack);
+    bus_ack = ack;
+    bus_request(BusReceive);
+    value = bus_byte;
   endtask
 
   task automatic expect_ack(bit ack, string what);
@@ -1033,6 +1095,7 @@ module tb;
       end
     join_any
     disable transfer;
+    bus_abort();
     cycles(3);
     ctrl_scl = 1'b1;
     ctrl_sda = 1'b1;
