@@ -108,19 +108,31 @@ run_test() {
 }
 
 verilator_build() {
-  local extra=()
+  local extra=() lock=() start=$SECONDS
   [[ ${COVERAGE:-0} == 1 ]] && extra=(--coverage-line --coverage-user)
+  [[ $1 == top_* ]] && extra+=(--build-jobs "${JOBS:-$(nproc)}")
+  [[ $1 == top_* && -n ${VERILATOR_TOP_LOCK:-} ]] && lock=(flock "$VERILATOR_TOP_LOCK")
   rm -rf "$build/verilator/$1"
   mkdir -p "$build/verilator/$1"
   # Testbench code is not held to the RTL lint rules, which make lint checks
-  if [[ -f $out/$1.args ]] && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-      --x-assign unique --x-initial unique "${extra[@]}" --top-module tb -Mdir "$build/verilator/$1" -j 2 \
+  if [[ -f $out/$1.args ]] && "${lock[@]}" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -O2 --x-assign unique --x-initial unique --top-module tb -Mdir "$build/verilator/$1" -j 2 "${extra[@]}" \
       --output-groups 0 --unroll-count 100 --unroll-stmts 1000000 -MAKEFLAGS "-f $PWD/dv/verilator_build.mk" \
       -f "$out/$1.args" >"$out/$1.build.log" 2>&1; then
-    echo "build: $1 done"
+    echo "build: $1 done in $((SECONDS - start)) s"
   else
     echo "build: $1 FAILED (see $out/$1.build.log)"
   fi
+}
+
+# A top-level testbench takes about 6 GB while it verilates, so the top builds
+# run one after the other, with all the cores for their C++, while the unit
+# builds share the other slots
+top_builds() {
+  local bench
+  for bench in "$@"; do
+    verilator_build "$bench"
+  done
 }
 
 # Run a function over words, at most JOBS at a time
@@ -144,7 +156,10 @@ while read -r name reason; do
 done <dv/tests/known_failures.txt
 
 echo "run_tests: ${#names[@]} tests on $(wc -w <<<"$benches") testbenches, ${JOBS:-$(nproc)} at a time"
-((verilator)) && pool verilator_build $benches
+if ((verilator)); then
+  top_builds $(grep '^top_' <<<"$benches" || true) &
+  pool verilator_build $(grep -v '^top_' <<<"$benches" || true)
+fi
 
 # Start the longest tests first, from the measured times, so that none of them
 # starts late and runs alone at the end
