@@ -107,32 +107,55 @@ run_test() {
   printf '%-12s %s (%d s)%s\n' "$verdict" "$name" $((SECONDS - start)) "${reason:+: $reason, log $log}"
 }
 
-verilator_build() {
-  local extra=() lock=() start=$SECONDS
-  [[ ${COVERAGE:-0} == 1 ]] && extra=(--coverage-line --coverage-user)
-  [[ $1 == top_* ]] && extra+=(--build-jobs "${JOBS:-$(nproc)}")
-  [[ $1 == top_* && -n ${VERILATOR_TOP_LOCK:-} ]] && lock=(flock "$VERILATOR_TOP_LOCK")
+# Verilate one testbench. Verilator keeps its memory while its own --build
+# compiles, so make runs after it instead. An optional lock file keeps the top
+# verilations of other runs on the same machine from meeting this one.
+verilate() {
+  local extra=()
+  [[ ${COVERAGE:-0} == 1 ]] && extra=(--coverage-line --coverage-user dv/coverage/testbench.vlt)
   rm -rf "$build/verilator/$1"
   mkdir -p "$build/verilator/$1"
   # Testbench code is not held to the RTL lint rules, which make lint checks
-  if [[ -f $out/$1.args ]] && "${lock[@]}" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique --top-module tb -Mdir "$build/verilator/$1" -j 2 "${extra[@]}" \
-      --output-groups 0 --unroll-count 100 --unroll-stmts 1000000 -MAKEFLAGS "-f $PWD/dv/verilator_build.mk" \
-      -f "$out/$1.args" >"$out/$1.build.log" 2>&1; then
+  [[ -f $out/$1.args ]] && (
+    [[ $1 != top_* || -z ${VERILATOR_TOP_LOCK:-} ]] || { exec {lock}>"$VERILATOR_TOP_LOCK" && flock "$lock"; } \
+      || exit 1
+    verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique \
+      --x-initial unique "${extra[@]}" --top-module tb -Mdir "$build/verilator/$1" -j 2 --output-groups 0 \
+      --unroll-count 100 --unroll-stmts 1000000 -f "$out/$1.args"
+  ) >"$out/$1.build.log" 2>&1
+}
+
+# Compile a verilated testbench with the given number of jobs
+compile() {
+  local start=$3
+  if make -C "$build/verilator/$1" -f Vtb.mk -f "$PWD/dv/verilator_build.mk" -j "$2" >>"$out/$1.build.log" 2>&1
+  then
     echo "build: $1 done in $((SECONDS - start)) s"
   else
     echo "build: $1 FAILED (see $out/$1.build.log)"
   fi
 }
 
-# A top-level testbench takes about 6 GB while it verilates, so the top builds
-# run one after the other, with all the cores for their C++, while the unit
-# builds share the other slots
+verilator_build() {
+  local start=$SECONDS
+  verilate "$1" || { echo "build: $1 FAILED (see $out/$1.build.log)" && return; }
+  compile "$1" 2 "$start"
+}
+
+# A top-level testbench takes about 8 GB while it verilates, so the top
+# verilations run one after the other beside the unit builds, and each top
+# bench compiles with all the cores while the next one verilates
 top_builds() {
-  local bench
+  local bench start
   for bench in "$@"; do
-    verilator_build "$bench"
+    start=$SECONDS
+    if verilate "$bench"; then
+      compile "$bench" "${JOBS:-$(nproc)}" "$start" &
+    else
+      echo "build: $bench FAILED (see $out/$bench.build.log)"
+    fi
   done
+  wait
 }
 
 # Run a function over words, at most JOBS at a time
