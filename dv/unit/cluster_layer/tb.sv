@@ -227,8 +227,14 @@ module tb;
   endfunction
 
   for (genvar boundary = 1; boundary < BusesPerLayer; boundary++) begin : g_plant
-    localparam int LeftWidth = $bits(dut.g_merger[boundary].u_merger.u_left_store.wdata_i);
-    localparam int RightWidth = $bits(dut.g_merger[boundary].u_merger.u_right_store.wdata_i);
+    // Take the store widths at run time, because Verilator refuses a hierarchical
+    // reference in a parameter
+    int left_width;
+    int right_width;
+    initial begin
+      left_width  = $bits(dut.g_merger[boundary].u_merger.u_left_store.wdata_i);
+      right_width = $bits(dut.g_merger[boundary].u_merger.u_right_store.wdata_i);
+    end
     logic       left_written = 1'b0;
     logic       right_written = 1'b0;
     logic [8:0] left_address;
@@ -247,11 +253,11 @@ module tb;
     always @(negedge clk) begin
       if (left_written) begin
         dut.g_merger[boundary].u_merger.u_left_store.mem[left_address] ^=
-            LeftWidth'(error_mask(int'(left_address), boundary, 0, LeftWidth));
+            error_mask(int'(left_address), boundary, 0, left_width);
       end
       if (right_written) begin
         dut.g_merger[boundary].u_merger.u_right_store.mem[right_address] ^=
-            RightWidth'(error_mask(int'(right_address), boundary, 1, RightWidth));
+            error_mask(int'(right_address), boundary, 1, right_width);
       end
     end
   end
