@@ -1,8 +1,12 @@
 # C++ build settings for the Verilator testbenches, read after the generated makefile
 
 OPT_FAST = -O1
-OPT_SLOW = -O1
 OPT_GLOBAL = -O1
+
+# The slow-path files run once, at start-up. With coverage they hold a
+# registration call for every point, and two of them took gcc over 10 CPU
+# minutes each at -O1.
+OPT_SLOW = -O0
 
 # Build the file of the testbench's initial process without optimisation. It is one coroutine that
 # holds every test task inlined, which gcc takes far longer to optimise than the rest of the bench,
