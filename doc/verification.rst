@@ -711,13 +711,11 @@ described above.
 Coverage
 ~~~~~~~~
 
-Coverage was measured from the unit tests alone. Of the 59 unit tests, 55 were built with coverage and run in
-Verilator from random initial values, and all passed. Over the RTL files that these tests elaborate, they
-reached 99.1% of the line points (628 of 634) and 98.3% of the branch points (942 of 958), with 41 points
-excluded. This is not the sign-off figure, because no top-level test finished in Verilator, and ``hsl_top``,
-``hsl_slow_ctrl``, ``hsl_regbank``, ``hsl_i2c_target``, ``hsl_i2c_filter`` and ``hsl_ram_sp_tile`` were
-elaborated by none of the runs. The coverage build of ``unit/slow_ctrl`` does not finish in Verilator, and
-``unit/correlation_abort`` was not run.
+The figures below are not yet a sign-off, because only part of the top-level suite has run with coverage.
+They come from ``dv/run_tests.sh --verilator`` with ``COVERAGE=1``, the build and run step of ``make
+coverage``, run in several groups on a shared machine at a load of 25 to 40, and merged and reported with the
+same commands as ``dv/coverage/run.sh``. Every unit test and 11 of the 58 top-level tests of the default build
+ran, all from random initial values, and all 70 passed. The reduced build's top-level bench was not built.
 
 .. list-table::
    :header-rows: 1
@@ -728,55 +726,118 @@ elaborated by none of the runs. The coverage build of ``unit/slow_ctrl`` does no
      - Branches
      - Excluded points
    * - ``rtl/back``
-     - 97.7% (251 of 257)
-     - 97.8% (395 of 404)
+     - 98.5% (267 of 271)
+     - 98.7% (391 of 396)
      - 19
    * - ``rtl/cluster``
-     - 100% (216 of 216)
-     - 99.2% (359 of 362)
+     - 100% (250 of 250)
+     - 99.3% (403 of 406)
      - 0
    * - ``rtl/common``
      - 100% (30 of 30)
      - 100% (46 of 46)
      - 22
-   * - ``rtl/ctrl`` (counter bank only)
-     - 100% (22 of 22)
-     - 83.3% (5 of 6)
+   * - ``rtl/ctrl``
+     - 83.3% (120 of 144)
+     - 85.6% (89 of 104)
      - 0
    * - ``rtl/front``
-     - 100% (109 of 109)
-     - 97.9% (137 of 140)
+     - 98.2% (110 of 112)
+     - 98.6% (138 of 140)
      - 0
+   * - Total
+     - 96.3% (778 of 808)
+     - 97.7% (1,067 of 1,092)
+     - 41
 
-Of the 17 cover properties that these runs elaborate, 14 were hit. ``hsl_table.ReadbackRestart``,
-``hsl_table.RepairDropped`` and ``hsl_correlation.AbortRunning`` were not, and the top-level tests meant to
-reach them (``table_scrub`` for the first two) have not completed in Verilator.
+Of the 18 cover properties, 16 were hit, ``hsl_correlation.AbortRunning`` among them.
+``hsl_table.ReadbackRestart`` and ``hsl_table.RepairDropped`` were not. Most of the 55 points not reached are
+in ``hsl_regbank`` (the automask, histogram and spy registers), whose tests (``automask_*``, ``hist_*`` and
+``spy_*``) had not run yet. ``hsl_ram_sp_tile`` holds only macro instances and no statement, so Verilator
+places no point in it, although ``unit/common_ram_macro`` elaborates it. The report fails on such a file,
+whatever the tests reach, until it can be exempted with a reason.
 
-The top-level testbench builds and runs in Verilator, but no top-level test has yet been run with
-coverage, so the figures above are still those of the unit tests. Without coverage, ``init_order`` passed
-from random initial values with the simulator's figures (the first STATUS read 918 cycles after the release
-of reset, init done seen after 2,331 cycles, 19,538 cycles in all), at about 63 cycles per second.
-``latency`` ran at about 36 cycles per second and was stopped after 9,773 of its 16,043 cycles. The
-reject counts of ``init_order`` differ between the two simulators because the stray hits of the idle cycles
-are drawn with ``$urandom``, whose sequence each simulator generates in its own way. Both runs match the
-model.
+Every unit bench now builds and passes in Verilator. The I2C tasks of ``unit/slow_ctrl`` used to be expanded
+into every register access, which grew Verilator's tree from 9 to 192 MB during task inlining, after which
+verilation ran for more than 20 minutes. One process now drives the bus, and the tasks only hand it each
+START, STOP and byte, so the coverage build takes 224 CPU seconds. ``unit/correlation_abort`` needed no change.
+``unit/cluster_layer`` read the fragment store widths into a parameter through a hierarchical reference, which
+Verilator refuses, and now reads them at run time.
 
-Nearly all of that run time went into the SECDED decoders. Their loop over the data bits, and the loop of
-the position function that it calls, are longer than Verilator's default unroll limit of 64, so they ran as
-loops in every decoder in every cycle. ``dv/run_tests.sh`` therefore verilates with ``--unroll-count 100
---unroll-stmts 1000000``, which removes those loops. The top-level verilation then takes about 590 CPU
-seconds and 5.8 GB, against 400 s and 1.9 GB before. It also passes ``--output-groups 0``, so that make
-compiles about 170 small files in parallel instead of two large ones, and reads ``dv/verilator_build.mk``,
-which compiles at ``-O1``. The file that holds the testbench's initial process is the exception. It is a
-single function of about 200,000 lines with every test task inlined, and it is compiled at ``-O0`` (3
-minutes), because at ``-O1`` it had not finished after 10 minutes. The other files of the top-level
-testbench took 1,574 CPU seconds at ``-O1``.
+Verilator builds
+~~~~~~~~~~~~~~~~
 
-With these settings ``init_order`` took 127 CPU seconds and ``latency`` 103, about 155 cycles per second,
-and both passed with the simulator's figures. In ``latency`` these are a latency of 617 cycles, five frames
-checked, at most 504 passing stubs and 16,043 cycles. The simulator took 87 and 161 s for the two tests in
-a CI run of the same revision. The coverage build, the other top-level tests and the reduced build were not
-run with these settings.
+``dv/run_tests.sh`` verilates with ``--unroll-count 100 --unroll-stmts 1000000``, because the loops of the
+SECDED decoders, and of the position function that they call, are longer than Verilator's default unroll
+limit of 64 and otherwise ran as loops in every decoder in every cycle. It passes ``--output-groups 0``, so
+that make compiles many small files in parallel instead of a few large ones, and reads
+``dv/verilator_build.mk``. That file compiles the fast path at ``-O1`` and the slow path, which runs once at
+start-up, at ``-O0``. The file that holds the testbench's initial process, a single function of about
+200,000 lines with every test task inlined, is also compiled at ``-O0``. Verilator runs without ``--build``
+and make runs after it, because Verilator keeps its memory while its own build compiles.
+
+The coverage verilation of the default top-level bench took 1,146 CPU seconds and 7.9 GB, and wrote 792 MB
+of C++ in about 750 files. That build still counted testbench points, which ``dv/coverage/testbench.vlt`` now
+leaves out. Two of its slow-path files had each run for over 13 CPU minutes at ``-O1`` without finishing, and
+at ``-O0`` the last seven files took 84 CPU seconds. A Verilator run of a top-level test takes about 90 MB.
+The unit builds took 50 to 490 s each, except those of the correlator, cluster layer and table lookup
+benches, which took 13 to 36 minutes each on the loaded machine. The 51 unit tests of the second group took
+2,973 CPU seconds with their builds.
+
+The top-level tests that ran in Verilator took these wall times with coverage on the loaded machine:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Verilator with coverage
+     - Simulator (``dv/tests/run_times.txt``)
+   * - ``close_order``
+     - 236 s
+     - 69 s
+   * - ``latency``
+     - 330 s
+     - 74 s
+   * - ``cluster_last_column``
+     - 457 s
+     - 21 s
+   * - ``cluster_table_full``
+     - 502 s
+     - 23 s
+   * - ``window_overflow``
+     - 268 s
+     - 74 s
+   * - ``table_double``
+     - 248 s
+     - 76 s
+   * - ``boundary_neighbour``
+     - 246 s
+     - 77 s
+   * - ``cluster_rate``
+     - 403 s
+     - 85 s
+   * - ``even_regions``
+     - 433 s
+     - 86 s
+   * - ``full_load``
+     - 388 s
+     - 86 s
+   * - ``random_a``
+     - 356 s
+     - 89 s
+
+``latency`` gave the simulator's figures: a latency of 617 cycles, five frames checked, at most 504 passing
+stubs, 7 idle words inside frames and 16,043 cycles. In ``unit/slow_ctrl`` the number of cycles with a voter
+mismatch differs (584 in the simulator, 588 in Verilator), because the intervals between upsets are drawn
+with ``$urandom_range``, whose sequence each simulator generates in its own way.
+
+In CI, ``make coverage`` starts when the simulator tests have finished and runs beside the mutants. Its
+length on 8 idle cores is an estimate, not a measurement: two top-level verilations of about 19 minutes each,
+which run one after the other, then the compile of the reduced bench and the top-level tests. If a top-level
+test takes about 1.3 times its simulator time, the 63 top-level tests need about 8,500 CPU seconds, or 18
+minutes on 8 cores, so the step takes about 60 to 70 minutes, and the whole of ``make ci`` about 85 to 95
+minutes.
 
 Gate-level runs
 ---------------
