@@ -53,9 +53,9 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 # The steps run side by side, each into its own log, which is printed whole
 # when the step ends, and a table of step times closes the output. The mutants
 # wait for the tests and take their results as the unchanged design's baseline.
-# The Verilator builds take minutes per testbench, so test-verilator runs
-# outside the per-commit CI.
-CI_STEPS := lint elab formal test mutants
+# Coverage also waits for the tests, because a top-level verilation takes about
+# 8 GB and would otherwise meet the simulator's eight parallel runs.
+CI_STEPS := lint elab formal test mutants coverage
 
 ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
 	@failed=0; \
@@ -75,6 +75,7 @@ $(BUILD)/ci/%.status: FORCE
 
 $(BUILD)/ci/mutants.status: $(BUILD)/ci/test.status
 $(BUILD)/ci/mutants.status: export MUTANT_BASELINE := $(abspath $(BUILD))/tests
+$(BUILD)/ci/coverage.status: $(BUILD)/ci/test.status
 
 # Lint each shipped build, or each module until the top exists
 lint: tools-check $(if $(TOP_FILE),filelist-check) $(LINT_STAMPS)
