@@ -714,8 +714,10 @@ Coverage
 The figures below are not yet a sign-off, because only part of the top-level suite has run with coverage.
 They come from ``dv/run_tests.sh --verilator`` with ``COVERAGE=1``, the build and run step of ``make
 coverage``, run in several groups on a shared machine at a load of 25 to 40, and merged and reported with the
-same commands as ``dv/coverage/run.sh``. Every unit test and 11 of the 58 top-level tests of the default build
-ran, all from random initial values, and all 70 passed. The reduced build's top-level bench was not built.
+same commands as ``dv/coverage/run.sh``. Every unit test and 19 of the 58 top-level tests of the default build
+ran, all from random initial values. All passed except ``even_regions_wide_latency``, a listed known failure
+that ended at 710 cycles as in the simulator. The reduced build's top-level bench was not built. The figures
+were taken after the first 11 top-level tests, and the next 8 added no point.
 
 .. list-table::
    :header-rows: 1
