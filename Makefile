@@ -53,8 +53,9 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 # The steps run side by side, each into its own log, which is printed whole
 # when the step ends, and a table of step times closes the output. The mutants
 # wait for the tests and take their results as the unchanged design's baseline.
-# The Verilator builds take minutes per testbench, so test-verilator runs
-# outside the per-commit CI.
+# Coverage runs outside CI until it passes: its two top-level Verilator builds
+# take about 20 CPU minutes and 8 GB each, and its top-level runs are several
+# times slower than the simulator's.
 CI_STEPS := lint elab formal test mutants
 
 ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
