@@ -990,7 +990,7 @@ with ``$urandom_range`` in that run, before the benches drew from the testbench'
 
 ``make coverage`` is not part of CI. It does not pass yet, and its length is an estimate, not a measurement:
 two top-level verilations of about 19 minutes each, which run one after the other, then the compile of the
-reduced bench and the top-level tests. The top-level tests above took 3 to 20 times their simulator time on
+reduced bench and the top-level tests. The top-level tests above took 3 to 22 times their simulator time on
 the loaded machine. If a top-level test takes about 1.3 times its simulator time on an idle machine, the 63
 top-level tests need about 8,500 CPU seconds, or 18 minutes on 8 cores, so the step would take about 60 to 70
 minutes and the whole of ``make ci`` about 85 to 95 minutes, close to the two hours that a CI run may take.
