@@ -449,3 +449,14 @@ by a directed run or worked through the code.
      - These copies are triplicated registers. They follow their sets every cycle and take no reset, as before,
        so a crossing in the first cycle after a reset still sees them.
      - ``seu`` (the copies are among its upset targets), ``corr_smoke``, ``correlation``, ``latency``
+   * - D8
+     - The scan positions of the two boundary-column run scans (current row, next row, first row of the run)
+       and the valid flag of their run register were plain flops, although every pointer that sequences a
+       crossing is triplicated. An upset moved a scan to another row or dropped or repeated a run, which could
+       split or lose a merge at a bus boundary.
+     - Medium
+     - Each scan keeps its position and run valid flag in a triplicated register, the last-column scan in its
+       existing control record. The function and the cycle timing are unchanged. The earliest time and the
+       run word stay plain because they are data that the run valid flag qualifies.
+     - ``seu`` (the new registers are among its upset targets), ``boundary_neighbour``, ``cluster_rate``,
+       ``cluster_layer``, ``clusterer_smoke``

@@ -10,6 +10,7 @@ module hsl_cluster_first_scan
     localparam int unsigned RunWidth   = $bits(cluster_run_t)
 ) (
     input  logic                                              clk_i,
+    input  logic [          2:0]                              rst_tmr_ni,
     input  logic                                              rst_ni,
     input  logic [ NumBanks-1:0][NumRows-1:0][EntryWidth-1:0] rows_i,
     input  logic [SlotWidth-1:0]                              scan_tag_i,
@@ -25,7 +26,8 @@ module hsl_cluster_first_scan
     output logic                                              run_valid_o,
     output logic [ RunWidth-1:0]                              run_o,
     output logic [SlotWidth-1:0]                              run_tag_o,
-    input  logic                                              run_ready_i
+    input  logic                                              run_ready_i,
+    output logic                                              seu_o
 );
 
   `include "hsl_assert.svh"
@@ -37,11 +39,15 @@ module hsl_cluster_first_scan
     logic [FragWidth-1:0] label;
   } entry_t;
 
+  // Scan position, triplicated
   typedef struct packed {
-    logic                 valid;
-    cluster_run_t         run;
-    logic [SlotWidth-1:0] tag;
-  } run_out_t;
+    logic                run_valid;
+    logic [RowWidth-1:0] row;
+    logic [RowWidth-1:0] next;
+    logic [RowWidth-1:0] first;
+  } scan_ctrl_t;
+
+  localparam scan_ctrl_t ScanCtrlReset = '{next: RowWidth'(1), default: '0};
 
   function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
                                                     input logic [TimeWidth-1:0] b);
@@ -49,10 +55,10 @@ module hsl_cluster_first_scan
   endfunction
 
   entry_t   [ NumBanks-1:0][NumRows-1:0] rows;
-  run_out_t                              run_q;
-  logic     [ RowWidth-1:0]              scan_row_q;
-  logic     [ RowWidth-1:0]              scan_next_q;
-  logic     [ RowWidth-1:0]              scan_first_q;
+  scan_ctrl_t                            scan_ctrl_q;
+  scan_ctrl_t                            scan_ctrl_d;
+  cluster_run_t                          run_q;
+  logic     [SlotWidth-1:0]              run_tag_q;
   logic     [TimeWidth-1:0]              scan_time_q;
   logic     [BankWidth-1:0]              scan_index;
   logic                                  scan_free;
@@ -69,9 +75,21 @@ module hsl_cluster_first_scan
   logic                                  scan_break;
   logic                                  scan_close;
 
+  hsl_tmr_reg #(
+      .Width     ($bits(scan_ctrl_t)),
+      .ResetValue(ScanCtrlReset)
+  ) u_scan_ctrl (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (scan_ctrl_d),
+      .q_o       (scan_ctrl_q),
+      .mismatch_o(seu_o)
+  );
+
   assign rows       = rows_i;
   assign scan_index = scan_tag_i[BankWidth-1:0];
-  assign scan_free  = !run_q.valid || run_ready_i;
+  assign scan_free  = !scan_ctrl_q.run_valid || run_ready_i;
 
   // Find the next present row below the scan position in every bank, then pick the bank.
   // Selecting the bank after the search keeps the wide bank select off the head of the path.
@@ -90,10 +108,10 @@ module hsl_cluster_first_scan
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int row = 0; row < NumRows; row++) begin
         bank_present[bank][row] = rows[bank][row].present &&
-                                  (searching || RowWidth'(row) > scan_row_q);
+                                  (searching || RowWidth'(row) > scan_ctrl_q.row);
       end
-      bank_here[bank] = rows[bank][scan_row_q];
-      bank_next[bank] = rows[bank][scan_next_q];
+      bank_here[bank] = rows[bank][scan_ctrl_q.row];
+      bank_next[bank] = rows[bank][scan_ctrl_q.next];
     end
   end
 
@@ -118,7 +136,7 @@ module hsl_cluster_first_scan
     entry_next = bank_next[scan_index];
     entry_found = bank_entry[scan_index];
     // A row whose fragment is still open belongs to another fragment than the closed one above it
-    continues = (scan_row_q != '1) && entry_next.present && entry_next.final_label &&
+    continues = (scan_ctrl_q.row != '1) && entry_next.present && entry_next.final_label &&
                 entry_next.label == entry_here.label;
   end
 
@@ -144,47 +162,47 @@ module hsl_cluster_first_scan
     end
   end
 
-  // Run register and scan position
+  // Next scan position
+  always_comb begin
+    scan_ctrl_d = scan_ctrl_q;
+    if (scan_ctrl_q.run_valid && run_ready_i) scan_ctrl_d.run_valid = 1'b0;
+    if (scan_close || scan_break) scan_ctrl_d.run_valid = 1'b1;
+    if ((scan_seek || scan_break) && next_found) begin
+      scan_ctrl_d.row   = next_row;
+      scan_ctrl_d.next  = next_row_plus[RowWidth-1:0];
+      scan_ctrl_d.first = next_row;
+    end
+    if (scan_load) scan_ctrl_d.first = scan_ctrl_q.row;
+    if (scan_extend) begin
+      scan_ctrl_d.row  = scan_ctrl_q.next;
+      scan_ctrl_d.next = scan_ctrl_q.next + 1'b1;
+    end
+  end
+
+  // Run word and earliest time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q <= '0;
-      scan_row_q <= '0;
-      scan_next_q <= RowWidth'(1);
-      scan_first_q <= '0;
+      run_q       <= '0;
+      run_tag_q   <= '0;
       scan_time_q <= '0;
     end else begin
-      if (run_q.valid && run_ready_i) run_q.valid <= 1'b0;
       if (scan_close) begin
-        run_q.valid <= 1'b1;
-        run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
-        run_q.tag   <= scan_tag_i;
+        run_q     <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
+        run_tag_q <= scan_tag_i;
       end
       if (scan_break) begin
-        run_q.valid <= 1'b1;
-        run_q.run <= '{
-            first: scan_first_q,
-            last: scan_row_q,
+        run_q <= '{
+            first: scan_ctrl_q.first,
+            last: scan_ctrl_q.row,
             time_min: scan_time_q,
             eoc: 1'b0,
             frag: entry_here.label
         };
-        run_q.tag <= scan_tag_i;
+        run_tag_q <= scan_tag_i;
       end
-      if ((scan_seek || scan_break) && next_found) begin
-        scan_row_q   <= next_row;
-        scan_next_q  <= next_row_plus[RowWidth-1:0];
-        scan_first_q <= next_row;
-        scan_time_q  <= entry_found.time_rel;
-      end
-      if (scan_load) begin
-        scan_first_q <= scan_row_q;
-        scan_time_q  <= entry_here.time_rel;
-      end
-      if (scan_extend) begin
-        scan_row_q  <= scan_next_q;
-        scan_next_q <= scan_next_q + 1'b1;
-        scan_time_q <= min_time(scan_time_q, entry_next.time_rel);
-      end
+      if ((scan_seek || scan_break) && next_found) scan_time_q <= entry_found.time_rel;
+      if (scan_load) scan_time_q <= entry_here.time_rel;
+      if (scan_extend) scan_time_q <= min_time(scan_time_q, entry_next.time_rel);
     end
   end
 
@@ -193,9 +211,9 @@ module hsl_cluster_first_scan
   assign advance_o = scan_seek || scan_break;
   assign found_o = next_found;
   assign found_final_o = entry_found.final_label;
-  assign run_valid_o = run_q.valid;
-  assign run_o = run_q.run;
-  assign run_tag_o = run_q.tag;
+  assign run_valid_o = scan_ctrl_q.run_valid;
+  assign run_o = run_q;
+  assign run_tag_o = run_tag_q;
 
   logic unused;
   assign unused = ^{entry_here, entry_next, entry_found, next_row_plus[RowWidth]};

@@ -33,12 +33,6 @@ module hsl_cluster_last_scan
     logic [FragWidth-1:0] label;
   } entry_t;
 
-  typedef struct packed {
-    logic                 valid;
-    cluster_run_t         run;
-    logic [SlotWidth-1:0] tag;
-  } run_out_t;
-
   // Control state, triplicated
   typedef struct packed {
     logic [SlotWidth-1:0] scan_tag;
@@ -46,7 +40,13 @@ module hsl_cluster_last_scan
     logic                 loading;
     logic                 running;
     logic                 ending;
+    logic                 run_valid;
+    logic [RowWidth-1:0]  row;
+    logic [RowWidth-1:0]  next;
+    logic [RowWidth-1:0]  first;
   } last_ctrl_t;
+
+  localparam last_ctrl_t LastCtrlReset = '{next: RowWidth'(1), default: '0};
 
   function automatic logic [TimeWidth-1:0] min_time(input logic [TimeWidth-1:0] a,
                                                     input logic [TimeWidth-1:0] b);
@@ -56,10 +56,8 @@ module hsl_cluster_last_scan
   entry_t     [ NumBanks-1:0][NumRows-1:0] rows;
   last_ctrl_t                              last_ctrl_q;
   last_ctrl_t                              last_ctrl_d;
-  run_out_t                                last_run_q;
-  logic       [ RowWidth-1:0]              last_row_q;
-  logic       [ RowWidth-1:0]              last_next_q;
-  logic       [ RowWidth-1:0]              last_first_q;
+  cluster_run_t                            last_run_q;
+  logic       [SlotWidth-1:0]              last_tag_q;
   logic       [TimeWidth-1:0]              last_time_q;
   logic       [BankWidth-1:0]              last_index;
   logic                                    found;
@@ -80,7 +78,8 @@ module hsl_cluster_last_scan
   assign rows = rows_i;
 
   hsl_tmr_reg #(
-      .Width($bits(last_ctrl_t))
+      .Width     ($bits(last_ctrl_t)),
+      .ResetValue(LastCtrlReset)
   ) u_last_ctrl (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
@@ -92,7 +91,7 @@ module hsl_cluster_last_scan
 
   assign last_index = last_ctrl_q.scan_tag[BankWidth-1:0];
   assign all_swept  = (last_ctrl_q.scan_tag != in_tag_i);
-  assign last_free  = !last_run_q.valid || run_ready_i;
+  assign last_free  = !last_ctrl_q.run_valid || run_ready_i;
 
   // Find the next present row at or below the floor in every bank, then pick the bank.
   // Selecting the bank after the search keeps the wide bank select off the head of the path.
@@ -111,8 +110,8 @@ module hsl_cluster_last_scan
         bank_present[bank][row] = rows[bank][row].present &&
                                   (RowWidth + 1)'(row) >= last_ctrl_q.floor;
       end
-      bank_here[bank] = rows[bank][last_row_q];
-      bank_below[bank] = rows[bank][last_next_q];
+      bank_here[bank] = rows[bank][last_ctrl_q.row];
+      bank_below[bank] = rows[bank][last_ctrl_q.next];
     end
   end
 
@@ -136,7 +135,7 @@ module hsl_cluster_last_scan
     here = bank_here[last_index];
     below = bank_below[last_index];
     found_entry = bank_entry[last_index];
-    last_continues = (last_row_q != '1) && below.present && below.final_label &&
+    last_continues = (last_ctrl_q.row != '1) && below.present && below.final_label &&
                      below.label == here.label;
   end
 
@@ -163,18 +162,30 @@ module hsl_cluster_last_scan
   // Next control state
   always_comb begin
     last_ctrl_d = last_ctrl_q;
+    if (last_ctrl_q.run_valid && run_ready_i) last_ctrl_d.run_valid = 1'b0;
+    if (last_close || last_break) last_ctrl_d.run_valid = 1'b1;
     if (last_seek || last_break) begin
       last_ctrl_d.running = found && found_entry.final_label;
       last_ctrl_d.loading = found && !found_entry.final_label;
       // The column ends only once the crossing has left the input
       last_ctrl_d.ending  = !found && all_swept;
-      if (found) last_ctrl_d.floor = found_next;
+      if (found) begin
+        last_ctrl_d.floor = found_next;
+        last_ctrl_d.row   = found_row;
+        last_ctrl_d.next  = found_next[RowWidth-1:0];
+        last_ctrl_d.first = found_row;
+      end
     end
     if (last_load) begin
       last_ctrl_d.loading = 1'b0;
       last_ctrl_d.running = 1'b1;
+      last_ctrl_d.first   = last_ctrl_q.row;
     end
-    if (last_extend) last_ctrl_d.floor = {1'b0, last_next_q} + 1'b1;
+    if (last_extend) begin
+      last_ctrl_d.floor = {1'b0, last_ctrl_q.next} + 1'b1;
+      last_ctrl_d.row   = last_ctrl_q.next;
+      last_ctrl_d.next  = last_ctrl_q.next + 1'b1;
+    end
     if (last_close) begin
       last_ctrl_d.ending = 1'b0;
       last_ctrl_d.floor = '0;
@@ -182,56 +193,39 @@ module hsl_cluster_last_scan
     end
   end
 
-  // Run register and scan position
+  // Run word and earliest time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_run_q   <= '0;
-      last_row_q   <= '0;
-      last_next_q  <= RowWidth'(1);
-      last_first_q <= '0;
-      last_time_q  <= '0;
+      last_run_q  <= '0;
+      last_tag_q  <= '0;
+      last_time_q <= '0;
     end else begin
-      if (last_run_q.valid && run_ready_i) last_run_q.valid <= 1'b0;
       if (last_close) begin
-        last_run_q.valid <= 1'b1;
-        last_run_q.run   <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
-        last_run_q.tag   <= last_ctrl_q.scan_tag;
+        last_run_q <= '{first: '0, last: '0, time_min: '0, eoc: 1'b1, frag: '0};
+        last_tag_q <= last_ctrl_q.scan_tag;
       end
       if (last_break) begin
-        last_run_q.valid <= 1'b1;
-        last_run_q.run <= '{
-            first: last_first_q,
-            last: last_row_q,
+        last_run_q <= '{
+            first: last_ctrl_q.first,
+            last: last_ctrl_q.row,
             time_min: last_time_q,
             eoc: 1'b0,
             frag: here.label
         };
-        last_run_q.tag <= last_ctrl_q.scan_tag;
+        last_tag_q <= last_ctrl_q.scan_tag;
       end
-      if ((last_seek || last_break) && found) begin
-        last_row_q   <= found_row;
-        last_next_q  <= found_next[RowWidth-1:0];
-        last_first_q <= found_row;
-        last_time_q  <= found_entry.time_rel;
-      end
-      if (last_load) begin
-        last_first_q <= last_row_q;
-        last_time_q  <= here.time_rel;
-      end
-      if (last_extend) begin
-        last_row_q  <= last_next_q;
-        last_next_q <= last_next_q + 1'b1;
-        last_time_q <= min_time(last_time_q, below.time_rel);
-      end
+      if ((last_seek || last_break) && found) last_time_q <= found_entry.time_rel;
+      if (last_load) last_time_q <= here.time_rel;
+      if (last_extend) last_time_q <= min_time(last_time_q, below.time_rel);
     end
   end
 
   assign clear_o = last_close;
   assign clear_bank_o = last_index;
   assign scan_tag_o = last_ctrl_q.scan_tag;
-  assign run_valid_o = last_run_q.valid;
-  assign run_o = last_run_q.run;
-  assign run_tag_o = last_run_q.tag;
+  assign run_valid_o = last_ctrl_q.run_valid;
+  assign run_o = last_run_q;
+  assign run_tag_o = last_tag_q;
 
   logic unused;
   assign unused = ^{here, found_entry};

@@ -686,6 +686,7 @@ module hsl_clusterer
   logic scan_advance;
   logic next_found;
   logic found_final;
+  logic first_seu;
 
   assign scan_active = HasFirst && ctrl_q.column_done[ctrl_q.scan_tag];
 
@@ -693,6 +694,7 @@ module hsl_clusterer
       .NumBanks(NumBanks)
   ) u_first_scan (
       .clk_i        (clk_i),
+      .rst_tmr_ni   (rst_tmr_ni),
       .rst_ni       (rst_ni),
       .rows_i       (first_q),
       .scan_tag_i   (ctrl_q.scan_tag),
@@ -708,7 +710,8 @@ module hsl_clusterer
       .run_valid_o  (run_valid_o),
       .run_o        (run_o),
       .run_tag_o    (run_tag_o),
-      .run_ready_i  (run_ready_i)
+      .run_ready_i  (run_ready_i),
+      .seu_o        (first_seu)
   );
 
   // Next control state
@@ -826,7 +829,7 @@ module hsl_clusterer
     assign last_run_tag_o = '0;
   end
 
-  assign seu_o = ctrl_seu || last_seu;
+  assign seu_o = ctrl_seu || first_seu || last_seu;
 
   // A hit never touches a cluster that closes at its position
   logic [NumNeighbours-1:0] nb_closing;
