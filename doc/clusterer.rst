@@ -45,14 +45,19 @@ row ``y - 1`` already holds column ``x``, its column ``x - 1`` content is found 
 Because every stage reads state written by the hit before it and forwards that hit, the pipeline accepts one
 hit per cycle through any merge pattern.
 
-The clusterer is split into the submodules below. ``hsl_clusterer`` keeps the input, bounds and label
-stages, the open table with its emission select, and the crossing sequencing.
+The clusterer is split into the submodules below. ``hsl_clusterer`` keeps the pipeline registers of the
+label and record stages, the open table with its emission select, and the crossing sequencing.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``hsl_cluster_window``
+     - Input register, ToA window bounds, neighbour rows and columns, and the position and close keys.
+   * - ``hsl_cluster_labeller``
+     - Label resolution of the four neighbours against the previous hit, the surviving label, and the absorbed
+       and member flags.
    * - ``hsl_cluster_line_buffer``
      - Line buffer, saved overwritten row, neighbour read with forwarding, relabel on merge.
    * - ``hsl_cluster_close_keys``
@@ -61,13 +66,17 @@ stages, the open table with its emission select, and the crossing sequencing.
      - Cluster records and the record fold of the record stage, with the read port of the emission.
    * - ``hsl_cluster_emitter``
      - ToT sum pipeline, ToT accumulators, the three emission stages and the fragment counters.
+   * - ``hsl_cluster_edges``
+     - Both edge columns of the bus, each with its rows and its run scan.
    * - ``hsl_cluster_edge_rows``
      - First-column or last-column rows of every bank, written, relabelled, finalized and cleared. It is
        placed once for each edge column that the bus has.
    * - ``hsl_cluster_first_scan``
-     - Run scan of the first-column rows. Its control state is part of the clusterer's own triplicated state.
+     - Run scan of the first-column rows. Its crossing sequencing is part of the clusterer's own triplicated
+       state, and its scan position and run valid flag are a triplicated register of its own.
    * - ``hsl_cluster_last_scan``
-     - Run scan of the last-column rows, with its own triplicated control state.
+     - Run scan of the last-column rows, with its own triplicated control state, which includes the scan
+       position and the run valid flag.
    * - ``hsl_cluster_row_pick``
      - Lowest present row of one bank, its entry and the number of the row after it, found in a tree of
        pairs. Both scans place one per bank.
@@ -152,6 +161,9 @@ The runs are walked while the crossing streams, in the order the specification g
   already merged.
   Each side places one ``hsl_cluster_fragment_store``, which holds the SRAM with its SECDED encoder and
   decoder, the buffer of recent fragments and the read register.
+* The merged records and the lone fragments pass through three emission stages (union, sums and
+  differences, output record) into an eight-entry output queue. Both are in ``hsl_boundary_output``, which
+  also keeps the room count that lets the walk step.
 
 Each walk step compares the left run at the head with the first two right runs in parallel. When the first
 right run ends before the left run and can neither pair nor leave as a lone fragment, its step would only move

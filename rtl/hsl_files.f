@@ -28,8 +28,12 @@ rtl/cluster/hsl_cluster_last_scan.sv
 rtl/cluster/hsl_cluster_line_buffer.sv
 rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_cluster_fragment_store.sv
+rtl/cluster/hsl_boundary_output.sv
 rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_layer.sv
+rtl/cluster/hsl_cluster_window.sv
+rtl/cluster/hsl_cluster_labeller.sv
+rtl/cluster/hsl_cluster_edges.sv
 rtl/cluster/hsl_clusterer.sv
 rtl/back/hsl_cluster_store.sv
 rtl/back/hsl_cluster_store_region.sv

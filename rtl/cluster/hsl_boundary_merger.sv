@@ -51,10 +51,7 @@ module hsl_boundary_merger
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned RecentDepth = 4;
   localparam int unsigned RightDepth = 6;
-  localparam int unsigned OutDepth = 8;
   localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
-  localparam int unsigned OutCreditWidth = $clog2(OutDepth + 1);
-  localparam int unsigned OutWidth = $bits(cluster_t) + 1 + SlotWidth;
   localparam int unsigned SideLeft = 0;
   localparam int unsigned SideRight = 1;
 
@@ -175,7 +172,6 @@ module hsl_boundary_merger
   logic                                   left_eoc_q;
   logic        [         CreditWidth-1:0] left_credit_q;
   logic        [         CreditWidth-1:0] right_credit_q;
-  logic        [      OutCreditWidth-1:0] out_credit_q;
 
   // Walk items come from the store, or straight from the input when the run is the one the walk needs
   left_word_t                             left_word;
@@ -499,7 +495,6 @@ module hsl_boundary_merger
   logic        [                   1:0] right_first;
   logic        [                   1:0] candidate;
   logic                                 pipe_busy;
-  logic        [$clog2(OutDepth+1)-1:0] out_count;
 
   assign left_ready = !left_empty && !left_head.eoc;
   assign left_at_end = !left_empty && left_head.eoc;
@@ -646,136 +641,34 @@ module hsl_boundary_merger
     end
   end
 
-  // Emission: union, then sums and differences, then the record
-  event_t m1_in;
-  assign m1_in = (second_q.valid && out_room) ? second_q : (step ? event_now : '0);
+  // Emission and output queue
+  event_t emit_event;
+  logic   emit_busy;
 
-  typedef struct packed {
-    logic                 valid;
-    cluster_raw_t         record;
-    logic [SlotWidth-1:0] tag;
-  } m1_t;
+  assign emit_event = (second_q.valid && out_room) ? second_q : (step ? event_now : '0);
 
-  typedef struct packed {
-    logic                    valid;
-    logic [ColHalfWidth-1:0] col_half;
-    logic [RowHalfWidth-1:0] row_half;
-    logic [ColWidth-1:0]     col_span;
-    logic [RowWidth-1:0]     row_span;
-    logic [TimeWidth-1:0]    time_min;
-    logic [TotSumWidth-1:0]  tot_sum;
-    logic [SlotWidth-1:0]    tag;
-  } m2_t;
-
-  m1_t m1_q;
-  m2_t m2_q;
-  logic m3_valid_q;
-  logic [OutWidth-1:0] m3_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m1_q <= '0;
-      m2_q <= '0;
-      m3_valid_q <= 1'b0;
-      m3_q <= '0;
-    end else begin
-      cluster_raw_t union_record;
-      logic [TotSumWidth:0] tot_total;
-      cluster_t finished;
-      union_record = m1_in.first;
-      if (m1_in.pair) begin
-        if (m1_in.second.col_min < union_record.col_min)
-          union_record.col_min = m1_in.second.col_min;
-        if (m1_in.second.col_max > union_record.col_max)
-          union_record.col_max = m1_in.second.col_max;
-        if (m1_in.second.row_min < union_record.row_min)
-          union_record.row_min = m1_in.second.row_min;
-        if (m1_in.second.row_max > union_record.row_max)
-          union_record.row_max = m1_in.second.row_max;
-        if (m1_in.second.time_min < union_record.time_min) begin
-          union_record.time_min = m1_in.second.time_min;
-        end
-        tot_total = {1'b0, m1_in.first.tot_sum} + {1'b0, m1_in.second.tot_sum};
-        union_record.tot_sum = tot_total[TotSumWidth] ? '1 : tot_total[TotSumWidth-1:0];
-      end
-      m1_q.valid <= m1_in.valid;
-      m1_q.record <= union_record;
-      m1_q.tag <= m1_in.tag;
-
-      m2_q.valid <= m1_q.valid;
-      m2_q.col_half <= ColHalfWidth'(m1_q.record.col_min) + ColHalfWidth'(m1_q.record.col_max);
-      m2_q.row_half <= RowHalfWidth'(m1_q.record.row_min) + RowHalfWidth'(m1_q.record.row_max);
-      m2_q.col_span <= m1_q.record.col_max - m1_q.record.col_min;
-      m2_q.row_span <= m1_q.record.row_max - m1_q.record.row_min;
-      m2_q.time_min <= m1_q.record.time_min;
-      m2_q.tot_sum <= m1_q.record.tot_sum;
-      m2_q.tag <= m1_q.tag;
-
-      finished = '0;
-      finished.col_half = m2_q.col_half;
-      finished.row_half = m2_q.row_half;
-      finished.width_class = (m2_q.col_span > ColWidth'(3)) ? 2'd3 : m2_q.col_span[1:0];
-      finished.time_min = m2_q.time_min;
-      finished.tot_sum = m2_q.tot_sum;
-      finished.wide = (m2_q.col_span > ColWidth'(3)) || (m2_q.row_span > RowWidth'(3));
-      m3_valid_q <= m2_q.valid;
-      m3_q <= {finished, m2_q.col_half[ColHalfWidth-1:7] == 3'(Boundary), m2_q.tag};
-    end
-  end
-
-  assign pipe_busy = m1_q.valid || m2_q.valid || m3_valid_q || second_q.valid;
-
-  // Output queue
-  logic [OutWidth-1:0] out_word;
-  logic                out_empty;
-
-  hsl_fifo #(
-      .Width(OutWidth),
-      .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i     (clk_i),
-      .rst_tmr_ni(rst_tmr_ni),
-      .clear_i   (1'b0),
-      .push_i    (m3_valid_q),
-      .data_i    (m3_q),
-      .full_o    (),
-      .pop_i     (out_pop_i),
-      .data_o    (out_word),
-      .empty_o   (out_empty),
-      .count_o   (out_count),
-      .seu_o     (out_fifo_seu)
+  hsl_boundary_output #(
+      .Boundary(Boundary)
+  ) u_output (
+      .clk_i         (clk_i),
+      .rst_tmr_ni    (rst_tmr_ni),
+      .rst_ni        (rst_ni),
+      .event_valid_i (emit_event.valid),
+      .event_pair_i  (emit_event.pair),
+      .event_first_i (emit_event.first),
+      .event_second_i(emit_event.second),
+      .event_tag_i   (emit_event.tag),
+      .room_o        (out_room),
+      .busy_o        (emit_busy),
+      .out_valid_o   (out_valid_o),
+      .out_cluster_o (out_cluster_o),
+      .out_upper_o   (out_upper_o),
+      .out_tag_o     (out_tag_o),
+      .out_pop_i     (out_pop_i),
+      .seu_o         (out_fifo_seu)
   );
 
-  // Places in the output queue. Every cycle with room reserves one for the emission stage, and
-  // the reservation is given back a cycle later when that stage turns out empty, so the room
-  // check never waits on the walk's compares.
-  logic out_reserved_q;
-  logic out_unused;
-  logic out_popped;
-
-  assign out_room   = (out_credit_q != '0);
-  assign out_unused = out_reserved_q && !m1_q.valid;
-  assign out_popped = out_pop_i && !out_empty;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_credit_q   <= OutCreditWidth'(OutDepth);
-      out_reserved_q <= 1'b0;
-    end else begin
-      out_reserved_q <= out_room;
-      case ({
-        out_room, out_unused, out_popped
-      })
-        3'b100:         out_credit_q <= out_credit_q - 1'b1;
-        3'b010, 3'b001: out_credit_q <= out_credit_q + 1'b1;
-        3'b011:         out_credit_q <= out_credit_q + OutCreditWidth'(2);
-        3'b111:         out_credit_q <= out_credit_q + 1'b1;
-        default:        out_credit_q <= out_credit_q;
-      endcase
-    end
-  end
-  assign out_valid_o = !out_empty;
-  assign {out_cluster_o, out_upper_o, out_tag_o} = out_word;
+  assign pipe_busy = emit_busy || second_q.valid;
 
   logic unused;
   assign unused = ^{right_fetch_q.run.eoc, left_fetch_q.run.eoc, right_run, right_next};
@@ -795,16 +688,6 @@ module hsl_boundary_merger
   `HSL_ASSERT(
       RightCreditKept,
       32'(right_credit_q) + 32'(right_count) + 32'(right_inflight_q) + 32'(right_fetch_q.valid) == RightDepth - 1,
-      clk_i, rst_ni)
-  `HSL_ASSERT(
-      OutCreditKept,
-      32'(out_credit_q) + 32'(out_count) + 32'(out_reserved_q) + 32'(m2_q.valid) + 32'(m3_valid_q) == OutDepth,
-      clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(OutQueueOverflow, m3_valid_q && (32'(out_count) == OutDepth) && !out_pop_i,
-                    clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(
-      OutputOutsideBoundary,
-      m3_valid_q && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary) && (m3_q[OutWidth-1-:ColHalfWidth] >> 7) != ColHalfWidth'(Boundary - 1),
       clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o, left_run_ready_o,
                                   store_single_o, store_double_o}, clk_i, rst_ni)

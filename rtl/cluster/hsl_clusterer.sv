@@ -48,8 +48,6 @@ module hsl_clusterer
   localparam bit HasFirst = (Bus != 0);
   localparam bit HasLast = (Bus != BusesPerLayer - 1);
   localparam int unsigned GroupWidth = $clog2(NumEntries) + 1;
-  localparam int unsigned BankWidth = $clog2(NumBanks);
-  localparam int unsigned EdgeEntryWidth = 2 + TimeWidth + FragWidth;
 
   typedef logic [LabelWidth-1:0] label_t;
   typedef logic [KeyWidth-1:0] key_t;
@@ -137,27 +135,7 @@ module hsl_clusterer
       .mismatch_o(ctrl_seu)
   );
 
-  // Input stage
-  logic                       p0_valid_q;
-  logic                       p0_last_q;
-  timed_hit_t                 p0_hit_q;
-  logic       [TimeWidth-1:0] p0_window_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p0_valid_q  <= 1'b0;
-      p0_last_q   <= 1'b0;
-      p0_hit_q    <= '0;
-      p0_window_q <= '0;
-    end else begin
-      p0_valid_q  <= valid_i;
-      p0_last_q   <= last_i;
-      p0_hit_q    <= hit_i;
-      p0_window_q <= toa_window_i;
-    end
-  end
-
-  // Window bounds and position keys
+  // Input stage, window bounds and position keys
   typedef struct packed {
     logic                     valid;
     logic                     last;
@@ -177,51 +155,36 @@ module hsl_clusterer
   } p1_t;
 
   p1_t p1_q;
-  p1_t p1_d;
-  logic [TimeWidth:0] low_diff;
-  logic [TimeWidth:0] high_sum;
 
-  assign low_diff = {1'b0, p0_hit_q.time_rel} - {1'b0, p0_window_q};
-  assign high_sum = {1'b0, p0_hit_q.time_rel} + {1'b0, p0_window_q};
-
-  always_comb begin
-    logic [LocalColWidth-1:0] local_col;
-    local_col = p0_hit_q.col[LocalColWidth-1:0];
-    p1_d.valid = p0_valid_q;
-    p1_d.last = p0_last_q;
-    p1_d.x = local_col;
-    p1_d.x_minus = local_col - 1'b1;
-    p1_d.y = p0_hit_q.row;
-    p1_d.y_minus = p0_hit_q.row - 1'b1;
-    p1_d.y_plus = p0_hit_q.row + 1'b1;
-    p1_d.has_minus = (p0_hit_q.row != '0);
-    p1_d.has_plus = (p0_hit_q.row != '1);
-    p1_d.time_rel = p0_hit_q.time_rel;
-    p1_d.tot = p0_hit_q.tot;
-    p1_d.low = low_diff[TimeWidth] ? '0 : low_diff[TimeWidth-1:0];
-    p1_d.high = high_sum[TimeWidth] ? '1 : high_sum[TimeWidth-1:0];
-    p1_d.pos_key = {1'b0, local_col, 1'b0, p0_hit_q.row};
-    if (local_col == LocalColWidth'(LastLocalCol)) begin
-      p1_d.close_key = {1'b0, local_col, {1'b0, p0_hit_q.row} + 1'b1};
-    end else begin
-      p1_d.close_key = {{1'b0, local_col} + 1'b1, {1'b0, p0_hit_q.row} + 1'b1};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_q <= '0;
-    end else begin
-      p1_q <= p1_d;
-    end
-  end
+  hsl_cluster_window u_window (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (valid_i),
+      .hit_i      (hit_i),
+      .last_i     (last_i),
+      .window_i   (toa_window_i),
+      .valid_o    (p1_q.valid),
+      .last_o     (p1_q.last),
+      .x_o        (p1_q.x),
+      .x_minus_o  (p1_q.x_minus),
+      .y_o        (p1_q.y),
+      .y_minus_o  (p1_q.y_minus),
+      .y_plus_o   (p1_q.y_plus),
+      .has_minus_o(p1_q.has_minus),
+      .has_plus_o (p1_q.has_plus),
+      .time_o     (p1_q.time_rel),
+      .tot_o      (p1_q.tot),
+      .low_o      (p1_q.low),
+      .high_o     (p1_q.high),
+      .pos_key_o  (p1_q.pos_key),
+      .close_key_o(p1_q.close_key)
+  );
 
   // Storage
   logic [NumEntries-1:0]                                     open_q;
   logic [NumEntries-1:0]                                     wait_q;
   logic [NumEntries-1:0][ SlotWidth-1:0]                     tag_q;
   logic [NumEntries-1:0][GroupWidth-1:0]                     group_q;
-  logic [  NumBanks-1:0][   NumRows-1:0][EdgeEntryWidth-1:0] first_q;
 
   // Record-update stage registers, also the forwarding source for the next hit
   typedef struct packed {
@@ -321,23 +284,19 @@ module hsl_clusterer
     end
   end
 
-  // Labelling. The stored labels are one hit old, so each is tested against the previous hit's
-  // labels in the same compare level as the slot-to-slot tests, and the rest is selection.
-  logic   [NumNeighbours-1:0][NumNeighbours-1:0] same_raw;
-  logic   [NumNeighbours-1:0][NumNeighbours-1:0] same;
-  logic   [NumNeighbours-1:0]                    nb_valid;
-  logic   [NumNeighbours-1:0][   LabelWidth-1:0] nb_label;
-  logic   [NumNeighbours-1:0]                    first_slot;
-  logic                                          any_neighbour;
-  label_t                                        survivor;
-  logic   [NumNeighbours-1:0]                    member;
-  logic   [   NumEntries-1:0]                    close_vec;
-  logic   [   NumEntries-1:0]                    free_vec;
-  logic                                          table_full;
-  label_t                                        alloc_label;
-  logic                                          in_last_col;
-  logic                                          at_last_col;
-  logic                                          in_first_col;
+  // Labelling
+  logic   [NumNeighbours-1:0]                 nb_valid;
+  logic   [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
+  logic                                       any_neighbour;
+  label_t                                     survivor;
+  logic   [NumNeighbours-1:0]                 member;
+  logic   [   NumEntries-1:0]                 close_vec;
+  logic   [   NumEntries-1:0]                 free_vec;
+  logic                                       table_full;
+  label_t                                     alloc_label;
+  logic                                       in_last_col;
+  logic                                       at_last_col;
+  logic                                       in_first_col;
 
   assign hit = p2_q.valid;
   assign at_last_col = (p2_q.x == LocalColWidth'(LastLocalCol));
@@ -345,57 +304,27 @@ module hsl_clusterer
   assign in_first_col = HasFirst && (p2_q.x == '0);
   assign close_vec = hit ? (open_q & key_passed_q) : '0;
 
-  always_comb begin
-    for (int k = 0; k < NumNeighbours; k++) begin
-      logic absorbed_before;
-      absorbed_before = 1'b0;
-      for (int j = 0; j < NumNeighbours; j++) begin
-        if (p3_q.absorbed[j] && p3_q.labels[j] == p2_q.nb_label[k]) absorbed_before = 1'b1;
-        same_raw[j][k] = (p2_q.nb_label[j] == p2_q.nb_label[k]);
-      end
-      inset[k] = p2_q.nb_forward[k] || absorbed_before || (p2_q.nb_label[k] == p3_q.label);
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < NumNeighbours; k++) begin
-      logic base_valid;
-      nb_label[k] = inset[k] ? p3_q.label : p2_q.nb_label[k];
-      if (p2_q.nb_forward[k]) begin
-        base_valid = p3_q.valid && !p3_q.overflow;
-      end else begin
-        base_valid = p2_q.nb_valid[k];
-      end
-      nb_valid[k] = hit && base_valid;
-      for (int j = 0; j < NumNeighbours; j++) begin
-        same[j][k] = (inset[j] && inset[k]) || (!inset[j] && !inset[k] && same_raw[j][k]);
-      end
-    end
-  end
-
-  always_comb begin
-    any_neighbour = |nb_valid;
-    for (int k = 0; k < NumNeighbours; k++) begin
-      first_slot[k] = nb_valid[k];
-      for (int j = 0; j < k; j++) begin
-        if (nb_valid[j]) first_slot[k] = 1'b0;
-      end
-    end
-    survivor = '0;
-    for (int k = 0; k < NumNeighbours; k++) begin
-      logic joins_first;
-      logic seen_before;
-      if (first_slot[k]) survivor = nb_label[k];
-      joins_first = 1'b0;
-      seen_before = 1'b0;
-      for (int j = 0; j < NumNeighbours; j++) begin
-        if (first_slot[j] && same[j][k]) joins_first = 1'b1;
-        if (j < k && nb_valid[j] && same[j][k]) seen_before = 1'b1;
-      end
-      absorbed[k] = nb_valid[k] && !joins_first;
-      member[k]   = nb_valid[k] && !seen_before;
-    end
-  end
+  hsl_cluster_labeller #(
+      .LabelWidth   (LabelWidth),
+      .NumNeighbours(NumNeighbours)
+  ) u_labeller (
+      .hit_i               (hit),
+      .neighbour_valid_i   (p2_q.nb_valid),
+      .neighbour_forward_i (p2_q.nb_forward),
+      .neighbour_label_i   (p2_q.nb_label),
+      .previous_valid_i    (p3_q.valid),
+      .previous_overflow_i (p3_q.overflow),
+      .previous_label_i    (p3_q.label),
+      .previous_absorbed_i (p3_q.absorbed),
+      .previous_labels_i   (p3_q.labels),
+      .inset_o             (inset),
+      .neighbour_valid_o   (nb_valid),
+      .neighbour_label_o   (nb_label),
+      .any_neighbour_o     (any_neighbour),
+      .survivor_o          (survivor),
+      .absorbed_o          (absorbed),
+      .member_o            (member)
+  );
 
   // Count free entries as if the hit closes its passed clusters, so the count starts at registers
   assign free_vec = ~(open_q | wait_q);
@@ -618,50 +547,8 @@ module hsl_clusterer
       .emit_last_frag_o  (emit_last_frag_o)
   );
 
-  // First-column rows of each crossing, relabelled until their fragment leaves
-  logic                 scan_active;
-  logic                 scan_clear;
-  logic [BankWidth-1:0] in_index;
-  logic [BankWidth-1:0] e1_index;
-  logic [BankWidth-1:0] scan_index;
-
-  assign in_index   = ctrl_q.in_tag[BankWidth-1:0];
-  assign e1_index   = e1_tag[BankWidth-1:0];
-  assign scan_index = ctrl_q.scan_tag[BankWidth-1:0];
-
-  if (HasFirst) begin : g_first
-    hsl_cluster_edge_rows #(
-        .NumBanks     (NumBanks),
-        .LabelWidth   (LabelWidth),
-        .NumNeighbours(NumNeighbours)
-    ) u_rows (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .absorbed_i      (absorbed),
-        .inset_i         (inset),
-        .raw_labels_i    (p2_q.nb_label),
-        .previous_i      (p3_q.label),
-        .survivor_i      (survivor),
-        .in_bank_i       (in_index),
-        .write_i         (hit && in_first_col && !overflow),
-        .write_row_i     (p2_q.y),
-        .write_time_i    (p2_q.time_rel),
-        .write_label_i   (new_label),
-        .finalize_i      (e1_valid),
-        .finalize_bank_i (e1_index),
-        .finalize_label_i(e1_label),
-        .frag_i          (frag_count),
-        .clear_i         (scan_clear),
-        .clear_bank_i    (scan_index),
-        .rows_o          (first_q)
-    );
-  end else begin : g_no_first
-    always_comb begin
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        for (int row = 0; row < NumRows; row++) first_q[bank][row] = '0;
-      end
-    end
-  end
+  logic scan_active;
+  logic scan_clear;
 
   // Crossing sequencing
   logic emit_done;
@@ -681,37 +568,59 @@ module hsl_clusterer
   assign overflow_o = overflow;
   assign overflow_tag_o = ctrl_q.in_tag;
 
-  // First-column run scan, row by row once the column is complete and each row's fragment has left
+  // Edge columns
   logic scan_load;
   logic scan_advance;
   logic next_found;
   logic found_final;
-  logic first_seu;
+  logic edges_seu;
 
   assign scan_active = HasFirst && ctrl_q.column_done[ctrl_q.scan_tag];
 
-  hsl_cluster_first_scan #(
-      .NumBanks(NumBanks)
-  ) u_first_scan (
-      .clk_i        (clk_i),
-      .rst_tmr_ni   (rst_tmr_ni),
-      .rst_ni       (rst_ni),
-      .rows_i       (first_q),
-      .scan_tag_i   (ctrl_q.scan_tag),
-      .active_i     (scan_active),
-      .started_i    (ctrl_q.scan_started),
-      .loading_i    (ctrl_q.scan_loading),
-      .ending_i     (ctrl_q.scan_ending),
-      .close_o      (scan_clear),
-      .load_o       (scan_load),
-      .advance_o    (scan_advance),
-      .found_o      (next_found),
-      .found_final_o(found_final),
-      .run_valid_o  (run_valid_o),
-      .run_o        (run_o),
-      .run_tag_o    (run_tag_o),
-      .run_ready_i  (run_ready_i),
-      .seu_o        (first_seu)
+  hsl_cluster_edges #(
+      .Bus          (Bus),
+      .NumBanks     (NumBanks),
+      .LabelWidth   (LabelWidth),
+      .NumNeighbours(NumNeighbours)
+  ) u_edges (
+      .clk_i             (clk_i),
+      .rst_tmr_ni        (rst_tmr_ni),
+      .rst_ni            (rst_ni),
+      .absorbed_i        (absorbed),
+      .inset_i           (inset),
+      .raw_labels_i      (p2_q.nb_label),
+      .previous_i        (p3_q.label),
+      .survivor_i        (survivor),
+      .in_tag_i          (ctrl_q.in_tag),
+      .write_first_i     (hit && in_first_col && !overflow),
+      .write_last_i      (hit && in_last_col && !overflow),
+      .write_row_i       (p2_q.y),
+      .write_time_i      (p2_q.time_rel),
+      .write_label_i     (new_label),
+      .finalize_i        (e1_valid),
+      .finalize_tag_i    (e1_tag),
+      .finalize_label_i  (e1_label),
+      .frag_i            (frag_count),
+      .last_frag_i       (last_frag_count),
+      .scan_tag_i        (ctrl_q.scan_tag),
+      .scan_active_i     (scan_active),
+      .scan_started_i    (ctrl_q.scan_started),
+      .scan_loading_i    (ctrl_q.scan_loading),
+      .scan_ending_i     (ctrl_q.scan_ending),
+      .scan_close_o      (scan_clear),
+      .scan_load_o       (scan_load),
+      .scan_advance_o    (scan_advance),
+      .scan_found_o      (next_found),
+      .scan_found_final_o(found_final),
+      .run_valid_o       (run_valid_o),
+      .run_o             (run_o),
+      .run_tag_o         (run_tag_o),
+      .run_ready_i       (run_ready_i),
+      .last_run_valid_o  (last_run_valid_o),
+      .last_run_o        (last_run_o),
+      .last_run_tag_o    (last_run_tag_o),
+      .last_run_ready_i  (last_run_ready_i),
+      .seu_o             (edges_seu)
   );
 
   // Next control state
@@ -762,74 +671,7 @@ module hsl_clusterer
     end
   end
 
-  // Last-column rows of each crossing, relabelled until their fragment leaves, and their run scan.
-  // A row is written when its hit is labelled, so every row above a present row has been swept and
-  // the scan can walk the column while the bus still streams it.
-  logic last_seu;
-
-  if (HasLast) begin : g_last
-    logic [ NumBanks-1:0][NumRows-1:0][EdgeEntryWidth-1:0] rows;
-    logic                                                  last_close;
-    logic [BankWidth-1:0]                                  last_index;
-    logic [SlotWidth-1:0]                                  last_scan_tag;
-
-    hsl_cluster_edge_rows #(
-        .NumBanks     (NumBanks),
-        .LabelWidth   (LabelWidth),
-        .NumNeighbours(NumNeighbours)
-    ) u_rows (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .absorbed_i      (absorbed),
-        .inset_i         (inset),
-        .raw_labels_i    (p2_q.nb_label),
-        .previous_i      (p3_q.label),
-        .survivor_i      (survivor),
-        .in_bank_i       (in_index),
-        .write_i         (hit && in_last_col && !overflow),
-        .write_row_i     (p2_q.y),
-        .write_time_i    (p2_q.time_rel),
-        .write_label_i   (new_label),
-        .finalize_i      (e1_valid),
-        .finalize_bank_i (e1_index),
-        .finalize_label_i(e1_label),
-        .frag_i          (last_frag_count),
-        .clear_i         (last_close),
-        .clear_bank_i    (last_index),
-        .rows_o          (rows)
-    );
-
-    hsl_cluster_last_scan #(
-        .NumBanks(NumBanks)
-    ) u_last_scan (
-        .clk_i       (clk_i),
-        .rst_tmr_ni  (rst_tmr_ni),
-        .rst_ni      (rst_ni),
-        .rows_i      (rows),
-        .in_tag_i    (ctrl_q.in_tag),
-        .clear_o     (last_close),
-        .clear_bank_o(last_index),
-        .scan_tag_o  (last_scan_tag),
-        .run_valid_o (last_run_valid_o),
-        .run_o       (last_run_o),
-        .run_tag_o   (last_run_tag_o),
-        .run_ready_i (last_run_ready_i),
-        .seu_o       (last_seu)
-    );
-
-    `HSL_ASSERT_NEVER(LastColumnBankBusy,
-                      hit && in_last_col && !overflow && 32'(SlotWidth'(ctrl_q.in_tag - last_scan_tag)) >= NumBanks,
-                      clk_i, rst_ni)
-  end else begin : g_no_last
-    logic no_last_unused;
-    assign no_last_unused = ^{last_run_ready_i, in_last_col};
-    assign last_seu = 1'b0;
-    assign last_run_valid_o = 1'b0;
-    assign last_run_o = '0;
-    assign last_run_tag_o = '0;
-  end
-
-  assign seu_o = ctrl_seu || first_seu || last_seu;
+  assign seu_o = ctrl_seu || edges_seu;
 
   // A hit never touches a cluster that closes at its position
   logic [NumNeighbours-1:0] nb_closing;
@@ -843,18 +685,10 @@ module hsl_clusterer
     end
   end
 
-  // Fields read only by other units
-  logic unused;
-  assign unused = ^{in_index, e1_index, scan_index, e1_tag, frag_count, last_frag_count};
-
   // Assertions
   `HSL_ASSERT(NewLabelInRange, !hit || 32'(new_label) < NumEntries, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NeighbourClosing, hit && (nb_valid & nb_closing) != '0, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(
-      FirstColumnBankBusy,
-      hit && in_first_col && !overflow && 32'(SlotWidth'(ctrl_q.in_tag - ctrl_q.scan_tag)) >= NumBanks,
-      clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
   `HSL_ASSERT(OpenWithinLimit, ones_sat3(~open_q) >= 2'd2, clk_i, rst_ni)
