@@ -5,22 +5,22 @@ module hsl_boundary_output
 #(
     parameter int unsigned Boundary = 1
 ) (
-    input  logic                     clk_i,
-    input  logic     [          2:0] rst_tmr_ni,
-    input  logic                     rst_ni,
-    input  logic                     event_valid_i,
-    input  logic                     event_pair_i,
-    input  cluster_raw_t             event_first_i,
-    input  cluster_raw_t             event_second_i,
-    input  logic     [SlotWidth-1:0] event_tag_i,
-    output logic                     room_o,
-    output logic                     busy_o,
-    output logic                     out_valid_o,
-    output cluster_t                 out_cluster_o,
-    output logic                     out_upper_o,
-    output logic     [SlotWidth-1:0] out_tag_o,
-    input  logic                     out_pop_i,
-    output logic                     seu_o
+    input  logic                         clk_i,
+    input  logic         [          2:0] rst_tmr_ni,
+    input  logic                         rst_ni,
+    input  logic                         event_valid_i,
+    input  logic                         event_pair_i,
+    input  cluster_raw_t                 event_first_i,
+    input  cluster_raw_t                 event_second_i,
+    input  logic         [SlotWidth-1:0] event_tag_i,
+    output logic                         room_o,
+    output logic                         busy_o,
+    output logic                         out_valid_o,
+    output cluster_t                     out_cluster_o,
+    output logic                         out_upper_o,
+    output logic         [SlotWidth-1:0] out_tag_o,
+    input  logic                         out_pop_i,
+    output logic                         seu_o
 );
 
   `include "hsl_assert.svh"
@@ -46,11 +46,11 @@ module hsl_boundary_output
     logic [SlotWidth-1:0]    tag;
   } m2_t;
 
-  m1_t                         m1_q;
-  m2_t                         m2_q;
-  logic                        m3_valid_q;
-  logic [      OutWidth-1:0]   m3_q;
-  logic [OutCreditWidth-1:0]   out_credit_q;
+  m1_t                           m1_q;
+  m2_t                           m2_q;
+  logic                          m3_valid_q;
+  logic [          OutWidth-1:0] m3_q;
+  logic [    OutCreditWidth-1:0] out_credit_q;
   logic [$clog2(OutDepth+1)-1:0] out_count;
 
   // Emission: union, then sums and differences, then the record

@@ -10,44 +10,44 @@ module hsl_cluster_edges
     localparam int unsigned BankWidth     = $clog2(NumBanks),
     localparam int unsigned RunWidth      = $bits(cluster_run_t)
 ) (
-    input  logic                                    clk_i,
-    input  logic [          2:0]                    rst_tmr_ni,
-    input  logic                                    rst_ni,
-    input  logic [NumNeighbours-1:0]                absorbed_i,
-    input  logic [NumNeighbours-1:0]                inset_i,
+    input  logic                                     clk_i,
+    input  logic [              2:0]                 rst_tmr_ni,
+    input  logic                                     rst_ni,
+    input  logic [NumNeighbours-1:0]                 absorbed_i,
+    input  logic [NumNeighbours-1:0]                 inset_i,
     input  logic [NumNeighbours-1:0][LabelWidth-1:0] raw_labels_i,
-    input  logic [   LabelWidth-1:0]                previous_i,
-    input  logic [   LabelWidth-1:0]                survivor_i,
-    input  logic [    SlotWidth-1:0]                in_tag_i,
-    input  logic                                    write_first_i,
-    input  logic                                    write_last_i,
-    input  logic [     RowWidth-1:0]                write_row_i,
-    input  logic [    TimeWidth-1:0]                write_time_i,
-    input  logic [   LabelWidth-1:0]                write_label_i,
-    input  logic                                    finalize_i,
-    input  logic [    SlotWidth-1:0]                finalize_tag_i,
-    input  logic [   LabelWidth-1:0]                finalize_label_i,
-    input  logic [     RowWidth-1:0]                frag_i,
-    input  logic [     RowWidth-1:0]                last_frag_i,
-    input  logic [    SlotWidth-1:0]                scan_tag_i,
-    input  logic                                    scan_active_i,
-    input  logic                                    scan_started_i,
-    input  logic                                    scan_loading_i,
-    input  logic                                    scan_ending_i,
-    output logic                                    scan_close_o,
-    output logic                                    scan_load_o,
-    output logic                                    scan_advance_o,
-    output logic                                    scan_found_o,
-    output logic                                    scan_found_final_o,
-    output logic                                    run_valid_o,
-    output logic [     RunWidth-1:0]                run_o,
-    output logic [    SlotWidth-1:0]                run_tag_o,
-    input  logic                                    run_ready_i,
-    output logic                                    last_run_valid_o,
-    output logic [     RunWidth-1:0]                last_run_o,
-    output logic [    SlotWidth-1:0]                last_run_tag_o,
-    input  logic                                    last_run_ready_i,
-    output logic                                    seu_o
+    input  logic [   LabelWidth-1:0]                 previous_i,
+    input  logic [   LabelWidth-1:0]                 survivor_i,
+    input  logic [    SlotWidth-1:0]                 in_tag_i,
+    input  logic                                     write_first_i,
+    input  logic                                     write_last_i,
+    input  logic [     RowWidth-1:0]                 write_row_i,
+    input  logic [    TimeWidth-1:0]                 write_time_i,
+    input  logic [   LabelWidth-1:0]                 write_label_i,
+    input  logic                                     finalize_i,
+    input  logic [    SlotWidth-1:0]                 finalize_tag_i,
+    input  logic [   LabelWidth-1:0]                 finalize_label_i,
+    input  logic [     RowWidth-1:0]                 frag_i,
+    input  logic [     RowWidth-1:0]                 last_frag_i,
+    input  logic [    SlotWidth-1:0]                 scan_tag_i,
+    input  logic                                     scan_active_i,
+    input  logic                                     scan_started_i,
+    input  logic                                     scan_loading_i,
+    input  logic                                     scan_ending_i,
+    output logic                                     scan_close_o,
+    output logic                                     scan_load_o,
+    output logic                                     scan_advance_o,
+    output logic                                     scan_found_o,
+    output logic                                     scan_found_final_o,
+    output logic                                     run_valid_o,
+    output logic [     RunWidth-1:0]                 run_o,
+    output logic [    SlotWidth-1:0]                 run_tag_o,
+    input  logic                                     run_ready_i,
+    output logic                                     last_run_valid_o,
+    output logic [     RunWidth-1:0]                 last_run_o,
+    output logic [    SlotWidth-1:0]                 last_run_tag_o,
+    input  logic                                     last_run_ready_i,
+    output logic                                     seu_o
 );
 
   `include "hsl_assert.svh"
@@ -184,8 +184,8 @@ module hsl_cluster_edges
     );
 
     `HSL_ASSERT_NEVER(LastColumnBankBusy,
-                      write_last_i && 32'(SlotWidth'(in_tag_i - last_scan_tag)) >= NumBanks,
-                      clk_i, rst_ni)
+                      write_last_i && 32'(SlotWidth'(in_tag_i - last_scan_tag)) >= NumBanks, clk_i,
+                      rst_ni)
   end else begin : g_no_last
     logic no_last_unused;
     assign no_last_unused = ^{last_run_ready_i, write_last_i, last_frag_i};
@@ -197,9 +197,8 @@ module hsl_cluster_edges
 
   assign seu_o = first_seu || last_seu;
 
-  `HSL_ASSERT_NEVER(
-      FirstColumnBankBusy,
-      write_first_i && 32'(SlotWidth'(in_tag_i - scan_tag_i)) >= NumBanks,
-      clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(FirstColumnBankBusy,
+                    write_first_i && 32'(SlotWidth'(in_tag_i - scan_tag_i)) >= NumBanks, clk_i,
+                    rst_ni)
 
 endmodule

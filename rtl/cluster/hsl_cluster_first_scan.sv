@@ -54,26 +54,26 @@ module hsl_cluster_first_scan
     return (a < b) ? a : b;
   endfunction
 
-  entry_t   [ NumBanks-1:0][NumRows-1:0] rows;
-  scan_ctrl_t                            scan_ctrl_q;
-  scan_ctrl_t                            scan_ctrl_d;
-  cluster_run_t                          run_q;
-  logic     [SlotWidth-1:0]              run_tag_q;
-  logic     [TimeWidth-1:0]              scan_time_q;
-  logic     [BankWidth-1:0]              scan_index;
-  logic                                  scan_free;
-  logic                                  next_found;
-  logic     [ RowWidth-1:0]              next_row;
-  logic     [   RowWidth:0]              next_row_plus;
-  logic                                  continues;
-  entry_t                                entry_here;
-  entry_t                                entry_next;
-  entry_t                                entry_found;
-  logic                                  scan_seek;
-  logic                                  scan_load;
-  logic                                  scan_extend;
-  logic                                  scan_break;
-  logic                                  scan_close;
+  entry_t       [ NumBanks-1:0][NumRows-1:0] rows;
+  scan_ctrl_t                                scan_ctrl_q;
+  scan_ctrl_t                                scan_ctrl_d;
+  cluster_run_t                              run_q;
+  logic         [SlotWidth-1:0]              run_tag_q;
+  logic         [TimeWidth-1:0]              scan_time_q;
+  logic         [BankWidth-1:0]              scan_index;
+  logic                                      scan_free;
+  logic                                      next_found;
+  logic         [ RowWidth-1:0]              next_row;
+  logic         [   RowWidth:0]              next_row_plus;
+  logic                                      continues;
+  entry_t                                    entry_here;
+  entry_t                                    entry_next;
+  entry_t                                    entry_found;
+  logic                                      scan_seek;
+  logic                                      scan_load;
+  logic                                      scan_extend;
+  logic                                      scan_break;
+  logic                                      scan_close;
 
   hsl_tmr_reg #(
       .Width     ($bits(scan_ctrl_t)),
@@ -100,7 +100,7 @@ module hsl_cluster_first_scan
   entry_t [NumBanks-1:0]               bank_next;
   entry_t [NumBanks-1:0]               bank_entry;
 
-  logic   [NumBanks-1:0][NumRows-1:0] bank_present;
+  logic   [NumBanks-1:0][ NumRows-1:0] bank_present;
 
   always_comb begin
     logic searching;

@@ -4,22 +4,22 @@ module hsl_cluster_labeller #(
     parameter int unsigned LabelWidth = 6,
     parameter int unsigned NumNeighbours = 4
 ) (
-    input  logic                                    hit_i,
-    input  logic [NumNeighbours-1:0]                neighbour_valid_i,
-    input  logic [NumNeighbours-1:0]                neighbour_forward_i,
+    input  logic                                     hit_i,
+    input  logic [NumNeighbours-1:0]                 neighbour_valid_i,
+    input  logic [NumNeighbours-1:0]                 neighbour_forward_i,
     input  logic [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label_i,
-    input  logic                                    previous_valid_i,
-    input  logic                                    previous_overflow_i,
-    input  logic [   LabelWidth-1:0]                previous_label_i,
-    input  logic [NumNeighbours-1:0]                previous_absorbed_i,
+    input  logic                                     previous_valid_i,
+    input  logic                                     previous_overflow_i,
+    input  logic [   LabelWidth-1:0]                 previous_label_i,
+    input  logic [NumNeighbours-1:0]                 previous_absorbed_i,
     input  logic [NumNeighbours-1:0][LabelWidth-1:0] previous_labels_i,
-    output logic [NumNeighbours-1:0]                inset_o,
-    output logic [NumNeighbours-1:0]                neighbour_valid_o,
+    output logic [NumNeighbours-1:0]                 inset_o,
+    output logic [NumNeighbours-1:0]                 neighbour_valid_o,
     output logic [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label_o,
-    output logic                                    any_neighbour_o,
-    output logic [   LabelWidth-1:0]                survivor_o,
-    output logic [NumNeighbours-1:0]                absorbed_o,
-    output logic [NumNeighbours-1:0]                member_o
+    output logic                                     any_neighbour_o,
+    output logic [   LabelWidth-1:0]                 survivor_o,
+    output logic [NumNeighbours-1:0]                 absorbed_o,
+    output logic [NumNeighbours-1:0]                 member_o
 );
 
   `include "hsl_assert.svh"

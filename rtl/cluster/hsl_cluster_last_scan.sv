@@ -53,27 +53,27 @@ module hsl_cluster_last_scan
     return (a < b) ? a : b;
   endfunction
 
-  entry_t     [ NumBanks-1:0][NumRows-1:0] rows;
-  last_ctrl_t                              last_ctrl_q;
-  last_ctrl_t                              last_ctrl_d;
-  cluster_run_t                            last_run_q;
-  logic       [SlotWidth-1:0]              last_tag_q;
-  logic       [TimeWidth-1:0]              last_time_q;
-  logic       [BankWidth-1:0]              last_index;
-  logic                                    found;
-  logic       [ RowWidth-1:0]              found_row;
-  logic       [   RowWidth:0]              found_next;
-  logic                                    last_continues;
-  logic                                    last_free;
-  logic                                    all_swept;
-  entry_t                                  here;
-  entry_t                                  below;
-  entry_t                                  found_entry;
-  logic                                    last_seek;
-  logic                                    last_load;
-  logic                                    last_extend;
-  logic                                    last_break;
-  logic                                    last_close;
+  entry_t       [ NumBanks-1:0][NumRows-1:0] rows;
+  last_ctrl_t                                last_ctrl_q;
+  last_ctrl_t                                last_ctrl_d;
+  cluster_run_t                              last_run_q;
+  logic         [SlotWidth-1:0]              last_tag_q;
+  logic         [TimeWidth-1:0]              last_time_q;
+  logic         [BankWidth-1:0]              last_index;
+  logic                                      found;
+  logic         [ RowWidth-1:0]              found_row;
+  logic         [   RowWidth:0]              found_next;
+  logic                                      last_continues;
+  logic                                      last_free;
+  logic                                      all_swept;
+  entry_t                                    here;
+  entry_t                                    below;
+  entry_t                                    found_entry;
+  logic                                      last_seek;
+  logic                                      last_load;
+  logic                                      last_extend;
+  logic                                      last_break;
+  logic                                      last_close;
 
   assign rows = rows_i;
 
@@ -110,7 +110,7 @@ module hsl_cluster_last_scan
         bank_present[bank][row] = rows[bank][row].present &&
                                   (RowWidth + 1)'(row) >= last_ctrl_q.floor;
       end
-      bank_here[bank] = rows[bank][last_ctrl_q.row];
+      bank_here[bank]  = rows[bank][last_ctrl_q.row];
       bank_below[bank] = rows[bank][last_ctrl_q.next];
     end
   end
