@@ -197,6 +197,10 @@ module hsl_cluster_edges
 
   assign seu_o = first_seu || last_seu;
 
+  // Only the bank bits of the finalize tag select a row array
+  logic unused;
+  assign unused = ^finalize_tag_i;
+
   `HSL_ASSERT_NEVER(FirstColumnBankBusy,
                     write_first_i && 32'(SlotWidth'(in_tag_i - scan_tag_i)) >= NumBanks, clk_i,
                     rst_ni)
