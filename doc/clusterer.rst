@@ -235,8 +235,8 @@ The region queues hold 128 clusters per bus. They fill only when a crossing foll
 while the previous one still waits for a long merge, and an assertion reports it.
 
 The first-column and last-column rows of each clusterer (256 rows of 18 bits per bank each, in flops) and
-the two stores of each merger (256 words per bank) are kept per crossing bank. The parameter ``CrossingBanks`` of
-``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingBanks`` serves a crossing slot.
+the two stores of each merger (256 words per bank) are kept per crossing bank. The local parameter ``CrossingBanks``
+of ``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingBanks`` serves a crossing slot.
 
 .. list-table::
    :header-rows: 1
@@ -256,4 +256,5 @@ crossing's window is at most 512 cycles and its merge ends about 210 cycles afte
 asserts ``FirstColumnBankBusy`` or ``LastColumnBankBusy`` when a crossing writes a boundary-column row before
 the scan of the crossing two banks earlier has ended, and each merger asserts ``LeftStoreBusy`` and
 ``RightStoreBusy`` when a fragment is written before the walk of that crossing has ended. Four banks are
-kept as an option for traffic that breaks the spacing.
+kept as an option for traffic that breaks the spacing, and you select them by changing the local parameter,
+since no build overrides it.

@@ -4,7 +4,7 @@ module hsl_correlator_compare
   import hsl_pkg::*;
   import hsl_correlator_pkg::*;
 #(
-    parameter int unsigned Entries = WindowEntries
+    localparam int unsigned Entries = WindowEntries
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,

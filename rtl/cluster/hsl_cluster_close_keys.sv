@@ -15,7 +15,7 @@ module hsl_cluster_close_keys
     // Hit in the labelling stage
     input  logic [     KeyWidth-1:0]                 label_key_i,
     input  logic                                     label_last_col_i,
-    input  logic [NumNeighbours-1:0]                 label_nb_valid_i,
+    input  logic [NumNeighbours-1:0]                 label_neighbour_valid_i,
     input  logic [NumNeighbours-1:0]                 label_inset_i,
     input  logic [NumNeighbours-1:0][LabelWidth-1:0] label_raw_labels_i,
     input  logic [   NumEntries-1:0]                 key_written_i,
@@ -156,7 +156,7 @@ module hsl_cluster_close_keys
     label_passed = (label_key_i < pos_key_i);
     if (label_last_col_i) begin
       for (int k = 0; k < NumNeighbours; k++) begin
-        if (label_nb_valid_i[k] &&
+        if (label_neighbour_valid_i[k] &&
             !(label_inset_i[k] ? record_passed : bit_at(stored_passed, label_raw_labels_i[k]))) begin
           label_passed = 1'b0;
         end

@@ -6,7 +6,7 @@ module hsl_cluster_layer
     parameter int unsigned Layer = 0,
     // Crossing banks of the boundary-column rows and the merger stores. Two are enough when
     // crossing starts keep their 640-cycle spacing, and each unit asserts it.
-    parameter int unsigned CrossingBanks = 2,
+    localparam int unsigned CrossingBanks = 2,
     localparam int unsigned RawWidth = $bits(cluster_raw_t),
     localparam int unsigned RunWidth = $bits(cluster_run_t)
 ) (

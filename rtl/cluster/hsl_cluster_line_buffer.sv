@@ -32,9 +32,9 @@ module hsl_cluster_line_buffer
     input  logic [NumNeighbours-1:0][LabelWidth-1:0] raw_labels_i,
     input  logic [   LabelWidth-1:0]                 previous_i,
     // Neighbour slots of the hit being read
-    output logic [NumNeighbours-1:0]                 nb_valid_o,
-    output logic [NumNeighbours-1:0]                 nb_forward_o,
-    output logic [NumNeighbours-1:0][LabelWidth-1:0] nb_label_o
+    output logic [NumNeighbours-1:0]                 neighbour_valid_o,
+    output logic [NumNeighbours-1:0]                 neighbour_forward_o,
+    output logic [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label_o
 );
 
   `include "hsl_assert.svh"
@@ -151,18 +151,18 @@ module hsl_cluster_line_buffer
 
     for (int k = 0; k < NumNeighbours; k++) begin
       if (fwd_at[k]) begin
-        nb_valid_o[k]   = fwd_in;
-        nb_forward_o[k] = fwd_in;
-        nb_label_o[k]   = '0;
+        neighbour_valid_o[k]   = fwd_in;
+        neighbour_forward_o[k] = fwd_in;
+        neighbour_label_o[k]   = '0;
       end else begin
-        nb_valid_o[k]   = cand_valid[k] && cand_in[k];
-        nb_forward_o[k] = 1'b0;
-        nb_label_o[k]   = cand_label[k];
+        neighbour_valid_o[k]   = cand_valid[k] && cand_in[k];
+        neighbour_forward_o[k] = 1'b0;
+        neighbour_label_o[k]   = cand_label[k];
       end
       // A crossing end in the labelling stage clears the line buffer behind this read
       if (label_last_i) begin
-        nb_valid_o[k]   = 1'b0;
-        nb_forward_o[k] = 1'b0;
+        neighbour_valid_o[k]   = 1'b0;
+        neighbour_forward_o[k] = 1'b0;
       end
     end
   end
@@ -194,6 +194,6 @@ module hsl_cluster_line_buffer
     end
   end
 
-  `HSL_ASSERT_NEVER(ForwardWithoutHit, |nb_forward_o && !label_valid_i, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(ForwardWithoutHit, |neighbour_forward_o && !label_valid_i, clk_i, rst_ni)
 
 endmodule

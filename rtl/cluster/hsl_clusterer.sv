@@ -213,9 +213,9 @@ module hsl_clusterer
     logic [TimeWidth-1:0]                     time_rel;
     logic [TotWidth-1:0]                      tot;
     key_t                                     close_key;
-    logic [NumNeighbours-1:0]                 nb_valid;
-    logic [NumNeighbours-1:0]                 nb_forward;
-    logic [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
+    logic [NumNeighbours-1:0]                 neighbour_valid;
+    logic [NumNeighbours-1:0]                 neighbour_forward;
+    logic [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label;
   } p2_t;
 
   p2_t                                        p2_q;
@@ -223,9 +223,9 @@ module hsl_clusterer
   logic   [   NumEntries-1:0]                 key_written;
   logic   [   NumEntries-1:0]                 key_passed_q;
 
-  logic   [NumNeighbours-1:0]                 line_nb_valid;
-  logic   [NumNeighbours-1:0]                 line_nb_forward;
-  logic   [NumNeighbours-1:0][LabelWidth-1:0] line_nb_label;
+  logic   [NumNeighbours-1:0]                 line_neighbour_valid;
+  logic   [NumNeighbours-1:0]                 line_neighbour_forward;
+  logic   [NumNeighbours-1:0][LabelWidth-1:0] line_neighbour_label;
   logic   [NumNeighbours-1:0]                 inset;
   logic   [NumNeighbours-1:0]                 absorbed;
   logic                                       hit;
@@ -256,11 +256,11 @@ module hsl_clusterer
       .label_i         (new_label),
       .absorbed_i      (absorbed),
       .inset_i         (inset),
-      .raw_labels_i    (p2_q.nb_label),
+      .raw_labels_i    (p2_q.neighbour_label),
       .previous_i      (p3_q.label),
-      .nb_valid_o      (line_nb_valid),
-      .nb_forward_o    (line_nb_forward),
-      .nb_label_o      (line_nb_label)
+      .neighbour_valid_o      (line_neighbour_valid),
+      .neighbour_forward_o    (line_neighbour_forward),
+      .neighbour_label_o      (line_neighbour_label)
   );
 
   always_comb begin
@@ -271,9 +271,9 @@ module hsl_clusterer
     p2_d.time_rel = p1_q.time_rel;
     p2_d.tot = p1_q.tot;
     p2_d.close_key = p1_q.close_key;
-    p2_d.nb_valid = line_nb_valid;
-    p2_d.nb_forward = line_nb_forward;
-    p2_d.nb_label = line_nb_label;
+    p2_d.neighbour_valid = line_neighbour_valid;
+    p2_d.neighbour_forward = line_neighbour_forward;
+    p2_d.neighbour_label = line_neighbour_label;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,8 +285,8 @@ module hsl_clusterer
   end
 
   // Labelling
-  logic   [NumNeighbours-1:0]                 nb_valid;
-  logic   [NumNeighbours-1:0][LabelWidth-1:0] nb_label;
+  logic   [NumNeighbours-1:0]                 neighbour_valid;
+  logic   [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label;
   logic                                       any_neighbour;
   label_t                                     survivor;
   logic   [NumNeighbours-1:0]                 member;
@@ -309,17 +309,17 @@ module hsl_clusterer
       .NumNeighbours(NumNeighbours)
   ) u_labeller (
       .hit_i               (hit),
-      .neighbour_valid_i   (p2_q.nb_valid),
-      .neighbour_forward_i (p2_q.nb_forward),
-      .neighbour_label_i   (p2_q.nb_label),
+      .neighbour_valid_i   (p2_q.neighbour_valid),
+      .neighbour_forward_i (p2_q.neighbour_forward),
+      .neighbour_label_i   (p2_q.neighbour_label),
       .previous_valid_i    (p3_q.valid),
       .previous_overflow_i (p3_q.overflow),
       .previous_label_i    (p3_q.label),
       .previous_absorbed_i (p3_q.absorbed),
       .previous_labels_i   (p3_q.labels),
       .inset_o             (inset),
-      .neighbour_valid_o   (nb_valid),
-      .neighbour_label_o   (nb_label),
+      .neighbour_valid_o   (neighbour_valid),
+      .neighbour_label_o   (neighbour_label),
       .any_neighbour_o     (any_neighbour),
       .survivor_o          (survivor),
       .absorbed_o          (absorbed),
@@ -341,7 +341,7 @@ module hsl_clusterer
     p3_d.overflow = overflow;
     p3_d.label = new_label;
     p3_d.absorbed = absorbed;
-    p3_d.labels = nb_label;
+    p3_d.labels = neighbour_label;
     p3_d.member = member;
     p3_d.x = p2_q.x;
     p3_d.y = p2_q.y;
@@ -368,9 +368,9 @@ module hsl_clusterer
       .pos_key_i         (p1_q.pos_key),
       .label_key_i       (p2_q.close_key),
       .label_last_col_i  (at_last_col),
-      .label_nb_valid_i  (nb_valid),
+      .label_neighbour_valid_i  (neighbour_valid),
       .label_inset_i     (inset),
-      .label_raw_labels_i(p2_q.nb_label),
+      .label_raw_labels_i(p2_q.neighbour_label),
       .key_written_i     (key_written),
       .record_valid_i    (p3_q.valid),
       .record_overflow_i (p3_q.overflow),
@@ -424,7 +424,7 @@ module hsl_clusterer
         open_next = open_next & ~close_vec;
         wait_next = wait_next | close_vec;
         for (int k = 0; k < NumNeighbours; k++) begin
-          if (absorbed[k]) open_next[nb_label[k]] = 1'b0;
+          if (absorbed[k]) open_next[neighbour_label[k]] = 1'b0;
         end
         if (overflow) begin
           wait_next[alloc_label] = 1'b1;
@@ -460,7 +460,7 @@ module hsl_clusterer
       now_flushed = open_q & ~close_vec;
       if (hit && !overflow) now_flushed[new_label] = 1'b1;
       for (int k = 0; k < NumNeighbours; k++) begin
-        if (absorbed[k]) now_flushed[nb_label[k]] = 1'b0;
+        if (absorbed[k]) now_flushed[neighbour_label[k]] = 1'b0;
       end
     end
   end
@@ -479,8 +479,6 @@ module hsl_clusterer
   assign flush_issue = p2_q.last && ((hit && !overflow) || (|(open_q & ~close_vec)));
   assign flush_group = group_issue ? issue_plus_one : ctrl_q.issue_group;
 
-  // Record update. Every pair of operands is compared at once, so a minimum or maximum over the
-  // hit and its four neighbours costs one compare.
   // Records
   logic   [RawWidth-1:0] e1_record;
   label_t                e1_label;
@@ -520,7 +518,7 @@ module hsl_clusterer
       .rst_ni            (rst_ni),
       .label_absorbed_i  (absorbed),
       .label_inset_i     (inset),
-      .label_raw_labels_i(p2_q.nb_label),
+      .label_raw_labels_i(p2_q.neighbour_label),
       .record_valid_i    (p3_q.valid),
       .record_overflow_i (p3_q.overflow),
       .record_label_i    (p3_q.label),
@@ -588,7 +586,7 @@ module hsl_clusterer
       .rst_ni            (rst_ni),
       .absorbed_i        (absorbed),
       .inset_i           (inset),
-      .raw_labels_i      (p2_q.nb_label),
+      .raw_labels_i      (p2_q.neighbour_label),
       .previous_i        (p3_q.label),
       .survivor_i        (survivor),
       .in_tag_i          (ctrl_q.in_tag),
@@ -674,13 +672,13 @@ module hsl_clusterer
   assign seu_o = ctrl_seu || edges_seu;
 
   // A hit never touches a cluster that closes at its position
-  logic [NumNeighbours-1:0] nb_closing;
+  logic [NumNeighbours-1:0] neighbour_closing;
 
   always_comb begin
     for (int k = 0; k < NumNeighbours; k++) begin
-      nb_closing[k] = 1'b0;
+      neighbour_closing[k] = 1'b0;
       for (int entry = 0; entry < NumEntries; entry++) begin
-        if (nb_label[k] == LabelWidth'(entry)) nb_closing[k] = close_vec[entry];
+        if (neighbour_label[k] == LabelWidth'(entry)) neighbour_closing[k] = close_vec[entry];
       end
     end
   end
@@ -688,7 +686,7 @@ module hsl_clusterer
   // Assertions
   `HSL_ASSERT(NewLabelInRange, !hit || 32'(new_label) < NumEntries, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(NeighbourClosing, hit && (nb_valid & nb_closing) != '0, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(NeighbourClosing, hit && (neighbour_valid & neighbour_closing) != '0, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
   `HSL_ASSERT(OpenWithinLimit, ones_sat3(~open_q) >= 2'd2, clk_i, rst_ni)

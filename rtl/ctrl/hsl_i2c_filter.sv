@@ -3,7 +3,7 @@
 module hsl_i2c_filter
   import hsl_pkg::*;
 #(
-    parameter int unsigned MinPulse = 4
+    localparam int unsigned MinPulse = 4
 ) (
     input  logic       clk_i,
     input  logic [2:0] rst_tmr_ni,

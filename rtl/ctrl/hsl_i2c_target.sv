@@ -4,8 +4,8 @@ module hsl_i2c_target
   import hsl_pkg::*;
 #(
     parameter logic [6:0] I2cAddress = 7'h48,
-    parameter int unsigned SdaDelay = 3,
-    parameter int unsigned SclSettle = 12
+    localparam int unsigned SdaDelay = 3,
+    localparam int unsigned SclSettle = 12
 ) (
     input  logic                    clk_i,
     input  logic [             2:0] rst_tmr_ni,

@@ -213,13 +213,6 @@ package hsl_pkg;
     logic [RowWidth-1:0]  frag;
   } cluster_run_t;
 
-  // Boundary-column run of a fragment, used by the boundary merger
-  typedef struct packed {
-    logic [RowWidth-1:0]  row_first;
-    logic [RowWidth-1:0]  row_last;
-    logic [TimeWidth-1:0] time_min;
-  } boundary_run_t;
-
   // Cluster store data word before SECDED
   typedef struct packed {
     logic [ColHalfWidth-1:0]    col_half;
