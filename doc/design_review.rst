@@ -457,6 +457,8 @@ by a directed run or worked through the code.
      - Medium
      - Each scan keeps its position and run valid flag in a triplicated register, the last-column scan in its
        existing control record. The function and the cycle timing are unchanged. The earliest time and the
-       run word stay plain because they are data that the run valid flag qualifies.
+       run word stay plain because they are data that the run valid flag qualifies. Unit synthesis of a
+       clusterer with both edge columns met the clock at the slow corner with 3.68 ns to spare before and
+       3.73 ns after.
      - ``seu`` (the new registers are among its upset targets), ``boundary_neighbour``, ``cluster_rate``,
        ``cluster_layer``, ``clusterer_smoke``
