@@ -462,3 +462,16 @@ by a directed run or worked through the code.
        3.73 ns after.
      - ``seu`` (the new registers are among its upset targets), ``boundary_neighbour``, ``cluster_rate``,
        ``cluster_layer``, ``clusterer_smoke``
+   * - D9
+     - The fragment stores use the SECDED code at 70 and 71 data bits, but the proofs and the unit test of the
+       code covered only 16, 22, 32, 41 and 64 bits, so a fault particular to those widths would go unseen.
+     - Low
+     - Proofs and unit test at both widths. No change to the logic.
+     - ``secded_70`` and ``secded_71`` proofs, ``common_secded``
+   * - D10
+     - A crossing in which a layer stores no cluster takes its store buffer when that layer ends the crossing,
+       which aborts a correlation of the crossing two before that still runs. The specification tied the abort
+       only to the first stored cluster, so the model and the RTL could differ under sustained overload.
+     - Low
+     - The specification states the rule for a crossing without clusters. No change to the logic.
+     - Not covered by a directed test. ``aborted_correlation`` aborts through stored clusters only.
