@@ -137,6 +137,7 @@ with `IDLE_CLOSE` set to 8.
 | Flop arrays over 4,096 bits | Each clusterer holds its line buffer (256 x 22 bits) and its edge rows (2 x 256 x 18 bits) in flops, above the architecture's 4,096-bit limit for flop arrays, because every hit reads several neighbours and relabels rows in the same cycle, which a single-port macro cannot serve. |
 | STATUS bits never seen set | `STATUS.mask_busy` and `STATUS.mask_refused` are read only while clear. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so no test can catch them set. |
 | Random double flips | Double errors are planted only where a test knows which frames they may change, because the model cannot predict the effect of a random double flip. |
+| Abort by a crossing without clusters | A crossing in which a layer stores no cluster takes its store buffer at the end of the crossing and can abort the correlation of the crossing two before. The specification states this, but no test drives it. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 
 ## Layout
