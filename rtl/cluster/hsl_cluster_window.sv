@@ -3,8 +3,7 @@
 module hsl_cluster_window
   import hsl_pkg::*;
 #(
-    localparam int unsigned LastLocalCol = ColsPerBus - 1,
-    localparam int unsigned KeyWidth = LocalColWidth + 1 + RowWidth + 1
+    localparam int unsigned LastLocalCol = ColsPerBus - 1
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -12,44 +11,10 @@ module hsl_cluster_window
     input  timed_hit_t                     hit_i,
     input  logic                           last_i,
     input  logic       [    TimeWidth-1:0] window_i,
-    output logic                           valid_o,
-    output logic                           last_o,
-    output logic       [LocalColWidth-1:0] x_o,
-    output logic       [LocalColWidth-1:0] x_minus_o,
-    output logic       [     RowWidth-1:0] y_o,
-    output logic       [     RowWidth-1:0] y_minus_o,
-    output logic       [     RowWidth-1:0] y_plus_o,
-    output logic                           has_minus_o,
-    output logic                           has_plus_o,
-    output logic       [    TimeWidth-1:0] time_o,
-    output logic       [     TotWidth-1:0] tot_o,
-    output logic       [    TimeWidth-1:0] low_o,
-    output logic       [    TimeWidth-1:0] high_o,
-    output logic       [     KeyWidth-1:0] pos_key_o,
-    output logic       [     KeyWidth-1:0] close_key_o
+    output cluster_window_t                window_o
 );
 
   `include "hsl_assert.svh"
-
-  typedef logic [KeyWidth-1:0] key_t;
-
-  typedef struct packed {
-    logic                     valid;
-    logic                     last;
-    logic [LocalColWidth-1:0] x;
-    logic [LocalColWidth-1:0] x_minus;
-    logic [RowWidth-1:0]      y;
-    logic [RowWidth-1:0]      y_minus;
-    logic [RowWidth-1:0]      y_plus;
-    logic                     has_minus;
-    logic                     has_plus;
-    logic [TimeWidth-1:0]     time_rel;
-    logic [TotWidth-1:0]      tot;
-    logic [TimeWidth-1:0]     low;
-    logic [TimeWidth-1:0]     high;
-    key_t                     pos_key;
-    key_t                     close_key;
-  } p1_t;
 
   // Input stage
   logic                       p0_valid_q;
@@ -72,8 +37,8 @@ module hsl_cluster_window
   end
 
   // Window bounds and position keys
-  p1_t p1_q;
-  p1_t p1_d;
+  cluster_window_t p1_q;
+  cluster_window_t p1_d;
   logic [TimeWidth:0] low_diff;
   logic [TimeWidth:0] high_sum;
 
@@ -112,22 +77,8 @@ module hsl_cluster_window
     end
   end
 
-  assign valid_o = p1_q.valid;
-  assign last_o = p1_q.last;
-  assign x_o = p1_q.x;
-  assign x_minus_o = p1_q.x_minus;
-  assign y_o = p1_q.y;
-  assign y_minus_o = p1_q.y_minus;
-  assign y_plus_o = p1_q.y_plus;
-  assign has_minus_o = p1_q.has_minus;
-  assign has_plus_o = p1_q.has_plus;
-  assign time_o = p1_q.time_rel;
-  assign tot_o = p1_q.tot;
-  assign low_o = p1_q.low;
-  assign high_o = p1_q.high;
-  assign pos_key_o = p1_q.pos_key;
-  assign close_key_o = p1_q.close_key;
+  assign window_o = p1_q;
 
-  `HSL_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(ValidKnown, window_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -42,7 +42,7 @@ module hsl_clusterer
   localparam int unsigned NumEntries = OpenClusterEntries + 2;
   localparam int unsigned LabelWidth = $clog2(NumEntries);
   localparam int unsigned LastLocalCol = ColsPerBus - 1;
-  localparam int unsigned KeyWidth = LocalColWidth + 1 + RowWidth + 1;
+  localparam int unsigned KeyWidth = ClusterKeyWidth;
   localparam int unsigned NumNeighbours = 4;
   localparam int unsigned FragWidth = RowWidth;
   localparam bit HasFirst = (Bus != 0);
@@ -136,25 +136,7 @@ module hsl_clusterer
   );
 
   // Input stage, window bounds and position keys
-  typedef struct packed {
-    logic                     valid;
-    logic                     last;
-    logic [LocalColWidth-1:0] x;
-    logic [LocalColWidth-1:0] x_minus;
-    logic [RowWidth-1:0]      y;
-    logic [RowWidth-1:0]      y_minus;
-    logic [RowWidth-1:0]      y_plus;
-    logic                     has_minus;
-    logic                     has_plus;
-    logic [TimeWidth-1:0]     time_rel;
-    logic [TotWidth-1:0]      tot;
-    logic [TimeWidth-1:0]     low;
-    logic [TimeWidth-1:0]     high;
-    key_t                     pos_key;
-    key_t                     close_key;
-  } p1_t;
-
-  p1_t p1_q;
+  cluster_window_t p1_q;
 
   hsl_cluster_window u_window (
       .clk_i      (clk_i),
@@ -163,21 +145,7 @@ module hsl_clusterer
       .hit_i      (hit_i),
       .last_i     (last_i),
       .window_i   (toa_window_i),
-      .valid_o    (p1_q.valid),
-      .last_o     (p1_q.last),
-      .x_o        (p1_q.x),
-      .x_minus_o  (p1_q.x_minus),
-      .y_o        (p1_q.y),
-      .y_minus_o  (p1_q.y_minus),
-      .y_plus_o   (p1_q.y_plus),
-      .has_minus_o(p1_q.has_minus),
-      .has_plus_o (p1_q.has_plus),
-      .time_o     (p1_q.time_rel),
-      .tot_o      (p1_q.tot),
-      .low_o      (p1_q.low),
-      .high_o     (p1_q.high),
-      .pos_key_o  (p1_q.pos_key),
-      .close_key_o(p1_q.close_key)
+      .window_o   (p1_q)
   );
 
   // Storage

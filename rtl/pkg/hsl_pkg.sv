@@ -213,6 +213,27 @@ package hsl_pkg;
     logic [RowWidth-1:0]  frag;
   } cluster_run_t;
 
+  // Clusterer input stage: a hit with its neighbour rows, time window and table keys
+  localparam int unsigned ClusterKeyWidth = LocalColWidth + 1 + RowWidth + 1;
+
+  typedef struct packed {
+    logic                       valid;
+    logic                       last;
+    logic [LocalColWidth-1:0]   x;
+    logic [LocalColWidth-1:0]   x_minus;
+    logic [RowWidth-1:0]        y;
+    logic [RowWidth-1:0]        y_minus;
+    logic [RowWidth-1:0]        y_plus;
+    logic                       has_minus;
+    logic                       has_plus;
+    logic [TimeWidth-1:0]       time_rel;
+    logic [TotWidth-1:0]        tot;
+    logic [TimeWidth-1:0]       low;
+    logic [TimeWidth-1:0]       high;
+    logic [ClusterKeyWidth-1:0] pos_key;
+    logic [ClusterKeyWidth-1:0] close_key;
+  } cluster_window_t;
+
   // Cluster store data word before SECDED
   typedef struct packed {
     logic [ColHalfWidth-1:0]    col_half;
