@@ -131,7 +131,7 @@ with `IDLE_CLOSE` set to 8.
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage, and the cluster layers meet the slow corner with +2.7 ns. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. A clear written within the few cycles around a crossing start where the specification leaves its outcome free is not tested. |
-| Coverage and Verilator | `make coverage` is not in CI, because it does not pass yet and would bring CI close to its two hours. Only 19 of the 58 default-build top-level tests have run with coverage, the reduced build's top-level bench has not been built in Verilator, and `hsl_ram_sp_tile.sv`, which holds only macro instances, has no coverage point, which the report counts as a failure. A top-level verilation takes about 8 GB and 19 CPU minutes, and the top-level tests ran 3 to 22 times slower than in the simulator on a loaded machine. Every top-level test that ran in Verilator gave the simulator's figures where they were compared. |
+| Coverage and Verilator | `make coverage` is not in CI, because it does not pass yet and would bring CI close to its two hours. Only 19 of the 58 default-build top-level tests have run with coverage, the reduced build's top-level bench has not been built in Verilator, and `hsl_ram_sp_tile.sv`, which holds only macro instances, has no coverage point, which the report counts as a failure. A top-level verilation takes about 8 GB and 19 CPU minutes, and the top-level tests ran 3 to 22 times slower than in the simulator on a loaded machine. Every top-level test that ran in Verilator gave the simulator's figures where they were compared. The cover points `ReadbackRestart` and `RepairDropped` were not hit in that run. `top/readback_restart` and `top/scrub_repair_dropped` show both events at the ports in the simulator, but they have not run in Verilator, so their cover counts are unconfirmed. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Netlist figures of earlier RTL | `make synth`, the gate-level runs, `make equiv-units` and `make seu-full` were not rerun after the queue pointers, credit counters, time-correction queue, correlator lane settings, store bounds and cluster scan positions were triplicated. Each changed unit was synthesized alone before and after at the slow corner: the correlation unit grew from 766,697 to 796,416 cells and its slack fell from +4.432 to +4.057 ns, the cluster stores grew by about 9,400 cells each, and no changed unit fell below +1.39 ns (crossing control, which moved within run-to-run spread). |
 | Flop arrays over 4,096 bits | Each clusterer holds its line buffer (256 x 22 bits) and its edge rows (2 x 256 x 18 bits) in flops, above the architecture's 4,096-bit limit for flop arrays, because every hit reads several neighbours and relabels rows in the same cycle, which a single-port macro cannot serve. |
