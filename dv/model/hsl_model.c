@@ -39,6 +39,7 @@ typedef struct {
   int window_band_max;
   int store_lanes;
   long long last_hit_cycle;
+  long long start_cycle, window_end_cycle;
   int buffer_loose, buffer_double;
   int nclusters[HM_LAYERS];
   hm_cluster_t *clusters[HM_LAYERS];
@@ -751,6 +752,8 @@ void hm_xing_close(int handle, int close_offset, int resync) {
     memcpy(expect.clusters[layer], cluster_buf[layer], sizeof(hm_cluster_t) * (size_t)count);
   }
   expect.last_hit_cycle = last_hit >= 0 ? xing->start_cycle + last_hit : xing->start_cycle;
+  expect.start_cycle = xing->start_cycle;
+  expect.window_end_cycle = xing->start_cycle + end - 1;
   if (passed > passed_max) passed_max = passed;
   for (int index = 0; index < pstats.table_double; index++) counter_inc(0x25);
   for (int index = 0; index < expect.field[20]; index++) counter_inc(0x2A);
@@ -845,6 +848,10 @@ static int stubs_subset(const uint32_t *seen, int nseen, const uint32_t *expecte
   return missing;
 }
 
+static int flip_mode;
+static int check_flipped_frame(expect_t *expect, const int *field, const uint32_t *stubs, int nstubs,
+                               long long cycle, int before);
+
 static void check_frame(long long cycle) {
   int nstubs = frame_len - 1 - 1 - HM_TRAILER_WORDS;
   const uint32_t *stubs = &frame_words[1];
@@ -910,6 +917,7 @@ static void check_frame(long long cycle) {
              expect->header);
     fail(text);
   }
+  if (flip_mode && check_flipped_frame(expect, field, stubs, nstubs, cycle, before)) return;
   int limits = expect->limits;
   if (field[25] > 0) {
     aborted_frames++;
@@ -1263,4 +1271,170 @@ int hm_expected_frame(unsigned int *words, int max_words) {
     words[length++] = word;
   }
   return length;
+}
+
+/* Random double flips in SRAM words
+
+   The testbench notes every flip with its kind and cycle. A frame that carries the uncorrectable-error
+   flag of a kind the model did not plant is checked against the flips that could reach it: a word of
+   the mask or the table keeps its error until it is rewritten, so it reaches every crossing read after
+   the flip, while a fragment store, cluster store or stub buffer word is written by its crossing before
+   it is read, so a flip reaches only the crossings that had started and not yet been sent. The fields
+   downstream of the earliest stage hit are then free, and every field before it must be exact. */
+
+#define FLIP_MAX 65536
+#define FLIP_MASK_READ_MARGIN 32
+#define FLIP_START_MARGIN 2
+
+static const struct {
+  int flag, persistent, first_free;
+  const char *name;
+} flip_kinds[HM_FLIP_KINDS] = {
+    {HM_FLAG_MASK_DOUBLE, 1, 1, "mask"},
+    {HM_FLAG_FRAGMENT_DOUBLE, 0, 16, "fragment store"},
+    {HM_FLAG_STORE_DOUBLE, 0, 23, "cluster store"},
+    {HM_FLAG_TABLE_DOUBLE, 1, 26, "table"},
+    {HM_FLAG_STUB_BUFFER_DOUBLE, 0, 27, "stub buffer"},
+};
+
+static int flip_count;
+static int flip_kind[FLIP_MAX];
+static long long flip_cycle[FLIP_MAX];
+static int flip_frames[HM_FLIP_KINDS], flip_excused;
+static long long flip_field_sum[TRAILER_FIELDS];
+
+void hm_flip_mode(int on) { flip_mode = on; }
+
+void hm_flip_note(int kind, long long cycle) {
+  if (flip_count < FLIP_MAX) {
+    flip_kind[flip_count] = kind;
+    flip_cycle[flip_count] = cycle;
+    flip_count++;
+  } else {
+    fail("too many SRAM flips for the model");
+  }
+}
+
+int hm_flip_frames(int kind) { return kind >= 0 && kind < HM_FLIP_KINDS ? flip_frames[kind] : 0; }
+
+int hm_flip_excused(void) { return flip_excused; }
+
+long long hm_flip_field_sum(int index) {
+  return index >= 0 && index < TRAILER_FIELDS ? flip_field_sum[index] : 0;
+}
+
+/* Whether a flip of this kind could have reached the crossing of this frame */
+static int flip_reaches(int kind, const expect_t *expect, long long frame_end) {
+  for (int index = 0; index < flip_count; index++) {
+    long long at = flip_cycle[index];
+    if (flip_kind[index] != kind || at >= frame_end) continue;
+    if (kind == HM_FLIP_MASK && at > expect->window_end_cycle + FLIP_MASK_READ_MARGIN) continue;
+    if (!flip_kinds[kind].persistent && expect->start_cycle > at + FLIP_START_MARGIN) continue;
+    return 1;
+  }
+  return 0;
+}
+
+/* Trailer field that each flag follows, or -1 */
+static int flag_field(int flag) {
+  switch (flag) {
+    case HM_FLAG_CLUSTER_TABLE_FULL: return 20;
+    case HM_FLAG_STORE_REGION_FULL: return 22;
+    case HM_FLAG_STORE_DOUBLE: return 23;
+    case HM_FLAG_WINDOW_OVERFLOW: return 24;
+    case HM_FLAG_CORRELATION_ABORTED: return 25;
+    case HM_FLAG_STUB_TRUNCATED: return 28;
+    case HM_FLAG_TABLE_DOUBLE: return 29;
+    default: return -1;
+  }
+}
+
+/* Returns 1 when the frame carries a double-error flag that the model did not plant, and checks it */
+static int check_flipped_frame(expect_t *expect, const int *field, const uint32_t *stubs, int nstubs,
+                               long long cycle, int before) {
+  char text[256];
+  int seen_flags = field[30];
+  int first_free = TRAILER_FIELDS;
+  int kinds = 0;
+
+  for (int index = 0; index < 31; index++) flip_field_sum[index] += field[index];
+  for (int kind = 0; kind < HM_FLIP_KINDS; kind++) {
+    if (seen_flags & flip_kinds[kind].flag) flip_frames[kind]++;
+    if (!(seen_flags & ~expect->field[30] & flip_kinds[kind].flag)) continue;
+    kinds |= 1 << kind;
+    if (!flip_reaches(kind, expect, cycle)) {
+      snprintf(text, sizeof(text), "frame %d: %s double-error flag set, but no %s flip could reach the crossing",
+               expect->number, flip_kinds[kind].name, flip_kinds[kind].name);
+      fail(text);
+    }
+    if (flip_kinds[kind].first_free < first_free) first_free = flip_kinds[kind].first_free;
+  }
+  if (!kinds) return 0;
+
+  /* Fields and flags that the earliest stage hit may change */
+  int free_field[TRAILER_FIELDS];
+  int free_flags = 0;
+  for (int index = 0; index < TRAILER_FIELDS; index++) free_field[index] = index >= first_free && index < 30;
+  /* A mask error moves hits between masked and clustered, never across the intake's counts */
+  if (first_free == flip_kinds[HM_FLIP_MASK].first_free) {
+    for (int index = 0; index < 16; index++) free_field[index] = 0;
+    free_field[1] = free_field[2] = free_field[9] = free_field[10] = 1;
+  }
+  for (int kind = 0; kind < HM_FLIP_KINDS; kind++) {
+    if (kinds & (1 << kind)) free_flags |= flip_kinds[kind].flag;
+  }
+  for (int bit = 0; bit < 16; bit++) {
+    int follows = flag_field(1 << bit);
+    if (follows >= 0 && free_field[follows]) free_flags |= 1 << bit;
+  }
+
+  for (int index = 0; index < 31; index++) {
+    int got = field[index], want = expect->field[index];
+    if (index == 30) {
+      got &= ~free_flags;
+      want &= ~free_flags;
+    } else if (free_field[index]) {
+      continue;
+    }
+    if (got != want) {
+      snprintf(text, sizeof(text), "frame %d: trailer %s = %d, expected %d, before the stage that a flip hit",
+               expect->number, field_names[index], got, want);
+      fail(text);
+    }
+  }
+
+  /* Every flag still follows its count */
+  for (int bit = 0; bit < 16; bit++) {
+    int follows = flag_field(1 << bit);
+    if (follows < 0) continue;
+    if (((field[30] >> bit) & 1) != (field[follows] != 0)) {
+      snprintf(text, sizeof(text), "frame %d: flag bit %d is %d with its count %s = %d", expect->number, bit,
+               (field[30] >> bit) & 1, field_names[follows], field[follows]);
+      fail(text);
+    }
+  }
+
+  /* A stub buffer error alone only drops stubs */
+  if (first_free == flip_kinds[HM_FLIP_STUB_BUFFER].first_free) {
+    int unexpected = stubs_subset(stubs, nstubs, expect->stubs, expect->nstubs);
+    if (unexpected || field[27] > expect->field[27]) {
+      snprintf(text, sizeof(text), "frame %d: %d stubs emitted, %d not among the model's %d, after a stub "
+               "buffer flip", expect->number, field[27], unexpected, expect->field[27]);
+      fail(text);
+    }
+  }
+
+  if (errors == before) flip_excused++;
+  printf("model: frame %d checked against double flips in", expect->number);
+  for (int kind = 0; kind < HM_FLIP_KINDS; kind++) {
+    if (kinds & (1 << kind)) printf(" %s", flip_kinds[kind].name);
+  }
+  printf(" (fields from %s free): %d stubs of %d%s\n", field_names[first_free], nstubs, expect->nstubs,
+         errors == before ? "" : ", MISMATCH");
+  fflush(stdout);
+  loose_frames++;
+  counter_inc(0x17);
+  free(expect->stubs);
+  expect->stubs = NULL;
+  return 1;
 }

@@ -110,6 +110,14 @@ int hm_window_drop_total(void);
 int hm_band_load_max(void);
 void hm_note(const char *text);
 
+/* Random double flips in SRAM words, by kind */
+enum { HM_FLIP_MASK, HM_FLIP_FRAGMENT, HM_FLIP_STORE, HM_FLIP_TABLE, HM_FLIP_STUB_BUFFER, HM_FLIP_KINDS };
+void hm_flip_mode(int on);
+void hm_flip_note(int kind, long long cycle);
+int hm_flip_frames(int kind);
+int hm_flip_excused(void);
+long long hm_flip_field_sum(int index);
+
 /* Frame helpers */
 uint16_t hm_crc16_bits(uint16_t crc, uint32_t value, int bits);
 unsigned int hm_hit_word(int col, int row, int toa, int tot);

@@ -139,7 +139,7 @@ void hm_am_take_config(hm_am_config_t *cfg, long long start_cycle) {
                start_cycle > window_last + CLEAR_HELD_AFTER_WINDOW) {
       /* the specification leaves this start free to see the clear or not */
       clear_undecided++;
-      printf("model: ERROR auto-mask clear written %lld cycles before a crossing start that begins %lld "
+      printf("model: auto-mask clear written %lld cycles before a crossing start that begins %lld "
              "cycles after the window before it, where the outcome is free\n",
              start_cycle - clear_write_cycle, start_cycle - window_last);
     } else {
