@@ -1301,9 +1301,13 @@ static int flip_count;
 static int flip_kind[FLIP_MAX];
 static long long flip_cycle[FLIP_MAX];
 static int flip_frames[HM_FLIP_KINDS], flip_excused;
+static int flip_mask_empty;
 static long long flip_field_sum[TRAILER_FIELDS];
 
 void hm_flip_mode(int on) { flip_mode = on; }
+
+/* With nothing masked, a mask word with a double error masks nothing either, so only its flag moves */
+void hm_flip_mask_empty(int on) { flip_mask_empty = on; }
 
 void hm_flip_note(int kind, long long cycle) {
   if (flip_count < FLIP_MAX) {
@@ -1367,6 +1371,7 @@ static int check_flipped_frame(expect_t *expect, const int *field, const uint32_
                expect->number, flip_kinds[kind].name, flip_kinds[kind].name);
       fail(text);
     }
+    if (kind == HM_FLIP_MASK && flip_mask_empty) continue;
     if (flip_kinds[kind].first_free < first_free) first_free = flip_kinds[kind].first_free;
   }
   if (!kinds) return 0;
@@ -1414,8 +1419,16 @@ static int check_flipped_frame(expect_t *expect, const int *field, const uint32_
     }
   }
 
-  /* A stub buffer error alone only drops stubs */
-  if (first_free == flip_kinds[HM_FLIP_STUB_BUFFER].first_free) {
+  /* A flag alone changes no stub, and a stub buffer error only drops stubs */
+  if (first_free == TRAILER_FIELDS) {
+    int lost = stubs_subset(expect->stubs, expect->nstubs, stubs, nstubs);
+    int unexpected = stubs_subset(stubs, nstubs, expect->stubs, expect->nstubs);
+    if (lost || unexpected) {
+      snprintf(text, sizeof(text), "frame %d: %d stubs, expected %d (%d unexpected, %d missing)", expect->number,
+               nstubs, expect->nstubs, unexpected, lost);
+      fail(text);
+    }
+  } else if (first_free == flip_kinds[HM_FLIP_STUB_BUFFER].first_free) {
     int unexpected = stubs_subset(stubs, nstubs, expect->stubs, expect->nstubs);
     if (unexpected || field[27] > expect->field[27]) {
       snprintf(text, sizeof(text), "frame %d: %d stubs emitted, %d not among the model's %d, after a stub "
@@ -1429,7 +1442,8 @@ static int check_flipped_frame(expect_t *expect, const int *field, const uint32_
   for (int kind = 0; kind < HM_FLIP_KINDS; kind++) {
     if (kinds & (1 << kind)) printf(" %s", flip_kinds[kind].name);
   }
-  printf(" (fields from %s free): %d stubs of %d%s\n", field_names[first_free], nstubs, expect->nstubs,
+  printf(" (%s%s free): %d stubs of %d%s\n", first_free < TRAILER_FIELDS ? "fields from " : "flags",
+         first_free < TRAILER_FIELDS ? field_names[first_free] : "", nstubs, expect->nstubs,
          errors == before ? "" : ", MISMATCH");
   fflush(stdout);
   loose_frames++;
