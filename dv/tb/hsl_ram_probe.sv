@@ -28,6 +28,8 @@ module hsl_ram_probe #(
     if (ram_limit > 0 && ram_applied >= ram_limit) return;
     hsl_ram_sp.mem[index] = hsl_ram_sp.mem[index] ^ Width'(ram_target_mask);
     ram_applied++;
+    ram_last_index = index;
+    ram_last_path = path;
     if (ram_verbose) $display("tb: RAM error 0x%0h in word %0d of %s", Width'(ram_target_mask), index, path);
   endtask
 

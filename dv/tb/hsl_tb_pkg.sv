@@ -279,6 +279,8 @@ package hsl_tb_pkg;
   bit           ram_verbose = 1'b1;
   logic [511:0] ram_target_mask;
   int           ram_mismatches = 0;
+  int           ram_last_index = -1;
+  string        ram_last_path = "";
   event         ram_fire;
 
   function automatic void ram_register(input string path, input int depth, input int width);
