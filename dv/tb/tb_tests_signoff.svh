@@ -2,6 +2,7 @@
 
   import "DPI-C" function void hm_flip_mode(input int on);
   import "DPI-C" function void hm_flip_note(input int kind, input longint cycle);
+  import "DPI-C" function void hm_flip_mask_empty(input int on);
   import "DPI-C" function int hm_flip_frames(input int kind);
   import "DPI-C" function int hm_flip_excused();
   import "DPI-C" function longint hm_flip_field_sum(input int index);
@@ -24,7 +25,12 @@
     int first_bit;
     int second_bit;
     int wait_cycles;
+    bit on_access;
   } double_flip_t;
+
+  // Cycles to wait for the next access: the stub buffer and the fragment stores are used in bursts
+  localparam int FlipWriteWait = 64;
+  localparam int FlipWriteWaitLong = 700;
 
   function automatic int sram_kind(input string path);
     if (contains(path, "u_mask.")) return FlipMask;
@@ -34,6 +40,27 @@
     if (contains(path, "u_packer.")) return FlipStubBuffer;
     if (contains(path, "u_spy.")) return FlipSpy;
     return -1;
+  endfunction
+
+  // Random traffic with 24 pixels on each side of every bus boundary in both layers. The first
+  // column of a bus leaves the clusterer early and the last column late, so the mergers keep more
+  // fragments than their write path holds and read them back from the stores.
+  function automatic int flip_crossing();
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int boundary = 1; boundary < 8; boundary++) begin
+      for (int index = 0; index < 24; index++) begin
+        int row;
+        row = 10 * index + hm_gen_random(6);
+        for (int layer = 0; layer < 2; layer++) begin
+          hm_gen_pixel(layer, 64 * boundary - 1, row, 40, 6);
+          hm_gen_pixel(layer, 64 * boundary, row, 40, 6);
+        end
+      end
+    end
+    void'(gen_keep(handle, 60, 15, 15, 4, 120));
+    return handle;
   endfunction
 
   // Two flips in each of many random words of every kind of SRAM, under traffic with the spy on.
@@ -57,6 +84,14 @@
                                             "stub buffer", "spy buffer"};
     int           double_addrs[FlipKinds] = '{RegCntMaskDouble, RegCntFragDouble, RegCntStoreDouble,
                                               RegCntTableDouble, RegCntStubBufferDouble, RegCntSpyDouble};
+    int           single_addrs[$] = {RegCntMaskSingle, RegCntFragSingle, RegCntStoreSingle, RegCntTableSingle,
+                                         RegCntStubBufferSingle, 'h083C, RegCntScrubSingle};
+    string        single_names[$] = {"CNT_MASK_SINGLE", "CNT_FRAG_SINGLE", "CNT_STORE_SINGLE", "CNT_TABLE_SINGLE",
+                                     "CNT_STUB_BUFFER_SINGLE", "CNT_SPY_SINGLE", "CNT_SCRUB_SINGLE"};
+    // A flip at the next access may land in any RAM of its kind, so its bits fit the narrowest one
+    string        kind_paths[FlipKinds] = '{"u_mask.", "_store.u_ram", "g_store[", "u_table.", "u_packer.",
+                                            "u_spy."};
+    int           access_width[FlipKinds] = '{22, 78, 48, 72, 156, 39};
 
     if (!$value$plusargs("flips=%d", count)) count = 300;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 10;
@@ -83,22 +118,24 @@
       if (by_kind[kind].size() == 0) fail($sformatf("no %s RAM registered", kind_names[kind]));
     end
 
-    // Draw every flip before the traffic, never twice in one word. Half of the words are among the
-    // first 32 of a RAM, where the stores, the stub buffer and the spy buffer hold a crossing's words.
+    // Draw every flip before the traffic. Half of the words are among the first 32 of a RAM, where
+    // the stores and the spy buffer hold a crossing's words, and half of the flips into those RAMs land
+    // in the next word written instead. Flips into the stub buffer land in the next word read.
     while (flips.size() < count) begin
       double_flip_t flip;
       int kind;
-      string key;
+      int width;
       kind = hm_gen_random(FlipKinds);
       if (by_kind[kind].size() == 0) break;
       flip.ram = by_kind[kind][hm_gen_random(by_kind[kind].size())];
       flip.word = hm_gen_random(flips.size() % 2 == 0 ? depths[flip.ram] : 32);
-      flip.first_bit = hm_gen_random(widths[flip.ram]);
-      flip.second_bit = (flip.first_bit + 1 + hm_gen_random(widths[flip.ram] - 1)) % widths[flip.ram];
+      flip.on_access = kind == FlipStubBuffer || (kind != FlipMask && kind != FlipTable && hm_gen_random(2) == 1);
+      width = flip.on_access ? access_width[kind] : widths[flip.ram];
+      flip.first_bit = hm_gen_random(width);
+      // Half of the pairs are neighbouring bits, as in a multiple-cell upset
+      if (hm_gen_random(2) == 1) flip.second_bit = (flip.first_bit + 1) % width;
+      else flip.second_bit = (flip.first_bit + 1 + hm_gen_random(width - 1)) % width;
       flip.wait_cycles = 8 + hm_gen_random(24);
-      key = $sformatf("%0d:%0d", flip.ram, flip.word);
-      if (used.exists(key)) continue;
-      used[key] = 1'b1;
       flips.push_back(flip);
     end
 
@@ -108,12 +145,13 @@
     spy_setup(1'b1, 0, 3, 0);
     hm_spy_allow_double(1);
     hm_flip_mode(1);
+    hm_flip_mask_empty(1);
     foreach (planted[kind]) planted[kind] = 0;
     done = 0;
     fork
       begin
         for (int index = 0; index < crossings; index++) begin
-          hits.run_crossing(gen_crossing(60, 15, 15, 4, 120), xing_defaults(640));
+          hits.run_crossing(flip_crossing(), xing_defaults(640));
         end
         done = 1;
       end
@@ -122,21 +160,43 @@
         foreach (flips[index]) begin
           int kind;
           longint at;
+          logic [511:0] mask;
           if (done) break;
           repeat (flips[index].wait_cycles) @(posedge clk);
           kind = sram_kind(paths[flips[index].ram]);
+          mask = (512'(1) << flips[index].first_bit) | (512'(1) << flips[index].second_bit);
+          if (flips[index].on_access) begin
+            // Flip the next word written, which a crossing will read later, or in the stub buffer the
+            // next word read for sending, whose stubs may have been rewritten one by one. Every such
+            // word was written since the last pair that it could hold, and a request that sees no
+            // access in time is withdrawn.
+            ram_error(kind_paths[kind], 0, 0, -1, mask, kind == FlipStubBuffer ? RamFlipBeforeRead :
+                      RamFlipAfterWrite, 1);
+            for (int waited = 0; ram_applied == 0; waited++) begin
+              if (waited == (kind == FlipStubBuffer || kind == FlipFragment ? FlipWriteWaitLong : FlipWriteWait)) break;
+              @(negedge clk);
+            end
+            if (ram_applied == 0) begin
+              ram_cancel();
+              continue;
+            end
+          end else begin
+            // A second pair in one word could make a code word, beyond what SECDED detects
+            if (used.exists({paths[flips[index].ram], $sformatf(":%0d", flips[index].word)})) continue;
+            ram_error(paths[flips[index].ram], depths[flips[index].ram], widths[flips[index].ram],
+                      flips[index].word, mask);
+          end
           at = cycle;
-          ram_error(paths[flips[index].ram], depths[flips[index].ram], widths[flips[index].ram],
-                    flips[index].word, (512'(1) << flips[index].first_bit) |
-                    (512'(1) << flips[index].second_bit));
           if (ram_applied != 1) begin
             fail($sformatf("flip in word %0d of %s reached %0d RAMs", flips[index].word,
                            paths[flips[index].ram], ram_applied));
           end
+          used[{ram_last_path, $sformatf(":%0d", ram_last_index)}] = 1'b1;
           if (kind < FlipSpy) hm_flip_note(kind, at);
           planted[kind]++;
-          $display("tb: cycle %0d: bits %0d and %0d of word %0d flipped in %s", at, flips[index].first_bit,
-                   flips[index].second_bit, flips[index].word, paths[flips[index].ram]);
+          $display("tb: cycle %0d: bits %0d and %0d of word %0d flipped in %s%s", at, flips[index].first_bit,
+                   flips[index].second_bit, ram_last_index, ram_last_path,
+                   flips[index].on_access ? " at an access" : "");
         end
         ram_verbose = 1'b1;
       end
@@ -168,6 +228,12 @@
     if (longint'(counted[FlipStore]) != hm_flip_field_sum(FieldStoreDouble)) begin
       fail($sformatf("CNT_STORE_DOUBLE = %0d, the trailers' store_double add up to %0d", counted[FlipStore],
                      hm_flip_field_sum(FieldStoreDouble)));
+    end
+    // Pairs that fall in two stub codes of a buffer word, or that a read never reaches, count as
+    // corrected words or not at all
+    foreach (single_addrs[index]) begin
+      i2c.reg_read(single_addrs[index], value);
+      $display("tb: %s = %0d", single_names[index], value);
     end
     i2c.reg_read(RegCntScrubDouble, value);
     $display("tb: CNT_SCRUB_DOUBLE = %0d", value);
