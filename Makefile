@@ -167,6 +167,12 @@ $(BUILD)/formal/%: FORCE
 seu-full: tools-check
 	@CASE_DIR=dv/tests/cases/long SIM_TIMEOUT=$${SIM_TIMEOUT:-7200} dv/run_tests.sh top/seu_full
 
+.PHONY: sram-flips-full
+
+# Double flips in every kind of SRAM over 200 crossings, too long for CI
+sram-flips-full: tools-check
+	@CASE_DIR=dv/tests/cases/long SIM_TIMEOUT=$${SIM_TIMEOUT:-7200} dv/run_tests.sh top/sram_double_flips_full
+
 .PHONY: mutants
 
 # Planted one-line RTL faults, each run against its test (MUTANTS="M01 M02" picks some)
