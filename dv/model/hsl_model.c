@@ -1277,10 +1277,11 @@ int hm_expected_frame(unsigned int *words, int max_words) {
 
    The testbench notes every flip with its kind and cycle. A frame that carries the uncorrectable-error
    flag of a kind the model did not plant is checked against the flips that could reach it: a word of
-   the mask or the table keeps its error until it is rewritten, so it reaches every crossing read after
-   the flip, while a fragment store, cluster store or stub buffer word is written by its crossing before
-   it is read, so a flip reaches only the crossings that had started and not yet been sent. The fields
-   downstream of the earliest stage hit are then free, and every field before it must be exact. */
+   the mask or the table keeps its error until the test flips it back, so it reaches every crossing
+   read in between, while a fragment store, cluster store or stub buffer word is written by its
+   crossing before it is read, so a flip reaches only the crossings that had started and not yet been
+   sent. The fields downstream of the earliest stage hit are then free, and every field before it must
+   be exact. */
 
 #define FLIP_MAX 65536
 #define FLIP_MASK_READ_MARGIN 32
@@ -1299,7 +1300,7 @@ static const struct {
 
 static int flip_count;
 static int flip_kind[FLIP_MAX];
-static long long flip_cycle[FLIP_MAX];
+static long long flip_cycle[FLIP_MAX], flip_until[FLIP_MAX];
 static int flip_frames[HM_FLIP_KINDS], flip_excused;
 static int flip_mask_empty;
 static long long flip_field_sum[TRAILER_FIELDS];
@@ -1309,14 +1310,21 @@ void hm_flip_mode(int on) { flip_mode = on; }
 /* With nothing masked, a mask word with a double error masks nothing either, so only its flag moves */
 void hm_flip_mask_empty(int on) { flip_mask_empty = on; }
 
-void hm_flip_note(int kind, long long cycle) {
-  if (flip_count < FLIP_MAX) {
-    flip_kind[flip_count] = kind;
-    flip_cycle[flip_count] = cycle;
-    flip_count++;
-  } else {
+/* Returns the flip's number, which a later repair names */
+int hm_flip_note(int kind, long long cycle) {
+  if (flip_count == FLIP_MAX) {
     fail("too many SRAM flips for the model");
+    return -1;
   }
+  flip_kind[flip_count] = kind;
+  flip_cycle[flip_count] = cycle;
+  flip_until[flip_count] = -1;
+  return flip_count++;
+}
+
+/* A mask or table flip flipped back: crossings that start later read the word intact */
+void hm_flip_repaired(int index, long long cycle) {
+  if (index >= 0 && index < flip_count) flip_until[index] = cycle;
 }
 
 int hm_flip_frames(int kind) { return kind >= 0 && kind < HM_FLIP_KINDS ? flip_frames[kind] : 0; }
@@ -1334,6 +1342,7 @@ static int flip_reaches(int kind, const expect_t *expect, long long frame_end) {
     if (flip_kind[index] != kind || at >= frame_end) continue;
     if (kind == HM_FLIP_MASK && at > expect->window_end_cycle + FLIP_MASK_READ_MARGIN) continue;
     if (!flip_kinds[kind].persistent && expect->start_cycle > at + FLIP_START_MARGIN) continue;
+    if (flip_until[index] >= 0 && expect->start_cycle > flip_until[index] + FLIP_START_MARGIN) continue;
     return 1;
   }
   return 0;

@@ -113,7 +113,8 @@ void hm_note(const char *text);
 /* Random double flips in SRAM words, by kind */
 enum { HM_FLIP_MASK, HM_FLIP_FRAGMENT, HM_FLIP_STORE, HM_FLIP_TABLE, HM_FLIP_STUB_BUFFER, HM_FLIP_KINDS };
 void hm_flip_mode(int on);
-void hm_flip_note(int kind, long long cycle);
+int hm_flip_note(int kind, long long cycle);
+void hm_flip_repaired(int index, long long cycle);
 void hm_flip_mask_empty(int on);
 int hm_flip_frames(int kind);
 int hm_flip_excused(void);
