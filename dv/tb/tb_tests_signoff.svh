@@ -1,7 +1,8 @@
 // Double SRAM flips, store buffer taken at a crossing's end, free auto-mask clear, histogram clear
 
   import "DPI-C" function void hm_flip_mode(input int on);
-  import "DPI-C" function void hm_flip_note(input int kind, input longint cycle);
+  import "DPI-C" function int hm_flip_note(input int kind, input longint cycle);
+  import "DPI-C" function void hm_flip_repaired(input int index, input longint cycle);
   import "DPI-C" function void hm_flip_mask_empty(input int on);
   import "DPI-C" function int hm_flip_frames(input int kind);
   import "DPI-C" function int hm_flip_excused();
@@ -31,6 +32,18 @@
   // Cycles to wait for the next access: the stub buffer and the fragment stores are used in bursts
   localparam int FlipWriteWait = 64;
   localparam int FlipWriteWaitLong = 700;
+
+  // A mask or table word is never rewritten, so its pair is flipped back after two crossings, which
+  // keeps most frames under the exact check in a long run
+  localparam int FlipRepairDelay = 1300;
+
+  typedef struct {
+    int     ram;
+    int     word;
+    logic [511:0] mask;
+    longint due;
+    int     note;
+  } flip_repair_t;
 
   function automatic int sram_kind(input string path);
     if (contains(path, "u_mask.")) return FlipMask;
@@ -73,6 +86,8 @@
     int           by_kind[FlipKinds][$];
     double_flip_t flips[$];
     bit           used[string];
+    flip_repair_t repairs[$];
+    int           repaired;
     int           count;
     int           crossings;
     int           planted[FlipKinds];
@@ -146,7 +161,9 @@
     hm_spy_allow_double(1);
     hm_flip_mode(1);
     hm_flip_mask_empty(1);
+    hm_require_exact(1);
     foreach (planted[kind]) planted[kind] = 0;
+    repaired = 0;
     done = 0;
     fork
       begin
@@ -159,10 +176,23 @@
         ram_verbose = 1'b0;
         foreach (flips[index]) begin
           int kind;
+          int note;
           longint at;
           logic [511:0] mask;
           if (done) break;
           repeat (flips[index].wait_cycles) @(posedge clk);
+
+          // Flip back the mask and table pairs that are due
+          while (repairs.size() > 0 && repairs[0].due <= cycle) begin
+            flip_repair_t repair;
+            repair = repairs.pop_front();
+            ram_error(paths[repair.ram], depths[repair.ram], widths[repair.ram], repair.word, repair.mask);
+            if (ram_applied != 1) fail($sformatf("repair of word %0d of %s not applied", repair.word, paths[repair.ram]));
+            hm_flip_repaired(repair.note, cycle);
+            used.delete({paths[repair.ram], $sformatf(":%0d", repair.word)});
+            repaired++;
+          end
+
           kind = sram_kind(paths[flips[index].ram]);
           mask = (512'(1) << flips[index].first_bit) | (512'(1) << flips[index].second_bit);
           if (flips[index].on_access) begin
@@ -192,7 +222,16 @@
                            paths[flips[index].ram], ram_applied));
           end
           used[{ram_last_path, $sformatf(":%0d", ram_last_index)}] = 1'b1;
-          if (kind < FlipSpy) hm_flip_note(kind, at);
+          note = kind < FlipSpy ? hm_flip_note(kind, at) : -1;
+          if (kind == FlipMask || kind == FlipTable) begin
+            flip_repair_t repair;
+            repair.ram = flips[index].ram;
+            repair.word = flips[index].word;
+            repair.mask = mask;
+            repair.due = at + FlipRepairDelay;
+            repair.note = note;
+            repairs.push_back(repair);
+          end
           planted[kind]++;
           $display("tb: cycle %0d: bits %0d and %0d of word %0d flipped in %s%s", at, flips[index].first_bit,
                    flips[index].second_bit, ram_last_index, ram_last_path,
@@ -202,6 +241,7 @@
       end
     join
     spy_drain();
+    $display("tb: %0d mask and table pairs flipped back", repaired);
 
     // Each flagged frame must have advanced the counter of its kind, and the table and store fields
     // count exactly the words that their counters count
@@ -242,6 +282,37 @@
              hm_flip_excused());
     if (detected == 0) fail("no double flip was detected");
     report_checks("sram_double_flips");
+    sb.check_reject_counters();
+  endtask
+
+  // A double flip in the store word of a top cluster at the right edge of region 3, read by the lane
+  // of region 4 only. The model is told of the flip as the random test tells it, not of its effect,
+  // so the frame must equal the model's or carry store_double.
+  task automatic test_store_double_uncounted();
+    bit bottoms[2][2] = '{'{1'b1, 1'b1}, '{1'b0, 1'b1}};
+    int value;
+
+    bring_up();
+    i2c.reg_write(RegRowTolerance, 8);
+    hits.run_crossing(store_count_crossing(1'b1, 1'b1), xing_defaults(640));
+    sb.drain();
+    hm_flip_mode(1);
+    for (int step = 0; step < 2; step++) begin
+      $display("tb: double flip in the top word of region 3, bottoms in region 3 %0d and region 4 %0d",
+               bottoms[step][0], bottoms[step][1]);
+      ram_error("g_store[1].,g_region[3].", 256, 48, -1, (512'(1) << 6) | (512'(1) << 33), RamFlipAfterWrite, 1);
+      fork
+        hits.run_crossing(store_count_crossing(bottoms[step][0], bottoms[step][1]), xing_defaults(640));
+        begin
+          for (int waited = 0; waited < 640 && ram_applied == 0; waited++) @(negedge clk);
+          void'(hm_flip_note(FlipStore, cycle));
+        end
+      join
+      sb.drain();
+      if (ram_applied != 1) fail("the store flip was not planted");
+      i2c.reg_read(RegCntStoreDouble, value);
+      $display("tb: CNT_STORE_DOUBLE = %0d", value);
+    end
     sb.check_reject_counters();
   endtask
 
@@ -590,6 +661,7 @@
     found = 1'b1;
     case (name)
       "sram_double_flips": test_sram_double_flips();
+      "store_double_uncounted": test_store_double_uncounted();
       "empty_crossing_abort": test_empty_crossing_abort();
       "automask_clear_free": test_automask_clear_free();
       "hist_clear_counted": test_hist_clear_counted();
