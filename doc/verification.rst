@@ -72,7 +72,8 @@ Environment
        ``tb_tests_automask.svh`` the auto-mask cases, which add hot pixels that fire on a schedule of crossings
        and buses filled to a given number of hits, ``tb_tests_spy.svh`` the spy and histogram cases, and
        ``tb_tests_corners.svh`` the readback restart, dropped scrub repair, aborted correlation and random SRAM
-       flip cases.
+       flip cases, and ``tb_tests_signoff.svh`` the double SRAM flip, store buffer, free auto-mask clear and
+       counted histogram clear cases.
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
@@ -138,6 +139,71 @@ error counts once when its segment is checked, and a double error sets exactly t
 may truncate a crossing, its emitted and truncated counts are left free, but they must add up to the passed
 count, the emitted count must not exceed the stub limit's and ``stub_truncated`` must follow the truncated
 count.
+Random double flips
+~~~~~~~~~~~~~~~~~~~
+
+``sram_double_flips`` flips two bits in random words while crossings run, so the model cannot know what a
+flip does. The testbench gives the model the kind of SRAM and the cycle of every flip, and the model decides
+for each frame which flips could have reached its crossing. The rule follows from when a word is written and
+read:
+
+* A mask or table word keeps its error until it is written again. The design never rewrites such a word in
+  this test, so the test flips the same two bits back about 1,300 cycles (two crossings) later. A table flip
+  can reach every frame whose last word had not been seen at the flip and whose crossing started no later than
+  two cycles after the repair. A mask flip can reach the same frames if their window ended no more than 32
+  cycles before the flip (the margin covers the intake's read of the mask).
+* A fragment store, cluster store, stub buffer or spy buffer word is written by its crossing before the
+  crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of margin) and
+  whose frame had not been sent. A crossing that starts later writes the word again before it reads it.
+
+A frame that carries no double-error flag beyond the model's (``mask_double``, ``fragment_double``,
+``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any difference without a
+flag fails it. A frame that carries such a flag fails unless a flip of that kind could reach it. Its header and
+the trailer fields before the earliest stage that a flagged kind feeds must equal the model's. The later fields
+are free, but the frame must still be consistent on its own: the CRC, the per-layer accounting, emitted plus
+truncated equal to passed, and every flag following its count, ``store_double`` included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Kind flagged
+     - Trailer fields that may differ
+     - Stubs
+   * - Mask, with pixels masked
+     - clustered and masked of each layer, and every field from the cluster counts on
+     - not compared
+   * - Mask, with nothing masked (as in the test)
+     - none, only the flag
+     - exact
+   * - Fragment store
+     - every field from the cluster counts on
+     - not compared
+   * - Cluster store
+     - every field from ``store_double`` on
+     - not compared
+   * - Table
+     - every field from ``stubs_passed`` on
+     - not compared
+   * - Stub buffer
+     - ``stubs_emitted`` and ``stubs_truncated``
+     - a subset of the model's, no more than it emits
+
+A spy segment with ``double_error`` set may carry any hit words, and a segment without it must equal the
+model's. At the end of the test ``CNT_TABLE_DOUBLE`` must equal the sum of ``table_double`` over all frames and
+``CNT_STORE_DOUBLE`` the sum of ``store_double``. Every other double-error counter must be at least the number
+of frames or segments that carry its flag, a counter of a kind that was never flipped must read zero, and at
+least one double error must have been detected, the scrubber's included.
+
+Half of the flips go into a random word of a random RAM, and half of those into the first 32 words, where the
+stores and the spy buffer keep a crossing's words. In the fragment stores, cluster stores and spy buffer the
+other half go into the next word written, and in the stub buffer every flip goes into the next word read for
+sending, because a stub word can be rewritten stub by stub after its first write. A random word is skipped if
+a pair already sits in it, because four flipped bits can make another code word. Half of the pairs are
+neighbouring bits, as in a multiple-cell upset. The crossings carry 24 one-pixel fragments on each side of every
+bus boundary, so that the mergers read fragments back from their stores, and the spy copies a bus of layer 0
+in every crossing.
+
 Every spy segment is checked the same way. Its CRC is recomputed, its count must equal its hit words, and the
 whole segment (header, hit words, segment number, count, dropped, flags and CRC) must equal the model's next
 segment of the oldest capture still being sent. A segment inside a stub frame is an error, and so is a capture's
@@ -550,6 +616,37 @@ review.
        RAM) during eight random crossings, never twice in one word. Every frame must be exact, and no
        double-error counter may move.
      - No silent corruption from a single flip
+   * - ``sram_double_flips``
+     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, cluster stores,
+       table banks, stub buffer, spy buffer), a sixth of the flips each, during ten crossings with the spy on,
+       checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
+     - No silent corruption from a double flip
+   * - ``store_double_uncounted``
+     - A double flip in the store word of a top cluster at the right edge of region 3, with bottoms in regions
+       3 and 4, then in region 4 only, checked by the same rule. The model is told of the flip, not of its
+       effect. Listed as a known failure (see Results).
+     - No silent corruption from a double flip
+   * - ``empty_crossing_abort``
+     - Three rounds of a crossing of 2,048 bottoms that each give two passing stubs, a light crossing that
+       stores clusters, and a crossing C that stores none: empty with a 512-cycle window, empty and closed by a
+       resync after 64 cycles, and with out-of-time clusters only that keep its window open for 485 cycles. C
+       takes the first crossing's buffer when its window closes, so the first crossing is aborted in every
+       round with two passed stubs for each compared bottom, the others are not, and the round closed by the
+       resync leaves the most bottoms unprocessed.
+     - Store buffer of a crossing without clusters
+   * - ``automask_clear_free``
+     - With entries in use, ``AUTOMASK_CONTROL.clear`` written 2 to 7 cycles before the start of a crossing that
+       has one hit on a new pixel in each layer, six times. The counts read after it must fit one of the two
+       outcomes: cleared before the crossing (no entry, one candidate per layer) or after it (no entry, no
+       candidate). A second clear while idle then brings the model and the design together, and every frame
+       and auto-mask register must match the model.
+     - Auto-mask clear whose outcome is free
+   * - ``hist_clear_counted``
+     - A histogram clear that ends 247 cycles into a counted crossing, between hits in early columns and hits
+       from offset 450. ``HIST_COUNT`` reads zero, the bins of the columns that each bus left before the clear
+       read zero, and those added later (a bus's last column at window close and a column left after
+       offset 450) hold their hits. The next counted crossing makes ``HIST_COUNT`` one.
+     - Histogram clear during a counted crossing
 
 Requirement corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -581,14 +678,16 @@ against the model:
        ``spy_secded``
    * - A single flip in any SRAM word
      - ``sram_single_flips``
+   * - A double flip in any SRAM word
+     - ``sram_double_flips``, ``store_double_uncounted``
    * - Truncation by a full stub buffer across crossings
      - ``stub_buffer_full``
    * - ``READBACK_CRC0`` and ``READBACK_CRC1``
      - ``readback_uncorrectable``, ``readback_write_refused``, ``readback_restart``, ``table_scrub``
    * - Every ``STATUS`` bit
      - ``readback_restart`` compares the whole register, ``swap_mid`` and ``readback_write_refused`` see
-       ``swap_pending`` and ``shadow_refused`` set. ``mask_busy`` and ``mask_refused`` are read only as clear
-       (see `Not covered`_).
+       ``swap_pending`` and ``shadow_refused`` set. The top level reads ``mask_busy`` and ``mask_refused``
+       only as clear, and ``unit/slow_ctrl`` sees both set (see `Not covered`_).
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
@@ -653,6 +752,31 @@ has not been run in Verilator yet (see Coverage below).
        1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
    * - Single flips in random SRAM words (``sram_single_flips``)
      - 244 flips in 111 RAMs, 54 corrections counted, all 8 frames exact, no double error counted
+   * - Double flips in random SRAM words (``sram_double_flips``)
+     - 120 pairs in 10 crossings: mask 16, fragment stores 25, cluster stores 27, table 20, stub buffer 17 and
+       spy buffer 15, with 31 mask and table pairs flipped back. Every frame carried a double-error flag and
+       was consistent with the stage that it names. The flags were seen in 8 frames for the mask, 4 for the
+       fragment stores, 7 for the cluster stores and 6 for the stub buffer, and in 10 spy segments, with
+       ``CNT_MASK_DOUBLE`` 17, ``CNT_FRAG_DOUBLE`` 4, ``CNT_STORE_DOUBLE`` 15 (equal to the trailers' sum),
+       ``CNT_STUB_BUFFER_DOUBLE`` 7, ``CNT_SPY_DOUBLE`` 10 and ``CNT_SCRUB_DOUBLE`` 18. No table pair was
+       looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 8 corrected stubs, from pairs whose bits
+       fell in two stub codes of one buffer word
+   * - Top store word read only by a neighbour lane (``store_double_uncounted``)
+     - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
+       With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
+       ``store_double`` and ``CNT_STORE_DOUBLE`` unchanged, so a double error in an SRAM word changed a frame
+       silently, which the specification's counting rule allows and the requirement forbids
+   * - Store buffer taken at the end of a crossing without clusters (``empty_crossing_abort``)
+     - 547, 1,008 and 582 of 2,048 bottoms left unprocessed when the crossing without clusters closed after 512
+       cycles, after 64 cycles (resync) and after 485 cycles (out-of-time clusters only). The light crossing
+       between them and the empty one were never aborted
+   * - Free auto-mask clear (``automask_clear_free``)
+     - six clears written 2 to 7 cycles before a crossing start, every one applied before that crossing (one
+       candidate per layer, no entry), and every frame and auto-mask register equal to the model's afterwards
+   * - Histogram clear during a counted crossing (``hist_clear_counted``)
+     - the clear ended 247 cycles into the crossing, ``HIST_COUNT`` read 0, and the 56 bins read held exactly the
+       words of the columns that their buses left after the clear or at window close. The next counted
+       crossing set ``HIST_COUNT`` to 1
    * - Stub buffer errors (``sram_errors``)
      - a single error in each stub of a word corrected 3 times without a frame change, a double error in
        each stub of a word dropped 2 stubs, counted as truncated
@@ -1077,16 +1201,17 @@ Not covered
 
 The following are not checked by the top-level tests:
 
-* ``STATUS.mask_refused``. A second mask write must arrive while the first is held, and at the specified I2C
-  rates a single-word transfer takes longer than a window.
-* ``STATUS.mask_busy`` set. A mask write is held for at most one window, and a ``STATUS`` read is sampled
-  about 930 cycles after it begins, so every test sees the bit clear.
-* Double flips in random SRAM words. The model cannot tell which frames such a flip may change, so double
-  errors are planted only where each test knows the effect.
-* An auto-mask clear whose outcome the specification leaves free (a crossing that starts less than 8 cycles after
-  the write, or 17 to 23 cycles after the window before it). The model fails a test that reaches such a start.
+* ``STATUS.mask_busy`` and ``STATUS.mask_refused`` set, at the top level. A mask write is held for at most
+  783 cycles (a window restarted by a late start), and a ``STATUS`` read or a second ``MASK_DATA`` write
+  takes effect about 930 cycles after the write, so the top level sees both bits clear. ``unit/slow_ctrl``
+  holds a lane busy and sees ``mask_busy`` set, a refused write and a refused fetch set ``mask_refused``,
+  ``MASK_ADDR`` unchanged and no request issued, and the write-one clear.
+* An auto-mask clear in the two cycles before a crossing start, which the model cannot place because it takes a
+  crossing's settings two cycles early, and a start 17 to 23 cycles after the window before it. That start
+  cannot be reached with starts 640 cycles apart, because a window is at most 512 cycles long and the window
+  before a start therefore ends at least 129 cycles earlier.
 * Upsets in the lane registers that carry a hit to the auto-mask compare, which are not triplicated.
-* A histogram clear during a counted crossing, and a histogram read while a crossing is being counted.
+* A histogram read while a crossing is being counted.
 * Writes of the spy and histogram registers within three cycles after a crossing-start command, where the order
   is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
