@@ -474,4 +474,4 @@ by a directed run or worked through the code.
        only to the first stored cluster, so the model and the RTL could differ under sustained overload.
      - Low
      - The specification states the rule for a crossing without clusters. No change to the logic.
-     - Not covered by a directed test. ``aborted_correlation`` aborts through stored clusters only.
+     - ``empty_crossing_abort``

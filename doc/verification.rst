@@ -759,8 +759,8 @@ has not been run in Verilator yet (see Coverage below).
        fragment stores, 7 for the cluster stores and 6 for the stub buffer, and in 10 spy segments, with
        ``CNT_MASK_DOUBLE`` 17, ``CNT_FRAG_DOUBLE`` 4, ``CNT_STORE_DOUBLE`` 15 (equal to the trailers' sum),
        ``CNT_STUB_BUFFER_DOUBLE`` 7, ``CNT_SPY_DOUBLE`` 10 and ``CNT_SCRUB_DOUBLE`` 18. No table pair was
-       looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 8 corrected stubs, from pairs whose bits
-       fell in two stub codes of one buffer word
+       looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 8 corrected stubs, as a pair in one
+       buffer word can put one bit into each of two stub codes
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
      - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
        With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
