@@ -761,6 +761,14 @@ has not been run in Verilator yet (see Coverage below).
        ``CNT_STUB_BUFFER_DOUBLE`` 7, ``CNT_SPY_DOUBLE`` 10 and ``CNT_SCRUB_DOUBLE`` 18. No table pair was
        looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 8 corrected stubs, as a pair in one
        buffer word can put one bit into each of two stub codes
+   * - Double flips over 200 crossings (``make sram-flips-full``)
+     - 2,330 pairs (mask 403, fragment stores 384, cluster stores 415, table 403, stub buffer 393, spy buffer
+       332), 798 mask and table pairs flipped back, 515 s. Of 200 frames 10 were exact and 190 carried a flag
+       and were consistent with it: 17 with the mask flag alone, 39 checked from the cluster counts, 103 from
+       ``store_double``, 6 from ``stubs_passed`` and 25 from ``stubs_emitted``. The double-error counters read
+       351 (mask), 46 (fragment stores), 221 (cluster stores, equal to the trailers' sum), 227 (table, equal to
+       the trailers' sum), 143 (stub buffer) and 226 (spy buffer, 203 segments flagged), and the scrubber
+       counted 81
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
      - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
        With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
