@@ -1,4 +1,4 @@
-// Double SRAM flips, store buffer taken at a crossing's end, free auto-mask clear, histogram clear
+// SRAM double flip, store buffer, auto-mask clear and histogram clear cases, included in module tb
 
   import "DPI-C" function void hm_flip_mode(input int on);
   import "DPI-C" function int hm_flip_note(input int kind, input longint cycle);
@@ -30,8 +30,8 @@
   } double_flip_t;
 
   // Cycles to wait for the next access: the stub buffer and the fragment stores are used in bursts
-  localparam int FlipWriteWait = 64;
-  localparam int FlipWriteWaitLong = 700;
+  localparam int FlipAccessWait = 64;
+  localparam int FlipAccessWaitLong = 700;
 
   // A mask or table word is never rewritten, so its pair is flipped back after two crossings, which
   // keeps most frames under the exact check in a long run
@@ -203,7 +203,7 @@
             ram_error(kind_paths[kind], 0, 0, -1, mask, kind == FlipStubBuffer ? RamFlipBeforeRead :
                       RamFlipAfterWrite, 1);
             for (int waited = 0; ram_applied == 0; waited++) begin
-              if (waited == (kind == FlipStubBuffer || kind == FlipFragment ? FlipWriteWaitLong : FlipWriteWait)) break;
+              if (waited == (kind == FlipStubBuffer || kind == FlipFragment ? FlipAccessWaitLong : FlipAccessWait)) break;
               @(negedge clk);
             end
             if (ram_applied == 0) begin
