@@ -139,6 +139,25 @@ error counts once when its segment is checked, and a double error sets exactly t
 may truncate a crossing, its emitted and truncated counts are left free, but they must add up to the passed
 count, the emitted count must not exceed the stub limit's and ``stub_truncated`` must follow the truncated
 count.
+Every spy segment is checked the same way. Its CRC is recomputed, its count must equal its hit words, and the
+whole segment (header, hit words, segment number, count, dropped, flags and CRC) must equal the model's next
+segment of the oldest capture still being sent. A segment inside a stub frame is an error, and so is a capture's
+first segment before its window has closed.
+
+Whether a sampled crossing is captured or skipped depends on when the earlier segments left. The model decides it
+when the next segment arrives: a captured crossing must have found at most one earlier capture still holding its
+place at its start, and a skipped one at least two. A capture frees its place when the testbench sees its last
+word no later than five cycles after the start command, and a decision within two cycles of that edge is
+accepted either way. At the end of a spy test the testbench waits until every capture that may not be skipped
+has been sent, and then counts the remaining ones as skipped.
+
+Idle words between the header and the trailer header are accepted and left out of the CRC. The specification
+does not yet say whether the framer may insert them there.
+
+At the end of most tests the testbench reads the per-layer reject counters and other counters over I2C and
+compares them with the model's running totals. The output must be idle during reset and free of unknown values
+after it.
+
 Random double flips
 ~~~~~~~~~~~~~~~~~~~
 
@@ -195,33 +214,15 @@ model's. At the end of the test ``CNT_TABLE_DOUBLE`` must equal the sum of ``tab
 of frames or segments that carry its flag, a counter of a kind that was never flipped must read zero, and at
 least one double error must have been detected, the scrubber's included.
 
-Half of the flips go into a random word of a random RAM, and half of those into the first 32 words, where the
-stores and the spy buffer keep a crossing's words. In the fragment stores, cluster stores and spy buffer the
-other half go into the next word written, and in the stub buffer every flip goes into the next word read for
-sending, because a stub word can be rewritten stub by stub after its first write. A random word is skipped if
+A sixth of the flips go into each kind of SRAM. Mask and table flips, and half of the flips into the fragment
+stores, cluster stores and spy buffer, go into a random word of a random RAM of the kind, half of the time among
+its first 32 words, where the stores and the spy buffer keep a crossing's words. The other flips into those
+three kinds go into the next word written in any RAM of the kind. Every stub buffer flip goes into the next word
+read for sending, because a stub word can be rewritten stub by stub after its first write. A random word is skipped if
 a pair already sits in it, because four flipped bits can make another code word. Half of the pairs are
 neighbouring bits, as in a multiple-cell upset. The crossings carry 24 one-pixel fragments on each side of every
 bus boundary, so that the mergers read fragments back from their stores, and the spy copies a bus of layer 0
 in every crossing.
-
-Every spy segment is checked the same way. Its CRC is recomputed, its count must equal its hit words, and the
-whole segment (header, hit words, segment number, count, dropped, flags and CRC) must equal the model's next
-segment of the oldest capture still being sent. A segment inside a stub frame is an error, and so is a capture's
-first segment before its window has closed.
-
-Whether a sampled crossing is captured or skipped depends on when the earlier segments left. The model decides it
-when the next segment arrives: a captured crossing must have found at most one earlier capture still holding its
-place at its start, and a skipped one at least two. A capture frees its place when the testbench sees its last
-word no later than five cycles after the start command, and a decision within two cycles of that edge is
-accepted either way. At the end of a spy test the testbench waits until every capture that may not be skipped
-has been sent, and then counts the remaining ones as skipped.
-
-Idle words between the header and the trailer header are accepted and left out of the CRC. The specification
-does not yet say whether the framer may insert them there.
-
-At the end of most tests the testbench reads the per-layer reject counters and other counters over I2C and
-compares them with the model's running totals. The output must be idle during reset and free of unknown values
-after it.
 
 Initial state
 -------------
