@@ -89,6 +89,13 @@ module tb;
   localparam int KindBoundaryDense = 14;
   localparam int KindLastColumnSplit = 15;
   localparam int KindShortMerge = 16;
+  localparam int KindStaleRows = 17;
+  localparam int KindTableCloses = 18;
+  localparam int KindMergeChain = 19;
+  localparam int KindCombEight = 20;
+  localparam int KindHotColumns = 21;
+  localparam int KindHotEdgeSplit = 22;
+  localparam int KindBothEdges = 23;
 
   typedef struct {
     string name;
@@ -227,6 +234,7 @@ module tb;
     return mask;
   endfunction
 
+`ifndef CLUSTER_STORAGE_CASES
   for (genvar boundary = 1; boundary < BusesPerLayer; boundary++) begin : g_plant
     // Take the store widths at run time, because Verilator refuses a hierarchical
     // reference in a parameter
@@ -263,6 +271,7 @@ module tb;
       end
     end
   end
+`endif
 
   // Collect clusters, stats and done pulses
   always @(posedge clk) begin
@@ -637,6 +646,25 @@ module tb;
     drive_rst_n = 1'b1;
     @(posedge clk);
 
+`ifdef CLUSTER_STORAGE_CASES
+    // Line-buffer rows and labels of the plain-storage clusterer
+    jobs.push_back(make_job("stale_rows_two_columns_back", KindStaleRows, 0, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_next_crossing", KindStaleRows, 0, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_first_columns_after_last", KindStaleRows, 1, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_bubbles", KindStaleRows, 0, 4, 50, 3));
+    jobs.push_back(make_job("table_closes_in_one_cycle", KindTableCloses, 10, 4, 0, 0));
+    jobs.push_back(make_job("table_closes_in_first_columns", KindTableCloses, 0, 4, 0, 0));
+    jobs.push_back(make_job("table_closes_into_last_column", KindTableCloses, 62, 4, 0, 0));
+    jobs.push_back(make_job("merge_chain_through_one_hit", KindMergeChain, 0, 4, 0, 0));
+    jobs.push_back(make_job("comb_merges_eight_clusters", KindCombEight, 0, 4, 0, 0));
+    jobs.push_back(make_job("columns_of_256_hits", KindHotColumns, 0, 4, 0, 0));
+    jobs.push_back(make_job("hot_edge_column_split_by_time", KindHotEdgeSplit, 0, 10, 0, 0));
+    jobs.push_back(make_job("hot_edge_column_split_odd_rows", KindHotEdgeSplit, 1, 10, 0, 0));
+    jobs.push_back(make_job("cluster_on_both_bus_edges", KindBothEdges, 0, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_after_edges", KindStaleRows, 1, 4, 0, 0));
+    foreach (jobs[index]) drive(jobs[index]);
+    drain();
+`else
     // Directed crossings
     jobs.push_back(make_job("empty", KindEmpty, 0, 4, 0, 0));
     jobs.push_back(make_job("isolated", KindIsolated, 0, 4, 0, 0));
@@ -732,11 +760,12 @@ module tb;
              frag_double_seen, lossy_flagged);
     drive(make_job("store_clean_after_errors", KindShapes, 0, 4, 0, 0));
     drain();
+    if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
+`endif
 
     if (crossings_done != crossings_started) begin
       fail($sformatf("%0d crossings started, %0d done", crossings_started, crossings_done));
     end
-    if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
     if (stats_seen != crossings_started) begin
       fail($sformatf("%0d crossings started, %0d stats records", crossings_started, stats_seen));
     end

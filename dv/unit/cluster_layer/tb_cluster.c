@@ -31,7 +31,14 @@ enum {
   KIND_EMPTY,
   KIND_BOUNDARY_DENSE,
   KIND_LAST_COLUMN_SPLIT,
-  KIND_SHORT_MERGE
+  KIND_SHORT_MERGE,
+  KIND_STALE_ROWS,
+  KIND_TABLE_CLOSES,
+  KIND_MERGE_CHAIN,
+  KIND_COMB_EIGHT,
+  KIND_HOT_COLUMNS,
+  KIND_HOT_EDGE_SPLIT,
+  KIND_BOTH_EDGES
 };
 
 typedef struct {
@@ -280,6 +287,162 @@ static void make_boundary_dense(void) {
   }
 }
 
+/* Rows of the stale-row groups: group g of a bus, probe p */
+static int stale_row(int group, int probe) { return 12 + 40 * probe + group % 4; }
+
+/* Hits at one row two columns apart with nothing between, among clusters that open and close in every
+   column, so that labels are freed and taken again while the old rows are still stored. Variant 1 puts
+   hits only in the first columns of every bus, next to the rows that variant 0 left in the last columns. */
+static void make_stale_rows(int variant) {
+  int bus, group, probe;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int first = bus * HM_COLS_PER_BUS;
+    if (variant == 1) {
+      for (probe = 0; probe < 6; probe++) {
+        int row = stale_row(15, probe);
+        if (probe % 2 == 0) {
+          grid_put(first + 1, row + 1, 30, 2);
+        } else {
+          grid_put(first + 1, row, 30, 2);
+        }
+        grid_put(first + 2, row + 21, 30, 2);
+      }
+      continue;
+    }
+    for (group = 0; group < 16; group++) {
+      int c = first + 4 * group;
+      for (probe = 0; probe < 6; probe++) {
+        int row = stale_row(group, probe);
+        grid_put(c, row, 30, 2);
+        if (probe % 3 == 1) grid_put(c, row + 1, 30, 2);
+        /* Column c + 1 is skipped in every third group */
+        if (group % 3 != 0) grid_put(c + 1, row + 20, 30, 2);
+        if (probe % 2 == 0) {
+          grid_put(c + 2, row, 30, 2);
+        } else {
+          grid_put(c + 2, row + 1, 30, 2);
+          /* Touches no hit of column c + 2, but column c's row two columns back */
+          grid_put(c + 3, row - 1, 30, 2);
+        }
+        grid_put(c + 2, row + 20, 30, 2);
+      }
+    }
+    /* The review's case: row 245 of column 5 is still stored when column 8 reads column 7 */
+    grid_put(first + 5, 245, 30, 2);
+    grid_put(first + 7, 250, 30, 2);
+    grid_put(first + 8, 245, 30, 2);
+  }
+}
+
+/* 64 one-pixel clusters in one column, then hits at rows 0 and 255 of the next, which close 63 of them in
+   one cycle; later isolated hits find out when the closed labels are free again */
+static void make_table_closes(int offset) {
+  int bus, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int c = bus * HM_COLS_PER_BUS + offset;
+    int last = (bus + 1) * HM_COLS_PER_BUS - 1;
+    for (r = 0; r < 256; r += 4) grid_put(c, r, 30, 3);
+    grid_put(c + 1, 0, 30, 3);
+    grid_put(c + 1, 255, 30, 3);
+    if (c + 2 <= last) {
+      grid_put(c + 2, 100, 30, 3);
+      grid_put(c + 2, 150, 30, 3);
+    }
+    if (c + 3 <= last) {
+      grid_put(c + 3, 60, 30, 3);
+      grid_put(c + 3, 200, 30, 3);
+    }
+    if (c + 4 <= last) grid_put(c + 4, 30, 30, 3);
+  }
+}
+
+/* A stair of merges through labels that were already absorbed, then one hit that merges three clusters
+   which each absorbed another, separated only by time */
+static void make_merge_chain(void) {
+  int bus, copy, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    for (copy = 0; copy < 3; copy++) {
+      int c = bus * HM_COLS_PER_BUS + 5 + 20 * copy;
+      int base = 10 + 70 * copy;
+      for (r = 0; r <= 8; r += 2) grid_put(c, base + r, 30, 1);
+      for (r = 1; r <= 7; r += 2) grid_put(c + 1, base + r, 30, 1);
+      /* P: two hits joined by a third */
+      grid_put(c + 2, base + 27, 19, 2);
+      grid_put(c + 2, base + 29, 19, 2);
+      grid_put(c + 3, base + 28, 19, 2);
+      /* Q: two hits joined by a third, and a hit next to P that is out of time with it */
+      grid_put(c + 2, base + 31, 27, 2);
+      grid_put(c + 2, base + 33, 27, 2);
+      grid_put(c + 3, base + 30, 27, 2);
+      grid_put(c + 3, base + 32, 27, 2);
+      /* S: a new cluster beside P, out of time with it */
+      grid_put(c + 4, base + 27, 27, 2);
+      grid_put(c + 4, base + 28, 27, 2);
+      /* The hit within the window of P, Q and S */
+      grid_put(c + 4, base + 29, 23, 2);
+    }
+  }
+}
+
+/* Eight teeth of two columns joined by a bar in the next column, three combs to a column */
+static void make_comb_eight(void) {
+  static const int offsets[4] = {0, 20, 40, 61};
+  int bus, k, comb, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    for (k = 0; k < 4; k++) {
+      int c = bus * HM_COLS_PER_BUS + offsets[k];
+      for (comb = 0; comb < 3; comb++) {
+        int base = 20 + 80 * comb + 4 * k;
+        for (r = 0; r < 16; r += 2) {
+          grid_put(c, base + r, 40, 2);
+          grid_put(c + 1, base + r, 41, 2);
+        }
+        for (r = 0; r < 15; r++) grid_put(c + 2, base + r, 42, 2);
+      }
+    }
+  }
+}
+
+/* Columns of 256 hits at the sensor edges, on both sides of a boundary and inside a bus, and one of 64
+   four-row clusters with alternating times, which fill the table exactly */
+static void make_hot_columns(void) {
+  static const int columns[5] = {0, 127, 128, 200, 511};
+  int k, r;
+  for (k = 0; k < 5; k++) {
+    for (r = 0; r < 256; r++) grid_put(columns[k], r, 25, 4);
+  }
+  for (r = 0; r < 256; r++) grid_put(300, r, (r / 4) % 2 ? 40 : 20, 4);
+}
+
+/* Column 256 with times alternating 0 and 40, so every row is its own fragment; the left side has a
+   one-pixel fragment every fourth row, in time with the even rows (variant 0) or the odd rows (1) */
+static void make_hot_edge_split(int variant) {
+  int r;
+  for (r = 0; r < 256; r++) grid_put(256, r, (r & 1) ? 40 : 0, 5);
+  for (r = 0; r < 256; r += 4) grid_put(255, r + variant, variant ? 40 : 0, 5);
+}
+
+/* Clusters from the first to the last column of every bus: a line, and two lines from the first column
+   that merge inside the bus before the joined cluster reaches the last column */
+static void make_both_edges(void) {
+  int bus, c, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int first = bus * HM_COLS_PER_BUS;
+    for (c = first; c < first + HM_COLS_PER_BUS; c++) grid_put(c, 30 + bus, 50, 1);
+    for (c = first; c < first + 40; c++) {
+      grid_put(c, 100, 50, 1);
+      grid_put(c, 104, 50, 1);
+    }
+    for (r = 101; r <= 103; r++) grid_put(first + 40, r, 50, 1);
+    for (c = first + 41; c < first + HM_COLS_PER_BUS; c++) grid_put(c, 100, 50, 1);
+    /* A narrow pair across the next boundary, beside the wide clusters */
+    if (bus < HM_BUSES - 1) {
+      grid_put(first + 63, 150, 50, 1);
+      grid_put(first + 64, 150, 50, 1);
+    }
+  }
+}
+
 int tbc_generate(int slot, int kind, int seed, int param) {
   crossing_t *crossing = &crossings[slot % SLOTS];
   int bus, total = 0;
@@ -368,6 +531,27 @@ int tbc_generate(int slot, int kind, int seed, int param) {
       }
       break;
     }
+    case KIND_STALE_ROWS:
+      make_stale_rows(param);
+      break;
+    case KIND_TABLE_CLOSES:
+      make_table_closes(param);
+      break;
+    case KIND_MERGE_CHAIN:
+      make_merge_chain();
+      break;
+    case KIND_COMB_EIGHT:
+      make_comb_eight();
+      break;
+    case KIND_HOT_COLUMNS:
+      make_hot_columns();
+      break;
+    case KIND_HOT_EDGE_SPLIT:
+      make_hot_edge_split(param);
+      break;
+    case KIND_BOTH_EDGES:
+      make_both_edges();
+      break;
     default:
       fprintf(stderr, "tbc_generate: unknown kind %d\n", kind);
       return -1;

@@ -1,0 +1,2 @@
+/* Cluster layer stimulus for the storage cases */
+#include "../cluster_layer/tb_cluster.c"
