@@ -791,6 +791,7 @@
   `include "tb_tests_checks.svh"
   `include "tb_tests_fixes.svh"
   `include "tb_tests_corners.svh"
+  `include "tb_tests_cluster.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -822,6 +823,7 @@
         if (!found) run_checks_test(name, found);
         if (!found) run_fixes_test(name, found);
         if (!found) run_corner_test(name, found);
+        if (!found) run_cluster_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end

@@ -1,0 +1,80 @@
+// Clusterer storage cases, included in module tb
+
+  // Column 192 fully hot on both layers from the first cycle, in 64 clusters of four rows with
+  // alternating times, or as one wide cluster. Bus 2 sends a pixel every four cycles up to column 190
+  // and ends the crossing with rows 250 and 251 of column 191, so the left side of boundary 3 meets
+  // the right side's last rows after the last hit.
+  function automatic int hot_right_column(input bit wide);
+    int handle;
+    int offset;
+    handle = hm_xing_new();
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int row = 0; row < 256; row++) begin
+        push_hit(handle, layer, row, 192, row, wide || (row / 4) % 2 == 0 ? 20 : 40, 6);
+      end
+      for (int index = 0; index < 125; index++) begin
+        push_hit(handle, layer, 4 * index, 128 + index / 2, (index / 2 * 37) % 120 + 120 * (index % 2), 20,
+                 6);
+      end
+      push_hit(handle, layer, 500, 191, 250, 20, 6);
+      push_hit(handle, layer, 501, 191, 251, 20, 6);
+    end
+    return handle;
+  endfunction
+
+  // Trailer latency with a hot right side and late left-side hits at its last rows
+  task automatic test_hot_right_column_latency();
+    int spacing;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 1200;
+    bring_up();
+    i2c.reg_write(RegIdleClose, 8);
+    hm_require_exact(1);
+    $display("tb: hot column 192 in four-row clusters, last hits at rows 250 and 251 of column 191, %0d cycles apart",
+             spacing);
+    hits.run_crossing(hot_right_column(1'b0), xing_defaults(spacing));
+    hits.run_crossing(hot_right_column(1'b0), xing_defaults(spacing));
+    $display("tb: the same with column 192 as one wide cluster");
+    hits.run_crossing(hot_right_column(1'b1), xing_defaults(spacing));
+    hits.run_crossing(hot_right_column(1'b0), xing_defaults(spacing));
+    sb.drain();
+    sb.check_reject_counters();
+    report_checks("hot_right_column_latency");
+    check_latency(700);
+  endtask
+
+  // Column 256 with times alternating 0 and 40 apart at a ToA window of 10, so every row is its own
+  // fragment and the table fills, with a one-pixel partner every fourth row of column 255
+  task automatic test_hot_edge_column_split();
+    bring_up();
+    i2c.reg_write(RegToaWindow, 10);
+    for (int index = 0; index < 3; index++) begin
+      int handle;
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int layer = 0; layer < 2; layer++) begin
+        if (index == 1 && layer == 1) continue;
+        for (int row = 0; row < 256; row++) hm_gen_pixel(layer, 256, row, row % 2 ? 60 : 20, 6);
+        for (int row = index; row < 256; row += 4) hm_gen_pixel(layer, 255, row, index % 2 ? 60 : 20, 6);
+      end
+      if (index == 1) begin
+        for (int row = 0; row < 64; row++) hm_gen_pixel(1, 256, row, row % 2 ? 60 : 20, 6);
+      end
+      void'(gen_keep(handle, 20, 0, 0, 0, 20, 0, 400));
+      $display("tb: crossing %0d: hot column 256 split by time, %0d words", index, hm_xing_total(handle));
+      hits.run_crossing(handle, xing_defaults(640));
+    end
+    run_random(2);
+    sb.drain();
+    i2c.reg_check_model(RegCntClusterTableFull, "CNT_CLUSTER_TABLE_FULL");
+    sb.check_reject_counters();
+    report_checks("hot_edge_column_split");
+  endtask
+
+  task automatic run_cluster_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "hot_right_column_latency": test_hot_right_column_latency();
+      "hot_edge_column_split": test_hot_edge_column_split();
+      default: found = 1'b0;
+    endcase
+  endtask
