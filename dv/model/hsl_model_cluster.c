@@ -83,7 +83,9 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
   static int hit_overflow[MAX_HITS_PER_BUS];
   static bus_cluster_t box[MAX_HITS_PER_BUS];  /* indexed by root hit */
   static int open_roots[MAX_HITS_PER_BUS];
+  static int absorbed_col[MAX_HITS_PER_BUS]; /* column of the merge that absorbed each taken entry */
   int open_count = 0;
+  int absorbed_count = 0;
   int bus_first = bus * HM_COLS_PER_BUS;
   int bus_last = bus_first + HM_COLS_PER_BUS - 1;
   int count = 0;
@@ -126,6 +128,15 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
       }
     }
 
+    /* Release absorbed entries from the second column after their merge */
+    for (k = 0; k < absorbed_count;) {
+      if (hit->col >= absorbed_col[k] + 2) {
+        absorbed_col[k] = absorbed_col[--absorbed_count];
+      } else {
+        k++;
+      }
+    }
+
     /* Collect earlier neighbours within the ToA window */
     {
       static const int offsets[4][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1}};
@@ -162,7 +173,7 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
       cluster->last_row = hit->row;
       cluster->penult_row = hit->col == bus_last - 1 ? hit->row : -1;
       cluster->overflow = 0;
-      if (open_count >= HM_OPEN_LIMIT) {
+      if (open_count + absorbed_count >= HM_OPEN_LIMIT) {
         /* Table full: leave as a one-pixel overflow cluster */
         hit_overflow[i] = 1;
         cluster->overflow = 1;
@@ -199,6 +210,8 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
             break;
           }
         }
+        /* The absorbed cluster's entry stays taken through the next column */
+        absorbed_col[absorbed_count++] = hit->col;
         parent[other] = target;
       }
       parent[i] = target;
@@ -215,7 +228,7 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
       }
     }
 
-    if (open_count > *open_max) *open_max = open_count;
+    if (open_count + absorbed_count > *open_max) *open_max = open_count + absorbed_count;
   }
 
   /* Number the clusters of this bus */

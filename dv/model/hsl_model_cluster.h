@@ -25,7 +25,7 @@ typedef struct {
 
 typedef struct {
   int clusters, fragments_merged, wide_clusters, table_full_clusters;
-  int open_max;              /* largest open-cluster count of any bus */
+  int open_max;              /* most table entries taken (open plus absorbed) on any bus */
   int open_max_bus[HM_BUSES];
   int closed_neighbours;     /* links to closed clusters, never expected under the close rule */
 } hm_cluster_stats_t;

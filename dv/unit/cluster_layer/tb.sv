@@ -96,6 +96,7 @@ module tb;
   localparam int KindHotColumns = 21;
   localparam int KindHotEdgeSplit = 22;
   localparam int KindBothEdges = 23;
+  localparam int KindAbsorbedFull = 24;
 
   typedef struct {
     string name;
@@ -662,6 +663,10 @@ module tb;
     jobs.push_back(make_job("hot_edge_column_split_odd_rows", KindHotEdgeSplit, 1, 10, 0, 0));
     jobs.push_back(make_job("cluster_on_both_bus_edges", KindBothEdges, 0, 4, 0, 0));
     jobs.push_back(make_job("stale_rows_after_edges", KindStaleRows, 1, 4, 0, 0));
+    jobs.push_back(make_job("absorbed_entries_fill_table", KindAbsorbedFull, 10, 4, 0, 0));
+    jobs.push_back(make_job("absorbed_entries_to_last_column", KindAbsorbedFull, 60, 4, 0, 0));
+    jobs.push_back(make_job("absorbed_entries_in_last_column", KindAbsorbedFull, 61, 4, 0, 0));
+    jobs.push_back(make_job("absorbed_entries_bubbles", KindAbsorbedFull, 10, 4, 50, 2));
     foreach (jobs[index]) drive(jobs[index]);
     drain();
 `else
@@ -780,7 +785,7 @@ module tb;
       $display("tb: figure: full load %0d hits in %0d cycles, %0.2f hits per cycle per layer",
                full_load_hits, full_load_cycles, real'(full_load_hits) / real'(full_load_cycles));
     end
-    $display("tb: figure: largest open-cluster count in the model under full load %0d",
+    $display("tb: figure: most open-cluster table entries taken in the model under full load %0d",
              open_max_full_load);
     $display("tb: figure: closest crossing starts %0d cycles apart, longest crossing %0d cycles",
              start_gap_min, length_max);

@@ -38,7 +38,8 @@ enum {
   KIND_COMB_EIGHT,
   KIND_HOT_COLUMNS,
   KIND_HOT_EDGE_SPLIT,
-  KIND_BOTH_EDGES
+  KIND_BOTH_EDGES,
+  KIND_ABSORBED_FULL
 };
 
 typedef struct {
@@ -325,6 +326,13 @@ static void make_stale_rows(int variant) {
           grid_put(c + 3, row - 1, 30, 2);
         }
         grid_put(c + 2, row + 20, 30, 2);
+        /* A merge in column c frees a label for column c + 2, where only the rows of column c - 1 hold it */
+        if (group > 0 && probe == 5) {
+          grid_put(c - 1, row + 10, 30, 2);
+          grid_put(c - 1, row + 12, 30, 2);
+          grid_put(c, row + 11, 30, 2);
+          grid_put(c + 2, row + 11, 30, 2);
+        }
       }
     }
     /* The review's case: row 245 of column 5 is still stored when column 8 reads column 7 */
@@ -443,6 +451,25 @@ static void make_both_edges(void) {
   }
 }
 
+/* 64 clusters in column c, 32 hits of column c + 1 that each merge two of them, then isolated hits in
+   columns c + 1 to c + 3, which find the absorbed entries taken through column c + 2 */
+static void make_absorbed_full(int offset) {
+  int bus, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int c = bus * HM_COLS_PER_BUS + offset;
+    int last = (bus + 1) * HM_COLS_PER_BUS - 1;
+    for (r = 0; r < 128; r += 2) grid_put(c, r, 30, 3);
+    for (r = 1; r < 128; r += 4) grid_put(c + 1, r, 30, 3);
+    grid_put(c + 1, 200, 30, 3);
+    if (c + 2 <= last) {
+      for (r = 130; r < 256; r += 2) grid_put(c + 2, r, 30, 3);
+    }
+    if (c + 3 <= last) {
+      for (r = 0; r < 128; r += 2) grid_put(c + 3, r, 30, 3);
+    }
+  }
+}
+
 int tbc_generate(int slot, int kind, int seed, int param) {
   crossing_t *crossing = &crossings[slot % SLOTS];
   int bus, total = 0;
@@ -551,6 +578,9 @@ int tbc_generate(int slot, int kind, int seed, int param) {
       break;
     case KIND_BOTH_EDGES:
       make_both_edges();
+      break;
+    case KIND_ABSORBED_FULL:
+      make_absorbed_full(param);
       break;
     default:
       fprintf(stderr, "tbc_generate: unknown kind %d\n", kind);
