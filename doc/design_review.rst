@@ -372,6 +372,57 @@ SECDED was added.
        read word is registered before it is decoded, to keep the decoder off the SRAM output path.
      - ``cluster_layer`` unit test (single and double errors planted in every store word after its write)
 
+Clusterer storage
+-----------------
+
+The clusterer was rebuilt on plain storage to fit its area budget. Stored line-buffer rows are no longer
+relabelled when clusters merge, merges are recorded in the open-cluster table, and the right side of each bus
+boundary is stored by row group. The cases below were worked through the revised plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P2
+     - With one column-parity bit per stored row, bus 0 hits at (5, 10), (7, 100) and (8, 10) find row 10 still
+       holding column 5's entry, which looks like column 7, so (8, 10) joins a cluster it does not touch,
+       possibly one that took column 5's label again after it was freed.
+     - High
+     - A row written two or more columns back or in an earlier crossing never looks current. A label absorbed
+       by a merge stays taken through the next column, and the table-full rule of the specification counts it.
+     - ``cluster_storage`` (``stale_rows_*`` crossings: hits two columns apart at one row with nothing between,
+       labels absorbed and taken again, the same rows in the next crossing, first columns after last columns)
+   * - P3
+     - 64 one-pixel clusters at rows 0, 4, ..., 252 and a next column with hits at rows 0 and 255 close 63
+       clusters in one cycle, and a flop queue for them breaks the flop budget.
+     - Medium
+     - Closing clusters wait in their table entries or in an SRAM queue.
+     - ``cluster_storage`` (``table_closes_*`` in the middle of a bus, in its first columns and into its last
+       column, and ``absorbed_entries_*`` for the table-full rule). The order in which clusters leave the
+       clusterer is not seen at the ports and is not checked.
+   * - P4
+     - A fully hot first column of bus 3 stores 256 right-side entries, and the crossing's last hits are at
+       rows 250 and 251 of column 191. Read as a list in row order, the merge ends about 250 cycles after the
+       last hit and the trailer misses 700 cycles. At 640-cycle spacing the equivalence table is still busy
+       when the next crossing arrives.
+     - High
+     - The right side is stored by row group, so each left hit reads at most two words, and the stores and the
+       equivalence table are double-buffered by crossing.
+     - ``hot_right_column_latency``, ``hot_right_column_640``
+   * - P5
+     - 256 hits in column 256 with times alternating 0 and 40 at a window of 10 give 256 one-pixel fragments.
+       Fragment numbers sized to the table wrap, row 64 shares row 0's number and the merger joins the wrong
+       clusters.
+     - High
+     - Only a cluster that holds a table entry gets a fragment number. A table-full hit on an edge column leaves
+       unmerged, as the specification states.
+     - ``cluster_storage`` (``hot_edge_column_split_*``), ``hot_edge_column_split``
+
 Reading of the RTL
 ------------------
 

@@ -365,6 +365,24 @@ review.
        at the far edge lie within row tolerance, so a wrapped search would pair them. The table accepts every
        bend in regions 0 and 7. Every frame must be exact.
      - Requirement corner case
+   * - ``hot_right_column_latency``
+     - Column 192, the first column of bus 3, fully hot on both layers from the first cycle, as 64 clusters of
+       four rows with alternating times or as one wide cluster. Bus 2 sends a pixel every four cycles and ends
+       the crossing with rows 250 and 251 of column 191, whose fragment merges with the right side's last row
+       group. Four crossings 1,200 cycles apart with ``IDLE_CLOSE`` set to 8. Every frame must be exact, and the
+       latency from the last hit to the last trailer word must not exceed 700 cycles.
+     - Latency target, design review P4
+   * - ``hot_right_column_640``
+     - The same crossings 640 cycles apart, so the next crossing's right side arrives while the last one's
+       left side is merged.
+     - Latency target, design review P4
+   * - ``hot_edge_column_split``
+     - Column 256 fully hot with ToA alternating 20 and 60 at a ``TOA_WINDOW`` of 10, so every row is a
+       one-pixel cluster and the table fills after row 63, with a one-pixel partner in column 255 every fourth
+       row, in time with the even rows or the odd ones. On both layers, then on the bottom layer alone, then
+       random crossings. Trailer counts (``table_full_clusters``, ``fragments_merged``, clusters) and
+       ``CNT_CLUSTER_TABLE_FULL`` against the model.
+     - Open-cluster table, boundary merge, design review P5
 
    * - ``automask_hot_busy``
      - With ``N`` of 16 and ``T`` of 8, a pixel that fires in every crossing at local column 60 of a bus that
@@ -589,6 +607,60 @@ against the model:
      - ``readback_restart`` compares the whole register, ``swap_mid`` and ``readback_write_refused`` see
        ``swap_pending`` and ``shadow_refused`` set. ``mask_busy`` and ``mask_refused`` are read only as clear
        (see `Not covered`_).
+
+The cluster storage unit test (``dv/unit/cluster_storage``) runs the cluster layer testbench on its own
+crossings, which probe stored line-buffer rows, labels and the open-cluster table of the clusterer. Every
+cluster record and the per-crossing counts of clusters, merges, wide clusters and table-full hits must equal
+the model's. The crossings run in this order, 640 cycles apart:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Crossing
+     - What it checks
+   * - ``stale_rows_two_columns_back``
+     - On every bus, hits at one row in columns ``c`` and ``c + 2`` with nothing in column ``c + 1``, hits in
+       column ``c + 3`` next to a row of column ``c`` that column ``c + 2`` left empty, column ``c + 1``
+       skipped in every third group, and merges in column ``c`` whose absorbed labels can be taken again in
+       column ``c + 2``. Clusters open and close in every column, so labels are reused while the old rows are
+       still stored. Rows 245 of column 5, 250 of column 7 and 245 of column 8 repeat the review's case.
+   * - ``stale_rows_next_crossing``
+     - The same crossing again, so every stored row of the previous crossing sits where the new one looks.
+   * - ``stale_rows_first_columns_after_last``
+     - Hits only in columns 1 and 2 of every bus, each next to a row that the previous crossing left in
+       columns 62 and 63, with column 0 empty.
+   * - ``stale_rows_bubbles``
+     - The stale-row crossing with half the bus cycles empty.
+   * - ``table_closes_in_one_cycle``
+     - 64 one-pixel clusters at rows 0, 4, ..., 252 of column 10 of every bus, then hits at rows 0 and 255 of
+       column 11, which close 63 clusters at once, then isolated hits in the next three columns.
+   * - ``table_closes_in_first_columns``, ``table_closes_into_last_column``
+     - The same in columns 0 and 1 (fragments) and in columns 62 and 63.
+   * - ``merge_chain_through_one_hit``
+     - A stair of hits that each merge a cluster with one whose label was already absorbed, then one hit that
+       merges three clusters, each of which absorbed another, which only time keeps apart.
+   * - ``comb_merges_eight_clusters``
+     - Combs of eight two-column teeth joined by a bar in the next column, three to a column, at columns 0, 20,
+       40 and 61 of every bus.
+   * - ``columns_of_256_hits``
+     - Columns of 256 hits at 0, 127, 128, 200 and 511, and column 300 as 64 four-row clusters with alternating
+       times, which fill the table exactly.
+   * - ``hot_edge_column_split_by_time``, ``hot_edge_column_split_odd_rows``
+     - Column 256 with times alternating 0 and 40 at a ToA window of 10, and a one-pixel fragment every fourth
+       row of column 255 in time with the even or the odd rows. 192 hits leave as table-full clusters and are
+       never merged.
+   * - ``cluster_on_both_bus_edges``
+     - On every bus a line from the first to the last column, two lines from the first column that merge inside
+       the bus and go on to the last column, and a narrow pair across the next boundary.
+   * - ``stale_rows_after_edges``
+     - The first-column probe of the stale-row crossings after a crossing with nothing in those rows.
+   * - ``absorbed_entries_fill_table``
+     - 64 clusters in column 10, 32 hits in column 11 that each merge two of them, then isolated hits in
+       columns 11 to 13. The absorbed entries keep the table full in columns 11 and 12 and are free in column 13.
+   * - ``absorbed_entries_to_last_column``, ``absorbed_entries_in_last_column``, ``absorbed_entries_bubbles``
+     - The same from column 60 and from column 61, where the last column follows, and from column 10 with half
+       the bus cycles empty.
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
