@@ -655,6 +655,10 @@ the model's. The crossings run in this order, 640 cycles apart:
        the bus and go on to the last column, and a narrow pair across the next boundary.
    * - ``stale_rows_after_edges``
      - The first-column probe of the stale-row crossings after a crossing with nothing in those rows.
+   * - ``stale_rows_skipped_columns``, ``stale_rows_skipped_columns_bubbles``
+     - Columns of hits one to five columns apart, whose rows alternate between two sets one row apart, so
+       every hit sits next to a row written two or more columns back. At full rate and with 60 percent of the
+       bus cycles empty.
    * - ``absorbed_entries_fill_table``
      - 64 clusters in column 10, 32 hits in column 11 that each merge two of them, then isolated hits in
        columns 11 to 13. The absorbed entries keep the table full in columns 11 and 12 and are free in column 13.

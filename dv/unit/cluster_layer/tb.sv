@@ -663,6 +663,8 @@ module tb;
     jobs.push_back(make_job("hot_edge_column_split_odd_rows", KindHotEdgeSplit, 1, 10, 0, 0));
     jobs.push_back(make_job("cluster_on_both_bus_edges", KindBothEdges, 0, 4, 0, 0));
     jobs.push_back(make_job("stale_rows_after_edges", KindStaleRows, 1, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_skipped_columns", KindStaleRows, 2, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_skipped_columns_bubbles", KindStaleRows, 2, 4, 60, 1));
     jobs.push_back(make_job("absorbed_entries_fill_table", KindAbsorbedFull, 10, 4, 0, 0));
     jobs.push_back(make_job("absorbed_entries_to_last_column", KindAbsorbedFull, 60, 4, 0, 0));
     jobs.push_back(make_job("absorbed_entries_in_last_column", KindAbsorbedFull, 61, 4, 0, 0));

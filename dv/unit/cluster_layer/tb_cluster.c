@@ -293,11 +293,24 @@ static int stale_row(int group, int probe) { return 12 + 40 * probe + group % 4;
 
 /* Hits at one row two columns apart with nothing between, among clusters that open and close in every
    column, so that labels are freed and taken again while the old rows are still stored. Variant 1 puts
-   hits only in the first columns of every bus, next to the rows that variant 0 left in the last columns. */
+   hits only in the first columns of every bus, next to the rows that variant 0 left in the last columns.
+   Variant 2 leaves one to four columns empty between columns of hits. */
 static void make_stale_rows(int variant) {
   int bus, group, probe;
   for (bus = 0; bus < HM_BUSES; bus++) {
     int first = bus * HM_COLS_PER_BUS;
+    if (variant == 2) {
+      /* Columns one to five apart, alternating between two row sets one row apart, so rows of a column
+         two or more back sit next to every hit of the next column */
+      static const int gaps[12] = {2, 3, 1, 2, 4, 1, 2, 2, 5, 1, 3, 2};
+      int c = first, index = 0;
+      while (c < first + HM_COLS_PER_BUS) {
+        for (probe = 0; probe < 8; probe++) grid_put(c, 10 + 30 * probe + (index & 1), 30, 2);
+        c += gaps[index % 12];
+        index++;
+      }
+      continue;
+    }
     if (variant == 1) {
       for (probe = 0; probe < 6; probe++) {
         int row = stale_row(15, probe);
