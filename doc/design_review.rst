@@ -375,9 +375,9 @@ SECDED was added.
 Clusterer storage
 -----------------
 
-The clusterer was rebuilt on plain storage to fit its area budget. Stored line-buffer rows are no longer
-relabelled when clusters merge, merges are recorded in the open-cluster table, and the right side of each bus
-boundary is stored by row group. The cases below were worked through the revised plan.
+The clusterer plan was revised to fit its area budget. Line-buffer rows are plain storage that is written once
+and never relabelled, merges are recorded in the open-cluster table, and the right side of each bus boundary is
+stored by row group. One reviewer worked the cases below through the revised plan.
 
 .. list-table::
    :header-rows: 1
