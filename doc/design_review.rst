@@ -396,7 +396,8 @@ stored by row group. One reviewer worked the cases below through the revised pla
      - A row written two or more columns back or in an earlier crossing never looks current. A label absorbed
        by a merge stays taken through the next column, and the table-full rule of the specification counts it.
      - ``cluster_storage`` (``stale_rows_*`` crossings: hits two columns apart at one row with nothing between,
-       labels absorbed and taken again, the same rows in the next crossing, first columns after last columns)
+       labels absorbed and taken again, the same rows in the next crossing, first columns after last columns),
+       ``stale_rows_crossings``
    * - P3
      - 64 one-pixel clusters at rows 0, 4, ..., 252 and a next column with hits at rows 0 and 255 close 63
        clusters in one cycle, and a flop queue for them breaks the flop budget.

@@ -383,6 +383,11 @@ review.
        random crossings. Trailer counts (``table_full_clusters``, ``fragments_merged``, clusters) and
        ``CNT_CLUSTER_TABLE_FULL`` against the model.
      - Open-cluster table, boundary merge, design review P5
+   * - ``stale_rows_crossings``
+     - On every bus of both layers, columns of hits one to five columns apart whose rows alternate between two
+       sets one row apart, so every hit sits next to a row stored two or more columns back. The same crossing
+       again, then hits in columns 1 and 2 next to those rows. Every frame must be exact.
+     - Clustering, design review P2
 
    * - ``automask_hot_busy``
      - With ``N`` of 16 and ``T`` of 8, a pixel that fires in every crossing at local column 60 of a bus that

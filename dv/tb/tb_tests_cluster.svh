@@ -70,11 +70,59 @@
     report_checks("hot_edge_column_split");
   endtask
 
+  // Columns of hits one to five columns apart on every bus of both layers, whose rows alternate between
+  // two sets one row apart, so every hit sits next to a row stored two or more columns back; then the
+  // same crossing again, then hits in columns 1 and 2 next to the rows of the last crossing
+  function automatic int stale_rows_crossing(input bit first_columns);
+    int gaps[12] = '{2, 3, 1, 2, 4, 1, 2, 2, 5, 1, 3, 2};
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int bus = 0; bus < 8; bus++) begin
+        int col;
+        int index;
+        col = 64 * bus;
+        index = 0;
+        if (first_columns) begin
+          for (int probe = 0; probe < 2; probe++) begin
+            hm_gen_pixel(layer, col + 1, 40 + 120 * probe + 1, 20, 6);
+            hm_gen_pixel(layer, col + 2, 40 + 120 * probe + 2, 20, 6);
+          end
+          continue;
+        end
+        while (col < 64 * bus + 64) begin
+          for (int probe = 0; probe < 2; probe++) hm_gen_pixel(layer, col, 40 + 120 * probe + index % 2, 20, 6);
+          col += gaps[index % 12];
+          index++;
+        end
+      end
+    end
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 300));
+    return handle;
+  endfunction
+
+  task automatic test_stale_rows_crossings();
+    bring_up();
+    hm_require_exact(1);
+    for (int index = 0; index < 3; index++) begin
+      int handle;
+      handle = stale_rows_crossing(index == 2);
+      $display("tb: crossing %0d: %s, %0d words", index, index == 2 ? "first columns only" : "columns one to five apart",
+               hm_xing_total(handle));
+      hits.run_crossing(handle, xing_defaults(640));
+    end
+    sb.drain();
+    sb.check_reject_counters();
+    report_checks("stale_rows_crossings");
+  endtask
+
   task automatic run_cluster_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "hot_right_column_latency": test_hot_right_column_latency();
       "hot_edge_column_split": test_hot_edge_column_split();
+      "stale_rows_crossings": test_stale_rows_crossings();
       default: found = 1'b0;
     endcase
   endtask
