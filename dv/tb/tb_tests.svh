@@ -792,6 +792,7 @@
   `include "tb_tests_fixes.svh"
   `include "tb_tests_corners.svh"
   `include "tb_tests_signoff.svh"
+  `include "tb_tests_cluster.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -824,6 +825,7 @@
         if (!found) run_fixes_test(name, found);
         if (!found) run_corner_test(name, found);
         if (!found) run_signoff_test(name, found);
+        if (!found) run_cluster_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end

@@ -89,6 +89,14 @@ module tb;
   localparam int KindBoundaryDense = 14;
   localparam int KindLastColumnSplit = 15;
   localparam int KindShortMerge = 16;
+  localparam int KindStaleRows = 17;
+  localparam int KindTableCloses = 18;
+  localparam int KindMergeChain = 19;
+  localparam int KindCombEight = 20;
+  localparam int KindHotColumns = 21;
+  localparam int KindHotEdgeSplit = 22;
+  localparam int KindBothEdges = 23;
+  localparam int KindAbsorbedFull = 24;
 
   typedef struct {
     string name;
@@ -227,6 +235,7 @@ module tb;
     return mask;
   endfunction
 
+`ifndef CLUSTER_STORAGE_CASES
   for (genvar boundary = 1; boundary < BusesPerLayer; boundary++) begin : g_plant
     // Take the store widths at run time, because Verilator refuses a hierarchical
     // reference in a parameter
@@ -263,6 +272,7 @@ module tb;
       end
     end
   end
+`endif
 
   // Collect clusters, stats and done pulses
   always @(posedge clk) begin
@@ -637,6 +647,31 @@ module tb;
     drive_rst_n = 1'b1;
     @(posedge clk);
 
+`ifdef CLUSTER_STORAGE_CASES
+    // Line-buffer rows and labels of the plain-storage clusterer
+    jobs.push_back(make_job("stale_rows_two_columns_back", KindStaleRows, 0, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_next_crossing", KindStaleRows, 0, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_first_columns_after_last", KindStaleRows, 1, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_bubbles", KindStaleRows, 0, 4, 50, 3));
+    jobs.push_back(make_job("table_closes_in_one_cycle", KindTableCloses, 10, 4, 0, 0));
+    jobs.push_back(make_job("table_closes_in_first_columns", KindTableCloses, 0, 4, 0, 0));
+    jobs.push_back(make_job("table_closes_into_last_column", KindTableCloses, 62, 4, 0, 0));
+    jobs.push_back(make_job("merge_chain_through_one_hit", KindMergeChain, 0, 4, 0, 0));
+    jobs.push_back(make_job("comb_merges_eight_clusters", KindCombEight, 0, 4, 0, 0));
+    jobs.push_back(make_job("columns_of_256_hits", KindHotColumns, 0, 4, 0, 0));
+    jobs.push_back(make_job("hot_edge_column_split_by_time", KindHotEdgeSplit, 0, 10, 0, 0));
+    jobs.push_back(make_job("hot_edge_column_split_odd_rows", KindHotEdgeSplit, 1, 10, 0, 0));
+    jobs.push_back(make_job("cluster_on_both_bus_edges", KindBothEdges, 0, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_after_edges", KindStaleRows, 1, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_skipped_columns", KindStaleRows, 2, 4, 0, 0));
+    jobs.push_back(make_job("stale_rows_skipped_columns_bubbles", KindStaleRows, 2, 4, 60, 1));
+    jobs.push_back(make_job("absorbed_entries_fill_table", KindAbsorbedFull, 10, 4, 0, 0));
+    jobs.push_back(make_job("absorbed_entries_to_last_column", KindAbsorbedFull, 60, 4, 0, 0));
+    jobs.push_back(make_job("absorbed_entries_in_last_column", KindAbsorbedFull, 61, 4, 0, 0));
+    jobs.push_back(make_job("absorbed_entries_bubbles", KindAbsorbedFull, 10, 4, 50, 2));
+    foreach (jobs[index]) drive(jobs[index]);
+    drain();
+`else
     // Directed crossings
     jobs.push_back(make_job("empty", KindEmpty, 0, 4, 0, 0));
     jobs.push_back(make_job("isolated", KindIsolated, 0, 4, 0, 0));
@@ -732,11 +767,12 @@ module tb;
              frag_double_seen, lossy_flagged);
     drive(make_job("store_clean_after_errors", KindShapes, 0, 4, 0, 0));
     drain();
+    if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
+`endif
 
     if (crossings_done != crossings_started) begin
       fail($sformatf("%0d crossings started, %0d done", crossings_started, crossings_done));
     end
-    if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
     if (stats_seen != crossings_started) begin
       fail($sformatf("%0d crossings started, %0d stats records", crossings_started, stats_seen));
     end
@@ -751,7 +787,7 @@ module tb;
       $display("tb: figure: full load %0d hits in %0d cycles, %0.2f hits per cycle per layer",
                full_load_hits, full_load_cycles, real'(full_load_hits) / real'(full_load_cycles));
     end
-    $display("tb: figure: largest open-cluster count in the model under full load %0d",
+    $display("tb: figure: most open-cluster table entries taken in the model under full load %0d",
              open_max_full_load);
     $display("tb: figure: closest crossing starts %0d cycles apart, longest crossing %0d cycles",
              start_gap_min, length_max);
