@@ -4,7 +4,9 @@
 # Environment: EQ_FILELIST, EQ_DEFINES, EQ_LIBS (mapping corner, cells first),
 # EQ_LEFS, EQ_DONT_USE, EQ_PERIOD_PS, EQ_CLOCK, EQ_THREADS, EQ_WALL_S.
 # The unit is synthesized alone with its inner stages written, and only an
-# exit status of 0 from the checker counts as a proof.
+# exit status of 0 from the checker counts as a proof. With EQ_NETLIST and
+# EQ_STAGES set, that netlist (a routed one, say) is checked instead, with the
+# stages of the synthesis that made it.
 set -euo pipefail
 
 unit=$1
@@ -36,13 +38,19 @@ for cell in ${EQ_DONT_USE:-}; do
 done
 
 # Synthesize the unit alone, writing the stages that guide the check
-echo "eq: $unit: synthesis"
-if ! gatesyn --top "$unit" "${lib_args[@]}" "${lef_args[@]}" "${dont_use_args[@]}" \
-    --period "${EQ_PERIOD_PS:-10417}" --same-polarity --threads "${EQ_THREADS:-2}" \
-    --stages "$in_dir/stages" -o "$in_dir/net.v" "${read_args[@]}" >"$out_dir/synth.log" 2>&1; then
-  tail -20 "$out_dir/synth.log"
-  echo "eq: $unit: FAILED, synthesis did not finish"
-  exit 1
+if [[ -n ${EQ_NETLIST:-} ]]; then
+  echo "eq: $unit: netlist $EQ_NETLIST"
+  cp "$EQ_NETLIST" "$in_dir/net.v"
+  cp -r "$EQ_STAGES" "$in_dir/stages"
+else
+  echo "eq: $unit: synthesis"
+  if ! gatesyn --top "$unit" "${lib_args[@]}" "${lef_args[@]}" "${dont_use_args[@]}" \
+      --period "${EQ_PERIOD_PS:-10417}" --same-polarity --threads "${EQ_THREADS:-2}" \
+      --stages "$in_dir/stages" -o "$in_dir/net.v" "${read_args[@]}" >"$out_dir/synth.log" 2>&1; then
+    tail -20 "$out_dir/synth.log"
+    echo "eq: $unit: FAILED, synthesis did not finish"
+    exit 1
+  fi
 fi
 
 # Write the reference from the same sources

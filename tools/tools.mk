@@ -26,3 +26,14 @@ SYNTH_TOOLS := gatesyn laypnr iverilog
 
 # Equivalence of one unit's netlist with its RTL: eq_unit.sh UNIT OUT_DIR [-GNAME=VALUE]...
 EQ_UNIT := $(TOOLS_DIR)/eq_unit.sh
+
+# Unit layout under the stock OpenROAD-flow-scripts in FLOW_HOME. The caller
+# sets PNR_NETLIST, the unit's synthesized netlist, before the arguments are
+# used: $(MAKE) -f $(PNR_FLOW) $(PNR_FLOW_ARGS) VARIABLE=VALUE... TARGET
+PNR_FLOW := $(FLOW_HOME)/Makefile
+PNR_ROUTER := $(shell command -v laypnr)
+PNR_FLOW_ARGS = OPENROAD_EXE=$(PNR_ROUTER) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))
+
+# Commands that the layout target needs on PATH. The flow's synthesis step
+# only copies the netlist, and KLayout merges the GDS.
+PNR_TOOLS := gatesyn laypnr eqcheck yosys klayout
