@@ -255,3 +255,87 @@ equiv-units: tools-check synth-tools-check
 	done; \
 	if [ -n "$$failed" ]; then echo "equiv: FAILED:$$failed"; exit 1; fi; \
 	echo "equiv: every unit proved equivalent"
+
+.PHONY: pnr pnr-unit pnr-tools-check
+
+# Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE with the
+# parameter of its instance in the top. The full design is too large for the
+# layout flow on one machine, so it is laid out unit by unit.
+PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_table hsl_slow_ctrl
+PNR_UNIT ?= $(firstword $(PNR_UNITS))
+PNR_CORES ?= 3
+PNR_SETTINGS := syn/pnr/config.mk
+
+pnr_top = $(firstword $(subst :, ,$(1)))
+pnr_param = $(word 2,$(subst :, ,$(1)))
+pnr_name = $(call pnr_top,$(1))$(if $(call pnr_param,$(1)),-$(subst =,,$(call pnr_param,$(1))))
+
+PNR_TOP := $(call pnr_top,$(PNR_UNIT))
+PNR_PARAM := $(call pnr_param,$(PNR_UNIT))
+PNR_DIR := $(BUILD)/pnr/$(call pnr_name,$(PNR_UNIT))
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_RESULTS := $(PNR_DIR)/flow/results/ihp-sg13g2/$(PNR_TOP)/base
+PNR_SUMMARY := $(PNR_DIR)/flow/reports/ihp-sg13g2/$(PNR_TOP)/base/unit_summary.rpt
+
+# Synthesis, layout, summary and equivalence of every unit in turn. Every unit
+# is run, and a unit that misses timing, DRC or the proof fails the target.
+pnr: tools-check synth-tools-check pnr-tools-check
+	@failed=""; \
+	for entry in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$entry || failed="$$failed $$entry"; \
+	done; \
+	echo "pnr: unit cells flops macros die_mm2 util_pct setup_slow setup_fast hold_slow hold_fast drc antenna equal seconds"; \
+	for entry in $(PNR_UNITS); do \
+	  name=$${entry/:/-}; name=$${name/=/}; \
+	  cat $(BUILD)/pnr/$$name/row.txt 2>/dev/null || echo "pnr: $$entry no result"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: every unit closed at both corners and proved equal"
+
+# One unit (PNR_UNIT=UNIT or UNIT:NAME=VALUE)
+pnr-unit: pnr-tools-check
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@start=$$SECONDS; \
+	echo "pnr: $(PNR_UNIT): synthesis"; \
+	{ $(if $(PNR_PARAM),echo "-G$(PNR_PARAM)";) echo "-f $(EQUIV_FILELIST)"; } >$(PNR_DIR)/files.f; \
+	SYNTH_TOP=$(PNR_TOP) SYNTH_FILELIST=$(PNR_DIR)/files.f SYNTH_DEFINES="$(SYNTH_DEFINES)" \
+	  SYNTH_SDC=syn/pnr/hsl_unit.sdc SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_EFFORT=medium SYNTH_STAGES=1 SYNTH_KEEP_MODULES= \
+	  SYNTH_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
+	  SYNTH_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS)" \
+	  $(SYNTH_RUN) $(PNR_DIR)/synth; \
+	echo "pnr: $(PNR_UNIT): layout, log in $(PNR_DIR)/flow.log"; \
+	status=0; \
+	$(MAKE) --no-print-directory -f $(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_SETTINGS)) \
+	  WORK_HOME=$(abspath $(PNR_DIR))/flow PNR_TOP=$(PNR_TOP) NUM_CORES=$(PNR_CORES) \
+	  $(PNR_FLOW_ARGS) >$(PNR_DIR)/flow.log 2>&1 || status=$$?; \
+	if ((status != 0)); then tail -30 $(PNR_DIR)/flow.log; echo "pnr: $(PNR_UNIT): layout FAILED"; exit 1; fi; \
+	test -s $(PNR_SUMMARY) || { echo "pnr: $(PNR_UNIT): no summary $(PNR_SUMMARY)"; exit 1; }; \
+	sed 's/^/pnr: $(PNR_UNIT): /' $(PNR_SUMMARY); \
+	echo "pnr: $(PNR_UNIT): equivalence of the routed netlist"; \
+	equal=no; \
+	EQ_NETLIST=$(abspath $(PNR_RESULTS))/6_final.v EQ_STAGES=$(abspath $(PNR_DIR))/synth/stages \
+	  EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
+	  EQ_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
+	  $(EQ_UNIT) $(PNR_TOP) $(PNR_DIR)/equiv $(if $(PNR_PARAM),-G$(PNR_PARAM)) && equal=yes; \
+	awk -v name=$(PNR_UNIT) -v equal=$$equal -v seconds=$$((SECONDS - start)) ' \
+	  { value[$$1] = $$2; second[$$1] = $$3 } \
+	  END { \
+	    split("cells flops macros die_area_mm2 utilisation_pct setup_slow setup_fast hold_slow hold_fast drc antenna result", keys, " "); \
+	    for (i = 1; i <= 12; i++) if (!(keys[i] in value)) { print "pnr: " name ": summary lacks " keys[i]; exit 1 } \
+	    printf "pnr: %s %s %s %s %s %s %s/%s %s/%s %s/%s %s/%s %s %s %s %d\n", name, value["cells"], value["flops"], \
+	      value["macros"], value["die_area_mm2"], value["utilisation_pct"], \
+	      value["setup_slow"], second["setup_slow"], value["setup_fast"], second["setup_fast"], \
+	      value["hold_slow"], second["hold_slow"], value["hold_fast"], second["hold_fast"], \
+	      value["drc"], value["antenna"], equal, seconds; \
+	    if (value["result"] != "met" || equal != "yes") exit 1 \
+	  }' $(PNR_SUMMARY) | tee $(PNR_DIR)/row.txt
+
+pnr-tools-check:
+	@for tool in $(PNR_TOOLS); do \
+	  command -v $$tool >/dev/null \
+	    || { echo "$$tool is not on PATH; it comes with the machine image"; exit 1; }; \
+	done
+	@test -f "$(PNR_FLOW)" \
+	  || { echo "FLOW_HOME must name the flow folder of OpenROAD-flow-scripts"; exit 1; }

@@ -1,0 +1,58 @@
+# Unit layout settings of the stock flow on IHP SG13G2
+#
+# The project Makefile gives PNR_TOP (the unit's module) and the netlist. One
+# file serves every unit; die and core follow from the cell area.
+
+PNR_SETTINGS_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export PLATFORM = ihp-sg13g2
+
+export SDC_FILE = $(PNR_SETTINGS_DIR)/hsl_unit.sdc
+
+# Slow and fast corners, as the requirements time them
+export CORNERS = slow fast
+
+# Single-port SRAM macros that the RAM wrapper can pick
+PNR_KIT_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+PNR_MACROS = \
+  RM_IHPSG13_1P_256x8_c3_bm_bist \
+  RM_IHPSG13_1P_256x16_c2_bm_bist \
+  RM_IHPSG13_1P_256x32_c2_bm_bist \
+  RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x8_c3_bm_bist \
+  RM_IHPSG13_1P_512x16_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_1024x16_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_2048x64_c2_bm_bist \
+  RM_IHPSG13_1P_4096x8_c3_bm_bist \
+  RM_IHPSG13_1P_4096x16_c3_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# Floorplan
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export MACRO_PLACE_HALO = 10 10
+export PDN_TCL = $(PNR_SETTINGS_DIR)/pdn.tcl
+
+# Timing repair. The margin keeps hold met after routing, which repair
+# cannot see before it.
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT = 100
+
+# Time recovery and removal once the reset tree exists
+export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/reset_tree.tcl
+
+# Unit summary after the final extraction
+export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/report.tcl
