@@ -23,18 +23,19 @@ add_pdn_stripe -grid {core} -layer {TopMetal2} -width {2.2} -pitch {75.6} -offse
 add_pdn_connect -grid {core} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {core} -layers {TopMetal1 TopMetal2}
 
-# Collect the SRAM macros
-set sram_instances {}
+# Collect the SRAM macro masters in use
+set sram_masters {}
 foreach inst [[ord::get_db_block] getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    lappend sram_instances [$inst getName]
+  set master [$inst getMaster]
+  if {[$master isBlock] && [lsearch -exact $sram_masters [$master getName]] < 0} {
+    lappend sram_masters [$master getName]
   }
 }
 
 # The macros bring their supplies up as full-height Metal4 straps. Horizontal
 # Metal5 stripes cross every strap and meet the TopMetal1 stripes above.
-if {[llength $sram_instances] > 0} {
-  define_pdn_grid -macro -name {sram} -instances $sram_instances -voltage_domains {CORE} \
+if {[llength $sram_masters] > 0} {
+  define_pdn_grid -macro -name {sram} -cells $sram_masters -voltage_domains {CORE} \
     -halo {2.0 2.0}
   add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.81} -pitch {20.0} -offset {5.0} \
     -spacing {2.0}
