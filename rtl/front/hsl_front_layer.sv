@@ -317,8 +317,24 @@ module hsl_front_layer
       .mask_double_o  (mask_double_o)
   );
 
-  assign seu_o = marker_mismatch || (|lane_seu) || time_seu || (|automask_set_mismatch) ||
+  // Register the voter mismatch flag
+  // The flag gathers voters from across the whole layer, which spans millimetres after layout, so
+  // it leaves the unit from a flop. CNT_SEU then counts the mismatch one cycle later.
+  logic seu_d;
+  logic seu_q;
+
+  assign seu_d = marker_mismatch || (|lane_seu) || time_seu || (|automask_set_mismatch) ||
                  automask_clear_mismatch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= seu_d;
+    end
+  end
+
+  assign seu_o = seu_q;
 
   // Occupancy histograms, one per bus, fed from the intake outputs
   if (HistogramEnable) begin : g_histogram
