@@ -43,7 +43,9 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lib/
 # Floorplan
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
-export MACRO_PLACE_HALO = 10 10
+# The SRAM pins sit on one long edge, and the table's 33 macros need wide
+# channels to bring them out; a 10 um halo left global routing congested.
+export MACRO_PLACE_HALO = 40 40
 export PDN_TCL = $(PNR_SETTINGS_DIR)/pdn.tcl
 
 # Timing repair. The margin keeps hold met after routing, which repair
