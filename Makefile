@@ -261,7 +261,8 @@ equiv-units: tools-check synth-tools-check
 # Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE with the
 # parameter of its instance in the top. The full design is too large for the
 # layout flow on one machine, so it is laid out unit by unit.
-PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_slow_ctrl hsl_table hsl_front_layer:Layer=0
+PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_slow_ctrl hsl_table hsl_front_layer:Layer=0 \
+  hsl_correlator_lane
 PNR_UNIT ?= $(firstword $(PNR_UNITS))
 PNR_CORES ?= 3
 PNR_SETTINGS := syn/pnr/config.mk
