@@ -43,6 +43,7 @@ synthesize {*}$synth_args
 # Write the reports and the netlist
 report_results > $out_dir/results.rpt
 report_cell_usage -flat > $out_dir/cells.rpt
+report_cell_usage > $out_dir/cells_by_module.rpt
 report_checks -path_count 200 -format end > $out_dir/estimate_paths.rpt
 write_register_record -flat $out_dir/registers.tsv
 write_netlist -flat -paths $out_dir/$top.v

@@ -72,6 +72,111 @@ def parse_cells(path):
     return cells, area, sequential
 
 
+def parse_settings(path):
+    """Top and kept modules of the run, from the settings that synth.sh wrote."""
+    settings = {}
+    for line in read_lines(path):
+        match = re.match(r"^set (\w+) \{(.*)\}$", line)
+        if match:
+            settings[match.group(1)] = match.group(2).split()
+    for key in ("top", "keep_modules"):
+        if key not in settings:
+            raise ReportError(f"{path}: no '{key}' setting")
+    return settings["top"][0], settings["keep_modules"]
+
+
+def parse_modules(path):
+    """Own cells, flops and macros of every module of the hierarchical report."""
+    modules = {}
+    current = None
+    in_submodules = False
+    for line in read_lines(path):
+        text = line.strip()
+        if not text:
+            continue
+        match = re.match(r"^=== (.+) ===$", text)
+        if match:
+            current = None if match.group(1) == "design hierarchy" else match.group(1)
+            if current is not None:
+                modules[current] = {"cells": None, "flops": 0, "macros": 0, "submodules": {}}
+            in_submodules = False
+            continue
+        if current is None:
+            continue
+        module = modules[current]
+        match = re.match(r"^(\d+)\s+-\s+(ports|port bits)$", text)
+        if match:
+            continue
+        match = re.match(r"^(\d+)\s+-\s+submodules$", text)
+        if match:
+            in_submodules = True
+            continue
+        match = re.match(r"^(\d+)\s+-\s+(\S+)$", text)
+        if match and in_submodules:
+            module["submodules"][match.group(2)] = int(match.group(1))
+            continue
+        match = re.match(r"^(\d+)\s+([\d.]+)\s+cells$", text)
+        if match:
+            module["cells"] = int(match.group(1))
+            continue
+        match = re.match(r"^(\d+)\s+([\d.]+)\s+(\S+)$", text)
+        if match:
+            if FLOP_CELL.match(match.group(3)):
+                module["flops"] += int(match.group(1))
+            elif match.group(3).startswith(MACRO_PREFIX):
+                module["macros"] += int(match.group(1))
+            continue
+        if re.match(r"^Chip area for (top )?module '.*': [\d.]+$", text):
+            continue
+        if re.match(r"^of which used for sequential elements: [\d.]+ \([\d.]+%\)$", text):
+            continue
+        raise ReportError(f"{path}: unparsed line: {line}")
+    for name, module in modules.items():
+        if module["cells"] is None:
+            raise ReportError(f"{path}: module {name} has no cell count")
+    if not modules:
+        raise ReportError(f"{path}: no module")
+    return modules
+
+
+def base_name(module):
+    """Module name of the text, without the suffix of a parameter variant."""
+    return re.sub(r"(__[0-9a-f]+|\$v?\d+)+$", "", module.lstrip("\\"))
+
+
+def unit_table(modules, top, keep_modules, totals):
+    """Cells, flops and macros of each kept unit, summed over its copies, and of the rest of the top."""
+    copies = {}
+    for module in modules.values():
+        for name, count in module["submodules"].items():
+            copies[name] = copies.get(name, 0) + count
+    units = {}
+    for name, module in modules.items():
+        unit = base_name(name)
+        if unit not in keep_modules and unit != top:
+            raise ReportError(f"module {name} was kept but is neither the top nor a kept unit")
+        count = 1 if unit == top else copies.get(name, 0)
+        if count == 0:
+            raise ReportError(f"module {name} is placed nowhere")
+        entry = units.setdefault(unit, {"copies": 0, "cells": 0, "flops": 0, "macros": 0})
+        entry["copies"] += count
+        for key in ("cells", "flops", "macros"):
+            entry[key] += count * module[key]
+    summed = {key: sum(entry[key] for entry in units.values()) for key in ("cells", "flops", "macros")}
+    if summed != totals:
+        raise ReportError(f"units add up to {summed}, the flat netlist has {totals}")
+    return units
+
+
+def print_unit_table(units, top, keep_modules):
+    print("synth: by unit, own cells without the kept units below (copies, cells, flops, macros)")
+    order = [name for name in keep_modules if name in units] + [top]
+    for name in order:
+        entry = units[name]
+        label = f"{name} (rest)" if name == top and keep_modules else name
+        print(f"  {label:28s} {entry['copies']:4d} {entry['cells']:9d} {entry['flops']:8d} {entry['macros']:5d}")
+
+
 def parse_timing(path):
     """Sections of one corner's timing report."""
     sections = {}
@@ -175,14 +280,23 @@ def unit_of(pin):
 
 
 def main():
-    if len(sys.argv) < 3:
-        print("usage: synth_report.py OUT_DIR CORNER...", file=sys.stderr)
+    area_only = len(sys.argv) == 3 and sys.argv[1] == "--area"
+    if len(sys.argv) < 3 or (sys.argv[1] == "--area" and not area_only):
+        print("usage: synth_report.py OUT_DIR CORNER... | synth_report.py --area OUT_DIR", file=sys.stderr)
         return 2
-    out_dir = Path(sys.argv[1])
-    corners = sys.argv[2:]
+    out_dir = Path(sys.argv[2] if area_only else sys.argv[1])
+    corners = [] if area_only else sys.argv[2:]
     try:
         results = parse_results(out_dir / "results.rpt")
         cells, area, sequential = parse_cells(out_dir / "cells.rpt")
+        top, keep_modules = parse_settings(out_dir / "settings.tcl")
+        modules = parse_modules(out_dir / "cells_by_module.rpt")
+        totals = {
+            "cells": int(results["cells"]),
+            "flops": sum(count for name, (count, _) in cells.items() if FLOP_CELL.match(name)),
+            "macros": sum(count for name, (count, _) in cells.items() if name.startswith(MACRO_PREFIX)),
+        }
+        units = unit_table(modules, top, keep_modules, totals)
         timing = {corner: parse_timing(out_dir / f"timing_{corner}.rpt") for corner in corners}
         missing = {corner: check_port_delays(out_dir / f"timing_{corner}.sdc", timing[corner]["ports"])
                    for corner in corners}
@@ -198,6 +312,7 @@ def main():
     print(f"synth: flops {flops}, macros {macros}")
     print(f"synth: estimate at the mapping corner: worst slack {results['worst slack']} ns, "
           f"total negative slack {results['total negative slack']} ns")
+    print_unit_table(units, top, keep_modules)
 
     status = 0
     for corner in corners:
