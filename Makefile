@@ -224,6 +224,23 @@ synth-tools-check:
 	@test -d "$(PDK_ROOT)/ihp-sg13g2" \
 	  || { echo "PDK_ROOT must name the folder that holds the ihp-sg13g2 kit"; exit 1; }
 
+.PHONY: synth-unit
+
+# One unit synthesized alone, with the kept units below it built apart, and its
+# table of cells, flops and macros (make synth-unit UNIT=hsl_cluster_layer)
+UNIT ?= hsl_cluster_layer
+SYNTH_UNIT_KEEP ?= $(filter-out $(UNIT),$(SYNTH_UNIT_KEEP_$(UNIT)))
+SYNTH_UNIT_DIR := $(BUILD)/synth-unit/$(UNIT)
+
+synth-unit: tools-check synth-tools-check
+	@SYNTH_TOP=$(UNIT) SYNTH_FILELIST=$(EQUIV_FILELIST) SYNTH_DEFINES="$(SYNTH_DEFINES)" \
+	  SYNTH_SDC=$(SYNTH_UNIT_SDC) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_STAGES=0 SYNTH_KEEP_MODULES="$(SYNTH_UNIT_KEEP)" \
+	  SYNTH_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
+	  SYNTH_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF) $(SYNTH_MACRO_LEFS)" \
+	  $(SYNTH_RUN) $(SYNTH_UNIT_DIR)
+	@$(SYNTH_REPORT) --area $(SYNTH_UNIT_DIR)
+
 .PHONY: gate-tmr gate-seu gate-reset
 
 # Every copy bit of the triplicated registers against its flop in the netlist

@@ -183,6 +183,83 @@ last column, every body cluster that closed earlier has left before the fragment
 closes later ends in column 62 or 63 of the bus. A cluster that is not wide then has a center at most six
 half-pixels below the merged output, which the store's order rule allows.
 
+Queues
+------
+
+Every queue between the clusterers, the mergers and the cluster stores is listed below. Only the body queues
+hold more than 4,096 bits, and they are in SRAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Module
+     - Entries
+     - Storage per instance
+   * - Body queue, one per bus
+     - ``hsl_cluster_body_queue``
+     - 512 of 40 bits
+     - SRAM of 256 words of 94 bits, 582 bits of flops (write stage, head, read register)
+   * - Output queue, one per boundary
+     - ``hsl_boundary_output``
+     - 8 of 44 bits
+     - 352 bits of flops
+   * - Left walk queue, one per boundary
+     - ``hsl_boundary_merger``
+     - 8 of 125 bits
+     - 1,000 bits of flops
+   * - Right walk queue, one per boundary
+     - ``hsl_boundary_merger``
+     - 6 of 116 bits
+     - 696 bits of flops
+   * - Recent fragments, one per store side
+     - ``hsl_cluster_fragment_store``
+     - 4 of 82 bits (left) or 81 bits (right)
+     - 328 or 324 bits of flops
+
+Body queue depth
+~~~~~~~~~~~~~~~~
+
+A body cluster leaves only when its crossing is the one in front, so the body queue of a bus must hold the
+clusters of the next crossing that close before the crossing in front has left every region output and every
+merger. That wait is set by the merge at the end of the crossing in front, which ends up to 213 cycles after
+its ``last_i`` in the figures measured below. With crossing starts 640 cycles apart and windows of at most
+512 cycles, at least 128 of those cycles pass before the next crossing's first hit. The watchdog removes that
+gap. A real start that arrives just after the guard interval of an inserted crossing opens the next crossing
+in the cycle after the inserted one's last hit, and the inserted crossing, up to 256 cycles long, can carry the
+dense boundary columns that give the longest merge. A bus can close one cluster per cycle, so its queue must
+then take about 215 clusters, with the three settle cycles, before any can leave. A flop queue within
+4,096 bits holds at most 102 such clusters, so the body queue is in SRAM.
+
+The queue holds 512 clusters, as many as one bus can give in a whole crossing, in one 256-word single-port
+SRAM of two clusters per word. The clusterer stops emitting when seven entries of room remain, which covers
+the stages in flight. Neither stop happens in traffic that keeps to the specification, and the assertion
+``PushWhenFull`` checks that no cluster arrives at a full queue.
+
+Body queue operation
+~~~~~~~~~~~~~~~~~~~~
+
+A cluster goes straight to an eight-entry head in flops when the SRAM, its read pipeline and the write stage
+are empty and the head has room, so a short queue leaves with the latency of a flop queue. Otherwise it enters
+a four-entry write stage, and the two oldest staged clusters are written as one word, each with its own SECDED
+check bits. When both a write and a read are due, they take turns, so each gets at least every second cycle
+and one push and one pop per cycle are sustained. A read is issued only when the head has room for its two
+clusters beside those of the reads in flight. The word read is registered, decoded in the next cycle and
+written into the head. While the SRAM is empty, a cluster left alone in the write stage moves to the head.
+When the queue streams through the SRAM with only a few clusters in it, the head can run empty for a cycle
+while they are in the write stage or in a read. Each such cycle leaves one more cluster in the queue, so it
+happens only until the queue holds as many clusters as that path is long.
+
+Clusters are kept in crossing order, and the triplicated control state counts the clusters of each crossing
+slot in the queue. The head therefore belongs to the crossing in front exactly when that crossing's count is
+not zero, and the SRAM word carries no slot number that an error could change. A cluster read with a double
+error is marked in the head and dropped when it reaches the front, and the crossing in front gets the trailer
+flag ``queue_double``.
+
+The region output takes a merger output only while the body queue has no cluster of the crossing in front on
+its way to the head, so a merger output never overtakes an older body cluster. The order argument of the
+boundary merge above relies on this.
+
 Rules settled in the design
 ---------------------------
 
@@ -228,11 +305,9 @@ Limits
 ------
 
 The room checks of the merger queues add up to three in-flight entries to a count of at most four bits
-before they compare it. They are the only stages of the layer with an add and a compare in series, and they
-are left so because the operands are four bits wide.
-
-The region queues hold 128 clusters per bus. They fill only when a crossing follows the previous one closely
-while the previous one still waits for a long merge, and an assertion reports it.
+before they compare it, and the read of a body queue adds its two reads in flight to the head count in the
+same way. They are the only stages of the layer with an add and a compare in series, and they are left so
+because the operands are at most five bits wide.
 
 The first-column and last-column rows of each clusterer (256 rows of 18 bits per bank each, in flops) and
 the two stores of each merger (256 words per bank) are kept per crossing bank. The local parameter ``CrossingBanks``

@@ -469,6 +469,17 @@ its runs that read the word from a store.
 
 Wide clusters are counted per crossing and never form stubs.
 
+Body queues
+~~~~~~~~~~~
+
+Clusters that touch no bus boundary wait for their region output in a queue of their bus, which holds two
+clusters per SRAM word, each as its own SECDED code word. A word read with a single error is corrected and
+counted once in ``CNT_QUEUE_SINGLE``, whichever of its two clusters had the error. A word read with a
+double error is counted once in ``CNT_QUEUE_DOUBLE``. Each cluster read with a double error is dropped
+when it reaches the head of the queue, sets the trailer flag ``queue_double`` of its crossing, and appears in
+no cluster count of the trailer. A word is read before its clusters reach the head, so it can be counted
+while the crossing before theirs is still leaving.
+
 Cluster stores
 --------------
 
@@ -760,7 +771,7 @@ Every count is the crossing's own and saturates at 65,535. The counts that are n
 of both layers. Idle words can appear inside a frame, and they are skipped by the CRC. The error flags are, from bit 15 down:
 ``stub_buffer_double``, ``mask_double``, ``stub_truncated``, ``table_double``, ``correlation_aborted``,
 ``window_overflow``, ``store_double``, ``store_region_full``, ``cluster_table_full``, ``hit_cap_reached``,
-``fragment_double`` (bit 5) and five zero bits. Each flag is set when the matching event happened in the
+``fragment_double`` (bit 5), ``queue_double`` (bit 4) and four zero bits. Each flag is set when the matching event happened in the
 crossing.
 
 The CRC-16 uses the polynomial 0x1021 and the initial value 0xFFFF, with no reflection and no final XOR. It
@@ -1182,6 +1193,16 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      - fragment store words read with a double error, both layers
+   * - 0x082D
+     - ``CNT_QUEUE_SINGLE``
+     - RO
+     - 0
+     - body queue words read with a corrected error, both layers
+   * - 0x082E
+     - ``CNT_QUEUE_DOUBLE``
+     - RO
+     - 0
+     - body queue words read with a double error, both layers
    * - 0x0830, 0x0831
      - ``CNT_AUTOMASK_FULL0``, ``1``
      - RO
@@ -1344,6 +1365,14 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
        leave the clusterer in the crossing) is at address ``{s[0], n[7:0]}`` for crossing slot ``s``. Its word is
        written once, when the fragment leaves the clusterer, and every read of it comes later and before the
        crossing's trailer is sent.
+   * - Body queues
+     - ``{check1[6:0], data1[39:0], check0[6:0], data0[39:0]}``
+     - ``g_layer[l].u_cluster.g_body[b].u_body_fifo.u_ram`` holds the body clusters of bus ``b``, 256 words.
+       Each word holds two clusters, the older one in ``data0``. Clusters pass through the SRAM only while
+       the queue holds more than its eight-entry head in flops. Words are written in address order, which
+       wraps, and each is read once.
+       ``data`` is, from bit 39 down: ``col_half[9:0]``, ``row_half[8:0]``, ``width_class[1:0]``,
+       ``time_min[7:0]``, ``tot_sum[7:0]``, ``wide``, ``overflow`` and the edge flag of the region output.
    * - Spy buffer
      - ``{check[6:0], word[31:0]}``
      - ``g_spy.u_spy.g_half[h].u_ram``, 512 words, as in `Spy readout`_.

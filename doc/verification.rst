@@ -590,6 +590,13 @@ against the model:
        ``swap_pending`` and ``shadow_refused`` set. ``mask_busy`` and ``mask_refused`` are read only as clear
        (see `Not covered`_).
 
+The body queue unit testbench (``dv/unit/cluster_body_queue``) runs a queue of 16 SRAM words against a queue
+model for 40,000 cycles of random pushes and pops. Some phases block the output so that the SRAM fills and
+wraps, others run both sides at full rate, and one reset comes under traffic. Single and double flips are
+planted in the next word to be read. Every cycle it checks the head, its double-error mark, the counts and the
+error counters, and that the head is never empty at full rate while more than eight entries of the output
+crossing wait.
+
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
 each of the three band boundaries of every region, with bottom clusters in both bands at exactly the row

@@ -19,6 +19,7 @@ rtl/front/hsl_histogram_ctrl.sv
 rtl/front/hsl_intake.sv
 rtl/front/hsl_mask.sv
 rtl/front/hsl_time_corr.sv
+rtl/cluster/hsl_cluster_body_queue.sv
 rtl/cluster/hsl_cluster_close_keys.sv
 rtl/cluster/hsl_cluster_edge_rows.sv
 rtl/cluster/hsl_cluster_emitter.sv

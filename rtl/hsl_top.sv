@@ -112,6 +112,8 @@ module hsl_top
   logic             [    NumLayers-1:0][               3:0]      cluster_table_full;
   logic             [    NumLayers-1:0][               3:0]      frag_single;
   logic             [    NumLayers-1:0][               3:0]      frag_double;
+  logic             [    NumLayers-1:0][               3:0]      queue_single;
+  logic             [    NumLayers-1:0][               3:0]      queue_double;
   logic             [              4:0]                          store_single;
   logic             [              4:0]                          store_double;
   logic             [              4:0]                          table_single;
@@ -291,6 +293,8 @@ module hsl_top
         .table_full_o   (cluster_table_full[layer]),
         .frag_single_o  (frag_single[layer]),
         .frag_double_o  (frag_double[layer]),
+        .queue_single_o (queue_single[layer]),
+        .queue_double_o (queue_double[layer]),
         .seu_o          (cluster_seu[layer])
     );
   end
@@ -486,6 +490,8 @@ module hsl_top
     events.cluster_table_full = 5'(cluster_table_full[0]) + 5'(cluster_table_full[1]);
     events.frag_single = 5'(frag_single[0]) + 5'(frag_single[1]);
     events.frag_double = 5'(frag_double[0]) + 5'(frag_double[1]);
+    events.queue_single = 5'(queue_single[0]) + 5'(queue_single[1]);
+    events.queue_double = 5'(queue_double[0]) + 5'(queue_double[1]);
   end
 
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o}, clk_i, rst_n)

@@ -237,6 +237,8 @@
 #define HSL_CNT_CLUSTER_TABLE_FULL 0x082Au
 #define HSL_CNT_FRAG_SINGLE 0x082Bu
 #define HSL_CNT_FRAG_DOUBLE 0x082Cu
+#define HSL_CNT_QUEUE_SINGLE 0x082Du
+#define HSL_CNT_QUEUE_DOUBLE 0x082Eu
 /* Auto-mask and spy page 0x083 */
 #define HSL_CNT_AUTOMASK_FULL(layer) (0x0830u + (layer))
 #define HSL_CNT_AUTOMASK_ENTERED(layer) (0x0832u + (layer))

@@ -11,6 +11,9 @@ SYNTH_EFFORT ?= low
 SYNTH_KEEP_MODULES := hsl_front_layer hsl_cluster_layer hsl_clusterer hsl_boundary_merger \
   hsl_cluster_store hsl_correlation hsl_table hsl_packer hsl_framer hsl_slow_ctrl \
   hsl_crossing_ctrl
+# Units below a unit that is synthesized alone (make synth-unit) and built apart
+SYNTH_UNIT_KEEP_hsl_cluster_layer := hsl_clusterer hsl_boundary_merger
+SYNTH_UNIT_SDC := syn/hsl_unit.sdc
 # Inner stages are written only for the equivalence check
 SYNTH_STAGES ?= 0
 

@@ -7,6 +7,8 @@
 
   localparam int RegCntFragSingle = 'h082B;
   localparam int RegCntFragDouble = 'h082C;
+  localparam int RegCntQueueSingle = 'h082D;
+  localparam int RegCntQueueDouble = 'h082E;
 
   localparam int HistLayer0First = 96;
   localparam int HistLayer1First = 512 + 352;

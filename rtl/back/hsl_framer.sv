@@ -214,6 +214,7 @@ module hsl_framer
         || (cluster[1].table_full_clusters != '0);
     body.flags.hit_cap_reached = front[0].hit_cap_reached || front[1].hit_cap_reached;
     body.flags.fragment_double = cluster[0].fragment_double || cluster[1].fragment_double;
+    body.flags.queue_double = cluster[0].queue_double || cluster[1].queue_double;
   end
 
   // Frame words

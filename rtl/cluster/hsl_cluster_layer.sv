@@ -28,14 +28,17 @@ module hsl_cluster_layer
     output logic           [              3:0] table_full_o,
     output logic           [              3:0] frag_single_o,
     output logic           [              3:0] frag_double_o,
+    output logic           [              3:0] queue_single_o,
+    output logic           [              3:0] queue_double_o,
     output logic                               seu_o
 );
 
   `include "hsl_assert.svh"
 
   localparam int unsigned NumBoundaries = BusesPerLayer - 1;
-  localparam int unsigned BodyDepth = 128;
-  localparam int unsigned BodyWidth = $bits(cluster_t) + 1 + SlotWidth;
+  localparam int unsigned BodyWords = 256;
+  localparam int unsigned BodyCapacity = 2 * BodyWords;
+  localparam int unsigned BodyCountWidth = $clog2(BodyCapacity + 16);
   localparam int unsigned SettleCycles = 3;
 
   // Control state, triplicated
@@ -166,16 +169,36 @@ module hsl_cluster_layer
     logic                    overflow;
   } finish_t;
 
-  finish_t [BusesPerLayer-1:0]                          body_stage_q;
-  logic    [BusesPerLayer-1:0]                          body_push_q;
-  logic    [BusesPerLayer-1:0][          BodyWidth-1:0] body_word_q;
-  logic    [BusesPerLayer-1:0]                          body_done_q;
-  logic    [BusesPerLayer-1:0][          SlotWidth-1:0] body_done_tag_q;
-  logic    [BusesPerLayer-1:0][          BodyWidth-1:0] body_head;
-  logic    [BusesPerLayer-1:0]                          body_empty;
-  logic    [BusesPerLayer-1:0]                          body_pop;
-  logic    [BusesPerLayer-1:0][$clog2(BodyDepth+1)-1:0] body_count;
-  logic    [BusesPerLayer-1:0]                          body_seu;
+  // Body queue entry: the cluster record without its fragment flags, which are zero here
+  typedef struct packed {
+    logic [ColHalfWidth-1:0]    col_half;
+    logic [RowHalfWidth-1:0]    row_half;
+    logic [WidthClassWidth-1:0] width_class;
+    logic [TimeWidth-1:0]       time_min;
+    logic [TotSumWidth-1:0]     tot_sum;
+    logic                       wide;
+    logic                       overflow;
+    logic                       edge_flag;
+  } body_entry_t;
+
+  localparam int unsigned BodyWidth = $bits(body_entry_t);
+
+  finish_t [BusesPerLayer-1:0]                     body_stage_q;
+  logic    [BusesPerLayer-1:0]                     body_push_q;
+  logic    [BusesPerLayer-1:0][     BodyWidth-1:0] body_word_q;
+  logic    [BusesPerLayer-1:0][     SlotWidth-1:0] body_tag_q;
+  logic    [BusesPerLayer-1:0]                     body_done_q;
+  logic    [BusesPerLayer-1:0][     SlotWidth-1:0] body_done_tag_q;
+  body_entry_t [BusesPerLayer-1:0]                 body_head;
+  logic    [BusesPerLayer-1:0]                     body_head_valid;
+  logic    [BusesPerLayer-1:0]                     body_head_double;
+  logic    [BusesPerLayer-1:0]                     body_waiting;
+  logic    [BusesPerLayer-1:0]                     body_slot_empty;
+  logic    [BusesPerLayer-1:0]                     body_pop;
+  logic    [BusesPerLayer-1:0][BodyCountWidth-1:0] body_count;
+  logic    [BusesPerLayer-1:0]                     body_single;
+  logic    [BusesPerLayer-1:0]                     body_double;
+  logic    [BusesPerLayer-1:0]                     body_seu;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_body
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,10 +206,11 @@ module hsl_cluster_layer
         body_stage_q[bus] <= '0;
         body_push_q[bus] <= 1'b0;
         body_word_q[bus] <= '0;
+        body_tag_q[bus] <= '0;
         body_done_q[bus] <= 1'b0;
         body_done_tag_q[bus] <= '0;
       end else begin
-        cluster_t finished;
+        body_entry_t finished;
         body_stage_q[bus].valid <= to_body[bus];
         body_stage_q[bus].done <= bus_done[bus];
         body_stage_q[bus].done_tag <= bus_done_tag[bus];
@@ -210,35 +234,40 @@ module hsl_cluster_layer
         finished.wide = (body_stage_q[bus].col_span > ColWidth'(3)) ||
                         (body_stage_q[bus].row_span > RowWidth'(3));
         finished.overflow = body_stage_q[bus].overflow;
+        finished.edge_flag = body_stage_q[bus].edge_flag;
         body_push_q[bus] <= body_stage_q[bus].valid;
-        body_word_q[bus] <= {finished, body_stage_q[bus].edge_flag, body_stage_q[bus].tag};
+        body_word_q[bus] <= finished;
+        body_tag_q[bus] <= body_stage_q[bus].tag;
         body_done_q[bus] <= body_stage_q[bus].done;
         body_done_tag_q[bus] <= body_stage_q[bus].done_tag;
       end
     end
 
-    hsl_fifo #(
+    hsl_cluster_body_queue #(
         .Width(BodyWidth),
-        .Depth(BodyDepth)
+        .Words(BodyWords)
     ) u_body_fifo (
-        .clk_i     (clk_i),
-        .rst_tmr_ni(rst_tmr_ni),
-        .clear_i   (1'b0),
-        .push_i    (body_push_q[bus]),
-        .data_i    (body_word_q[bus]),
-        .full_o    (),
-        .pop_i     (body_pop[bus]),
-        .data_o    (body_head[bus]),
-        .empty_o   (body_empty[bus]),
-        .count_o   (body_count[bus]),
-        .seu_o     (body_seu[bus])
+        .clk_i        (clk_i),
+        .rst_tmr_ni   (rst_tmr_ni),
+        .rst_ni       (rst_ni),
+        .push_i       (body_push_q[bus]),
+        .push_slot_i  (body_tag_q[bus]),
+        .data_i       (body_word_q[bus]),
+        .out_slot_i   (ctrl_q.out_tag),
+        .head_valid_o (body_head_valid[bus]),
+        .head_o       (body_head[bus]),
+        .head_double_o(body_head_double[bus]),
+        .pop_i        (body_pop[bus]),
+        .waiting_o    (body_waiting[bus]),
+        .slot_empty_o (body_slot_empty[bus]),
+        .count_o      (body_count[bus]),
+        .single_o     (body_single[bus]),
+        .double_o     (body_double[bus]),
+        .seu_o        (body_seu[bus])
     );
 
     // Stop selecting before the queue can overflow with the stages in flight
-    assign emit_ready[bus] = (32'(body_count[bus]) < BodyDepth - 7);
-
-    `HSL_ASSERT_NEVER(BodyOverflow, body_push_q[bus] && 32'(body_count[bus]) == BodyDepth, clk_i,
-                      rst_ni)
+    assign emit_ready[bus] = (32'(body_count[bus]) < BodyCapacity - 7);
   end
 
   // Boundary mergers; merger b sits between bus b - 1 and bus b
@@ -304,7 +333,9 @@ module hsl_cluster_layer
     );
   end
 
-  // Region outputs: the crossing in front leaves first, body queue before merger queues
+  // Region outputs: the crossing in front leaves first, body queue before merger queues. A merger
+  // output also waits while a body cluster of the crossing is still on its way from the SRAM to the
+  // queue head, so that no merger output overtakes an older body cluster.
   logic [BusesPerLayer-1:0] body_ready;
   logic [  NumBoundaries:1] merger_ready;
   logic                     settling;
@@ -313,8 +344,7 @@ module hsl_cluster_layer
 
   always_comb begin
     for (int bus = 0; bus < BusesPerLayer; bus++) begin
-      body_ready[bus] = !body_empty[bus] && !settling &&
-                        body_head[bus][SlotWidth-1:0] == ctrl_q.out_tag;
+      body_ready[bus] = body_head_valid[bus] && !settling;
     end
     for (int boundary = 1; boundary <= NumBoundaries; boundary++) begin
       merger_ready[boundary] = out_valid[boundary] && !settling &&
@@ -335,9 +365,17 @@ module hsl_cluster_layer
     for (int region = 0; region < NumRegions; region++) begin
       if (body_ready[region]) begin
         body_pop[region] = 1'b1;
-        region_valid[region] = 1'b1;
-        region_cluster[region] = cluster_t'(body_head[region][BodyWidth-1-:$bits(cluster_t)]);
-        region_edge[region] = body_head[region][SlotWidth];
+        region_valid[region] = !body_head_double[region];
+        region_cluster[region].col_half = body_head[region].col_half;
+        region_cluster[region].row_half = body_head[region].row_half;
+        region_cluster[region].width_class = body_head[region].width_class;
+        region_cluster[region].time_min = body_head[region].time_min;
+        region_cluster[region].tot_sum = body_head[region].tot_sum;
+        region_cluster[region].wide = body_head[region].wide;
+        region_cluster[region].overflow = body_head[region].overflow;
+        region_edge[region] = body_head[region].edge_flag;
+      end else if (body_waiting[region]) begin
+        region_valid[region] = 1'b0;
       end else if (region >= 1 && merger_ready[region] && out_upper[region]) begin
         out_pop[region] = 1'b1;
         region_valid[region] = 1'b1;
@@ -372,7 +410,7 @@ module hsl_cluster_layer
   always_comb begin
     queues_clear = 1'b1;
     for (int bus = 0; bus < BusesPerLayer; bus++) begin
-      if (body_ready[bus] || body_push_q[bus] || body_stage_q[bus].valid) queues_clear = 1'b0;
+      if (!body_slot_empty[bus] || body_push_q[bus] || body_stage_q[bus].valid) queues_clear = 1'b0;
     end
     for (int boundary = 1; boundary <= NumBoundaries; boundary++) begin
       if (out_valid[boundary] && out_tag[boundary] == ctrl_q.out_tag) queues_clear = 1'b0;
@@ -430,6 +468,7 @@ module hsl_cluster_layer
   logic        [     NumSlots-1:0][   CountWidth-1:0] merged_q;
   logic        [     NumSlots-1:0][   CountWidth-1:0] table_full_q;
   logic        [     NumSlots-1:0]                    frag_lost_q;
+  logic        [     NumSlots-1:0]                    queue_lost_q;
   logic                                               report;
 
   assign report = settling && ctrl_q.settle == 2'd1;
@@ -476,6 +515,7 @@ module hsl_cluster_layer
       table_full_q <= '0;
       table_full_o <= '0;
       frag_lost_q <= '0;
+      queue_lost_q <= '0;
     end else begin
       leaving_q <= count_flags(leaving_flags);
       leaving_wide_q <= count_flags(leaving_wide_flags);
@@ -499,6 +539,7 @@ module hsl_cluster_layer
           merged_q[slot] <= '0;
           table_full_q[slot] <= '0;
           frag_lost_q[slot] <= 1'b0;
+          queue_lost_q[slot] <= 1'b0;
         end else begin
           logic lost_now;
           lost_now = 1'b0;
@@ -513,6 +554,9 @@ module hsl_cluster_layer
           merged_q[slot] <= add_sat(merged_q[slot], merged_step_q[slot]);
           table_full_q[slot] <= add_sat(table_full_q[slot], full_step_q[slot]);
           frag_lost_q[slot] <= frag_lost_q[slot] || lost_now;
+          if (SlotWidth'(slot) == ctrl_q.out_tag && (body_pop & body_head_double) != '0) begin
+            queue_lost_q[slot] <= 1'b1;
+          end
         end
       end
       table_full_o <= count_flags(overflow);
@@ -542,6 +586,7 @@ module hsl_cluster_layer
       stats_o.wide_clusters <= wide_q;
       stats_o.table_full_clusters <= table_full_q[ctrl_q.out_tag];
       stats_o.fragment_double <= frag_lost_q[ctrl_q.out_tag];
+      stats_o.queue_double <= queue_lost_q[ctrl_q.out_tag];
     end
   end
 
@@ -561,6 +606,17 @@ module hsl_cluster_layer
       end
       frag_single_o <= single_sum;
       frag_double_o <= double_sum;
+    end
+  end
+
+  // Body queue words read with errors, summed for the counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_single_o <= '0;
+      queue_double_o <= '0;
+    end else begin
+      queue_single_o <= count_flags(body_single);
+      queue_double_o <= count_flags(body_double);
     end
   end
 

@@ -41,7 +41,9 @@ module hsl_counter_bank
   localparam int unsigned SlotClusterTableFull = SlotMaskSingle + 10;
   localparam int unsigned SlotFragSingle = SlotMaskSingle + 11;
   localparam int unsigned SlotFragDouble = SlotMaskSingle + 12;
-  localparam int unsigned SlotAutomask = SlotFragDouble + 1;
+  localparam int unsigned SlotQueueSingle = SlotMaskSingle + 13;
+  localparam int unsigned SlotQueueDouble = SlotMaskSingle + 14;
+  localparam int unsigned SlotAutomask = SlotQueueDouble + 1;
   localparam int unsigned AutomaskCounters = 3 * NumLayers;
   localparam int unsigned SlotSpyCaptures = SlotAutomask + AutomaskCounters;
   localparam int unsigned NumSpyCounters = 6;
@@ -112,6 +114,8 @@ module hsl_counter_bank
     increment[SlotClusterTableFull] = events_q.cluster_table_full;
     increment[SlotFragSingle] = events_q.frag_single;
     increment[SlotFragDouble] = events_q.frag_double;
+    increment[SlotQueueSingle] = events_q.queue_single;
+    increment[SlotQueueDouble] = events_q.queue_double;
     for (int layer = 0; layer < NumLayers; layer++) begin
       increment[SlotAutomask+layer] = IncrementWidth'(automask_events_q[layer].full);
       increment[SlotAutomask+NumLayers+layer] = IncrementWidth'(automask_events_q[layer].entered);

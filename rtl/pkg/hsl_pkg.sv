@@ -321,7 +321,8 @@ package hsl_pkg;
     logic cluster_table_full;
     logic hit_cap_reached;
     logic fragment_double;
-    logic [4:0] reserved;
+    logic queue_double;
+    logic [3:0] reserved;
   } frame_flags_t;
 
   // Per-layer hit accounting for one crossing
@@ -372,6 +373,7 @@ package hsl_pkg;
     logic [CountWidth-1:0] wide_clusters;
     logic [CountWidth-1:0] table_full_clusters;
     logic                  fragment_double;
+    logic                  queue_double;
   } cluster_stats_t;
 
   typedef struct packed {
@@ -474,6 +476,8 @@ package hsl_pkg;
     logic [4:0]                     cluster_table_full;
     logic [4:0]                     frag_single;
     logic [4:0]                     frag_double;
+    logic [4:0]                     queue_single;
+    logic [4:0]                     queue_double;
   } counter_events_t;
 
   // Intake reject causes
