@@ -43,20 +43,20 @@ module hsl_cluster_body_queue
 
   // Pointers, counts and reads in flight, triplicated
   typedef struct packed {
-    logic [WordAddrWidth-1:0]                   write_addr;
-    logic [WordAddrWidth-1:0]                   read_addr;
-    logic [WordCountWidth-1:0]                  words;
-    logic [StageIndexWidth-1:0]                 stage_first;
-    logic [StageIndexWidth-1:0]                 stage_next;
-    logic [StageCountWidth-1:0]                 stage_count;
-    logic [HeadIndexWidth-1:0]                  head_first;
-    logic [HeadIndexWidth-1:0]                  head_next;
-    logic [HeadCountWidth-1:0]                  head_count;
-    logic                                       read_issued;
-    logic                                       read_held;
-    logic                                       phase;
-    logic [NumSlots-1:0][QueueCountWidth-1:0]   slot_count;
-    logic [QueueCountWidth-1:0]                 total;
+    logic [WordAddrWidth-1:0]                 write_addr;
+    logic [WordAddrWidth-1:0]                 read_addr;
+    logic [WordCountWidth-1:0]                words;
+    logic [StageIndexWidth-1:0]               stage_first;
+    logic [StageIndexWidth-1:0]               stage_next;
+    logic [StageCountWidth-1:0]               stage_count;
+    logic [HeadIndexWidth-1:0]                head_first;
+    logic [HeadIndexWidth-1:0]                head_next;
+    logic [HeadCountWidth-1:0]                head_count;
+    logic                                     read_issued;
+    logic                                     read_held;
+    logic                                     phase;
+    logic [NumSlots-1:0][QueueCountWidth-1:0] slot_count;
+    logic [QueueCountWidth-1:0]               total;
   } ctrl_t;
 
   typedef struct packed {
@@ -78,21 +78,21 @@ module hsl_cluster_body_queue
       .mismatch_o(seu_o)
   );
 
-  logic        [StageDepth-1:0][Width-1:0] stage_q;
-  head_entry_t [ HeadDepth-1:0]            head_q;
-  logic        [  RamWidth-1:0]            read_word_q;
+  logic        [    StageDepth-1:0][Width-1:0] stage_q;
+  head_entry_t [     HeadDepth-1:0]            head_q;
+  logic        [      RamWidth-1:0]            read_word_q;
 
   // Choose this cycle's moves
-  logic                      ram_idle;
-  logic                      head_room;
-  logic [HeadCountWidth+1:0] head_reserved;
-  logic                      bypass;
-  logic                      drain;
-  logic                      read_want;
-  logic                      write_want;
-  logic                      ram_write;
-  logic                      ram_read;
-  logic                      do_pop;
+  logic                                        ram_idle;
+  logic                                        head_room;
+  logic        [HeadCountWidth+1:0]            head_reserved;
+  logic                                        bypass;
+  logic                                        drain;
+  logic                                        read_want;
+  logic                                        write_want;
+  logic                                        ram_write;
+  logic                                        ram_read;
+  logic                                        do_pop;
 
   assign ram_idle = (ctrl_q.words == '0) && !ctrl_q.read_issued && !ctrl_q.read_held;
   assign head_room = (ctrl_q.head_count != HeadCountWidth'(HeadDepth));
@@ -114,10 +114,10 @@ module hsl_cluster_body_queue
   assign do_pop = pop_i && head_valid_o;
 
   // Encode the two oldest staged entries
-  logic [1:0][CheckWidth-1:0] write_check;
-  logic [1:0][     Width-1:0] write_data;
-  logic [    RamWidth-1:0]    ram_wdata;
-  logic [    RamWidth-1:0]    ram_rdata;
+  logic [         1:0][CheckWidth-1:0] write_check;
+  logic [         1:0][     Width-1:0] write_data;
+  logic [RamWidth-1:0]                 ram_wdata;
+  logic [RamWidth-1:0]                 ram_rdata;
 
   for (genvar half = 0; half < 2; half++) begin : g_encode
     assign write_data[half] = stage_q[ctrl_q.stage_first+StageIndexWidth'(half)];
@@ -192,7 +192,10 @@ module hsl_cluster_body_queue
       head_q[ctrl_q.head_next] <= '{double_error: 1'b0, data: stage_q[ctrl_q.stage_first]};
     end else if (ctrl_q.read_held) begin
       head_q[ctrl_q.head_next] <= '{double_error: read_double[0], data: read_data[0]};
-      head_q[ctrl_q.head_next+HeadIndexWidth'(1)] <= '{double_error: read_double[1], data: read_data[1]};
+      head_q[ctrl_q.head_next+HeadIndexWidth'(1)] <= '{
+          double_error: read_double[1],
+          data: read_data[1]
+      };
     end
   end
 
@@ -203,7 +206,7 @@ module hsl_cluster_body_queue
   always_comb begin
     logic [StageCountWidth-1:0] staged;
     logic [StageCountWidth-1:0] unstaged;
-    logic [HeadCountWidth-1:0]  filled;
+    logic [ HeadCountWidth-1:0] filled;
 
     ctrl_d = ctrl_q;
     ctrl_d.phase = !ctrl_q.phase;
@@ -248,12 +251,16 @@ module hsl_cluster_body_queue
   `HSL_ASSERT_NEVER(PopWhenEmpty, pop_i && !head_valid_o, clk_i, &rst_tmr_ni)
   `HSL_ASSERT_NEVER(StageOverflow, 32'(ctrl_q.stage_count) + 32'(push_i && !bypass) > StageDepth,
                     clk_i, &rst_tmr_ni)
-  `HSL_ASSERT_NEVER(HeadOverflow, 32'(ctrl_q.head_count) + (ctrl_q.read_held ? 2 : 32'(bypass || drain)) >
-                    HeadDepth, clk_i, &rst_tmr_ni)
-  `HSL_ASSERT_NEVER(SlotCountWrap, push_i && ctrl_q.slot_count[push_slot_i] == '1, clk_i, &rst_tmr_ni)
-  `HSL_ASSERT(CountsAgree, 32'(ctrl_q.total) == 32'(ctrl_q.head_count) + 32'(ctrl_q.stage_count) +
-              2 * (32'(ctrl_q.words) + 32'(ctrl_q.read_issued) + 32'(ctrl_q.read_held)), clk_i,
-              &rst_tmr_ni)
+  `HSL_ASSERT_NEVER(
+      HeadOverflow,
+      32'(ctrl_q.head_count) + (ctrl_q.read_held ? 2 : 32'(bypass || drain)) > HeadDepth, clk_i,
+      &rst_tmr_ni)
+  `HSL_ASSERT_NEVER(SlotCountWrap, push_i && ctrl_q.slot_count[push_slot_i] == '1, clk_i,
+                    &rst_tmr_ni)
+  `HSL_ASSERT(
+      CountsAgree,
+      32'(ctrl_q.total) == 32'(ctrl_q.head_count) + 32'(ctrl_q.stage_count) + 2 * (32'(ctrl_q.words) + 32'(ctrl_q.read_issued) + 32'(ctrl_q.read_held)),
+      clk_i, &rst_tmr_ni)
   `HSL_ASSERT_KNOWN(HeadKnown, head_valid_o ? {head_o, head_double_o} : '0, clk_i, rst_ni)
 
 endmodule

@@ -183,22 +183,22 @@ module hsl_cluster_layer
 
   localparam int unsigned BodyWidth = $bits(body_entry_t);
 
-  finish_t [BusesPerLayer-1:0]                     body_stage_q;
-  logic    [BusesPerLayer-1:0]                     body_push_q;
-  logic    [BusesPerLayer-1:0][     BodyWidth-1:0] body_word_q;
-  logic    [BusesPerLayer-1:0][     SlotWidth-1:0] body_tag_q;
-  logic    [BusesPerLayer-1:0]                     body_done_q;
-  logic    [BusesPerLayer-1:0][     SlotWidth-1:0] body_done_tag_q;
-  body_entry_t [BusesPerLayer-1:0]                 body_head;
-  logic    [BusesPerLayer-1:0]                     body_head_valid;
-  logic    [BusesPerLayer-1:0]                     body_head_double;
-  logic    [BusesPerLayer-1:0]                     body_waiting;
-  logic    [BusesPerLayer-1:0]                     body_slot_empty;
-  logic    [BusesPerLayer-1:0]                     body_pop;
-  logic    [BusesPerLayer-1:0][BodyCountWidth-1:0] body_count;
-  logic    [BusesPerLayer-1:0]                     body_single;
-  logic    [BusesPerLayer-1:0]                     body_double;
-  logic    [BusesPerLayer-1:0]                     body_seu;
+  finish_t     [BusesPerLayer-1:0]                     body_stage_q;
+  logic        [BusesPerLayer-1:0]                     body_push_q;
+  logic        [BusesPerLayer-1:0][     BodyWidth-1:0] body_word_q;
+  logic        [BusesPerLayer-1:0][     SlotWidth-1:0] body_tag_q;
+  logic        [BusesPerLayer-1:0]                     body_done_q;
+  logic        [BusesPerLayer-1:0][     SlotWidth-1:0] body_done_tag_q;
+  body_entry_t [BusesPerLayer-1:0]                     body_head;
+  logic        [BusesPerLayer-1:0]                     body_head_valid;
+  logic        [BusesPerLayer-1:0]                     body_head_double;
+  logic        [BusesPerLayer-1:0]                     body_waiting;
+  logic        [BusesPerLayer-1:0]                     body_slot_empty;
+  logic        [BusesPerLayer-1:0]                     body_pop;
+  logic        [BusesPerLayer-1:0][BodyCountWidth-1:0] body_count;
+  logic        [BusesPerLayer-1:0]                     body_single;
+  logic        [BusesPerLayer-1:0]                     body_double;
+  logic        [BusesPerLayer-1:0]                     body_seu;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_body
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -632,11 +632,9 @@ module hsl_cluster_layer
   `HSL_ASSERT_INIT(BanksInRange, CrossingBanks == 2 || CrossingBanks == NumSlots)
   `HSL_ASSERT_NEVER(SlotOutOfOrder, last_i && slot_i != ctrl_q.in_tag, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputsKnown, {cluster_valid_o, done_o, stats_valid_o}, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(CountsInFlightAtReport,
-                    report && (merged_match_q[ctrl_q.out_tag] != '0 ||
-                               merged_step_q[ctrl_q.out_tag] != '0 ||
-                               full_match_q[ctrl_q.out_tag] != '0 ||
-                               full_step_q[ctrl_q.out_tag] != '0 || leaving_q != '0),
-                    clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(
+      CountsInFlightAtReport,
+      report && (merged_match_q[ctrl_q.out_tag] != '0 || merged_step_q[ctrl_q.out_tag] != '0 || full_match_q[ctrl_q.out_tag] != '0 || full_step_q[ctrl_q.out_tag] != '0 || leaving_q != '0),
+      clk_i, rst_ni)
 
 endmodule
