@@ -475,3 +475,32 @@ by a directed run or worked through the code.
      - Low
      - The specification states the rule for a crossing without clusters. No change to the logic.
      - Not covered by a directed test. ``aborted_correlation`` aborts through stored clusters only.
+
+Body queues
+-----------
+
+The body queues of the cluster layers held 128 clusters of 44 bits per bus in flops, 5,632 bits each, above
+the 4,096 bits that the plan allows outside SRAM. Their depth was worked out from what drains them before they
+were moved, and the case below came out of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - A real crossing start arrives just after the guard interval of an inserted crossing whose boundary
+       columns are dense. The next crossing streams at once, and its body clusters wait for the inserted
+       crossing's merge, up to about 213 cycles. A bus that closes one cluster per cycle reaches the 121
+       entries at which the clusterer stops emitting, its table fills, and hits leave as overflow clusters,
+       so the frame differs from the model.
+     - Medium
+     - Each body queue holds 512 clusters in a single-port SRAM of two clusters per word with SECDED, a
+       four-entry write stage and an eight-entry head in flops. Errors are counted in ``CNT_QUEUE_SINGLE`` and
+       ``CNT_QUEUE_DOUBLE`` and flagged in the trailer (``queue_double``).
+     - ``cluster_body_queue`` (filled, wrapped, full rate, reset under traffic, planted errors),
+       ``sram_single_flips``, ``cluster_layer``. The crossing pattern itself is not run at the top level.
