@@ -518,6 +518,12 @@ review.
        crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
        that a slot keeps its tag until the trailer header is sent must hold, and every frame balances.
      - D6, crossing slots
+   * - ``body_queue_backlog``
+     - Two rounds of a crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows,
+       so that its merge runs long after its end, followed at 640-cycle spacing by a crossing whose bus 4
+       closes a cluster almost every cycle from its start. Those clusters wait in the body queue of region 4
+       beyond its eight-entry head. Every frame must be exact.
+     - Q1, body queues
    * - ``readback_restart``
      - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
        ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached

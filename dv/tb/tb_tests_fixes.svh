@@ -201,6 +201,42 @@
     sb.check_reject_counters();
   endtask
 
+  // A crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows, so that its
+  // merge runs long after its end, followed at the minimum spacing by a crossing whose bus 4 closes a
+  // cluster almost every cycle from its start. Those clusters wait in the body queue of region 4 until
+  // the first crossing has left, and pass through its SRAM.
+  task automatic test_body_queue_backlog();
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
+    bring_up();
+    hm_require_exact(1);
+    for (int round = 0; round < rounds; round++) begin
+      int dense;
+      int early;
+      dense = hm_xing_new();
+      for (int layer = 0; layer < 2; layer++) begin
+        for (int index = 0; index < 128; index++) push_hit(dense, layer, 384 + index, 255, 2 * index, 20, 5);
+        for (int index = 0; index < 64; index++) push_hit(dense, layer, 448 + index, 256, 2 * index, 21, 5);
+      end
+      early = hm_xing_new();
+      for (int layer = 0; layer < 2; layer++) begin
+        for (int column = 0; column < 31; column++) begin
+          for (int row = 0; row < 8; row++) begin
+            push_hit(early, layer, 8 * column + row, 258 + 2 * column, 40 * layer + 2 * row + round, 30, 4);
+          end
+        end
+      end
+      $display("tb: round %0d: %0d words with dense boundary columns, then %0d words of small clusters",
+               round, hm_xing_total(dense), hm_xing_total(early));
+      hits.run_crossing(dense, xing_defaults(640));
+      hits.run_crossing(early, xing_defaults(640));
+    end
+    run_random(1);
+    sb.drain();
+    sb.check_reject_counters();
+    report_checks("body_queue_backlog");
+  endtask
+
   task automatic run_fixes_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -208,6 +244,7 @@
       "time_corr_burst": test_time_corr_burst();
       "watchdog_lowered": test_watchdog_lowered();
       "slot_reuse_overload": test_slot_reuse_overload();
+      "body_queue_backlog": test_body_queue_backlog();
       default: found = 1'b0;
     endcase
   endtask
