@@ -410,7 +410,12 @@ module hsl_cluster_layer
   always_comb begin
     queues_clear = 1'b1;
     for (int bus = 0; bus < BusesPerLayer; bus++) begin
-      if (!body_slot_empty[bus] || body_push_q[bus] || body_stage_q[bus].valid) queues_clear = 1'b0;
+      // Clusters of later crossings may stream in meanwhile, so only those of the crossing in
+      // front hold it
+      if (!body_slot_empty[bus] || (body_push_q[bus] && body_tag_q[bus] == ctrl_q.out_tag) ||
+          (body_stage_q[bus].valid && body_stage_q[bus].tag == ctrl_q.out_tag)) begin
+        queues_clear = 1'b0;
+      end
     end
     for (int boundary = 1; boundary <= NumBoundaries; boundary++) begin
       if (out_valid[boundary] && out_tag[boundary] == ctrl_q.out_tag) queues_clear = 1'b0;
