@@ -213,16 +213,23 @@
     for (int round = 0; round < rounds; round++) begin
       int dense;
       int early;
+      // The top layer repeats a sparse part of each pattern, so that some bottoms form stubs while no
+      // band of the correlator window overflows
       dense = hm_xing_new();
-      for (int layer = 0; layer < 2; layer++) begin
-        for (int index = 0; index < 128; index++) push_hit(dense, layer, 384 + index, 255, 2 * index, 20, 5);
-        for (int index = 0; index < 64; index++) push_hit(dense, layer, 448 + index, 256, 2 * index, 21, 5);
+      for (int index = 0; index < 128; index++) begin
+        push_hit(dense, 0, 384 + index, 255, 2 * index, 20, 5);
+        if (index % 16 == 0) push_hit(dense, 1, 384 + index, 255, 2 * index, 20, 5);
+      end
+      for (int index = 0; index < 128; index++) begin
+        push_hit(dense, 0, 384 + index, 256, 2 * index, 21, 5);
+        if (index % 16 == 8) push_hit(dense, 1, 384 + index, 256, 2 * index, 21, 5);
       end
       early = hm_xing_new();
-      for (int layer = 0; layer < 2; layer++) begin
-        for (int column = 0; column < 31; column++) begin
-          for (int row = 0; row < 8; row++) begin
-            push_hit(early, layer, 8 * column + row, 258 + 2 * column, 40 * layer + 2 * row + round, 30, 4);
+      for (int column = 0; column < 31; column++) begin
+        for (int row = 0; row < 8; row++) begin
+          push_hit(early, 0, 8 * column + row, 258 + 2 * column, 2 * row + round, 30, 4);
+          if (column % 4 == 1 && row % 4 == 0) begin
+            push_hit(early, 1, 8 * column + row, 258 + 2 * column, 2 * row + round, 30, 4);
           end
         end
       end
