@@ -222,19 +222,22 @@ Body queue depth
 
 A body cluster leaves only when its crossing is the one in front, so the body queue of a bus must hold the
 clusters of the next crossing that close before the crossing in front has left every region output and every
-merger. That wait is set by the merge at the end of the crossing in front, which ends up to 213 cycles after
-its ``last_i`` in the figures measured below. With crossing starts 640 cycles apart and windows of at most
-512 cycles, at least 128 of those cycles pass before the next crossing's first hit. The watchdog removes that
-gap. A real start that arrives just after the guard interval of an inserted crossing opens the next crossing
-in the cycle after the inserted one's last hit, and the inserted crossing, up to 256 cycles long, can carry the
-dense boundary columns that give the longest merge. A bus can close one cluster per cycle, so its queue must
-then take about 215 clusters, with the three settle cycles, before any can leave. A flop queue within
-4,096 bits holds at most 102 such clusters, so the body queue is in SRAM.
+merger. The crossing in front completes once its merge has ended and its own clusters have left, and clusters
+of the next crossing that stream in meanwhile do not hold it. Its merge ends up to 213 cycles after ``last_i``
+in the figures measured below, and the crossing in front of ``body_queue_backlog`` completed 149 cycles after
+``last_i``. With crossing starts 640 cycles apart and windows of at most 512 cycles, at least 128 of those
+cycles pass before the next crossing's first hit, which leaves up to about 100 clusters to queue. The watchdog
+removes that gap. A real start that arrives just after the guard interval of an inserted crossing opens the
+next crossing in the cycle after the inserted one's last hit, and the inserted crossing, up to 256 cycles
+long, can carry the dense boundary columns that give the longest merge. A bus can close one cluster per cycle,
+so its queue must then take about 215 clusters, with the three settle cycles, before any can leave. A flop
+queue within 4,096 bits holds at most 102 clusters of 40 bits, so the body queue is in SRAM.
 
 The queue holds 512 clusters, as many as one bus can give in a whole crossing, in one 256-word single-port
-SRAM of two clusters per word. The clusterer stops emitting when seven entries of room remain, which covers
-the stages in flight. Neither stop happens in traffic that keeps to the specification, and the assertion
-``PushWhenFull`` checks that no cluster arrives at a full queue.
+SRAM of two clusters per word. The next crossing therefore always fits while the crossing in front leaves
+before the one after the next starts. The clusterer stops emitting when seven entries of room remain, which
+covers the stages in flight, and the assertion ``PushWhenFull`` checks that no cluster arrives at a full
+queue.
 
 Body queue operation
 ~~~~~~~~~~~~~~~~~~~~

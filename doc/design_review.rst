@@ -481,7 +481,7 @@ Body queues
 
 The body queues of the cluster layers held 128 clusters of 44 bits per bus in flops, 5,632 bits each, above
 the 4,096 bits that the plan allows outside SRAM. Their depth was worked out from what drains them before they
-were moved, and the case below came out of it.
+were moved, and the cases below came out of it.
 
 .. list-table::
    :header-rows: 1
@@ -493,14 +493,27 @@ were moved, and the case below came out of it.
      - Fix
      - Covered by
    * - Q1
+     - A crossing with dense boundary columns in its last 128 cycles is followed at the 640-cycle spacing by
+       a crossing whose bus 4 closes a cluster almost every cycle (``body_queue_backlog``). The layer held the
+       first crossing open while any cluster was on its way into a body queue, whatever its crossing, so the
+       second crossing's stream kept the first from completing. With the 128-entry flop queue, the queue of
+       bus 4 reached 126 entries and its clusterer stopped emitting for 30 cycles, and the frames stayed exact
+       only because the closed clusters could wait in the open-cluster table. With the SRAM queue the first
+       crossing completed 389 cycles after its ``last_i`` and the queue held 240 clusters.
+     - Medium
+     - Only clusters of the crossing in front that are on their way into a body queue hold that crossing. The
+       first crossing then completes 149 cycles after its ``last_i``, and the queue holds at most three
+       clusters.
+     - ``body_queue_backlog``
+   * - Q2
      - A real crossing start arrives just after the guard interval of an inserted crossing whose boundary
        columns are dense. The next crossing streams at once, and its body clusters wait for the inserted
-       crossing's merge, up to about 213 cycles. A bus that closes one cluster per cycle reaches the 121
-       entries at which the clusterer stops emitting, its table fills, and hits leave as overflow clusters,
-       so the frame differs from the model.
+       crossing's merge, which can end about 213 cycles after its ``last_i``. A bus that closes one cluster
+       per cycle reaches the 121 entries at which the clusterer of a 128-entry queue stops emitting.
      - Medium
      - Each body queue holds 512 clusters in a single-port SRAM of two clusters per word with SECDED, a
        four-entry write stage and an eight-entry head in flops. Errors are counted in ``CNT_QUEUE_SINGLE`` and
        ``CNT_QUEUE_DOUBLE`` and flagged in the trailer (``queue_double``).
      - ``cluster_body_queue`` (filled, wrapped, full rate, reset under traffic, planted errors),
-       ``sram_single_flips``, ``cluster_layer``. The crossing pattern itself is not run at the top level.
+       ``sram_single_flips``, ``cluster_layer``. No top-level test runs the inserted crossing case, so no
+       top-level test fills a body queue beyond its head.

@@ -521,8 +521,8 @@ review.
    * - ``body_queue_backlog``
      - Two rounds of a crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows,
        so that its merge runs long after its end, followed at 640-cycle spacing by a crossing whose bus 4
-       closes a cluster almost every cycle from its start. Those clusters wait in the body queue of region 4
-       beyond its eight-entry head. Every frame must be exact.
+       closes a cluster almost every cycle from its start. The first crossing must complete while those
+       clusters stream into the body queue of bus 4, and every frame must be exact.
      - Q1, body queues
    * - ``readback_restart``
      - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
