@@ -203,8 +203,8 @@
 
   // A crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows, so that its
   // merge runs long after its end, followed at the minimum spacing by a crossing whose bus 4 closes a
-  // cluster almost every cycle from its start. Those clusters wait in the body queue of region 4 until
-  // the first crossing has left, and pass through its SRAM.
+  // cluster almost every cycle from its start. The first crossing must complete while those clusters
+  // stream into the body queue of bus 4.
   task automatic test_body_queue_backlog();
     int rounds;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
