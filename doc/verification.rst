@@ -608,6 +608,12 @@ review.
        crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
        that a slot keeps its tag until the trailer header is sent must hold, and every frame balances.
      - D6, crossing slots
+   * - ``body_queue_backlog``
+     - Two rounds of a crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows,
+       so that its merge runs long after its end, followed at 640-cycle spacing by a crossing whose bus 4
+       closes a cluster almost every cycle from its start. The first crossing must complete while those
+       clusters stream into the body queue of bus 4, and every frame must be exact.
+     - Q1, body queues
    * - ``readback_restart``
      - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
        ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached
@@ -770,6 +776,13 @@ the model's. The crossings run in this order, 640 cycles apart:
    * - ``absorbed_entries_to_last_column``, ``absorbed_entries_in_last_column``, ``absorbed_entries_bubbles``
      - The same from column 60 and from column 61, where the last column follows, and from column 10 with half
        the bus cycles empty.
+
+The body queue unit testbench (``dv/unit/cluster_body_queue``) runs a queue of 16 SRAM words against a queue
+model for 40,000 cycles of random pushes and pops. Some phases block the output so that the SRAM fills and
+wraps, others run both sides at full rate, and one reset comes under traffic. Single and double flips are
+planted in the next word to be read. Every cycle it checks the head, its double-error mark, the counts and the
+error counters, and that the head is never empty at full rate while more than eight entries of the output
+crossing wait.
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
