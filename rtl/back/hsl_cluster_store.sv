@@ -22,6 +22,10 @@ module hsl_cluster_store
     output store_data_t  [        NumRegions-1:0]                      read_data_o,
     output logic         [        NumRegions-1:0]                      read_single_o,
     output logic         [        NumRegions-1:0]                      read_double_o,
+    input  logic         [        NumRegions-1:0]                      copy_req_i,
+    input  logic         [        NumRegions-1:0][HeadCopyIndexWidth-1:0] copy_index_i,
+    output logic         [        NumRegions-1:0]                      copy_valid_o,
+    output head_copy_t   [        NumRegions-1:0]                      copy_data_o,
     output store_marks_t [        NumRegions-1:0][                1:0] marks_o,
     output logic         [CrossingCountWidth-1:0]                      done_count_o,
     output logic                                                       claim_o,
@@ -262,7 +266,8 @@ module hsl_cluster_store
 
   for (genvar region = 0; region < NumRegions; region++) begin : g_region
     hsl_cluster_store_region #(
-        .Region(region)
+        .Region  (region),
+        .HeadCopy(IsTop)
     ) u_region (
         .clk_i         (clk_i),
         .rst_tmr_ni    (rst_tmr_ni),
@@ -274,6 +279,8 @@ module hsl_cluster_store
         .keep_high_i   (keep_q[ctrl_q.write_slot].keep_high),
         .band_limits_i (band_limits_q[ctrl_q.write_slot][region]),
         .claim_i       (claim),
+        .claimed_i     (ctrl_q.claimed),
+        .readback_stop_i(input_mark_q.done || stage_mark_q.done),
         .write_buffer_i(write_buffer),
         .store_o       (region_store[region]),
         .discard_o     (region_discard[region]),
@@ -285,6 +292,10 @@ module hsl_cluster_store
         .read_data_o   (read_data_o[region]),
         .read_single_o (read_single_o[region]),
         .read_double_o (read_double_o[region]),
+        .copy_req_i    (copy_req_i[region]),
+        .copy_index_i  (copy_index_i[region]),
+        .copy_valid_o  (copy_valid_o[region]),
+        .copy_data_o   (copy_data_o[region]),
         .marks_o       (marks_o[region]),
         .seu_o         (region_mismatch[region])
     );

@@ -4,7 +4,8 @@ module hsl_cluster_store_region
   import hsl_pkg::*;
   import hsl_correlator_pkg::*;
 #(
-    parameter int unsigned Region = 0
+    parameter int unsigned Region   = 0,
+    parameter bit          HeadCopy = 1'b0
 ) (
     input  logic                              clk_i,
     input  logic         [               2:0] rst_tmr_ni,
@@ -16,6 +17,8 @@ module hsl_cluster_store_region
     input  logic signed  [TimeBoundWidth-1:0] keep_high_i,
     input  band_limits_t                      band_limits_i,
     input  logic                              claim_i,
+    input  logic                              claimed_i,
+    input  logic                              readback_stop_i,
     input  logic                              write_buffer_i,
     output logic                              store_o,
     output logic                              discard_o,
@@ -27,6 +30,10 @@ module hsl_cluster_store_region
     output store_data_t                       read_data_o,
     output logic                              read_single_o,
     output logic                              read_double_o,
+    input  logic                              copy_req_i,
+    input  logic         [HeadCopyIndexWidth-1:0] copy_index_i,
+    output logic                              copy_valid_o,
+    output head_copy_t                        copy_data_o,
     output store_marks_t [               1:0] marks_o,
     output logic                              seu_o
 );
@@ -101,6 +108,8 @@ module hsl_cluster_store_region
   logic         [StoreCountWidth-1:0] next_body;
   logic         [ StoreAddrWidth-1:0] write_addr;
 
+  logic                               readback_issue;
+
   assign current_marks = claim_i ? '0 : marks_q[write_buffer_i];
   assign write = stage_valid_q && !current_marks.total[StoreAddrWidth];
   assign full_o = stage_valid_q && current_marks.total[StoreAddrWidth];
@@ -128,6 +137,9 @@ module hsl_cluster_store_region
         end
       end
     end
+    if (readback_issue) begin
+      next_marks.copied = current_marks.copied + 1'b1;
+    end
   end
 
   // Marks per crossing buffer
@@ -139,7 +151,7 @@ module hsl_cluster_store_region
     ) u_marks (
         .clk_i     (clk_i),
         .rst_ni    (rst_tmr_ni),
-        .en_i      ((write || claim_i) && (write_buffer_i == 1'(buffer))),
+        .en_i      ((write || claim_i || readback_issue) && (write_buffer_i == 1'(buffer))),
         .d_i       (next_marks),
         .q_o       (marks_q[buffer]),
         .mismatch_o(marks_mismatch[buffer])
@@ -165,14 +177,29 @@ module hsl_cluster_store_region
 
   assign read_taken = running_q && read_req_i && !(write && (write_buffer_i == read_buffer_i));
 
+  // Read the first body words of the crossing being written back into the head copy, in cycles
+  // when its SRAM is free. It stops two cycles before the done marker takes effect, so that every
+  // word counted in copied is in the copy before a lane can start on the crossing.
+  if (HeadCopy) begin : g_readback_issue
+    assign readback_issue = running_q && claimed_i && !claim_i && !readback_stop_i && !write &&
+        !(read_taken && (read_buffer_i == write_buffer_i)) &&
+        (current_marks.copied < StoreCountWidth'(HeadCopyEntries)) &&
+        (current_marks.copied < current_marks.body_count);
+  end else begin : g_no_readback_issue
+    assign readback_issue = 1'b0;
+  end
+
   for (genvar buffer = 0; buffer < 2; buffer++) begin : g_ram
     logic                      ram_write;
+    logic                      ram_readback;
     logic                      ram_req;
     logic [StoreAddrWidth-1:0] ram_addr;
 
     assign ram_write = write && (write_buffer_i == 1'(buffer));
-    assign ram_req   = ram_write || (read_taken && (read_buffer_i == 1'(buffer)));
-    assign ram_addr  = ram_write ? write_addr : read_addr_i;
+    assign ram_readback = readback_issue && (write_buffer_i == 1'(buffer));
+    assign ram_req = ram_write || ram_readback || (read_taken && (read_buffer_i == 1'(buffer)));
+    assign ram_addr = ram_write ? write_addr :
+                      (ram_readback ? current_marks.copied[StoreAddrWidth-1:0] : read_addr_i);
 
     hsl_ram_sp #(
         .Depth(StoreEntriesPerRegion),
@@ -241,6 +268,122 @@ module hsl_cluster_store_region
   assign read_single_o = out_single_q;
   assign read_double_o = out_double_q;
 
+  // Head copy of the first body words, one per crossing buffer
+  if (HeadCopy) begin : g_copy
+    logic                                readback_pending_q;
+    logic                                readback_buffer_q;
+    logic [    HeadCopyIndexWidth-1:0]   readback_index_q;
+    logic                                readback_raw_valid_q;
+    logic                                readback_raw_buffer_q;
+    logic [    HeadCopyIndexWidth-1:0]   readback_raw_index_q;
+    store_word_t                         readback_raw_q;
+    store_data_t                         readback_data;
+    logic                                readback_single;
+    logic                                readback_double;
+    // Body clusters lie in this region, so an entry keeps only the column within it
+    typedef struct packed {
+      logic [RegionColShift-1:0] col_in_region;
+      logic [RowHalfWidth-1:0]   row_half;
+      logic [TimeWidth-1:0]      time_min;
+      logic                      single_error;
+      logic                      double_error;
+    } copy_entry_t;
+
+    copy_entry_t [1:0][HeadCopyEntries-1:0] copy_q;
+    copy_entry_t                            copy_read;
+    logic                                   copy_valid_q;
+    head_copy_t                             copy_data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        readback_pending_q <= 1'b0;
+        readback_raw_valid_q <= 1'b0;
+        copy_valid_q <= 1'b0;
+      end else begin
+        readback_pending_q <= readback_issue;
+        readback_raw_valid_q <= readback_pending_q;
+        copy_valid_q <= copy_req_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      readback_buffer_q <= write_buffer_i;
+      readback_index_q <= current_marks.copied[HeadCopyIndexWidth-1:0];
+      readback_raw_buffer_q <= readback_buffer_q;
+      readback_raw_index_q <= readback_index_q;
+      if (readback_pending_q) begin
+        readback_raw_q <= ram_rdata[readback_buffer_q];
+      end
+    end
+
+    hsl_secded_dec #(
+        .DataWidth(StoreDataWidth)
+    ) u_readback_decode (
+        .data_i  (readback_raw_q[StoreDataWidth-1:0]),
+        .check_i (readback_raw_q[StoreWordWidth-1:StoreDataWidth]),
+        .data_o  (readback_data),
+        .single_o(readback_single),
+        .double_o(readback_double)
+    );
+
+    // Write the decoded word, then serve the own lane one entry per cycle
+    always_ff @(posedge clk_i) begin
+      if (readback_raw_valid_q) begin
+        copy_q[readback_raw_buffer_q][readback_raw_index_q] <= '{
+            col_in_region: readback_data.col_half[RegionColShift-1:0],
+            row_half: readback_data.row_half,
+            time_min: readback_data.time_min,
+            single_error: readback_single,
+            double_error: readback_double
+        };
+      end
+      copy_data_q <= '{
+          col_half: {RegionWidth'(Region), copy_read.col_in_region},
+          row_half: copy_read.row_half,
+          time_min: copy_read.time_min,
+          single_error: copy_read.single_error,
+          double_error: copy_read.double_error
+      };
+    end
+
+    assign copy_read = copy_q[read_buffer_i][copy_index_i];
+
+    assign copy_valid_o = copy_valid_q;
+    assign copy_data_o  = copy_data_q;
+
+    logic unused_readback;
+    assign unused_readback = ^{readback_data.width_class, readback_data.tot_sum, readback_data.spare,
+                               readback_data.col_half[ColHalfWidth-1:RegionColShift]};
+
+`ifndef SYNTHESIS
+    // Check that the own lane reads only entries that the read-back has written
+    logic [1:0][HeadCopyEntries-1:0] written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        written_q <= '0;
+      end else begin
+        if (claim_i) begin
+          written_q[write_buffer_i] <= '0;
+        end
+        if (readback_raw_valid_q) begin
+          written_q[readback_raw_buffer_q][readback_raw_index_q] <= 1'b1;
+        end
+      end
+    end
+
+    CopyReadWritten :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        copy_req_i |-> written_q[read_buffer_i][copy_index_i]);
+`endif
+  end else begin : g_no_copy
+    assign copy_valid_o = 1'b0;
+    assign copy_data_o  = '0;
+
+    logic unused_copy;
+    assign unused_copy = ^{copy_req_i, copy_index_i, claimed_i, readback_stop_i};
+  end
+
   // Sink the fields that a store does not keep
   logic unused_cluster;
   assign unused_cluster = ^{in_cluster_i.overflow, in_cluster_i.frag_first, in_cluster_i.frag_last};
@@ -252,7 +395,8 @@ module hsl_cluster_store_region
                 clk_i, rst_ni)
     `HSL_ASSERT(BandsInBody,
                 (marks_q[buffer].head_end <= marks_q[buffer].body_count) &&
-                (marks_q[buffer].tail_start <= marks_q[buffer].body_count),
+                (marks_q[buffer].tail_start <= marks_q[buffer].body_count) &&
+                (marks_q[buffer].copied <= marks_q[buffer].body_count),
                 clk_i, rst_ni)
   end
   `HSL_ASSERT_KNOWN(ReadKnown, read_req_i, clk_i, running_q)

@@ -50,6 +50,10 @@ module hsl_correlation
   store_data_t  [NumLayers-1:0][        NumRegions-1:0]                      read_data;
   logic         [NumLayers-1:0][        NumRegions-1:0]                      read_single;
   logic         [NumLayers-1:0][        NumRegions-1:0]                      read_double;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                      copy_req;
+  logic         [NumLayers-1:0][NumRegions-1:0][HeadCopyIndexWidth-1:0]      copy_index;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                      copy_valid;
+  head_copy_t   [NumLayers-1:0][        NumRegions-1:0]                      copy_data;
   store_marks_t [NumLayers-1:0][        NumRegions-1:0][                1:0] marks;
   logic         [NumLayers-1:0][CrossingCountWidth-1:0]                      done_count;
   logic         [NumLayers-1:0]                                              claim;
@@ -77,6 +81,10 @@ module hsl_correlation
         .read_data_o    (read_data[layer]),
         .read_single_o  (read_single[layer]),
         .read_double_o  (read_double[layer]),
+        .copy_req_i     (copy_req[layer]),
+        .copy_index_i   (copy_index[layer]),
+        .copy_valid_o   (copy_valid[layer]),
+        .copy_data_o    (copy_data[layer]),
         .marks_o        (marks[layer]),
         .done_count_o   (done_count[layer]),
         .claim_o        (claim[layer]),
@@ -176,7 +184,9 @@ module hsl_correlation
   store_data_t [NumRegions-1:0]                            top_data;
   logic        [NumRegions-1:0]                            lane_done;
   logic        [NumRegions-1:0][ StoreCountWidth-1:0]      lane_remaining;
-  logic        [NumRegions-1:0]                            lane_drop;
+  logic        [NumRegions-1:0][                 1:0]      lane_drop;
+  logic        [NumRegions-1:0]                            copy_single;
+  logic        [NumRegions-1:0]                            copy_double;
   logic        [NumRegions-1:0]                            lane_mismatch;
   logic                                                    start_lanes;
   logic                                                    abort_lanes;
@@ -316,6 +326,12 @@ module hsl_correlation
         .top_grant_i    (top_grant[region]),
         .top_valid_i    (top_valid[region]),
         .top_data_i     (top_data[region]),
+        .copy_req_o     (copy_req[LayerTop][region]),
+        .copy_index_o   (copy_index[LayerTop][region]),
+        .copy_valid_i   (copy_valid[LayerTop][region]),
+        .copy_data_i    (copy_data[LayerTop][region]),
+        .copy_single_o  (copy_single[region]),
+        .copy_double_o  (copy_double[region]),
         .cand_valid_o   (cand_valid_o[region]),
         .cand_o         (cand_o[region]),
         .cand_ready_i   (cand_ready_i[region]),
@@ -328,6 +344,10 @@ module hsl_correlation
     assign lane_start[region] = start_lanes;
     assign lane_abort[region] = abort_lanes;
   end
+
+  // The bottom store keeps no head copy
+  assign copy_req[LayerBottom] = '0;
+  assign copy_index[LayerBottom] = '0;
 
   // Conflicts between store writes and held buffers. A claim names the crossing that last held
   // the buffer, and it is matched against the sequencer one cycle later, so that a claim in the
@@ -537,10 +557,15 @@ module hsl_correlation
     end
   end
 
-  // SRAM error events: every bottom read, and top reads by the region's own lane
-  logic [15:0] single_event_q;
-  logic [15:0] double_event_q;
-  logic [ 7:0] drop_event_q;
+  function automatic logic [4:0] count_events(input logic [23:0] events);
+    return count_ones(events[15:0]) + count_ones(16'(events[23:16]));
+  endfunction
+
+  // SRAM error events: every bottom read, and top reads by the region's own lane from the SRAM
+  // or from the head copy
+  logic [23:0] single_event_q;
+  logic [23:0] double_event_q;
+  logic [15:0] drop_event_q;
   logic [ 4:0] double_step_q;
   logic [ 4:0] drop_step_q;
 
@@ -559,15 +584,17 @@ module hsl_correlation
         double_event_q[region] <= read_double[LayerBottom][region];
         single_event_q[NumRegions+region] <= read_single[LayerTop][region] && own_read;
         double_event_q[NumRegions+region] <= read_double[LayerTop][region] && own_read;
+        single_event_q[2*NumRegions+region] <= copy_single[region];
+        double_event_q[2*NumRegions+region] <= copy_double[region];
       end
       drop_event_q  <= lane_drop;
-      double_step_q <= count_ones(double_event_q);
-      drop_step_q   <= count_ones(16'(drop_event_q));
+      double_step_q <= count_events(double_event_q);
+      drop_step_q   <= count_ones(drop_event_q);
     end
   end
 
-  assign store_single_o = count_ones(single_event_q);
-  assign store_double_o = count_ones(double_event_q);
+  assign store_single_o = count_events(single_event_q);
+  assign store_double_o = count_events(double_event_q);
 
   // Crossing end record
   back_stats_t end_q;
@@ -600,7 +627,8 @@ module hsl_correlation
   // Sink unused store outputs
   logic unused_outputs;
   assign unused_outputs = ^{stored_total[LayerTop], done_slot[LayerTop], cfg_q.toa_window,
-                           cfg_q.default_decision, cfg_q.stub_limit};
+                           cfg_q.default_decision, cfg_q.stub_limit, copy_valid[LayerBottom],
+                           copy_data[LayerBottom]};
 
   // Assertions
   `HSL_ASSERT(EndHeld, (end_valid_o && !end_ready_i) |=> (end_valid_o && $stable(end_o)), clk_i,

@@ -27,12 +27,18 @@ module hsl_correlator_lane
     input  logic                               top_grant_i,
     input  logic                               top_valid_i,
     input  store_data_t                        top_data_i,
+    output logic                               copy_req_o,
+    output logic         [HeadCopyIndexWidth-1:0] copy_index_o,
+    input  logic                               copy_valid_i,
+    input  head_copy_t                         copy_data_i,
+    output logic                               copy_single_o,
+    output logic                               copy_double_o,
     output logic         [                1:0] cand_valid_o,
     output candidate_t   [                1:0] cand_o,
     input  logic                               cand_ready_i,
     output logic                               done_o,
     output logic         [StoreCountWidth-1:0] remaining_o,
-    output logic                               drop_o,
+    output logic         [                1:0] drop_o,
     output logic                               seu_o
 );
 
@@ -44,19 +50,21 @@ module hsl_correlator_lane
 
   localparam int unsigned BottomQueueDepth = 8;
   localparam int unsigned TopQueueDepth = 8;
+  localparam int unsigned CopyQueueDepth = 4;
   localparam int unsigned OutQueueDepth = 16;
   localparam int unsigned EvalDepth = CompareStages + RankStages;
   localparam int unsigned OutRoomLimit = OutQueueDepth - EvalDepth;
 
   localparam int unsigned BottomCreditWidth = $clog2(BottomQueueDepth + 1) + 1;
   localparam int unsigned TopCreditWidth = $clog2(TopQueueDepth + 1) + 1;
+  localparam int unsigned CopyCreditWidth = $clog2(CopyQueueDepth + 1) + 1;
   localparam int unsigned OutQueueCountWidth = $clog2(OutQueueDepth + 1);
 
   // Control state
   lane_ctrl_t ctrl_q;
   lane_ctrl_t ctrl_d;
   logic       ctrl_mismatch;
-  logic [4:0] queue_mismatch;
+  logic [6:0] queue_mismatch;
   logic       active;
 
   assign active = ctrl_q.run && !ctrl_q.aborted && !abort_i;
@@ -125,6 +133,17 @@ module hsl_correlator_lane
   assign top_addr_o = ((ctrl_q.top_phase == TopOwnEdge) || (ctrl_q.top_phase == TopRightEdge)) ?
                       ~ctrl_q.top_index[StoreAddrWidth-1:0] : ctrl_q.top_index[StoreAddrWidth-1:0];
 
+  // Head copy pointer: the first body words of the own region, beside the SRAM reads
+  logic                       copy_at_end;
+  logic [CopyCreditWidth-1:0] copy_credit_q;
+  logic [CopyCreditWidth-1:0] copy_credit_d;
+  logic                       copy_req;
+
+  assign copy_at_end = (ctrl_q.copy_index >= own_marks_i.copied);
+  assign copy_req = active && (ctrl_q.remaining != '0) && !copy_at_end && (copy_credit_q != '0);
+  assign copy_req_o = copy_req;
+  assign copy_index_o = ctrl_q.copy_index[HeadCopyIndexWidth-1:0];
+
   // Bottoms finished this cycle
   logic       head_done;
   logic       bottom_dropped;
@@ -142,6 +161,7 @@ module hsl_correlator_lane
       ctrl_d.bottom_index = '0;
       ctrl_d.top_phase = FirstPhase;
       ctrl_d.top_index = HasLeft ? left_marks_i.tail_start : '0;
+      ctrl_d.copy_index = '0;
       ctrl_d.remaining = bottom_marks_i.total;
     end else begin
       if (abort_i && ctrl_q.run) begin
@@ -157,11 +177,16 @@ module hsl_correlator_lane
       end
 
       // Advance the top pointer
+      // The own body continues after the words that the head copy holds
       if ((ctrl_q.top_phase != TopDone) && top_at_end) begin
         ctrl_d.top_phase = top_next_phase;
-        ctrl_d.top_index = '0;
+        ctrl_d.top_index = (top_next_phase == TopOwnBody) ? own_marks_i.copied : '0;
       end else if (top_req && top_grant_i) begin
         ctrl_d.top_index = ctrl_q.top_index + 1'b1;
+      end
+
+      if (copy_req) begin
+        ctrl_d.copy_index = ctrl_q.copy_index + 1'b1;
       end
 
       ctrl_d.remaining = ctrl_q.remaining - StoreCountWidth'(consumed);
@@ -186,6 +211,7 @@ module hsl_correlator_lane
   logic                        flush;
   logic [StoreReadLatency-1:0] bottom_inflight_q;
   logic [StoreReadLatency-1:0] top_inflight_q;
+  logic                        copy_inflight_q;
 
   assign flush = start_i || abort_i;
 
@@ -193,9 +219,11 @@ module hsl_correlator_lane
     if (!rst_ni) begin
       bottom_inflight_q <= '0;
       top_inflight_q <= '0;
+      copy_inflight_q <= 1'b0;
     end else begin
       bottom_inflight_q <= {bottom_inflight_q[StoreReadLatency-2:0], bottom_req};
       top_inflight_q <= {top_inflight_q[StoreReadLatency-2:0], top_req && top_grant_i};
+      copy_inflight_q <= copy_req;
     end
   end
 
@@ -346,16 +374,24 @@ module hsl_correlator_lane
   logic                                     top_pop;
   logic                                     top_returned_empty;
 
+  function automatic logic [NumBands-1:0] top_bands(
+      input logic [RowHalfWidth-1:0] row_half, input logic [NumBands-1:0][RowBoundWidth-1:0] low,
+      input logic [NumBands-1:0][RowBoundWidth-1:0] high);
+    logic [NumBands-1:0] bands;
+    for (int band = 0; band < NumBands; band++) begin
+      bands[band] = (RowBoundWidth'(row_half) >= low[band]) &&
+                    (RowBoundWidth'(row_half) <= high[band]);
+    end
+    return bands;
+  endfunction
+
   always_comb begin
     top_in.top = '{
         col_half: top_data_i.col_half,
         row_half: top_data_i.row_half,
         time_min: top_data_i.time_min
     };
-    for (int band = 0; band < NumBands; band++) begin
-      top_in.bands[band] = (RowBoundWidth'(top_data_i.row_half) >= cfg_i.band_low[band]) &&
-                           (RowBoundWidth'(top_data_i.row_half) <= cfg_i.band_high[band]);
-    end
+    top_in.bands = top_bands(top_data_i.row_half, cfg_i.band_low, cfg_i.band_high);
   end
 
   hsl_fifo #(
@@ -406,72 +442,189 @@ module hsl_correlator_lane
       .mismatch_o(queue_mismatch[4])
   );
 
+  // Head copy queue. An entry whose read-back found a double error is dropped like an SRAM read.
+  logic                                      copy_queue_empty;
+  logic                                      copy_queue_full;
+  logic       [$clog2(CopyQueueDepth+1)-1:0] copy_queue_count;
+  top_entry_t                                copy_in;
+  top_entry_t                                copy_head;
+  logic                                      copy_pop;
+  logic                                      copy_returned_empty;
+
+  always_comb begin
+    copy_in.top = '{
+        col_half: copy_data_i.col_half,
+        row_half: copy_data_i.row_half,
+        time_min: copy_data_i.time_min
+    };
+    copy_in.bands = top_bands(copy_data_i.row_half, cfg_i.band_low, cfg_i.band_high);
+  end
+
+  hsl_fifo #(
+      .Width($bits(top_entry_t)),
+      .Depth(CopyQueueDepth)
+  ) u_copy_queue (
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (flush),
+      .push_i    (copy_valid_i && !copy_data_i.double_error && active),
+      .data_i    (copy_in),
+      .full_o    (copy_queue_full),
+      .pop_i     (copy_pop),
+      .data_o    (copy_head),
+      .empty_o   (copy_queue_empty),
+      .count_o   (copy_queue_count),
+      .seu_o     (queue_mismatch[5])
+  );
+
+  assign copy_returned_empty = copy_inflight_q && copy_data_i.double_error;
+  assign copy_single_o = copy_valid_i && copy_data_i.single_error;
+  assign copy_double_o = copy_valid_i && copy_data_i.double_error;
+
+  always_comb begin
+    if (start_i) begin
+      copy_credit_d = CopyCreditWidth'(CopyQueueDepth);
+    end else begin
+      case ({
+        copy_req, copy_pop, copy_returned_empty
+      })
+        3'b100: copy_credit_d = copy_credit_q - 1'b1;
+        3'b010, 3'b001: copy_credit_d = copy_credit_q + 1'b1;
+        3'b011: copy_credit_d = copy_credit_q + CopyCreditWidth'(2);
+        3'b111: copy_credit_d = copy_credit_q + 1'b1;
+        default: copy_credit_d = copy_credit_q;
+      endcase
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width(CopyCreditWidth),
+      .ResetValue(CopyCreditWidth'(CopyQueueDepth))
+  ) u_copy_credit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (copy_credit_d),
+      .q_o       (copy_credit_q),
+      .mismatch_o(queue_mismatch[6])
+  );
+
   // Window
   logic                               window_write;
+  logic                               copy_write;
   logic signed [   ColBoundWidth-1:0] evict_below;
   logic        [        NumBands-1:0] band_free;
+  logic        [        NumBands-1:0] band_free_two;
   logic                               window_settled;
   logic        [   WindowEntries-1:0] window_valid;
   top_t        [   WindowEntries-1:0] window_top;
 
+  // The head copy is the first writer, so it takes the lowest free entry of a band
   hsl_correlator_window u_window (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush),
-      .write_i      (window_write),
-      .write_bands_i(top_head.bands),
-      .write_top_i  (top_head.top),
-      .bound_load_i (head_load),
-      .bound_i      (next_bottom.reach_low),
-      .evict_below_o(evict_below),
-      .free_any_o   (band_free),
-      .settled_o    (window_settled),
-      .read_valid_o (window_valid),
-      .read_top_o   (window_top)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .write_i       (copy_write),
+      .write_bands_i (copy_head.bands),
+      .write_top_i   (copy_head.top),
+      .second_write_i(window_write),
+      .second_bands_i(top_head.bands),
+      .second_top_i  (top_head.top),
+      .bound_load_i  (head_load),
+      .bound_i       (next_bottom.reach_low),
+      .evict_below_o (evict_below),
+      .free_any_o    (band_free),
+      .free_two_o    (band_free_two),
+      .settled_o     (window_settled),
+      .read_valid_o  (window_valid),
+      .read_top_o    (window_top)
   );
 
-  // Decide what the top at the head of the queue and the bottom at the head do
+  // Decide what the tops at the heads of both queues and the bottom at the head do
   logic signed [     ColBoundWidth-1:0] top_col;
+  logic signed [     ColBoundWidth-1:0] copy_col;
   logic signed [     ColBoundWidth-1:0] admit_limit_q;
   logic                                 top_ready;
   logic                                 top_beyond_head;
   logic                                 top_behind;
   logic                                 top_in_limit;
+  logic                                 top_in_turn;
   logic                                 top_bands_free;
+  logic                                 copy_ready;
+  logic                                 copy_beyond_head;
+  logic                                 copy_behind;
+  logic                                 copy_in_limit;
+  logic                                 copy_in_turn;
+  logic                                 copy_bands_free;
+  logic        [          NumBands-1:0] copy_takes;
+  logic        [          NumBands-1:0] top_room;
   logic                                 head_needs_top;
+  logic                                 head_needs_copy;
   logic                                 tops_exhausted;
+  logic                                 copy_exhausted;
+  logic                                 both_streams;
+  logic                                 top_passed;
+  logic                                 copy_passed;
   logic                                 head_ready;
   logic                                 out_room;
   logic                                 issue;
   logic                                 admit;
   logic                                 drop;
+  logic                                 copy_admit;
+  logic                                 copy_drop;
   logic        [OutQueueCountWidth-1:0] out_queue_count;
 
   assign top_col = $signed({2'b00, top_head.top.col_half});
+  assign copy_col = $signed({2'b00, copy_head.top.col_half});
   assign top_ready = active && !top_queue_empty;
+  assign copy_ready = active && !copy_queue_empty;
   assign top_beyond_head = (top_col > head_q.reach_high);
+  assign copy_beyond_head = (copy_col > head_q.reach_high);
   assign top_behind = (top_col < evict_below);
+  assign copy_behind = (copy_col < evict_below);
   assign top_in_limit = (top_col <= admit_limit_q);
-  assign top_bands_free = &(band_free | ~top_head.bands);
+  assign copy_in_limit = (copy_col <= admit_limit_q);
   assign tops_exhausted = (ctrl_q.top_phase == TopDone) && (top_inflight_q == '0) && top_queue_empty;
+  assign copy_exhausted = copy_at_end && !copy_inflight_q && copy_queue_empty;
   assign out_room = (out_queue_count < OutQueueCountWidth'(OutRoomLimit));
 
-  // The head is ready once every top in its reach has been taken in. It stays ready while the
-  // output queue is full, because a later top can be admitted and leave the queue empty.
-  assign head_ready = head_ready_q || tops_exhausted || (!top_queue_empty && top_beyond_head);
+  // A stream has passed the head once it has ended or its next top lies beyond the head's reach.
+  // The head is ready once both have, and it stays ready while the output queue is full, because
+  // a later top can be admitted and leave a queue empty.
+  assign top_passed = tops_exhausted || (!top_queue_empty && top_beyond_head);
+  assign copy_passed = copy_exhausted || (!copy_queue_empty && copy_beyond_head);
+  assign head_ready = head_ready_q || (top_passed && copy_passed);
   assign issue = active && head_valid_q && head_ready && out_room;
   assign head_done = issue;
   assign head_load = active && (!head_valid_q || head_done) && !bottom_queue_empty;
 
-  // A top enters for any bottom already read once all its bands have room. Only a top that
-  // the head still needs is ever dropped, and only from a band that is full once the
-  // eviction bound has settled. Tops enter in stream order, so the head's own tops are in first.
+  // A top enters for any bottom already read once all its bands have room. While both streams
+  // run, they are not in one order, so a top enters only when the head reaches it: a full band
+  // then still holds only tops within the reach of a recent head. Only a top that the head
+  // still needs is ever dropped, and only from a band that is full once the eviction bound has
+  // settled.
+  assign both_streams = !tops_exhausted && !copy_exhausted;
+  assign copy_in_turn = !both_streams || (head_valid_q && !copy_beyond_head);
+  assign top_in_turn = !both_streams || (head_valid_q && !top_beyond_head);
+  assign head_needs_copy = head_valid_q && !head_ready_q && !copy_beyond_head;
   assign head_needs_top = head_valid_q && !head_ready_q && !top_beyond_head;
-  assign admit = top_ready && !top_behind && top_in_limit && top_bands_free;
+
+  assign copy_bands_free = &(band_free | ~copy_head.bands);
+  assign copy_admit = copy_ready && !copy_behind && copy_in_limit && copy_in_turn && copy_bands_free;
+  assign copy_drop = copy_ready && !copy_behind && head_needs_copy && !copy_bands_free &&
+                     window_settled;
+  assign copy_pop = copy_ready && (copy_behind || copy_admit || copy_drop);
+  assign copy_write = copy_admit || copy_drop;
+
+  // The SRAM stream gets what the head copy leaves of each band
+  assign copy_takes = {NumBands{copy_write}} & copy_head.bands & band_free;
+  assign top_room = (copy_takes & band_free_two) | (~copy_takes & band_free);
+  assign top_bands_free = &(top_room | ~top_head.bands);
+  assign admit = top_ready && !top_behind && top_in_limit && top_in_turn && top_bands_free;
   assign drop = top_ready && !top_behind && head_needs_top && !top_bands_free && window_settled;
   assign top_pop = top_ready && (top_behind || admit || drop);
   assign window_write = admit || drop;
-  assign drop_o = drop;
+  assign drop_o = {drop, copy_drop};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -623,7 +776,8 @@ module hsl_correlator_lane
                            rank_second.key.bend_abs, rank_second.key.dt_abs,
                            rank_second.key.bend_positive, rank_second.key.dt_positive,
                            bottom_marks_i.body_count[0], head_q.reach_low, bottom_queue_count,
-                           top_queue_count};
+                           top_queue_count, bottom_marks_i.copied, left_marks_i.copied,
+                           right_marks_i.copied, copy_queue_full, copy_queue_count};
 
   // Assertions
   `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && bottom_queue_full && !head_load, clk_i,
@@ -641,9 +795,18 @@ module hsl_correlator_lane
               ) + 32'(prepare_valid_q) + 32'(bounds_valid_q) == BottomQueueDepth), clk_i, rst_ni)
   `HSL_ASSERT(TopCreditKept, active |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'($countones
                              (top_inflight_q)) == TopQueueDepth), clk_i, rst_ni)
+  `HSL_ASSERT(CopyCreditKept, active |-> (32'(copy_credit_q) + 32'(copy_queue_count) +
+                              32'(copy_inflight_q) == CopyQueueDepth), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(CopyQueueOverflow, copy_valid_i && active && copy_queue_full && !copy_pop,
+                    clk_i, rst_ni)
   `HSL_ASSERT(DropBehindHead, drop |-> ((evict_below >= head_q.reach_low) && !top_beyond_head),
               clk_i, rst_ni)
+  `HSL_ASSERT(CopyDropBehindHead,
+              copy_drop |-> ((evict_below >= head_q.reach_low) && !copy_beyond_head), clk_i,
+              rst_ni)
   `HSL_COVER(WindowDrop, drop, clk_i, rst_ni)
+  `HSL_COVER(CopyDrop, copy_drop, clk_i, rst_ni)
+  `HSL_COVER(TwoTopsAdmitted, copy_admit && admit, clk_i, rst_ni)
   `HSL_COVER(SeveralBands, issue && !$onehot(head_q.bands), clk_i, rst_ni)
   `HSL_COVER(EveryBand, issue && (&head_q.bands), clk_i, rst_ni)
   `HSL_ASSERT(BandReached, head_valid_q |-> (head_q.bands != '0), clk_i, rst_ni)

@@ -22,6 +22,11 @@ package hsl_correlator_pkg;
   // every band it reaches instead
   localparam int unsigned ReplicateTolerance = 8;
 
+  // First body clusters of each top region that the store reads back into flops, so that the
+  // own lane takes them in beside its SRAM reads while the window fills
+  localparam int unsigned HeadCopyEntries = 32;
+  localparam int unsigned HeadCopyIndexWidth = $clog2(HeadCopyEntries);
+
   // Widths
   localparam int unsigned StoreCountWidth = StoreAddrWidth + 1;
   localparam int unsigned StoreTotalWidth = 12;
@@ -35,6 +40,7 @@ package hsl_correlator_pkg;
 
   // Pipeline depths
   localparam int unsigned StoreReadLatency = 3;
+  localparam int unsigned CopyReadLatency = 1;
   localparam int unsigned StoreSumLatency = 3;
   localparam int unsigned CompareStages = 1;
   localparam int unsigned RankLevels = $clog2(WindowEntries);
@@ -48,7 +54,17 @@ package hsl_correlator_pkg;
     logic [StoreCountWidth-1:0] head_end;
     logic                       head_closed;
     logic [StoreCountWidth-1:0] tail_start;
+    logic [StoreCountWidth-1:0] copied;
   } store_marks_t;
+
+  // Head copy entry: the decoded fields the window needs and the result of the read-back decode
+  typedef struct packed {
+    logic [ColHalfWidth-1:0] col_half;
+    logic [RowHalfWidth-1:0] row_half;
+    logic [TimeWidth-1:0]    time_min;
+    logic                    single_error;
+    logic                    double_error;
+  } head_copy_t;
 
   // Band marks of one region for a crossing, against the column within the region
   typedef struct packed {
@@ -161,6 +177,7 @@ package hsl_correlator_pkg;
     logic [StoreCountWidth-1:0] bottom_index;
     top_phase_e                 top_phase;
     logic [StoreCountWidth-1:0] top_index;
+    logic [StoreCountWidth-1:0] copy_index;
     logic [StoreCountWidth-1:0] remaining;
   } lane_ctrl_t;
 

@@ -10,10 +10,14 @@ module hsl_correlator_window
     input  logic                               write_i,
     input  logic        [        NumBands-1:0] write_bands_i,
     input  top_t                               write_top_i,
+    input  logic                               second_write_i,
+    input  logic        [        NumBands-1:0] second_bands_i,
+    input  top_t                               second_top_i,
     input  logic                               bound_load_i,
     input  logic signed [   ColBoundWidth-1:0] bound_i,
     output logic signed [   ColBoundWidth-1:0] evict_below_o,
     output logic        [        NumBands-1:0] free_any_o,
+    output logic        [        NumBands-1:0] free_two_o,
     output logic                               settled_o,
     output logic        [   WindowEntries-1:0] read_valid_o,
     output top_t        [   WindowEntries-1:0] read_top_o
@@ -58,23 +62,48 @@ module hsl_correlator_window
 
   for (genvar band = 0; band < NumBands; band++) begin : g_band
     logic [CorrelatorWindow-1:0] free;
+    logic [CorrelatorWindow-1:0] free_below;
+    logic [CorrelatorWindow-1:0] free_later;
     logic [      IndexWidth-1:0] free_index;
+    logic [      IndexWidth-1:0] later_index;
+    logic [      IndexWidth-1:0] second_index;
     logic                        band_write;
+    logic                        second_band_write;
 
-    // Find the lowest free entry
+    // Find the lowest free entry, and the lowest one above it for the second write
     assign free = ~valid_q[band] | behind_q[band];
 
+    // Prefix OR in log steps, so the second index costs no long chain
     always_comb begin
-      free_index = '0;
+      logic [CorrelatorWindow-1:0] prefix;
+      prefix = free;
+      for (int step = 1; step < CorrelatorWindow; step = step * 2) begin
+        prefix = prefix | (prefix << step);
+      end
+      free_below = prefix << 1;
+    end
+
+    assign free_later = free & free_below;
+
+    always_comb begin
+      free_index  = '0;
+      later_index = '0;
       for (int entry = CorrelatorWindow - 1; entry >= 0; entry--) begin
         if (free[entry]) begin
           free_index = IndexWidth'(entry);
+        end
+        if (free_later[entry]) begin
+          later_index = IndexWidth'(entry);
         end
       end
     end
 
     assign free_any_o[band] = |free;
+    assign free_two_o[band] = |free_later;
     assign band_write = write_i && write_bands_i[band] && (|free);
+    assign second_band_write = second_write_i && second_bands_i[band] &&
+                               (band_write ? (|free_later) : (|free));
+    assign second_index = band_write ? later_index : free_index;
 
     // Write, free and mark the entries behind the bound
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,7 +115,8 @@ module hsl_correlator_window
         behind_q[band] <= '0;
       end else begin
         for (int entry = 0; entry < CorrelatorWindow; entry++) begin
-          if (band_write && (free_index == IndexWidth'(entry))) begin
+          if ((band_write && (free_index == IndexWidth'(entry))) ||
+              (second_band_write && (second_index == IndexWidth'(entry)))) begin
             valid_q[band][entry]  <= 1'b1;
             behind_q[band][entry] <= 1'b0;
           end else begin
@@ -103,9 +133,15 @@ module hsl_correlator_window
       if (band_write) begin
         top_q[band][free_index] <= write_top_i;
       end
+      if (second_band_write) begin
+        top_q[band][second_index] <= second_top_i;
+      end
     end
 
     `HSL_ASSERT_NEVER(WriteWithoutRoom, write_i && write_bands_i[band] && !(|free) && !settled_o,
+                      clk_i, rst_ni)
+    `HSL_ASSERT_NEVER(SecondWriteWithoutRoom,
+                      second_write_i && second_bands_i[band] && !second_band_write && !settled_o,
                       clk_i, rst_ni)
   end
 
