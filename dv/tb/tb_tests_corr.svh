@@ -247,6 +247,38 @@
     report_checks("sensor_edge");
   endtask
 
+  // Every cluster of both layers at the shared edge of regions 3 and 4, far past the window
+  // capacity of lanes 3 and 4, at both row tolerance modes
+  task automatic test_dense_edge();
+    int tolerances[2] = '{511, 8};
+
+    bring_up();
+    i2c.reg_write(RegBendWindow, 15);
+    for (int index = 0; index < 2; index++) begin
+      int handle;
+      i2c.reg_write(RegRowTolerance, tolerances[index]);
+      handle = hm_xing_new();
+      hm_gen_clear();
+      // One-pixel clusters, 256 per region and layer, two columns apart, and offset by two rows
+      // across the boundary so that no pair joins
+      for (int column = 0; column < 4; column++) begin
+        for (int row = 0; row < 64; row++) begin
+          for (int layer = 0; layer < 2; layer++) begin
+            hm_gen_pixel(layer, 249 + 2 * column, 4 * row, 40, 6);
+            hm_gen_pixel(layer, 256 + 2 * column, 4 * row + 2, 40, 6);
+          end
+        end
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 500));
+      $display("tb: crossing %0d: 512 clusters per layer at the edge of regions 3 and 4, row tolerance %0d",
+               index, tolerances[index]);
+      hits.run_crossing(handle, xing_defaults(1200));
+    end
+    sb.drain();
+    report_checks("dense_edge");
+    $display("tb: dense_edge: latency from last hit to the end of the trailer: %0d cycles", hm_latency_max());
+  endtask
+
   task automatic run_test_corr(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -255,6 +287,7 @@
       "window_overflow": test_window_overflow();
       "boundary_neighbour": test_boundary_neighbour();
       "sensor_edge": test_sensor_edge();
+      "dense_edge": test_dense_edge();
       default: found = 1'b0;
     endcase
   endtask
