@@ -7,35 +7,35 @@ module hsl_cluster_store_region
     parameter int unsigned Region   = 0,
     parameter bit          HeadCopy = 1'b0
 ) (
-    input  logic                              clk_i,
-    input  logic         [               2:0] rst_tmr_ni,
-    input  logic                              rst_ni,
-    input  logic                              in_valid_i,
-    input  cluster_t                          in_cluster_i,
-    input  logic                              in_edge_i,
-    input  logic signed  [TimeBoundWidth-1:0] keep_low_i,
-    input  logic signed  [TimeBoundWidth-1:0] keep_high_i,
-    input  band_limits_t                      band_limits_i,
-    input  logic                              claim_i,
-    input  logic                              claimed_i,
-    input  logic                              readback_stop_i,
-    input  logic                              write_buffer_i,
-    output logic                              store_o,
-    output logic                              discard_o,
-    output logic                              full_o,
-    input  logic                              read_req_i,
-    input  logic                              read_buffer_i,
-    input  logic         [StoreAddrWidth-1:0] read_addr_i,
-    output logic                              read_valid_o,
-    output store_data_t                       read_data_o,
-    output logic                              read_single_o,
-    output logic                              read_double_o,
-    input  logic                              copy_req_i,
+    input  logic                                  clk_i,
+    input  logic         [                   2:0] rst_tmr_ni,
+    input  logic                                  rst_ni,
+    input  logic                                  in_valid_i,
+    input  cluster_t                              in_cluster_i,
+    input  logic                                  in_edge_i,
+    input  logic signed  [    TimeBoundWidth-1:0] keep_low_i,
+    input  logic signed  [    TimeBoundWidth-1:0] keep_high_i,
+    input  band_limits_t                          band_limits_i,
+    input  logic                                  claim_i,
+    input  logic                                  claimed_i,
+    input  logic                                  readback_stop_i,
+    input  logic                                  write_buffer_i,
+    output logic                                  store_o,
+    output logic                                  discard_o,
+    output logic                                  full_o,
+    input  logic                                  read_req_i,
+    input  logic                                  read_buffer_i,
+    input  logic         [    StoreAddrWidth-1:0] read_addr_i,
+    output logic                                  read_valid_o,
+    output store_data_t                           read_data_o,
+    output logic                                  read_single_o,
+    output logic                                  read_double_o,
+    input  logic                                  copy_req_i,
     input  logic         [HeadCopyIndexWidth-1:0] copy_index_i,
-    output logic                              copy_valid_o,
-    output head_copy_t                        copy_data_o,
-    output store_marks_t [               1:0] marks_o,
-    output logic                              seu_o
+    output logic                                  copy_valid_o,
+    output head_copy_t                            copy_data_o,
+    output store_marks_t [                   1:0] marks_o,
+    output logic                                  seu_o
 );
 
   `include "hsl_assert.svh"
@@ -270,16 +270,16 @@ module hsl_cluster_store_region
 
   // Head copy of the first body words, one per crossing buffer
   if (HeadCopy) begin : g_copy
-    logic                                readback_pending_q;
-    logic                                readback_buffer_q;
-    logic [    HeadCopyIndexWidth-1:0]   readback_index_q;
-    logic                                readback_raw_valid_q;
-    logic                                readback_raw_buffer_q;
-    logic [    HeadCopyIndexWidth-1:0]   readback_raw_index_q;
-    store_word_t                         readback_raw_q;
-    store_data_t                         readback_data;
-    logic                                readback_single;
-    logic                                readback_double;
+    logic                                 readback_pending_q;
+    logic                                 readback_buffer_q;
+    logic        [HeadCopyIndexWidth-1:0] readback_index_q;
+    logic                                 readback_raw_valid_q;
+    logic                                 readback_raw_buffer_q;
+    logic        [HeadCopyIndexWidth-1:0] readback_raw_index_q;
+    store_word_t                          readback_raw_q;
+    store_data_t                          readback_data;
+    logic                                 readback_single;
+    logic                                 readback_double;
     // Body clusters lie in this region, so an entry keeps only the column within it
     typedef struct packed {
       logic [RegionColShift-1:0] col_in_region;
@@ -349,7 +349,7 @@ module hsl_cluster_store_region
     assign copy_read = copy_q[read_buffer_i][copy_index_i];
 
     assign copy_valid_o = copy_valid_q;
-    assign copy_data_o  = copy_data_q;
+    assign copy_data_o = copy_data_q;
 
     logic unused_readback;
     assign unused_readback = ^{readback_data.width_class, readback_data.tot_sum, readback_data.spare,

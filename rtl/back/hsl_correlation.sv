@@ -44,22 +44,22 @@ module hsl_correlation
   assign buffer = seq_q.crossing[0];
 
   // Stores
-  logic         [NumLayers-1:0][        NumRegions-1:0]                      read_req;
-  logic         [NumLayers-1:0][        NumRegions-1:0][ StoreAddrWidth-1:0] read_addr;
-  logic         [NumLayers-1:0][        NumRegions-1:0]                      read_valid;
-  store_data_t  [NumLayers-1:0][        NumRegions-1:0]                      read_data;
-  logic         [NumLayers-1:0][        NumRegions-1:0]                      read_single;
-  logic         [NumLayers-1:0][        NumRegions-1:0]                      read_double;
-  logic         [NumLayers-1:0][        NumRegions-1:0]                      copy_req;
-  logic         [NumLayers-1:0][NumRegions-1:0][HeadCopyIndexWidth-1:0]      copy_index;
-  logic         [NumLayers-1:0][        NumRegions-1:0]                      copy_valid;
-  head_copy_t   [NumLayers-1:0][        NumRegions-1:0]                      copy_data;
-  store_marks_t [NumLayers-1:0][        NumRegions-1:0][                1:0] marks;
-  logic         [NumLayers-1:0][CrossingCountWidth-1:0]                      done_count;
-  logic         [NumLayers-1:0]                                              claim;
-  logic         [NumLayers-1:0][          NumSlots-1:0][      SlotWidth-1:0] done_slot;
-  logic         [NumLayers-1:0][                   1:0][StoreTotalWidth-1:0] stored_total;
-  logic         [NumLayers-1:0]                                              store_mismatch;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                         read_req;
+  logic         [NumLayers-1:0][        NumRegions-1:0][    StoreAddrWidth-1:0] read_addr;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                         read_valid;
+  store_data_t  [NumLayers-1:0][        NumRegions-1:0]                         read_data;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                         read_single;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                         read_double;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                         copy_req;
+  logic         [NumLayers-1:0][        NumRegions-1:0][HeadCopyIndexWidth-1:0] copy_index;
+  logic         [NumLayers-1:0][        NumRegions-1:0]                         copy_valid;
+  head_copy_t   [NumLayers-1:0][        NumRegions-1:0]                         copy_data;
+  store_marks_t [NumLayers-1:0][        NumRegions-1:0][                   1:0] marks;
+  logic         [NumLayers-1:0][CrossingCountWidth-1:0]                         done_count;
+  logic         [NumLayers-1:0]                                                 claim;
+  logic         [NumLayers-1:0][          NumSlots-1:0][         SlotWidth-1:0] done_slot;
+  logic         [NumLayers-1:0][                   1:0][   StoreTotalWidth-1:0] stored_total;
+  logic         [NumLayers-1:0]                                                 store_mismatch;
 
   for (genvar layer = 0; layer < NumLayers; layer++) begin : g_store
     hsl_cluster_store #(
@@ -346,7 +346,7 @@ module hsl_correlation
   end
 
   // The bottom store keeps no head copy
-  assign copy_req[LayerBottom] = '0;
+  assign copy_req[LayerBottom]   = '0;
   assign copy_index[LayerBottom] = '0;
 
   // Conflicts between store writes and held buffers. A claim names the crossing that last held
@@ -366,7 +366,7 @@ module hsl_correlation
 
   always_comb begin
     for (int layer = 0; layer < NumLayers; layer++) begin
-      conflict_d[layer].valid  = claim[layer];
+      conflict_d[layer].valid = claim[layer];
       conflict_d[layer].victim = done_count[layer] - CrossingCountWidth'(2);
       conflict_d[layer].victim_previous = done_count[layer] - CrossingCountWidth'(3);
     end

@@ -6,40 +6,40 @@ module hsl_correlator_lane
 #(
     parameter int unsigned Region = 0
 ) (
-    input  logic                               clk_i,
-    input  logic         [                2:0] rst_tmr_ni,
-    input  logic                               rst_ni,
-    input  logic                               start_i,
-    input  logic                               abort_i,
-    input  lane_cfg_t                          cfg_i,
-    input  store_marks_t                       bottom_marks_i,
-    input  store_marks_t                       left_marks_i,
-    input  store_marks_t                       own_marks_i,
-    input  store_marks_t                       right_marks_i,
-    output logic                               bottom_req_o,
-    output logic         [ StoreAddrWidth-1:0] bottom_addr_o,
-    input  logic                               bottom_valid_i,
-    input  store_data_t                        bottom_data_i,
-    input  logic                               bottom_double_i,
-    output logic                               top_req_o,
-    output top_source_e                        top_source_o,
-    output logic         [ StoreAddrWidth-1:0] top_addr_o,
-    input  logic                               top_grant_i,
-    input  logic                               top_valid_i,
-    input  store_data_t                        top_data_i,
-    output logic                               copy_req_o,
+    input  logic                                  clk_i,
+    input  logic         [                   2:0] rst_tmr_ni,
+    input  logic                                  rst_ni,
+    input  logic                                  start_i,
+    input  logic                                  abort_i,
+    input  lane_cfg_t                             cfg_i,
+    input  store_marks_t                          bottom_marks_i,
+    input  store_marks_t                          left_marks_i,
+    input  store_marks_t                          own_marks_i,
+    input  store_marks_t                          right_marks_i,
+    output logic                                  bottom_req_o,
+    output logic         [    StoreAddrWidth-1:0] bottom_addr_o,
+    input  logic                                  bottom_valid_i,
+    input  store_data_t                           bottom_data_i,
+    input  logic                                  bottom_double_i,
+    output logic                                  top_req_o,
+    output top_source_e                           top_source_o,
+    output logic         [    StoreAddrWidth-1:0] top_addr_o,
+    input  logic                                  top_grant_i,
+    input  logic                                  top_valid_i,
+    input  store_data_t                           top_data_i,
+    output logic                                  copy_req_o,
     output logic         [HeadCopyIndexWidth-1:0] copy_index_o,
-    input  logic                               copy_valid_i,
-    input  head_copy_t                         copy_data_i,
-    output logic                               copy_single_o,
-    output logic                               copy_double_o,
-    output logic         [                1:0] cand_valid_o,
-    output candidate_t   [                1:0] cand_o,
-    input  logic                               cand_ready_i,
-    output logic                               done_o,
-    output logic         [StoreCountWidth-1:0] remaining_o,
-    output logic         [                1:0] drop_o,
-    output logic                               seu_o
+    input  logic                                  copy_valid_i,
+    input  head_copy_t                            copy_data_i,
+    output logic                                  copy_single_o,
+    output logic                                  copy_double_o,
+    output logic         [                   1:0] cand_valid_o,
+    output candidate_t   [                   1:0] cand_o,
+    input  logic                                  cand_ready_i,
+    output logic                                  done_o,
+    output logic         [   StoreCountWidth-1:0] remaining_o,
+    output logic         [                   1:0] drop_o,
+    output logic                                  seu_o
 );
 
   `include "hsl_assert.svh"
@@ -61,11 +61,11 @@ module hsl_correlator_lane
   localparam int unsigned OutQueueCountWidth = $clog2(OutQueueDepth + 1);
 
   // Control state
-  lane_ctrl_t ctrl_q;
-  lane_ctrl_t ctrl_d;
-  logic       ctrl_mismatch;
-  logic [6:0] queue_mismatch;
-  logic       active;
+  lane_ctrl_t       ctrl_q;
+  lane_ctrl_t       ctrl_d;
+  logic             ctrl_mismatch;
+  logic       [6:0] queue_mismatch;
+  logic             active;
 
   assign active = ctrl_q.run && !ctrl_q.aborted && !abort_i;
 
@@ -510,14 +510,14 @@ module hsl_correlator_lane
   );
 
   // Window
-  logic                               window_write;
-  logic                               copy_write;
-  logic signed [   ColBoundWidth-1:0] evict_below;
-  logic        [        NumBands-1:0] band_free;
-  logic        [        NumBands-1:0] band_free_two;
-  logic                               window_settled;
-  logic        [   WindowEntries-1:0] window_valid;
-  top_t        [   WindowEntries-1:0] window_top;
+  logic                            window_write;
+  logic                            copy_write;
+  logic signed [ColBoundWidth-1:0] evict_below;
+  logic        [     NumBands-1:0] band_free;
+  logic        [     NumBands-1:0] band_free_two;
+  logic                            window_settled;
+  logic        [WindowEntries-1:0] window_valid;
+  top_t        [WindowEntries-1:0] window_top;
 
   // The head copy is the first writer, so it takes the lowest free entry of a band
   hsl_correlator_window u_window (
@@ -795,15 +795,16 @@ module hsl_correlator_lane
               ) + 32'(prepare_valid_q) + 32'(bounds_valid_q) == BottomQueueDepth), clk_i, rst_ni)
   `HSL_ASSERT(TopCreditKept, active |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'($countones
                              (top_inflight_q)) == TopQueueDepth), clk_i, rst_ni)
-  `HSL_ASSERT(CopyCreditKept, active |-> (32'(copy_credit_q) + 32'(copy_queue_count) +
-                              32'(copy_inflight_q) == CopyQueueDepth), clk_i, rst_ni)
+  `HSL_ASSERT(
+      CopyCreditKept,
+      active |-> (32'(copy_credit_q) + 32'(copy_queue_count) + 32'(copy_inflight_q) == CopyQueueDepth),
+      clk_i, rst_ni)
   `HSL_ASSERT_NEVER(CopyQueueOverflow, copy_valid_i && active && copy_queue_full && !copy_pop,
                     clk_i, rst_ni)
   `HSL_ASSERT(DropBehindHead, drop |-> ((evict_below >= head_q.reach_low) && !top_beyond_head),
               clk_i, rst_ni)
   `HSL_ASSERT(CopyDropBehindHead,
-              copy_drop |-> ((evict_below >= head_q.reach_low) && !copy_beyond_head), clk_i,
-              rst_ni)
+              copy_drop |-> ((evict_below >= head_q.reach_low) && !copy_beyond_head), clk_i, rst_ni)
   `HSL_COVER(WindowDrop, drop, clk_i, rst_ni)
   `HSL_COVER(CopyDrop, copy_drop, clk_i, rst_ni)
   `HSL_COVER(TwoTopsAdmitted, copy_admit && admit, clk_i, rst_ni)

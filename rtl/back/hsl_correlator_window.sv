@@ -4,23 +4,23 @@ module hsl_correlator_window
   import hsl_pkg::*;
   import hsl_correlator_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               flush_i,
-    input  logic                               write_i,
-    input  logic        [        NumBands-1:0] write_bands_i,
-    input  top_t                               write_top_i,
-    input  logic                               second_write_i,
-    input  logic        [        NumBands-1:0] second_bands_i,
-    input  top_t                               second_top_i,
-    input  logic                               bound_load_i,
-    input  logic signed [   ColBoundWidth-1:0] bound_i,
-    output logic signed [   ColBoundWidth-1:0] evict_below_o,
-    output logic        [        NumBands-1:0] free_any_o,
-    output logic        [        NumBands-1:0] free_two_o,
-    output logic                               settled_o,
-    output logic        [   WindowEntries-1:0] read_valid_o,
-    output top_t        [   WindowEntries-1:0] read_top_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            flush_i,
+    input  logic                            write_i,
+    input  logic        [     NumBands-1:0] write_bands_i,
+    input  top_t                            write_top_i,
+    input  logic                            second_write_i,
+    input  logic        [     NumBands-1:0] second_bands_i,
+    input  top_t                            second_top_i,
+    input  logic                            bound_load_i,
+    input  logic signed [ColBoundWidth-1:0] bound_i,
+    output logic signed [ColBoundWidth-1:0] evict_below_o,
+    output logic        [     NumBands-1:0] free_any_o,
+    output logic        [     NumBands-1:0] free_two_o,
+    output logic                            settled_o,
+    output logic        [WindowEntries-1:0] read_valid_o,
+    output top_t        [WindowEntries-1:0] read_top_o
 );
 
   `include "hsl_assert.svh"
