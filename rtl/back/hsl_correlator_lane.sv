@@ -599,13 +599,15 @@ module hsl_correlator_lane
   assign head_load = active && (!head_valid_q || head_done) && !bottom_queue_empty;
 
   // A top enters for any bottom already read once all its bands have room. While both streams
-  // run, they are not in one order, so a top enters only when the head reaches it: a full band
-  // then still holds only tops within the reach of a recent head. Only a top that the head
-  // still needs is ever dropped, and only from a band that is full once the eviction bound has
-  // settled.
+  // run they are not in one order, so a top enters only when the head reaches it or it lies no
+  // further than the other stream's next top. A full band then still holds only tops within six
+  // half-pixels of the head's reach. Only a top that the head still needs is ever dropped, and
+  // only from a band that is full once the eviction bound has settled.
   assign both_streams = !tops_exhausted && !copy_exhausted;
-  assign copy_in_turn = !both_streams || (head_valid_q && !copy_beyond_head);
-  assign top_in_turn = !both_streams || (head_valid_q && !top_beyond_head);
+  assign copy_in_turn = !both_streams || (head_valid_q && !copy_beyond_head) ||
+                        (!top_queue_empty && (copy_col <= top_col));
+  assign top_in_turn = !both_streams || (head_valid_q && !top_beyond_head) ||
+                       (!copy_queue_empty && (top_col <= copy_col));
   assign head_needs_copy = head_valid_q && !head_ready_q && !copy_beyond_head;
   assign head_needs_top = head_valid_q && !head_ready_q && !top_beyond_head;
 
