@@ -44,6 +44,8 @@ Each region buffer keeps these counts, triplicated:
    * - ``tail_start``
      - one past the last body cluster whose column in the region is below ``122 + REGION_OFFSET[r+1] -
        BEND_WINDOW``
+   * - ``copied``
+     - body clusters at addresses 0 to ``copied - 1`` that the head copy holds (top store only)
 
 The head band of region ``r`` holds the tops that the bottom clusters of region ``r - 1`` can reach, and its
 tail band those that the bottom clusters of region ``r + 1`` can reach, each widened by the order slack
@@ -54,8 +56,25 @@ in two register stages, one add each, and a body cluster is compared against the
 region (``col_half`` bits 6 to 0). A band can be empty, for example with ``REGION_OFFSET`` -16 and a bend
 window of 0.
 
-Input order
-~~~~~~~~~~~
+Head copy
+~~~~~~~~~
+
+Each region of the top store keeps its first 32 body clusters in flops as well, one copy per crossing buffer,
+so that its own lane can take them in while the SRAM serves the tail band to the neighbour lane. The copy is
+filled by reading each body word back from the SRAM in a cycle in which the write buffer's SRAM is free,
+starting from address 0, and it keeps the decoded column within the region, ``row_half``, ``time_min`` and the
+single and double error flags of that read (26 bits). A region therefore holds 2 x 32 x 26 = 1,664 copy bits,
+and the top store 13,312. The read-back starts in the cycle after the claim and stops two cycles before the
+done marker takes effect, so ``copied`` is final before any lane can start on the crossing and every word it
+counts has been written into the copy. Words that were not read back in time are read from the SRAM by the
+own lane instead. The own lane reads one copy entry per cycle, with one cycle of latency.
+
+Because the copy holds what the SRAM returned at the read-back, an error planted in a word before its
+read-back is seen by the own lane through the copy exactly as through the SRAM. Its single and double flags are
+counted when the own lane takes the entry, as for an SRAM read, and an entry with a double error is dropped.
+An upset that strikes the SRAM word after its read-back is seen only by the neighbour lane that reads the head
+band from the SRAM.
+
 
 The bands and the correlator window rely on the order in which the clusters of one section arrive. A
 cluster's ``col_half`` must never be more than 6 below that of any earlier cluster of the same section and
@@ -83,17 +102,20 @@ Correlator lanes
 ----------------
 
 Lane ``r`` reads its bottom clusters from the bottom store, left-edge section first, then the body. It
-reads its top stream from the top store in this order:
+takes its top clusters from two streams at once. The copy stream holds region ``r``'s body clusters 0 to
+``copied - 1`` from the head copy. The SRAM stream reads the top store in this order:
 
 #. region ``r - 1`` tail band,
-#. region ``r`` left-edge section and body,
+#. region ``r`` left-edge section and the body from address ``copied``,
 #. region ``r + 1`` left-edge section and head band.
 
 Lane 0 has no left source and lane 7 no right source. The search never wraps. The bottom store region is
 read only by its own lane. Each top store region is read by up to three lanes through an arbiter that grants
 one word per cycle. The lane reading the region's tail band is granted first, because its reads come before any
-comparison in that lane, and the other two alternate. A lane requests one word at a time, so it never waits on
-one SRAM while holding another. A word read with a double error is dropped. Every bottom read and every top read by
+comparison in that lane, and the other two alternate. While the window fills, the own lane takes its first
+body clusters from the copy, so the arbiter serves only the tail band and both streams run at one top per cycle.
+A lane requests one word at a time, so it never waits on one SRAM while holding another. The head copy is
+served by a port of its own, so no lane can wait on another for it. A word read with a double error is dropped. Every bottom read and every top read by
 the region's own lane counts its single and double errors, so each stored word is counted at most once per
 crossing in ``store_double`` and in the register counters.
 
@@ -114,22 +136,30 @@ bottom. The bands of each top are found when it enters the top queue, by compari
 per-crossing band limits.
 
 * A top enters once some bottom already read reaches it (its ``col_half`` is at most the largest widened upper
-  bound so far) and every band it belongs to has a free entry.
+  bound so far) and every band it belongs to has a free entry. The window takes one top from each stream per
+  cycle. The copy stream writes first and takes the lowest free entry of a band, and the SRAM stream gets the
+  next one.
+* While neither stream has ended, the two streams are not in one order, so a top enters only when the bottom at
+  the head reaches it or when it lies no further than the next top of the other stream. Once one stream has
+  ended, the other follows the rule above alone.
 * A top leaves, or is skipped without entering, once its ``col_half`` is below the largest widened lower bound
   of the bottoms that have reached the head, because no later bottom can reach it. The comparison of every
   entry with that bound is registered, so an entry is freed in the second cycle after the bound moves.
-* The bottom at the head is ready once the next top in the stream lies beyond its widened upper bound, or the
-  top stream has ended. Every top that it can pair with has then entered. It stays ready while the output queue
+* The bottom at the head is ready once, in each stream, the next top lies beyond its widened upper bound or the
+  stream has ended. Every top that it can pair with has then entered. It stays ready while the output queue
   holds it back.
-* A top is dropped only when the bottom at the head still needs it, one of its bands has no free entry and the
-  bound has not moved in the previous cycle. It enters the bands that have room and is counted once in
-  ``window_dropped``.
+* A top is dropped only when the bottom at the head still needs it, one of its bands has no free entry (after
+  the other stream's write in the same cycle) and the bound has not moved in the previous cycle. It enters the
+  bands that have room and is counted once in ``window_dropped``, so a lane can count two drops in one cycle.
 
-Because tops enter in stream order, a full band then holds only tops between the head's widened lower bound
-and six half-pixels past the dropped top. A drop therefore needs more than 32 tops of one band from
-``c - BEND_WINDOW - 6`` to ``c + BEND_WINDOW + 12``, which is the specification's window-limited condition.
-The upper end is six half-pixels past the widened reach because tops for later bottoms can already be in the
-band when the head needs a top that arrived out of order.
+A full band then holds only tops between the head's widened lower bound and ``c + BEND_WINDOW + 12``. Tops of
+the dropped top's own stream entered before it, so they lie at most six half-pixels past it. A top of the other
+stream entered when a head at most six half-pixels past the current one reached it, or when it lay no further
+than a top of the dropped top's stream that came before the dropped one, which is again at most six half-pixels
+past it. A drop therefore needs more than 32 tops of one band from ``c - BEND_WINDOW - 6`` to
+``c + BEND_WINDOW + 12``, which is the specification's window-limited condition. The upper end is six
+half-pixels past the widened reach because tops for later bottoms can already be in the band when the head needs
+a top that arrived out of order.
 
 Candidates
 ~~~~~~~~~~
@@ -204,6 +234,10 @@ Pipeline and cycle budget
      - 4
    * - SRAM read, output register, SECDED decode
      - 3
+   * - head copy read
+     - 1
+   * - read-back from SRAM into the head copy
+     - 3
    * - bottom bounds
      - 2
    * - comparison with every band
@@ -213,14 +247,15 @@ Pipeline and cycle budget
    * - candidate offered
      - 1 after ranking
 
-Every stage holds at most one add or compare of up to 16 bits, with its muxes. A lane takes in one top and
-compares one bottom per cycle when both are ready, at any row tolerance.
+Every stage holds at most one add or compare of up to 16 bits, with its muxes. A lane takes in one top from
+each stream and compares one bottom per cycle when they are ready, at any row tolerance.
 
-The tail band of the left neighbour is read before the first comparison, so its length adds directly to a
-lane's time. The smoke test runs a dense lane with 256 tops near the right edge of region 0, then 192 tops and
-256 bottom clusters in region 1, each bottom with two candidates, a bend window of 2, a row tolerance of 511
-and the table always ready. At that bend window the tops of region 0 lie outside the tail band, so the lane
-reads none of them:
+The tail band of the left neighbour and the own tops within the first bottom's reach must all be taken in
+before the first comparison. The own lane's first 32 body clusters come from the head copy while the SRAM
+stream reads the tail band, so the window fill lasts about as long as the longer of the two. The smoke test runs
+a dense lane with 256 tops near the right edge of region 0, then 192 tops and 256 bottom clusters in region 1,
+each bottom with two candidates, a bend window of 2, a row tolerance of 511 and the table always ready. At that
+bend window the tops of region 0 lie outside the tail band, so the lane reads none of them:
 
 .. list-table::
    :header-rows: 1
@@ -232,10 +267,10 @@ reads none of them:
    * - end record offered
      - 315
 
-At any row tolerance a lane needs about the tail length plus the larger of its bottom and top counts. Its first
-bottom is ready only after the tail band and the own tops within that bottom's reach have been read, about 100
-cycles after the start with 256 tops per region and a bend window of 15, and this startup is most of the gap
-between the trailer latency and the 512 cycles of stub words.
+At any row tolerance a lane needs about the tail length plus the larger of its bottom and top counts. With 256
+tops per region, a bend window of 15 and equal region offsets, the first bottom is compared 59 cycles after the
+lanes start, against 90 without the head copy. The specification's section Latency gives the budget of every
+stage from the last hit to the trailer and the figures measured in ``even_regions_wide_latency``.
 
 Testing
 -------

@@ -102,7 +102,10 @@ First review
      - Low
      - None beyond counting and flagging window overflow. The latency budget is stated for the generator's
        full-load mix.
-     - ``correlation`` (dense edge, lane cycles and flags reported)
+     - ``dense_edge`` (every cluster of both layers at the edge of regions 3 and 4, row tolerances 511 and
+       8): lane 4 compares its first bottom 488 cycles after the lanes start and lane 3 after 616, 768 and 794
+       tops are dropped and flagged as window overflow, and the trailers end 1,245 and 1,246 cycles after the
+       last hit (1,269 and 1,278 before the head copy). ``correlation`` (dense edge)
 
 Second review
 -------------
@@ -298,6 +301,72 @@ were worked through the changed plan before its RTL was written.
        cycles with 512 stubs, against 693 cycles with 505 stubs at 8. The rest of the gap to 700 cycles is the
        top stream that a lane reads before its first bottom is ready, and it stays in the known issues.
      - ``even_regions``
+
+Head copy
+---------
+
+``even_regions_wide_latency`` left 710 cycles from the last hit to the trailer, against 700. Ninety of them
+were the window fill before each lane's first bottom cluster, because a region's SRAM served the neighbour lane's
+tail band first and its own lane's first tops after it. Each top region now reads its first 32 body clusters back
+from the SRAM into flops as it stores them, and the own lane takes them in beside its SRAM reads, so the window
+takes two tops per cycle while it fills. The cases below were worked through the change before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - 256 clusters per region, ``BEND_WINDOW`` 15, ``ROW_TOLERANCE`` 511, 512 stubs passed: the first
+       bottom of lanes 1 to 7 is compared 90 cycles after the lanes start (85 tops taken in), and the trailer
+       ends 710 cycles after the last hit.
+     - High
+     - Head copy of 32 entries per region and crossing buffer (13,312 flops in the top store), a copy stream
+       beside the SRAM stream, and a second write port in each window band. The first bottom is compared 59
+       cycles after the start, and the trailer ends after 678 cycles (661 at a row tolerance of 8, 609 in
+       ``latency``, 515 in ``full_load``). Unit synthesis of the correlation went from 794,935 to 896,025
+       cells and from 134,420 to 150,799 flops, and its worst setup slack at the slow corner before placement
+       from +4.024 to +3.196 ns, now in the window's second write index.
+     - ``even_regions_wide_latency``, ``even_regions``, ``latency``, ``full_load``, ``cluster_rate``
+   * - H2
+     - A copy taken from the write data would keep a top whose SRAM word was planted with a double error right
+       after its write, so the own lane would pair with a top that the specification drops.
+     - High
+     - The copy is filled by reading the word back from the SRAM and decoding it. The entry keeps the single and
+       double flags of that read, the own lane counts them when it takes the entry, and it drops an entry with a
+       double error, exactly as for an SRAM read.
+     - ``sram_errors`` (errors in the first word of region 3), ``store_error_counting``
+   * - H3
+     - The two streams are not in one order. A top of one stream that only a later bottom reaches could fill a
+       band while the head still needs a top of the other stream, and a top would be dropped in a crossing that
+       is not window limited.
+     - High
+     - While both streams run, a top enters only when the bottom at the head reaches it or it lies no further
+       than the other stream's next top, so every entry lies within six half-pixels of a recent head's reach.
+       A drop still needs more than 32 tops of one band in the specification's interval. The smoke test's dense
+       lane ends 315 cycles after its start, as before the change.
+     - ``even_regions``, ``cluster_rate``, ``latency`` (no drop, exact frames), ``window_overflow``,
+       ``correlation``, ``corr_smoke``
+   * - H4
+     - A read-back issued in the done cycle writes the copy three cycles later, after a lane that starts at once
+       has read the entry.
+     - Medium
+     - The read-back stops two cycles before the done marker takes effect, and a word not read back by then is
+       read from the SRAM by the own lane. An assertion checks that no lane reads an entry before it is written.
+     - Every top-level test (``CopyReadWritten``), ``correlation_abort``, ``aborted_correlation``
+   * - H5
+     - Region 5 with ``REGION_OFFSET`` 15 beside region 6 with -16 at ``BEND_WINDOW`` 15: region 5's SRAM
+       serves a tail band of about 74 tops to lane 6 while lane 5 waits for the 40 tops of its own reach that the
+       copy does not hold, and lane 5 compares its first bottom 122 cycles after the start (154 before the
+       change).
+     - Medium
+     - None. The latency budget of the specification is stated for equal region offsets, and it names this
+       case.
+     - ``even_regions`` (crossing 2, 448 stubs, 604 cycles)
 
 Auto-mask rule
 --------------

@@ -803,6 +803,78 @@ error, and ``truncated`` (bit 14), set in every segment of a capture whose ``dro
 flag bits are zero. The CRC is computed as in a stub frame, over the header to the upper half of trailer body
 2, and idle words inside a segment are skipped by it.
 
+Latency
+-------
+
+The last trailer word of a crossing that passes at most 512 stubs leaves within 700 cycles of the crossing's last
+hit. Latency is counted from the cycle of the last hit word on ``hit_valid_i`` to the cycle of the last trailer
+body word on ``out_data_o``. The budget below holds when the last cycle of the window falls within 16 cycles of
+the last hit (through ``IDLE_CLOSE`` or the window length), no spy segment is waiting, and the stored clusters are
+spread evenly over the regions (at most 256 per region, as in `Stub formation`_), at any ``BEND_WINDOW`` and
+``ROW_TOLERANCE`` with the same ``REGION_OFFSET`` in every region. The measured column is crossing 1 of
+``even_regions_wide_latency`` (256 clusters per region and layer, ``BEND_WINDOW`` 15, ``ROW_TOLERANCE`` 511,
+512 stubs passed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 10 10
+
+   * - Stage
+     - From and to
+     - Budget
+     - Measured
+   * - Idle close
+     - last hit to the last cycle of the window
+     - 16
+     - 13
+   * - Flush
+     - window end through intake, masking and time correction
+     - 7
+     - 7
+   * - Merge
+     - last column closed in every clusterer and boundary merge, until both layers have finished the crossing
+     - 30
+     - 25
+   * - Store
+     - last cluster written to the lanes' start
+     - 3
+     - 3
+   * - Window fill
+     - lanes' start to the first bottom cluster compared in the slowest lane
+     - 64
+     - 59
+   * - Comparison and ranking
+     - first bottom cluster compared to its candidates offered to the table
+     - 8
+     - 8
+   * - Table lookup
+     - first candidate offered to the first accepted stub, 4 cycles plus one for each candidate of the lane looked
+       up before it
+     - 28
+     - 25
+   * - Packer
+     - first accepted stub to the first stub offered to the framer
+     - 6
+     - 6
+   * - Framer
+     - first stub offered to the last trailer word: the header, one word per stub, the idle words inside the frame
+       and 17 trailer words
+     - 530
+     - 532
+   * - Total
+     -
+     - 692
+     - 678
+
+The window fill is the time a lane needs to take in every top cluster that its first bottom cluster can reach:
+the left neighbour's tail band, read from the SRAM, and about ten columns of its own region, most of them from
+a copy in flops of the region's first 32 body clusters, which the lane takes in beside the SRAM reads. Once
+the first stub word has left, the lanes deliver accepted stubs faster than one per cycle on average, and the
+budget of the framer assumes no idle word inside the frame. Each idle word adds one cycle (two in the measured
+crossing). When region offsets differ between neighbours, a region's SRAM serves a longer tail band to one
+lane while its own lane waits, and the window fill grows by up to the difference of the two bands (about 60
+cycles between a region with ``REGION_OFFSET`` 15 and a right neighbour with -16 at ``BEND_WINDOW`` 15).
+
 Registers
 ---------
 
