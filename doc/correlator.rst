@@ -109,15 +109,15 @@ takes its top clusters from two streams at once. The copy stream holds region ``
 #. region ``r`` left-edge section and the body from address ``copied``,
 #. region ``r + 1`` left-edge section and head band.
 
-Lane 0 has no left source and lane 7 no right source. The search never wraps. The bottom store region is
-read only by its own lane. Each top store region is read by up to three lanes through an arbiter that grants
-one word per cycle. The lane reading the region's tail band is granted first, because its reads come before any
+Lane 0 has no left source and lane 7 no right source. The search never wraps. The bottom store region is read
+only by its own lane. Each top store region is read by up to three lanes through an arbiter that grants one
+word per cycle. The lane reading the region's tail band is granted first, because its reads come before any
 comparison in that lane, and the other two alternate. While the window fills, the own lane takes its first
-body clusters from the copy, so the arbiter serves only the tail band and both streams run at one top per cycle.
-A lane requests one word at a time, so it never waits on one SRAM while holding another. The head copy is
-served by a port of its own, so no lane can wait on another for it. A word read with a double error is dropped. Every bottom read and every top read by
-the region's own lane counts its single and double errors, so each stored word is counted at most once per
-crossing in ``store_double`` and in the register counters.
+body clusters from the copy, so the arbiter serves only the tail band and both streams run at one top per
+cycle. A lane requests one word at a time, so it never waits on one SRAM while holding another. The head copy
+is served by a port of its own, so no lane can wait on another for it. A word read with a double error is
+dropped. Every bottom read and every top read by the region's own lane counts its single and double errors, so
+each stored word is counted at most once per crossing in ``store_double`` and in the register counters.
 
 Window
 ~~~~~~
