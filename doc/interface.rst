@@ -411,11 +411,24 @@ last column of the bus, it closes after ``(c, max(R, R') + 1)`` instead, where `
 hits in column ``c - 1`` (or -1 if it has none there), because a later hit of the last column can still touch
 the column before it. Every open cluster closes at the end of the crossing.
 
-At most 64 clusters of a bus are open at once. A hit that has no open neighbour, while 64 clusters are open
-after the closes due at its position, leaves at once as a one-pixel cluster with the overflow flag set and is
-counted in the trailer (``table_full_clusters``) and in ``CNT_CLUSTER_TABLE_FULL``. It joins no later cluster
-and is never treated as a fragment, even in the first or last column of its bus.
-A hit with open neighbours joins them, and if these belong to several clusters they merge into one.
+Each bus has an open-cluster table of 64 entries. An open cluster takes one entry. When a hit has open
+neighbours in ``n`` different clusters (``n >= 2``), it merges them into one, which keeps one entry, and each
+of the other ``n - 1`` entries stays taken as an absorbed entry. An absorbed entry is taken for every later hit in
+column ``c`` or ``c + 1``, where ``c`` is the column of the merging hit, and is free for every hit in column
+``c + 2`` or later, whether or not the merged cluster has closed in between. A closed cluster takes no entry.
+
+A hit that has no open neighbour is tested after the closes due at its position. If the open clusters plus the
+absorbed entries then taken number 64 or more, the hit leaves at once as a one-pixel cluster with the overflow
+flag set and is counted in the trailer (``table_full_clusters``) and in ``CNT_CLUSTER_TABLE_FULL``. Such a
+hit takes no entry, joins no later cluster and is never treated as a fragment, even in the first or last
+column of its bus. Otherwise it opens a new cluster, which takes an entry.
+
+For example, bus 0 hits at ``(0, 0)`` and ``(0, 2)`` with equal times open two clusters, and a hit at ``(1, 1)`` merges
+them. From then on one cluster is open and one entry is absorbed, so two entries are taken for every hit in
+column 1, and one from the first hit in column 2 or later. An entry absorbed in column 62 or 63 of the bus
+therefore stays taken until the end of the crossing. At the end of the crossing every open cluster closes and
+every absorbed entry is released, so each crossing starts with all 64 entries free. The rule depends only on
+the hit list of the bus.
 
 A cluster record contains:
 
