@@ -18,23 +18,25 @@ module hsl_cluster_line_buffer
     input  logic                                     has_plus_i,
     input  logic [    TimeWidth-1:0]                 low_i,
     input  logic [    TimeWidth-1:0]                 high_i,
-    // Hit being labelled
-    input  logic                                     label_valid_i,
-    input  logic                                     label_last_i,
-    input  logic [LocalColWidth-1:0]                 label_x_i,
-    input  logic [     RowWidth-1:0]                 label_y_i,
-    input  logic [    TimeWidth-1:0]                 label_time_i,
-    input  logic                                     label_overflow_i,
-    input  logic [   LabelWidth-1:0]                 label_i,
-    // Merges of the labelled hit
-    input  logic [NumNeighbours-1:0]                 absorbed_i,
-    input  logic [NumNeighbours-1:0]                 inset_i,
-    input  logic [NumNeighbours-1:0][LabelWidth-1:0] raw_labels_i,
-    input  logic [   LabelWidth-1:0]                 previous_i,
+    // Hit one ahead, in the translate stage
+    input  logic                                     ahead_valid_i,
+    input  logic                                     ahead_last_i,
+    input  logic [LocalColWidth-1:0]                 ahead_x_i,
+    input  logic [     RowWidth-1:0]                 ahead_y_i,
+    input  logic [    TimeWidth-1:0]                 ahead_time_i,
+    // Hit two ahead, in the label stage, which writes its row
+    input  logic                                     write_valid_i,
+    input  logic                                     write_last_i,
+    input  logic [LocalColWidth-1:0]                 write_x_i,
+    input  logic [     RowWidth-1:0]                 write_y_i,
+    input  logic [    TimeWidth-1:0]                 write_time_i,
+    input  logic                                     write_overflow_i,
+    input  logic [   LabelWidth-1:0]                 write_label_i,
     // Neighbour slots of the hit being read
-    output logic [NumNeighbours-1:0]                 neighbour_valid_o,
-    output logic [NumNeighbours-1:0]                 neighbour_forward_o,
-    output logic [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label_o
+    output logic [NumNeighbours-1:0]                 stored_valid_o,
+    output logic [NumNeighbours-1:0][LabelWidth-1:0] stored_label_o,
+    output logic [NumNeighbours-1:0]                 ahead_o,
+    output logic [NumNeighbours-1:0]                 written_o
 );
 
   `include "hsl_assert.svh"
@@ -54,19 +56,7 @@ module hsl_cluster_line_buffer
     return (value >= low) && (value <= high);
   endfunction
 
-  function automatic line_entry_t relabel(input line_entry_t entry);
-    line_entry_t result;
-    logic        is_previous;
-    result = entry;
-    is_previous = (entry.label == previous_i);
-    for (int k = 0; k < NumNeighbours; k++) begin
-      if (absorbed_i[k] && (inset_i[k] ? is_previous : entry.label == raw_labels_i[k])) begin
-        result.label = label_i;
-      end
-    end
-    return result;
-  endfunction
-
+  // Rows and the row that the last write replaced
   line_entry_t [ NumRows-1:0] line_q;
   line_entry_t                over_q;
   logic        [RowWidth-1:0] over_row_q;
@@ -77,7 +67,9 @@ module hsl_cluster_line_buffer
     line_entry_t row_same;
     line_entry_t row_plus;
     logic has_prev;
-    logic fwd_ok;
+    logic rows_current;
+    logic ahead_ok;
+    logic write_ok;
     logic minus_prev;
     logic minus_here;
     logic same_prev;
@@ -87,16 +79,23 @@ module hsl_cluster_line_buffer
     logic same_in;
     logic plus_in;
     logic over_in;
-    logic fwd_in;
-    logic [NumNeighbours-1:0] cand_valid;
-    logic [NumNeighbours-1:0] cand_in;
-    logic [NumNeighbours-1:0][LabelWidth-1:0] cand_label;
-    logic [NumNeighbours-1:0] fwd_at;
+    logic ahead_in;
+    logic write_in;
+    logic [NumNeighbours-1:0] row_valid;
+    logic [NumNeighbours-1:0] row_in;
+    logic [NumNeighbours-1:0][LabelWidth-1:0] row_label;
+    logic [NumNeighbours-1:0] ahead_at;
+    logic [NumNeighbours-1:0] write_at;
 
     row_minus = line_q[y_minus_i];
     row_same = line_q[y_i];
     row_plus = line_q[y_plus_i];
     has_prev = (x_i != '0);
+
+    // A crossing end ahead of this hit separates it from the rows and from every hit beyond the end
+    rows_current = !ahead_last_i && !write_last_i;
+    ahead_ok = ahead_valid_i && !ahead_last_i;
+    write_ok = write_valid_i && rows_current;
 
     // Column and window tests of every source side by side
     minus_prev = row_minus.valid && row_minus.col == x_minus_i;
@@ -108,92 +107,85 @@ module hsl_cluster_line_buffer
     same_in = in_window(row_same.time_rel, low_i, high_i);
     plus_in = in_window(row_plus.time_rel, low_i, high_i);
     over_in = in_window(over_q.time_rel, low_i, high_i);
-    fwd_in = in_window(label_time_i, low_i, high_i);
+    ahead_in = in_window(ahead_time_i, low_i, high_i);
+    write_in = in_window(write_time_i, low_i, high_i);
 
     // Neighbours 0 to 2 in the previous column, 3 just above in this column
-    cand_valid = '0;
-    cand_in = '0;
-    cand_label = '0;
+    row_valid = '0;
+    row_in = '0;
+    row_label = '0;
     if (has_prev && has_minus_i) begin
       if (minus_prev) begin
-        cand_valid[0] = 1'b1;
-        cand_in[0] = minus_in;
-        cand_label[0] = row_minus.label;
+        row_valid[0] = 1'b1;
+        row_in[0] = minus_in;
+        row_label[0] = row_minus.label;
       end else if (over_prev) begin
-        cand_valid[0] = 1'b1;
-        cand_in[0] = over_in;
-        cand_label[0] = over_q.label;
+        row_valid[0] = 1'b1;
+        row_in[0] = over_in;
+        row_label[0] = over_q.label;
       end
     end
     if (has_prev && same_prev) begin
-      cand_valid[1] = 1'b1;
-      cand_in[1] = same_in;
-      cand_label[1] = row_same.label;
+      row_valid[1] = 1'b1;
+      row_in[1] = same_in;
+      row_label[1] = row_same.label;
     end
     if (has_prev && has_plus_i && plus_prev) begin
-      cand_valid[2] = 1'b1;
-      cand_in[2] = plus_in;
-      cand_label[2] = row_plus.label;
+      row_valid[2] = 1'b1;
+      row_in[2] = plus_in;
+      row_label[2] = row_plus.label;
     end
     if (has_minus_i && minus_here) begin
-      cand_valid[3] = 1'b1;
-      cand_in[3] = minus_in;
-      cand_label[3] = row_minus.label;
+      row_valid[3] = 1'b1;
+      row_in[3] = minus_in;
+      row_label[3] = row_minus.label;
     end
 
-    // Forward the hit now being labelled
-    fwd_ok = label_valid_i && !label_last_i;
-    fwd_at[0] = fwd_ok && has_prev && has_minus_i && label_x_i == x_minus_i &&
-                label_y_i == y_minus_i;
-    fwd_at[1] = fwd_ok && has_prev && label_x_i == x_minus_i && label_y_i == y_i;
-    fwd_at[2] = fwd_ok && has_prev && has_plus_i && label_x_i == x_minus_i && label_y_i == y_plus_i;
-    fwd_at[3] = fwd_ok && has_minus_i && label_x_i == x_i && label_y_i == y_minus_i;
+    // Hits whose rows are not written yet
+    ahead_at[0] = ahead_ok && has_prev && has_minus_i && ahead_x_i == x_minus_i &&
+                  ahead_y_i == y_minus_i;
+    ahead_at[1] = ahead_ok && has_prev && ahead_x_i == x_minus_i && ahead_y_i == y_i;
+    ahead_at[2] = ahead_ok && has_prev && has_plus_i && ahead_x_i == x_minus_i &&
+                  ahead_y_i == y_plus_i;
+    ahead_at[3] = ahead_ok && has_minus_i && ahead_x_i == x_i && ahead_y_i == y_minus_i;
+    write_at[0] = write_ok && has_prev && has_minus_i && write_x_i == x_minus_i &&
+                  write_y_i == y_minus_i;
+    write_at[1] = write_ok && has_prev && write_x_i == x_minus_i && write_y_i == y_i;
+    write_at[2] = write_ok && has_prev && has_plus_i && write_x_i == x_minus_i &&
+                  write_y_i == y_plus_i;
+    write_at[3] = write_ok && has_minus_i && write_x_i == x_i && write_y_i == y_minus_i;
 
     for (int k = 0; k < NumNeighbours; k++) begin
-      if (fwd_at[k]) begin
-        neighbour_valid_o[k]   = fwd_in;
-        neighbour_forward_o[k] = fwd_in;
-        neighbour_label_o[k]   = '0;
-      end else begin
-        neighbour_valid_o[k]   = cand_valid[k] && cand_in[k];
-        neighbour_forward_o[k] = 1'b0;
-        neighbour_label_o[k]   = cand_label[k];
-      end
-      // A crossing end in the labelling stage clears the line buffer behind this read
-      if (label_last_i) begin
-        neighbour_valid_o[k]   = 1'b0;
-        neighbour_forward_o[k] = 1'b0;
-      end
+      ahead_o[k] = ahead_at[k] && ahead_in;
+      written_o[k] = !ahead_at[k] && write_at[k] && write_in;
+      stored_valid_o[k] = !ahead_at[k] && !write_at[k] && rows_current && row_valid[k] && row_in[k];
+      stored_label_o[k] = row_label[k];
     end
   end
 
-  // Write and relabel on merge
+  // Write once per hit, clear at the crossing end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_q <= '0;
       over_q <= '0;
       over_row_q <= '0;
-    end else if (label_last_i) begin
+    end else if (write_last_i) begin
       for (int row = 0; row < NumRows; row++) line_q[row].valid <= 1'b0;
       over_q.valid <= 1'b0;
-    end else begin
-      for (int row = 0; row < NumRows; row++) begin
-        line_q[row] <= relabel(line_q[row]);
-      end
-      over_q <= relabel(over_q);
-      if (label_valid_i) begin
-        line_q[label_y_i] <= '{
-            valid: !label_overflow_i,
-            col: label_x_i,
-            time_rel: label_time_i,
-            label: label_i
-        };
-        over_q <= relabel(line_q[label_y_i]);
-        over_row_q <= label_y_i;
-      end
+    end else if (write_valid_i) begin
+      line_q[write_y_i] <= '{
+          valid: !write_overflow_i,
+          col: write_x_i,
+          time_rel: write_time_i,
+          label: write_label_i
+      };
+      over_q <= line_q[write_y_i];
+      over_row_q <= write_y_i;
     end
   end
 
-  `HSL_ASSERT_NEVER(ForwardWithoutHit, |neighbour_forward_o && !label_valid_i, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(SlotFromTwoSources, (ahead_o & written_o) != '0, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(AheadWithoutHit, |ahead_o && !ahead_valid_i, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(WrittenWithoutHit, |written_o && !write_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -107,17 +107,19 @@ module hsl_clusterer
 
   // Control state, triplicated
   typedef struct packed {
-    logic [SlotWidth-1:0]  in_tag;
-    logic [SlotWidth-1:0]  emit_tag;
-    logic [NumSlots-1:0]   ended;
-    logic [SlotWidth-1:0]  scan_tag;
-    logic [NumSlots-1:0]   column_done;
-    logic                  column_passed;
-    logic                  scan_started;
-    logic                  scan_loading;
-    logic                  scan_ending;
-    logic [GroupWidth-1:0] issue_group;
-    logic [GroupWidth-1:0] emit_group;
+    logic [SlotWidth-1:0]     in_tag;
+    logic [SlotWidth-1:0]     emit_tag;
+    logic [NumSlots-1:0]      ended;
+    logic [SlotWidth-1:0]     scan_tag;
+    logic [NumSlots-1:0]      column_done;
+    logic                     column_passed;
+    logic                     scan_started;
+    logic                     scan_loading;
+    logic                     scan_ending;
+    logic [GroupWidth-1:0]    issue_group;
+    logic [GroupWidth-1:0]    emit_group;
+    logic                     read_started;
+    logic [LocalColWidth-1:0] read_col;
   } ctrl_t;
 
   ctrl_t ctrl_q;
@@ -151,6 +153,8 @@ module hsl_clusterer
   // Storage
   logic [NumEntries-1:0]                                     open_q;
   logic [NumEntries-1:0]                                     wait_q;
+  logic [NumEntries-1:0]                                     absorbed_now_q;
+  logic [NumEntries-1:0]                                     absorbed_before_q;
   logic [NumEntries-1:0][ SlotWidth-1:0]                     tag_q;
   logic [NumEntries-1:0][GroupWidth-1:0]                     group_q;
 
@@ -181,24 +185,49 @@ module hsl_clusterer
     logic [TimeWidth-1:0]                     time_rel;
     logic [TotWidth-1:0]                      tot;
     key_t                                     close_key;
+    logic                                     same_column;
+    logic                                     next_column;
     logic [NumNeighbours-1:0]                 neighbour_valid;
     logic [NumNeighbours-1:0]                 neighbour_forward;
     logic [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label;
   } p2_t;
+
+  // Row read stage
+  typedef struct packed {
+    logic                                     valid;
+    logic                                     last;
+    logic [LocalColWidth-1:0]                 x;
+    logic [RowWidth-1:0]                      y;
+    logic [TimeWidth-1:0]                     time_rel;
+    logic [TotWidth-1:0]                      tot;
+    key_t                                     pos_key;
+    key_t                                     close_key;
+    logic                                     same_column;
+    logic                                     next_column;
+    logic [NumNeighbours-1:0]                 stored_valid;
+    logic [NumNeighbours-1:0][LabelWidth-1:0] stored_label;
+    logic [NumNeighbours-1:0]                 ahead;
+    logic [NumNeighbours-1:0]                 written;
+  } read_t;
 
   p2_t                                        p2_q;
   p2_t                                        p2_d;
   logic   [   NumEntries-1:0]                 key_written;
   logic   [   NumEntries-1:0]                 key_passed_q;
 
-  logic   [NumNeighbours-1:0]                 line_neighbour_valid;
-  logic   [NumNeighbours-1:0]                 line_neighbour_forward;
-  logic   [NumNeighbours-1:0][LabelWidth-1:0] line_neighbour_label;
   logic   [NumNeighbours-1:0]                 inset;
   logic   [NumNeighbours-1:0]                 absorbed;
   logic                                       hit;
   logic                                       overflow;
   label_t                                     new_label;
+  read_t                                      read_q;
+  read_t                                      read_d;
+  logic                                       any_neighbour;
+  logic   [NumNeighbours-1:0]                 stored_valid;
+  logic   [NumNeighbours-1:0][LabelWidth-1:0] stored_label;
+  logic   [NumNeighbours-1:0]                 read_ahead;
+  logic   [NumNeighbours-1:0]                 read_written;
+  logic   [NumNeighbours-1:0][LabelWidth-1:0] root_label;
 
   hsl_cluster_line_buffer #(
       .LabelWidth   (LabelWidth),
@@ -215,33 +244,91 @@ module hsl_clusterer
       .has_plus_i      (p1_q.has_plus),
       .low_i           (p1_q.low),
       .high_i          (p1_q.high),
-      .label_valid_i   (hit),
-      .label_last_i    (p2_q.last),
-      .label_x_i       (p2_q.x),
-      .label_y_i       (p2_q.y),
-      .label_time_i    (p2_q.time_rel),
-      .label_overflow_i(overflow),
-      .label_i         (new_label),
-      .absorbed_i      (absorbed),
-      .inset_i         (inset),
-      .raw_labels_i    (p2_q.neighbour_label),
-      .previous_i      (p3_q.label),
-      .neighbour_valid_o      (line_neighbour_valid),
-      .neighbour_forward_o    (line_neighbour_forward),
-      .neighbour_label_o      (line_neighbour_label)
+      .ahead_valid_i   (read_q.valid),
+      .ahead_last_i    (read_q.last),
+      .ahead_x_i       (read_q.x),
+      .ahead_y_i       (read_q.y),
+      .ahead_time_i    (read_q.time_rel),
+      .write_valid_i   (hit),
+      .write_last_i    (p2_q.last),
+      .write_x_i       (p2_q.x),
+      .write_y_i       (p2_q.y),
+      .write_time_i    (p2_q.time_rel),
+      .write_overflow_i(overflow),
+      .write_label_i   (new_label),
+      .stored_valid_o  (stored_valid),
+      .stored_label_o  (stored_label),
+      .ahead_o         (read_ahead),
+      .written_o       (read_written)
+  );
+
+  // Row read stage
+  always_comb begin
+    read_d.valid = p1_q.valid;
+    read_d.last = p1_q.last;
+    read_d.x = p1_q.x;
+    read_d.y = p1_q.y;
+    read_d.time_rel = p1_q.time_rel;
+    read_d.tot = p1_q.tot;
+    read_d.pos_key = p1_q.pos_key;
+    read_d.close_key = p1_q.close_key;
+    read_d.same_column = ctrl_q.read_started && p1_q.x == ctrl_q.read_col;
+    read_d.next_column = ctrl_q.read_started && p1_q.x != '0 && p1_q.x_minus == ctrl_q.read_col;
+    read_d.stored_valid = stored_valid;
+    read_d.stored_label = stored_label;
+    read_d.ahead = read_ahead;
+    read_d.written = read_written;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= '0;
+    end else begin
+      read_q <= read_d;
+    end
+  end
+
+  // Translate stage. A slot written by the hit two ahead takes that hit's label from the record
+  // stage, since its row was not yet written when this hit read the rows.
+  hsl_cluster_roots #(
+      .NumEntries   (NumEntries),
+      .NumNeighbours(NumNeighbours)
+  ) u_roots (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stored_label_i(read_q.stored_label),
+      .root_label_o  (root_label),
+      .hit_i         (hit && !overflow),
+      .open_i        (!any_neighbour),
+      .label_i       (new_label),
+      .absorbed_i    (absorbed),
+      .inset_i       (inset),
+      .raw_labels_i  (p2_q.neighbour_label),
+      .previous_i    (p3_q.label)
   );
 
   always_comb begin
-    p2_d.valid = p1_q.valid;
-    p2_d.last = p1_q.last;
-    p2_d.x = p1_q.x;
-    p2_d.y = p1_q.y;
-    p2_d.time_rel = p1_q.time_rel;
-    p2_d.tot = p1_q.tot;
-    p2_d.close_key = p1_q.close_key;
-    p2_d.neighbour_valid = line_neighbour_valid;
-    p2_d.neighbour_forward = line_neighbour_forward;
-    p2_d.neighbour_label = line_neighbour_label;
+    p2_d.valid = read_q.valid;
+    p2_d.last = read_q.last;
+    p2_d.x = read_q.x;
+    p2_d.y = read_q.y;
+    p2_d.time_rel = read_q.time_rel;
+    p2_d.tot = read_q.tot;
+    p2_d.close_key = read_q.close_key;
+    p2_d.same_column = read_q.same_column;
+    p2_d.next_column = read_q.next_column;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      p2_d.neighbour_valid[k] = read_q.ahead[k] || read_q.stored_valid[k] ||
+                                (read_q.written[k] && !p3_q.overflow);
+      p2_d.neighbour_forward[k] = read_q.ahead[k];
+      if (read_q.ahead[k]) begin
+        p2_d.neighbour_label[k] = '0;
+      end else if (read_q.written[k]) begin
+        p2_d.neighbour_label[k] = p3_q.label;
+      end else begin
+        p2_d.neighbour_label[k] = root_label[k];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,7 +342,6 @@ module hsl_clusterer
   // Labelling
   logic   [NumNeighbours-1:0]                 neighbour_valid;
   logic   [NumNeighbours-1:0][LabelWidth-1:0] neighbour_label;
-  logic                                       any_neighbour;
   label_t                                     survivor;
   logic   [NumNeighbours-1:0]                 member;
   logic   [   NumEntries-1:0]                 close_vec;
@@ -294,9 +380,27 @@ module hsl_clusterer
       .member_o            (member)
   );
 
+  // Absorbed entries still taken at this hit, from the column step that the read stage found
+  logic [NumEntries-1:0] held;
+  logic [NumEntries-1:0] absorbed_vec;
+
+  always_comb begin
+    if (p2_q.same_column) begin
+      held = absorbed_now_q | absorbed_before_q;
+    end else if (p2_q.next_column) begin
+      held = absorbed_now_q;
+    end else begin
+      held = '0;
+    end
+    absorbed_vec = '0;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      if (absorbed[k]) absorbed_vec[neighbour_label[k]] = 1'b1;
+    end
+  end
+
   // Count free entries as if the hit closes its passed clusters, so the count starts at registers
-  assign free_vec = ~(open_q | wait_q);
-  assign table_full = (ones_sat3(~open_q | key_passed_q) < 2'd3);
+  assign free_vec = ~(open_q | wait_q | held);
+  assign table_full = (ones_sat3(~((open_q & ~key_passed_q) | held)) < 2'd3);
   assign overflow = hit && !any_neighbour && table_full;
   assign alloc_label = first_set(free_vec);
   assign new_label = any_neighbour ? survivor : alloc_label;
@@ -333,7 +437,7 @@ module hsl_clusterer
   ) u_close_keys (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .pos_key_i         (p1_q.pos_key),
+      .pos_key_i         (read_q.pos_key),
       .label_key_i       (p2_q.close_key),
       .label_last_col_i  (at_last_col),
       .label_neighbour_valid_i  (neighbour_valid),
@@ -374,6 +478,27 @@ module hsl_clusterer
   assign select = (|emit_candidates) && emit_ready_i;
   assign select_label = first_set(emit_candidates);
   assign group_last = select && !several_set(emit_candidates);
+
+  // Absorbed entries of this column and the one before
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      absorbed_now_q <= '0;
+      absorbed_before_q <= '0;
+    end else if (p2_q.last) begin
+      absorbed_now_q <= '0;
+      absorbed_before_q <= '0;
+    end else if (hit) begin
+      if (p2_q.same_column) begin
+        absorbed_now_q <= absorbed_now_q | absorbed_vec;
+      end else if (p2_q.next_column) begin
+        absorbed_now_q <= absorbed_vec;
+        absorbed_before_q <= absorbed_now_q;
+      end else begin
+        absorbed_now_q <= absorbed_vec;
+        absorbed_before_q <= '0;
+      end
+    end
+  end
 
   // Table state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -592,6 +717,12 @@ module hsl_clusterer
   // Next control state
   always_comb begin
     ctrl_d = ctrl_q;
+    // Column of the last hit read in this crossing
+    if (p1_q.valid) begin
+      ctrl_d.read_started = 1'b1;
+      ctrl_d.read_col = p1_q.x;
+    end
+    if (p1_q.last) ctrl_d.read_started = 1'b0;
     // Mark the first column complete once per crossing, at its first later hit or at its end
     if (!ctrl_q.column_passed && (p2_q.last || (hit && p2_q.x != '0))) begin
       ctrl_d.column_done[ctrl_q.in_tag] = 1'b1;
@@ -651,13 +782,34 @@ module hsl_clusterer
     end
   end
 
+  // A stored label that the read stage found must name an open or absorbed entry
+  logic [NumNeighbours-1:0] stored_free;
+
+  always_comb begin
+    logic [NumEntries-1:0] taken;
+    taken = open_q | absorbed_now_q | absorbed_before_q;
+    for (int k = 0; k < NumNeighbours; k++) begin
+      stored_free[k] = 1'b1;
+      for (int entry = 0; entry < NumEntries; entry++) begin
+        if (read_q.stored_label[k] == LabelWidth'(entry)) stored_free[k] = !taken[entry];
+      end
+    end
+  end
+
   // Assertions
   `HSL_ASSERT(NewLabelInRange, !hit || 32'(new_label) < NumEntries, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NeighbourClosing, hit && (neighbour_valid & neighbour_closing) != '0, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
-  `HSL_ASSERT(OpenWithinLimit, ones_sat3(~open_q) >= 2'd2, clk_i, rst_ni)
+  `HSL_ASSERT(OpenWithinLimit, ones_sat3(~(open_q | absorbed_now_q | absorbed_before_q)) >= 2'd2,
+              clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(AbsorbedAndOpen, ((absorbed_now_q | absorbed_before_q) & (open_q | wait_q)) != '0,
+                    clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(AbsorbedTwice, (absorbed_now_q & absorbed_before_q) != '0, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(StoredLabelFree, read_q.valid && (read_q.stored_valid & stored_free) != '0,
+                    clk_i, rst_ni)
+  `HSL_ASSERT(SurvivorInRange, !hit || !any_neighbour || 32'(survivor) < NumEntries, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(EmptyGroupInLine, !(|group_waiting) && ctrl_q.emit_group != ctrl_q.issue_group,
                     clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EmitKnown, {emit_valid_o, done_o, run_valid_o, overflow_o}, clk_i, rst_ni)
@@ -667,6 +819,7 @@ module hsl_clusterer
   `HSL_ASSERT(GroupIssueExact, group_issue == (|now_waiting), clk_i, rst_ni)
   `HSL_ASSERT(FlushIssueExact, flush_issue == (|now_flushed), clk_i, rst_ni)
   `HSL_ASSERT(TableFullExact,
-              !hit || table_full == (ones_sat3(~(open_q & ~close_vec)) < 2'd3), clk_i, rst_ni)
+              !hit || table_full == (ones_sat3(~((open_q & ~close_vec) | held)) < 2'd3), clk_i,
+              rst_ni)
 
 endmodule

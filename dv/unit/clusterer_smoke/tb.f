@@ -15,6 +15,7 @@ rtl/cluster/hsl_cluster_row_pick.sv
 rtl/cluster/hsl_cluster_first_scan.sv
 rtl/cluster/hsl_cluster_last_scan.sv
 rtl/cluster/hsl_cluster_line_buffer.sv
+rtl/cluster/hsl_cluster_roots.sv
 rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_cluster_window.sv
 rtl/cluster/hsl_cluster_labeller.sv
