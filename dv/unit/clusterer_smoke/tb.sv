@@ -315,6 +315,35 @@ module tb;
     expect_cluster(0, 126, 20, 0, 50, 1, 0, 0, 0);
     run_crossing("three_last_closes", 0, 0);
 
+    // A row two columns back never looks current, even after its cluster's entry was reused
+    add_hit(5, 10, 10, 1);
+    for (int row = 100; row <= 108; row += 2) add_hit(7, row, 10, 2);
+    add_hit(8, 10, 10, 3);
+    expect_cluster(0, 10, 20, 0, 10, 1, 0, 0, 0);
+    for (int row = 100; row <= 108; row += 2) expect_cluster(0, 14, 2 * row, 0, 10, 2, 0, 0, 0);
+    expect_cluster(0, 16, 20, 0, 10, 3, 0, 0, 0);
+    run_crossing("stale_row", 0, 0);
+
+    // Rows that still carry an absorbed label join the survivor, one, two and more hits later
+    add_hit(20, 0, 10, 1);
+    add_hit(20, 2, 10, 2);
+    add_hit(21, 1, 10, 3);
+    add_hit(21, 3, 10, 4);
+    add_hit(22, 2, 10, 5);
+    add_hit(22, 3, 10, 6);
+    add_hit(23, 3, 10, 7);
+    expect_cluster(0, 43, 3, 3, 10, 28, 0, 0, 0);
+    run_crossing("absorbed_rows", 0, 0);
+
+    // 63 of 64 open clusters close at one hit and leave from their entries
+    for (int row = 0; row < NumRows; row += 4) add_hit(270, row, 10, 1);
+    add_hit(271, 0, 10, 2);
+    add_hit(271, 255, 10, 3);
+    for (int row = 4; row < NumRows; row += 4) expect_cluster(4, 540, 2 * row, 0, 10, 1, 0, 0, 0);
+    expect_cluster(4, 541, 0, 1, 10, 3, 0, 0, 0);
+    expect_cluster(4, 542, 510, 0, 10, 3, 0, 0, 0);
+    run_crossing("table_closes_at_once", 0, 0);
+
     // A crossing that starts right behind the previous one's end finds nothing of it in the line
     // buffer
     add_hit(150, 20, 10, 1);
