@@ -120,6 +120,8 @@ module hsl_clusterer
     logic [GroupWidth-1:0]    emit_group;
     logic                     read_started;
     logic [LocalColWidth-1:0] read_col;
+    logic                     written_started;
+    logic [LocalColWidth-1:0] written_col;
   } ctrl_t;
 
   ctrl_t ctrl_q;
@@ -233,33 +235,37 @@ module hsl_clusterer
       .LabelWidth   (LabelWidth),
       .NumNeighbours(NumNeighbours)
   ) u_line_buffer (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .x_i             (p1_q.x),
-      .x_minus_i       (p1_q.x_minus),
-      .y_i             (p1_q.y),
-      .y_minus_i       (p1_q.y_minus),
-      .y_plus_i        (p1_q.y_plus),
-      .has_minus_i     (p1_q.has_minus),
-      .has_plus_i      (p1_q.has_plus),
-      .low_i           (p1_q.low),
-      .high_i          (p1_q.high),
-      .ahead_valid_i   (read_q.valid),
-      .ahead_last_i    (read_q.last),
-      .ahead_x_i       (read_q.x),
-      .ahead_y_i       (read_q.y),
-      .ahead_time_i    (read_q.time_rel),
-      .write_valid_i   (hit),
-      .write_last_i    (p2_q.last),
-      .write_x_i       (p2_q.x),
-      .write_y_i       (p2_q.y),
-      .write_time_i    (p2_q.time_rel),
-      .write_overflow_i(overflow),
-      .write_label_i   (new_label),
-      .stored_valid_o  (stored_valid),
-      .stored_label_o  (stored_label),
-      .ahead_o         (read_ahead),
-      .written_o       (read_written)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .x_i                 (p1_q.x),
+      .x_minus_i           (p1_q.x_minus),
+      .y_i                 (p1_q.y),
+      .y_minus_i           (p1_q.y_minus),
+      .y_plus_i            (p1_q.y_plus),
+      .has_minus_i         (p1_q.has_minus),
+      .has_plus_i          (p1_q.has_plus),
+      .low_i               (p1_q.low),
+      .high_i              (p1_q.high),
+      .written_started_i   (ctrl_q.written_started),
+      .written_col_i       (ctrl_q.written_col),
+      .ahead_valid_i       (read_q.valid),
+      .ahead_last_i        (read_q.last),
+      .ahead_x_i           (read_q.x),
+      .ahead_y_i           (read_q.y),
+      .ahead_time_i        (read_q.time_rel),
+      .write_valid_i       (hit),
+      .write_last_i        (p2_q.last),
+      .write_same_column_i (p2_q.same_column),
+      .write_next_column_i (p2_q.next_column),
+      .write_x_i           (p2_q.x),
+      .write_y_i           (p2_q.y),
+      .write_time_i        (p2_q.time_rel),
+      .write_overflow_i    (overflow),
+      .write_label_i       (new_label),
+      .stored_valid_o      (stored_valid),
+      .stored_label_o      (stored_label),
+      .ahead_o             (read_ahead),
+      .written_o           (read_written)
   );
 
   // Row read stage
@@ -723,6 +729,12 @@ module hsl_clusterer
       ctrl_d.read_col = p1_q.x;
     end
     if (p1_q.last) ctrl_d.read_started = 1'b0;
+    // Column of the last hit written
+    if (hit) begin
+      ctrl_d.written_started = 1'b1;
+      ctrl_d.written_col = p2_q.x;
+    end
+    if (p2_q.last) ctrl_d.written_started = 1'b0;
     // Mark the first column complete once per crossing, at its first later hit or at its end
     if (!ctrl_q.column_passed && (p2_q.last || (hit && p2_q.x != '0))) begin
       ctrl_d.column_done[ctrl_q.in_tag] = 1'b1;
