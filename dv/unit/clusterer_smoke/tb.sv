@@ -98,6 +98,10 @@ module tb;
     bus_hits[col/ColsPerBus].push_back('{col, row, time_rel, tot});
   endfunction
 
+  function automatic void add_gap(int bus, int cycles);
+    repeat (cycles) bus_hits[bus].push_back('{-1, 0, 0, 0});
+  endfunction
+
   function automatic void expect_cluster(int region, int col_half, int row_half, int width_class,
                                          int time_min, int tot_sum, int wide, int overflow,
                                          int edge_flag);
@@ -111,7 +115,11 @@ module tb;
     do begin
       busy = 0;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
-        if (bus_hits[bus].size() > 0) begin
+        if (bus_hits[bus].size() > 0 && bus_hits[bus][0].col < 0) begin
+          void'(bus_hits[bus].pop_front());
+          valid[bus] <= 1'b0;
+          busy = 1;
+        end else if (bus_hits[bus].size() > 0) begin
           pixel_t pixel = bus_hits[bus].pop_front();
           valid[bus] <= 1'b1;
           hit[bus] <= '{
@@ -323,6 +331,30 @@ module tb;
     for (int row = 100; row <= 108; row += 2) expect_cluster(0, 14, 2 * row, 0, 10, 2, 0, 0, 0);
     expect_cluster(0, 16, 20, 0, 10, 3, 0, 0, 0);
     run_crossing("stale_row", 0, 0);
+
+    // A column start still on its way to the write side leaves a row of three columns back in the
+    // previous column's plane
+    add_hit(4, 10, 10, 1);
+    add_hit(4, 100, 10, 2);
+    add_hit(4, 102, 10, 3);
+    add_hit(6, 50, 10, 4);
+    add_hit(7, 10, 10, 5);
+    expect_cluster(0, 8, 20, 0, 10, 1, 0, 0, 0);
+    expect_cluster(0, 8, 200, 0, 10, 2, 0, 0, 0);
+    expect_cluster(0, 8, 204, 0, 10, 3, 0, 0, 0);
+    expect_cluster(0, 12, 100, 0, 10, 4, 0, 0, 0);
+    expect_cluster(0, 14, 20, 0, 10, 5, 0, 0, 0);
+    run_crossing("pending_column_start", 0, 0);
+
+    // After a skipped column the replaced row is not the previous column's, even when the next hit
+    // reads it after the write
+    add_hit(2, 10, 10, 1);
+    add_hit(5, 10, 10, 2);
+    add_gap(0, 4);
+    add_hit(5, 11, 10, 3);
+    expect_cluster(0, 4, 20, 0, 10, 1, 0, 0, 0);
+    expect_cluster(0, 10, 21, 0, 10, 5, 0, 0, 0);
+    run_crossing("replaced_row_after_skip", 0, 0);
 
     // Rows that still carry an absorbed label join the survivor, one, two and more hits later
     add_hit(20, 0, 10, 1);
