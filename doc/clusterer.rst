@@ -22,31 +22,36 @@ compares are made side by side and the rest is selection. The stages are listed 
      - Registers the hit, the crossing end marker and the ToA window of the crossing.
    * - bounds
      - Forms the time bounds ``time - TOA_WINDOW`` and ``time + TOA_WINDOW`` (clamped), ``x - 1``, ``y - 1``,
-       ``y + 1`` and the close key of the hit.
-   * - neighbours
-     - Reads rows ``y - 1``, ``y`` and ``y + 1`` of the line buffer and the saved overwritten row, and tests
-       every source against column and window at once. It also compares every close key of the table with
-       the hit position. The hit in the next stage is forwarded, and so is the close key that it writes.
+       ``y + 1`` and the position and close keys of the hit.
+   * - read
+     - Reads rows ``y - 1``, ``y`` and ``y + 1`` of the line buffer and the saved replaced row, and tests every
+       source against column and window at once. It marks the slots that belong to the hits one and two
+       ahead, whose rows are not written yet, and finds whether the hit is in the same column as the hit
+       before it or in the next one.
+   * - translate
+     - Maps each stored label to the label of its surviving cluster through the table. A slot of the hit two
+       ahead takes that hit's label from the record stage. It also compares every close key of the table with
+       the hit position, with the keys of the two hits ahead forwarded.
    * - label
-     - Compares the stored labels with the labels of the previous hit and with each other, then picks the
+     - Compares the translated labels with the labels of the previous hit and with each other, then picks the
        surviving label, the merges, the closes due at this position, the overflow decision and the
-       allocation. It writes the line buffer and the first-column rows.
+       allocation. It writes the row of the hit, repoints the table entries of the absorbed clusters and
+       writes the first-column rows.
    * - record
      - Reads the records and close keys of the merged clusters and writes the surviving entry. The
        minimum and maximum fields over the hit and its four neighbours come from one level of pairwise
        compares.
 
-The line buffer holds 256 rows of ``{valid, column, time, label}``. A merge relabels every row that carries an
-absorbed label in the same cycle, so a label read from the buffer is at most one hit old. The label stage
-marks each slot whose stored label has since become the previous hit's survivor, and every later test uses
-either the stored label or that survivor. The row relabel of a merge therefore needs no compare after the
-merge decision. Only the hits at ``(x - 1, y - 1..y + 1)`` and ``(x, y - 1)`` can be earlier neighbours, and when
-row ``y - 1`` already holds column ``x``, its column ``x - 1`` content is found in the saved overwritten row.
-Because every stage reads state written by the hit before it and forwards that hit, the pipeline accepts one
-hit per cycle through any merge pattern.
+A label that leaves the translate stage reflects every merge up to the hit two ahead. The hit one ahead
+is in the label stage at that time, so the label stage marks each slot whose label has since become the
+previous hit's survivor (an inset slot), and every later test uses either the translated label or that
+survivor. Only the hits at ``(x - 1, y - 1..y + 1)`` and ``(x, y - 1)`` can be earlier neighbours. Because
+every stage reads state written by the hit before it and forwards that hit, the pipeline accepts one hit per
+cycle through any merge pattern.
 
 The clusterer is split into the submodules below. ``hsl_clusterer`` keeps the pipeline registers of the
-label and record stages, the open table with its emission select, and the crossing sequencing.
+read, translate, label and record stages, the open table with its emission select, and the crossing
+sequencing.
 
 .. list-table::
    :header-rows: 1
@@ -55,11 +60,15 @@ label and record stages, the open table with its emission select, and the crossi
      - Contents
    * - ``hsl_cluster_window``
      - Input register, ToA window bounds, neighbour rows and columns, and the position and close keys.
+   * - ``hsl_cluster_line_buffer``
+     - Line buffer rows, valid planes, the saved replaced row, the neighbour read and the slots of the two
+       hits ahead.
+   * - ``hsl_cluster_roots``
+     - Surviving label of every table entry, the translation of the stored labels and the repointing on a
+       merge.
    * - ``hsl_cluster_labeller``
      - Label resolution of the four neighbours against the previous hit, the surviving label, and the absorbed
        and member flags.
-   * - ``hsl_cluster_line_buffer``
-     - Line buffer, saved overwritten row, neighbour read with forwarding, relabel on merge.
    * - ``hsl_cluster_close_keys``
      - Close key of every entry, the last-column key fold and the forwarded close compares.
    * - ``hsl_cluster_records``
@@ -81,6 +90,40 @@ label and record stages, the open table with its emission select, and the crossi
      - Lowest present row of one bank, its entry and the number of the row after it, found in a tree of
        pairs. Both scans place one per bank.
 
+Line buffer
+~~~~~~~~~~~
+
+The line buffer holds 256 rows of ``{parity, time, label}`` (16 bits each) and two valid planes of 256 bits,
+one per column parity. The label stage writes the row of every hit once, with the label that the hit was
+given and the parity of its column, and sets the row's bit in the plane of that parity. A merge never rewrites
+a row. The read stage reads three rows and their plane bits in each cycle. Apart from the write decode and the
+plane clears, the buffer has no logic per row.
+
+A plane is cleared when a column of its parity starts on the write side, both planes are cleared when the
+column before the new one had no hit, and both are cleared at the crossing end. A row counts for a hit in
+column ``x`` when its plane bit is set and its parity is that of ``x - 1`` (or of ``x`` for the row just above).
+A row written in column ``x`` itself has the other parity, and a row written two or more columns back has been
+cleared from its plane, so it never looks current, whatever its label names now.
+
+The planes are cleared on the write side, two stages after the read, so a column start can still be on its
+way when a hit reads the rows. The read stage therefore trusts the plane of the previous column only while
+the last hit written is in column ``x - 1`` or ``x``, and the plane of its own column only while that hit is in
+column ``x``. In every other case the rows that the hit could need belong to the two hits ahead and are
+forwarded. The read stage ignores every row while the crossing end marker is in one of the two stages ahead
+of it.
+
+The two hits ahead have not written their rows when a hit reads them:
+
+* A slot of the hit one ahead goes on as a forwarded slot. The label stage takes that hit's label from the
+  record stage, as for any inset slot, and drops the slot if the hit overflowed.
+* A slot of the hit two ahead takes that hit's label and overflow flag from the record stage in the
+  translate stage.
+
+When a row is written, the row it replaces is saved with its row number, the writer's column and whether it
+held the previous column. The next hit of the same column finds the entry ``(x - 1, y - 1)`` there if its read
+comes after the write, which happens when bubbles separate the two hits. An overflow hit clears its plane
+bit, so it is never a neighbour.
+
 ToT sums
 ~~~~~~~~
 
@@ -99,27 +142,52 @@ Emission reads the record, then the ToT accumulator, and registers the cluster i
 Open table and close queue
 --------------------------
 
-The table has 66 entries. Each entry is free, open or closed and waiting. An open entry keeps its close key,
-``(c + 1, R + 1)`` or ``(c, max(R, R') + 1)`` in the last column of the bus. Outside the last column the key
-follows from the newest hit alone, because a joining hit is always the newest hit of the cluster. In the last
-column a member can reach further down through column ``c - 1``. A hit in that column has the key
-``(c, R' + 1)`` already, so the record stage folds the key row as the largest over the hit and its members,
-with the same pairwise compares as the record fields.
+The table has 66 entries. Each entry is free, open, absorbed or closed and waiting, and it carries the label
+of its surviving cluster, which is its own label while it is open or waiting. Every stored label read from the
+line buffer is translated through the table. When a hit merges clusters, every entry that names one of the
+absorbed labels is repointed to the survivor in the same cycle, so the table stays flat and one translation is
+always enough. The compare against the absorbed labels is made once per entry, over the 66 entries only.
 
-Every open key is compared with the hit position in the neighbour stage. The keys that the label and record
+An open entry keeps its close key, ``(c + 1, R + 1)`` or ``(c, max(R, R') + 1)`` in the last column of the bus.
+Outside the last column the key follows from the newest hit alone, because a joining hit is always the newest
+hit of the cluster. In the last column a member can reach further down through column ``c - 1``. A hit in that
+column has the key ``(c, R' + 1)`` already, so the record stage folds the key row as the largest over the hit and
+its members, with the same pairwise compares as the record fields.
+
+Every open key is compared with the hit position in the translate stage. The keys that the label and record
 stages are still folding for the two hits ahead are forwarded as compare results. A folded key has passed a
 position exactly when the hit's own key and every member key have passed it, so the forward is an AND over
 compares made in parallel, and the label stage supplies only selections.
 
-Open plus waiting entries never exceed 65 while the emission runs every cycle, so two spare entries are
-enough beside the 64 open ones. The overflow test needs only to know whether at most two entries are not open
-after the closes, which a small saturating tree answers without a counter. The tree takes the open flags and
-the passed close keys straight from their registers, as if the hit were present, and the hit only gates its
-result. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the same queue.
-The free entry for a new cluster and the entry to emit are both the lowest set bit of a vector, found in a
-tree of pairs.
+Freeing labels
+~~~~~~~~~~~~~~
 
-Closed entries leave one per cycle in closing order. The entries closed at one hit position, with an overflow
+An absorbed entry can be reused only when no current row can name it. Rows that name it were written in its
+merge column ``c`` or before, so it is free from the first hit in column ``c + 2``. Two 66-bit sets hold the
+entries absorbed in the label stage's current column and in the column before. The read stage finds whether
+each hit is in the same column as the hit before it, in the next one, or further on, and the label stage
+then keeps both sets, releases the older one, or releases both. The crossing end releases both.
+
+A closed entry is free once its cluster has left, without waiting for column ``c + 2``. The close rule keeps
+every later hit away from the pixels of a closed cluster, so none of its rows is ever read as a neighbour
+again, and its label can stay in the buffer. The assertion ``NeighbourClosing`` checks that no hit touches a
+closing cluster, and ``StoredLabelFree`` checks that every row found as a neighbour names an open or absorbed
+entry.
+
+The specification counts open clusters and absorbed entries against the 64 entries. The overflow test takes
+the open flags with the passed close keys cleared, adds the absorbed entries that are still held at the hit,
+and asks a small saturating tree whether at most two of the 66 entries remain. The tree reads registers
+and the column flags of the read stage, and the hit only gates its result. Open and absorbed entries never
+exceed 64, and with waiting entries they never exceed 65 while the emission runs every cycle, so two spare
+entries are enough. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the
+same queue. The free entry for a new cluster and the entry to emit are both the lowest set bit of a vector,
+found in a tree of pairs.
+
+Emission order
+~~~~~~~~~~~~~~
+
+Closed entries wait in the table and leave one per cycle in closing order, so clusters that close together
+need no queue of their own. The entries closed at one hit position, with an overflow
 hit at that position, get one close group number, and the emission takes the lowest-numbered entry of the
 oldest group. The flush at the crossing end gets the next number, also when it comes with a hit, so the hit's
 closes leave before the flushed clusters. A group number is issued only for a
@@ -129,10 +197,20 @@ The issue number one and two ahead is added from the register alone, and the clo
 label stage only select among the three, so the overflow decision is not followed by an add. Whether the
 emitted entry is the last of its group is a tree test for a second candidate, not a count.
 
-Labels are seven bits wide and name one of 66 entries. Every label is either allocated from the free vector
-or copied from a stored label, so none is ever past the end. The record, close-key and ToT tables are read
-through selects over exactly their 66 entries, which give zero for any other label, so simulation and the
-netlist agree on every read. Each of these modules asserts that every label it is given is in range.
+Labels are seven bits wide and name one of 66 entries. Every label is allocated from the free vector, copied
+from a translated label or taken from the record stage, so none is ever past the end. The record, close-key,
+ToT and survivor tables are read through selects over exactly their 66 entries, which give zero for any other
+label, so simulation and the netlist agree on every read. Each of these modules asserts that every label it
+is given is in range.
+
+Upsets
+~~~~~~
+
+The columns of the last hit read and of the last hit written, which decide when absorbed entries are released
+and when a plane can be trusted, are part of the clusterer's triplicated control state with the crossing and
+emission sequencing, and the upset injector reaches them through that register. The line buffer rows and
+planes, the survivor labels and the open, absorbed and waiting sets are cluster data like the records, and
+they are not triplicated. The planes are cleared at every column start and crossing end.
 
 Boundary merge
 --------------
@@ -140,7 +218,7 @@ Boundary merge
 Fragments can gain runs until they close, in the first column and, under the close rule, in the last column
 too. A last-column fragment can hold rows 90 and 93 of column 63 through its hits in column 62, or two runs
 with another fragment's run between them. The rows of both boundary columns are therefore kept per crossing in
-two 256-row arrays with the same relabelling as the line buffer. When a fragment leaves, its rows are
+two 256-row arrays, which are relabelled on every merge. When a fragment leaves, its rows are
 relabelled with its fragment number and marked final. First-column and last-column fragments are numbered
 apart, and the record and a wide flag go to the right or left store of the merger at that number.
 
@@ -213,6 +291,29 @@ The figures below come from the cluster layer unit test (seeds 1 to 3).
 The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
+
+Synthesis of one clusterer alone (``Bus = 3``, two crossing banks) at the slow corner with the technology
+LEF gives the figures below. The slack is that of the synthesized netlist with ideal clocks, with half of
+the cycle given to every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 313,595
+   * - Flops
+     - 31,310
+   * - Flops of the first-column and last-column rows
+     - 18,592
+   * - Flops of the line buffer rows and planes
+     - 4,608
+   * - Worst setup slack, slow corner
+     - 1.87 ns
+
+The edge-column rows and their relabelling still hold most of the cells and flops. The rest of the clusterer
+holds about 12,600 flops, of which the cluster records are 4,158.
 
 Per-crossing counts
 -------------------
