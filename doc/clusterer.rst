@@ -285,7 +285,7 @@ The figures below come from the cluster layer unit test (seeds 1 to 3).
    * - Largest open-cluster count under full load
      - 32 (model, seed 3)
    * - Largest delay from ``last_i`` to ``done_o``
-     - 206 cycles (dense boundary columns with alternating rows), 213 cycles when every fragment store word
+     - 207 cycles (dense boundary columns with alternating rows), 214 cycles when every fragment store word
        of that crossing has a double error
 
 The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
