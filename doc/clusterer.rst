@@ -163,7 +163,8 @@ Freeing labels
 ~~~~~~~~~~~~~~
 
 An absorbed entry can be reused only when no current row can name it. Rows that name it were written in its
-merge column ``c`` or before, so it is free from the first hit in column ``c + 2``. Two 66-bit sets hold the
+merge column ``c`` or before, so it is free from the first hit in column ``c + 2``, also when the merged
+cluster has closed in between. Two 66-bit sets hold the
 entries absorbed in the label stage's current column and in the column before. The read stage finds whether
 each hit is in the same column as the hit before it, in the next one, or further on, and the label stage
 then keeps both sets, releases the older one, or releases both. The crossing end releases both.
