@@ -98,6 +98,10 @@ module tb;
     bus_hits[col/ColsPerBus].push_back('{col, row, time_rel, tot});
   endfunction
 
+  function automatic void add_gap(int bus, int cycles);
+    repeat (cycles) bus_hits[bus].push_back('{-1, 0, 0, 0});
+  endfunction
+
   function automatic void expect_cluster(int region, int col_half, int row_half, int width_class,
                                          int time_min, int tot_sum, int wide, int overflow,
                                          int edge_flag);
@@ -111,7 +115,11 @@ module tb;
     do begin
       busy = 0;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
-        if (bus_hits[bus].size() > 0) begin
+        if (bus_hits[bus].size() > 0 && bus_hits[bus][0].col < 0) begin
+          void'(bus_hits[bus].pop_front());
+          valid[bus] <= 1'b0;
+          busy = 1;
+        end else if (bus_hits[bus].size() > 0) begin
           pixel_t pixel = bus_hits[bus].pop_front();
           valid[bus] <= 1'b1;
           hit[bus] <= '{
@@ -314,6 +322,59 @@ module tb;
     expect_cluster(0, 125, 9, 1, 0, 2, 0, 0, 0);
     expect_cluster(0, 126, 20, 0, 50, 1, 0, 0, 0);
     run_crossing("three_last_closes", 0, 0);
+
+    // A row two columns back never looks current, even after its cluster's entry was reused
+    add_hit(5, 10, 10, 1);
+    for (int row = 100; row <= 108; row += 2) add_hit(7, row, 10, 2);
+    add_hit(8, 10, 10, 3);
+    expect_cluster(0, 10, 20, 0, 10, 1, 0, 0, 0);
+    for (int row = 100; row <= 108; row += 2) expect_cluster(0, 14, 2 * row, 0, 10, 2, 0, 0, 0);
+    expect_cluster(0, 16, 20, 0, 10, 3, 0, 0, 0);
+    run_crossing("stale_row", 0, 0);
+
+    // A column start still on its way to the write side leaves a row of three columns back in the
+    // previous column's plane
+    add_hit(4, 10, 10, 1);
+    add_hit(4, 100, 10, 2);
+    add_hit(4, 102, 10, 3);
+    add_hit(6, 50, 10, 4);
+    add_hit(7, 10, 10, 5);
+    expect_cluster(0, 8, 20, 0, 10, 1, 0, 0, 0);
+    expect_cluster(0, 8, 200, 0, 10, 2, 0, 0, 0);
+    expect_cluster(0, 8, 204, 0, 10, 3, 0, 0, 0);
+    expect_cluster(0, 12, 100, 0, 10, 4, 0, 0, 0);
+    expect_cluster(0, 14, 20, 0, 10, 5, 0, 0, 0);
+    run_crossing("pending_column_start", 0, 0);
+
+    // After a skipped column the replaced row is not the previous column's, even when the next hit
+    // reads it after the write
+    add_hit(2, 10, 10, 1);
+    add_hit(5, 10, 10, 2);
+    add_gap(0, 4);
+    add_hit(5, 11, 10, 3);
+    expect_cluster(0, 4, 20, 0, 10, 1, 0, 0, 0);
+    expect_cluster(0, 10, 21, 0, 10, 5, 0, 0, 0);
+    run_crossing("replaced_row_after_skip", 0, 0);
+
+    // Rows that still carry an absorbed label join the survivor, one, two and more hits later
+    add_hit(20, 0, 10, 1);
+    add_hit(20, 2, 10, 2);
+    add_hit(21, 1, 10, 3);
+    add_hit(21, 3, 10, 4);
+    add_hit(22, 2, 10, 5);
+    add_hit(22, 3, 10, 6);
+    add_hit(23, 3, 10, 7);
+    expect_cluster(0, 43, 3, 3, 10, 28, 0, 0, 0);
+    run_crossing("absorbed_rows", 0, 0);
+
+    // 63 of 64 open clusters close at one hit and leave from their entries
+    for (int row = 0; row < NumRows; row += 4) add_hit(270, row, 10, 1);
+    add_hit(271, 0, 10, 2);
+    add_hit(271, 255, 10, 3);
+    for (int row = 4; row < NumRows; row += 4) expect_cluster(4, 540, 2 * row, 0, 10, 1, 0, 0, 0);
+    expect_cluster(4, 541, 0, 1, 10, 3, 0, 0, 0);
+    expect_cluster(4, 542, 510, 0, 10, 3, 0, 0, 0);
+    run_crossing("table_closes_at_once", 0, 0);
 
     // A crossing that starts right behind the previous one's end finds nothing of it in the line
     // buffer
