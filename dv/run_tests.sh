@@ -1,17 +1,16 @@
 #!/usr/bin/env bash
 # Unit and top-level test runner
-# Usage: dv/run_tests.sh [--verilator] [PATTERN...]
+# Usage: dv/run_tests.sh [--list] [--verilator] [PATTERN...]
 set -euo pipefail
 
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
-verilator=0
+verilator=0 list_only=0
+[[ ${1:-} == --list ]] && list_only=1 && shift
 [[ ${1:-} == --verilator ]] && verilator=1 && shift
 out=$build/tests
 ((verilator)) && out=$build/tests-verilator
-((verilator)) || [[ -n ${SIM_RUN:-} ]] || { echo "run_tests: SIM_RUN is not set; run through make test" >&2; exit 2; }
-rm -rf "$out"
-mkdir -p "$out"
+((verilator || list_only)) || [[ -n ${SIM_RUN:-} ]] || { echo "run_tests: SIM_RUN is not set; run through make test" >&2; exit 2; }
 
 # Collect the tests: name, testbench, seed and plusargs
 declare -A lists test_bench test_seed test_args known
@@ -43,6 +42,11 @@ for case_file in "${CASE_DIR:-dv/tests/cases}"/*.test; do
   add_test "top/$(basename "$case_file" .test)" "top_$variant" "$seed" "${rest/build=$variant/}" "$@"
 done
 ((${#names[@]} > 0)) || { echo "run_tests: no test found"; echo "0 passed, 0 failed"; exit 1; }
+
+# List the selected tests only, when asked
+((list_only)) && { printf '%s\n' "${names[@]}"; exit 0; }
+rm -rf "$out"
+mkdir -p "$out"
 
 # Write each testbench's arguments, with environment references expanded
 write_args() {
@@ -115,6 +119,8 @@ run_test() {
 verilate() {
   local extra=()
   [[ ${COVERAGE:-0} == 1 ]] && extra=(--coverage-line --coverage-user dv/coverage/testbench.vlt)
+  # Keep a bench that an earlier run built, when asked to
+  [[ ${VERILATOR_REUSE:-0} == 1 && -x $build/verilator/$1/Vtb ]] && return 0
   rm -rf "$build/verilator/$1"
   mkdir -p "$build/verilator/$1"
   # Testbench code is not held to the RTL lint rules, which make lint checks
