@@ -11,7 +11,10 @@ from pathlib import Path
 KINDS = ("line", "branch")
 SIMULATION_ONLY = "@simulation-only"
 FUNCTIONS = "@function:"
+NO_POINTS = "@no-points"
+DECLARED_COVER = re.compile(r"`HSL_COVER\(\s*(\w+)\s*,")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVERAGE_OFF = re.compile(r'^coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)-(\d+)\s*$')
 
 
 def fail(message):
@@ -60,7 +63,7 @@ def read_exclusions(path):
             pattern, kind = parts[2], parts[1]
             if kind not in KINDS + ("any",):
                 fail(f"{where} has unknown type {kind}")
-            if pattern.startswith("@") and pattern != SIMULATION_ONLY and not pattern.startswith(FUNCTIONS):
+            if pattern.startswith("@") and pattern not in (SIMULATION_ONLY, NO_POINTS) and not pattern.startswith(FUNCTIONS):
                 fail(f"{where} has unknown selector {pattern}")
             if not pattern.startswith("@"):
                 try:
@@ -112,12 +115,51 @@ class Source:
         return self.lines[number - 1] if 1 <= number <= len(self.lines) else ""
 
     def takes(self, pattern, number):
+        if pattern == NO_POINTS:
+            return False
         if pattern == SIMULATION_ONLY:
             return number in self.simulation_only
         if pattern.startswith(FUNCTIONS):
             names = pattern[len(FUNCTIONS):].split(",")
             return any(number in self.functions[name.strip()] for name in names)
         return re.search(pattern, self.text(number)) is not None
+
+
+def check_config(path, rules, sources):
+    """Every line range that the build config turns off must be the body of an excluded function."""
+    status = 0
+    try:
+        handle = open(path, encoding="utf-8")
+    except OSError as error:
+        fail(f"cannot read {path}: {error.strerror}")
+    with handle:
+        for number, text in enumerate(handle, 1):
+            match = COVERAGE_OFF.match(text.strip())
+            if not match:
+                continue
+            file, first, last = match.group(1), int(match.group(2)), int(match.group(3))
+            source = sources.setdefault(file, Source(file))
+            span = set(range(first, last + 1))
+            rule = next(
+                (
+                    rule
+                    for rule in rules
+                    if rule["pattern"].startswith(FUNCTIONS)
+                    and fnmatch.fnmatch(file, rule["glob"])
+                    and any(
+                        source.functions[name.strip()] == span
+                        for name in rule["pattern"][len(FUNCTIONS):].split(",")
+                    )
+                ),
+                None,
+            )
+            if rule:
+                rule["used"] += 1
+            else:
+                print(f"coverage: {path}:{number} turns off lines {first}-{last} of {file}, "
+                      "which are not the body of a function in the exclusion list")
+                status = 1
+    return status
 
 
 def percent(hit, total):
@@ -132,10 +174,12 @@ def main():
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--missed", required=True, help="output list of the points not reached")
     parser.add_argument("--covers", required=True, help="output list of the cover points")
+    parser.add_argument("--config", required=True, help="Verilator configuration of the coverage build")
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclusions)
     sources = {}
+    config_status = check_config(args.config, rules, sources)
 
     # Fold instances: a point is reached when any instance reached it
     points = defaultdict(int)
@@ -215,17 +259,38 @@ def main():
         handle.writelines(text + "\n" for text in missed)
     print(f"coverage: {len(missed)} points not reached, listed in {args.missed}")
 
-    # A module that no test elaborates has no point, so it would drop out of the totals
-    status = 0
+    # A module that no test elaborates has no point, so it would drop out of the totals.
+    # A file that holds no statement can be exempted by name, with its reason.
+    status = config_status
     silent = sorted(str(path) for path in Path(args.prefix).rglob("*.sv") if str(path) not in totals)
     for path in silent:
-        if not path.endswith("_pkg.sv"):
+        if path.endswith("_pkg.sv"):
+            continue
+        rule = next(
+            (rule for rule in rules if rule["pattern"] == NO_POINTS and fnmatch.fnmatch(path, rule["glob"])),
+            None,
+        )
+        if rule:
+            rule["used"] += 1
+            print(f"coverage: {path} has no point and is excluded ({rule['where']})")
+        else:
             print(f"coverage: {path} has no point; no test elaborated it")
             status = 1
     for rule in rules:
         if not rule["used"]:
             print(f"coverage: exclusion {rule['where']} takes no point")
             status = 1
+
+    # Every cover property written in the RTL must appear in the data
+    for path in sorted(Path(args.prefix).rglob("*.sv")):
+        module = path.stem
+        with open(path, encoding="utf-8") as handle:
+            for number, text in enumerate(handle, 1):
+                match = DECLARED_COVER.search(text)
+                if match and not text.lstrip().startswith("`define"):
+                    name = f"{module}.{match.group(1)}"
+                    if not any(key[0] == name for key in covers):
+                        covers[(name, f"{path}:{number} (no data)")] = 0
 
     # Check the cover points
     lines = [f"{'hit' if count else 'MISSED':<7}{count:>10}  {name}  {where}" for (name, where), count in sorted(covers.items())]

@@ -1,40 +1,65 @@
 #!/usr/bin/env bash
 # Line, branch and cover-point coverage of every test
 #
-# Usage: dv/coverage/run.sh [PATTERN...]
-#   PATTERN  run only the tests whose name contains one of the patterns; the
-#            figures then describe that subset and are not a sign-off
+# Usage: dv/coverage/run.sh [--resume | --report] [PATTERN...]
+#   --resume  keep the benches, results and data of earlier runs and add to them
+#   --report  run nothing, and report on the results and data of earlier runs
+#   PATTERN   run only the tests whose name contains one of the patterns
+# The report always covers the whole suite, so it fails while any test has no
+# passing result and no data.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 BUILD=${BUILD:-build}
 THRESHOLD=${COVERAGE_THRESHOLD:-90}
-# Coverage counting slows the top-level tests, so they get the time-out of a loaded CI machine
-export SIM_TIMEOUT=${SIM_TIMEOUT:-1500}
+# Coverage counting slows the top-level tests, so they get a longer time-out
+export SIM_TIMEOUT=${SIM_TIMEOUT:-3000}
 out=$BUILD/coverage
 report=$out/report
+results=$out/results
+resume=0 run=1
+[[ ${1:-} == --resume ]] && resume=1 && shift
+[[ ${1:-} == --report ]] && resume=1 run=0 && shift
 start=$SECONDS
 
-# Build every testbench once with coverage and run every test
-rm -rf "$out"
-mkdir -p "$report"
-echo "coverage: building and running the tests in $out"
-test_status=0
-BUILD=$out COVERAGE=1 dv/run_tests.sh --verilator "$@" || test_status=$?
-echo "coverage: tests took $((SECONDS - start)) s"
+# Start afresh unless asked to resume
+((resume)) || rm -rf "$out"
+mkdir -p "$report" "$results" "$out/coverage"
 
-# Check that every passing test left its data
+if ((run)); then
+  # Drop the earlier data of the tests about to run, so none is left stale
+  mapfile -t selected < <(dv/run_tests.sh --list "$@")
+  for name in "${selected[@]}"; do
+    rm -f "$out/coverage/${name//\//_}.dat" "$results/${name//\//_}.result"
+  done
+
+  # Build every testbench with coverage and run the selected tests
+  echo "coverage: running ${#selected[@]} tests in $out"
+  BUILD=$out COVERAGE=1 VERILATOR_REUSE=$resume dv/run_tests.sh --verilator "$@" || true
+  cp "$out"/tests-verilator/*.{result,log} "$results"/ 2>/dev/null || true
+  echo "coverage: tests took $((SECONDS - start)) s"
+fi
+
+# Every test of the suite must have passed and left its data
 data=()
-missing=0
-for result in "$out"/tests-verilator/*.result; do
-  [[ -f $result ]] || continue
-  safe=$(basename "$result" .result)
+incomplete=0
+mapfile -t suite < <(dv/run_tests.sh --list)
+for name in "${suite[@]}"; do
+  safe=${name//\//_} verdict="" reason=""
+  [[ ! -f $results/$safe.result ]] || IFS=$'\t' read -r verdict _ reason <"$results/$safe.result"
+  if [[ -z $verdict ]]; then
+    echo "coverage: $name did not run"
+    incomplete=1
+  elif [[ $verdict != PASS && $verdict != KNOWN-FAIL ]]; then
+    echo "coverage: $name $verdict${reason:+: $reason}"
+    incomplete=1
+  fi
   if [[ -f $out/coverage/$safe.dat ]]; then
     data+=("$out/coverage/$safe.dat")
-  elif [[ $(cut -f1 "$result") == PASS ]]; then
-    echo "coverage: ${safe} passed but wrote no coverage data"
-    missing=1
+  elif [[ -n $verdict ]]; then
+    echo "coverage: $name wrote no coverage data"
+    incomplete=1
   fi
 done
 if [[ ${#data[@]} -eq 0 ]]; then
@@ -43,7 +68,7 @@ if [[ ${#data[@]} -eq 0 ]]; then
 fi
 
 # Merge the runs and annotate the sources
-echo "coverage: merging ${#data[@]} runs"
+echo "coverage: merging ${#data[@]} of ${#suite[@]} runs"
 verilator_coverage --write "$report/merged.dat" "${data[@]}" >"$report/merge.log" 2>&1 \
   || { cat "$report/merge.log"; exit 1; }
 verilator_coverage --write-info "$report/merged.info" "$report/merged.dat" >>"$report/merge.log" 2>&1 \
@@ -57,20 +82,17 @@ python3 dv/coverage/report.py "$report/merged.dat" \
   --exclusions dv/coverage/exclusions.txt \
   --threshold "$THRESHOLD" \
   --missed "$report/missed.txt" \
-  --covers "$report/covers.txt" | tee "$report/summary.txt" || report_status=$?
+  --covers "$report/covers.txt" \
+  --config dv/coverage/testbench.vlt | tee "$report/summary.txt" || report_status=$?
 
 echo "coverage: annotated sources in $report/annotated"
 echo "coverage: finished in $((SECONDS - start)) s"
-if [[ $test_status -ne 0 ]]; then
-  echo "coverage: FAILED, a test did not build or pass"
+if ((incomplete)); then
+  echo "coverage: FAILED, not every test ran, passed and left its data"
   exit 1
 fi
-if [[ $missing -ne 0 || $report_status -ne 0 ]]; then
+if ((report_status)); then
   echo "coverage: FAILED"
-  exit 1
-fi
-if [[ $# -gt 0 ]]; then
-  echo "coverage: only a subset of the tests ran"
   exit 1
 fi
 echo "coverage: passed"
