@@ -53,9 +53,8 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 # The steps run side by side, each into its own log, which is printed whole
 # when the step ends, and a table of step times closes the output. The mutants
 # wait for the tests and take their results as the unchanged design's baseline.
-# Coverage runs outside CI until it passes: its two top-level Verilator builds
-# take about 20 CPU minutes and 8 GB each, and its top-level runs are several
-# times slower than the simulator's.
+# Coverage runs outside CI until it passes: each of its two top-level Verilator
+# builds takes about 6 GB and 11 CPU minutes to verilate, and more to compile.
 CI_STEPS := lint elab formal test mutants
 
 ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
@@ -143,8 +142,9 @@ test-verilator: tools-check
 .PHONY: coverage
 
 # Line, branch and cover-point coverage of the RTL over every test
+# (COVERAGE_ARGS="--resume PATTERN" adds tests to an earlier run)
 coverage: tools-check
-	@dv/coverage/run.sh
+	@dv/coverage/run.sh $(COVERAGE_ARGS)
 
 # Formal proofs
 formal: tools-check $(FORMAL_STAMPS)
