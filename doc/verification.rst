@@ -611,8 +611,9 @@ Every test except those below passed, with every frame equal to the model's. The
 were also run from random initial values of the design and passed. The mutants M26, M28, M29, M37 and M40 are
 killed by ``mask_errors``, ``init_order``, ``cluster_last_column`` and ``cluster_table_full``. In Verilator,
 ``init_order``, ``cluster_table_full``, ``table_double`` and ``sram_errors`` passed with the same received-hit
-counts, trailers and counter values as in the simulator on an earlier revision. The rest of the top-level suite
-has not been run in Verilator yet (see Coverage below).
+counts, trailers and counter values as in the simulator on an earlier revision, and ``scrub_repair_dropped``
+passed in Verilator in this round. The rest of the top-level suite has not been run in Verilator yet (see
+Coverage below).
 
 .. list-table::
    :header-rows: 1
@@ -860,13 +861,23 @@ described above.
 Coverage
 ~~~~~~~~
 
-The figures below are not yet a sign-off, because only part of the top-level suite has run with coverage.
-They come from ``dv/run_tests.sh --verilator`` with ``COVERAGE=1``, the build and run step of ``make
-coverage``, run in several groups on a shared machine at a load of 25 to 40, and merged and reported with the
-same commands as ``dv/coverage/run.sh``. Every unit test and 19 of the 58 top-level tests of the default build
-ran, all from random initial values. All passed except ``even_regions_wide_latency``, a listed known failure
-that ended at 710 cycles as in the simulator. The reduced build's top-level bench was not built. The figures
-were taken after the first 11 top-level tests, and the next 8 added no point.
+``make coverage`` builds every unit bench and both top-level benches in Verilator, runs every test of the suite
+and merges the results into one report, which ``dv/coverage/README.rst`` describes. It fails on a test that did
+not run, did not pass or left no data, on a line or branch figure under 90%, and on a cover property that was
+not hit. ``hsl_ram_sp_tile.sv``, which holds only a macro instance and has no point, is exempted in the
+exclusion list with that reason. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and
+``--report`` reports on what was collected so far.
+
+The target has not passed yet. It was run on the RTL of this round, while the clusterer and back-end RTL
+were still being changed, in parts on a shared machine whose load stayed between 40 and 60 on 8 cores.
+Of the 130 tests of the suite, 27 ran with coverage and passed: 26 of the 59 unit tests, on 12 of the 29 unit
+benches, and ``top/scrub_repair_dropped``, which took 1,167 s. The default top-level bench was verilated and
+compiled, ``top/readback_restart`` was stopped unfinished after 22 minutes, and the other 69 top-level tests did
+not run. The reduced build's bench was stopped during its verilation, which had had 2 CPU minutes in
+27 minutes of wall time, so it has still not been built. ``unit/cluster_layer:1`` and ``:3`` and the unit
+benches that were not built did not run either. The figures below are ``dv/coverage/run.sh --report`` over
+these 27 runs and are not a sign-off. The ``rtl/ctrl`` and ``rtl/front`` figures are low because the tests
+that reach the register bank, the crossing control and the histograms did not run.
 
 .. list-table::
    :header-rows: 1
@@ -876,126 +887,112 @@ were taken after the first 11 top-level tests, and the next 8 added no point.
      - Lines
      - Branches
      - Excluded points
+   * - ``rtl`` (``hsl_top``)
+     - 100% (1 of 1)
+     - no branch
+     - 0
    * - ``rtl/back``
-     - 98.5% (267 of 271)
-     - 98.7% (391 of 396)
+     - 93.9% (231 of 246)
+     - 90.6% (355 of 392)
      - 19
    * - ``rtl/cluster``
-     - 100% (250 of 250)
-     - 99.3% (403 of 406)
+     - 100% (251 of 251)
+     - 99.3% (399 of 402)
      - 0
    * - ``rtl/common``
-     - 100% (30 of 30)
-     - 100% (46 of 46)
+     - 100% (20 of 20)
+     - 100% (38 of 38)
      - 22
    * - ``rtl/ctrl``
-     - 83.3% (120 of 144)
-     - 85.6% (89 of 104)
+     - 54.9% (79 of 144)
+     - 69.2% (72 of 104)
      - 0
    * - ``rtl/front``
-     - 98.2% (110 of 112)
-     - 98.6% (138 of 140)
+     - 87.5% (98 of 112)
+     - 82.9% (116 of 140)
      - 0
    * - Total
-     - 96.3% (778 of 808)
-     - 97.7% (1,067 of 1,092)
+     - 87.9% (680 of 774)
+     - 91.1% (980 of 1,076)
      - 41
 
-Of the 18 cover properties, 16 were hit, ``hsl_correlation.AbortRunning`` among them.
-``hsl_table.ReadbackRestart`` and ``hsl_table.RepairDropped`` were not. Most of the 55 points not reached are
-in ``hsl_regbank`` (the automask, histogram and spy registers), whose tests (``automask_*``, ``hist_*`` and
-``spy_*``) had not run yet. ``hsl_ram_sp_tile`` holds only macro instances and no statement, so Verilator
-places no point in it, although ``unit/common_ram_macro`` elaborates it. The report fails on such a file,
-whatever the tests reach, until it can be exempted with a reason.
+Of the 19 cover properties, 11 were hit. ``hsl_table.RepairWritten`` was hit in 3,377 cycles of
+``scrub_repair_dropped``, but ``hsl_table.RepairDropped`` was not hit at all, although the test passed and
+``CNT_SCRUB_SINGLE`` rose by 2 more than the words repaired in each of its three rounds, as in the simulator.
+Either the two extra counts are not dropped repairs or the property does not see the drop, so the test does not
+yet show the event that it aims at. ``hsl_table.ReadbackRestart`` has no count, because ``readback_restart`` did
+not finish. ``AbortWaiting``, ``InsertWhileOpen``, ``LateStartSeen``, ``TruncatedByLimit``,
+``TruncatedBySpace`` and ``QueueFull`` were not hit, because the top-level tests that aim at them did not run.
 
-Every unit bench now builds and passes in Verilator. The I2C tasks of ``unit/slow_ctrl`` used to be expanded
-into every register access, which grew Verilator's tree from 9 to 192 MB during task inlining, after which
-verilation ran for more than 20 minutes. One process now drives the bus, and the tasks only hand it each
-START, STOP and byte, so the coverage build takes 224 CPU seconds. ``unit/correlation_abort`` needed no change.
-``unit/cluster_layer`` read the fragment store widths into a parameter through a hierarchical reference, which
-Verilator refuses, and now reads them at run time.
+Earlier figures
+^^^^^^^^^^^^^^^
 
-The top-level tests ``readback_restart``, ``scrub_repair_dropped`` and ``aborted_correlation`` aim at these
-three properties and show each event at the ports. The restarted readbacks are still busy 2,200 cycles after
+An earlier run of every unit test and 19 of the then 58 default-build top-level tests, on earlier RTL and
+with the points of the SECDED position functions still counted, gave 96.3% of lines (778 of 808) and 97.7%
+of branches (1,067 of 1,092). Of the 18 cover properties that it counted, 16 were hit.
+``hsl_table.ReadbackRestart`` and ``hsl_table.RepairDropped`` were not. The top-level tests
+``readback_restart``, ``scrub_repair_dropped`` and ``aborted_correlation`` aim at these properties and
+show each event at the ports in the simulator. The restarted readbacks are still busy 2,200 cycles after
 their start and end with the CRCs of the new shadow bank. In every round of ``scrub_repair_dropped``
 ``CNT_SCRUB_SINGLE`` counts two words more than were repaired, which fits one repair in each copy read
 before the bank change and dropped. ``aborted_correlation`` reports ``bottoms_unprocessed`` in two
-frames. Their cover counts in Verilator have not been read yet.
+frames.
+
+Every unit bench builds and passes in Verilator. The I2C tasks of ``unit/slow_ctrl`` used to be expanded
+into every register access, which grew Verilator's tree from 9 to 192 MB during task inlining, after which
+verilation ran for more than 20 minutes. One process now drives the bus, and the tasks only hand it each
+START, STOP and byte. ``unit/cluster_layer`` read the fragment store widths into a parameter through a
+hierarchical reference, which Verilator refuses, and now reads them at run time.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
 
 ``dv/run_tests.sh`` verilates with ``--unroll-count 100 --unroll-stmts 1000000``, because the loops of the
-SECDED decoders, and of the position function that they call, are longer than Verilator's default unroll
-limit of 64 and otherwise ran as loops in every decoder in every cycle. It passes ``--output-groups 0``, so
-that make compiles many small files in parallel instead of a few large ones, and reads
-``dv/verilator_build.mk``. That file compiles the fast path at ``-O1`` and the slow path, which runs once at
-start-up, at ``-O0``. The file that holds the testbench's initial process, a single function of about
-200,000 lines with every test task inlined, is also compiled at ``-O0``. Verilator runs without ``--build``
-and make runs after it, because Verilator keeps its memory while its own build compiles.
+SECDED decoders are longer than Verilator's default unroll limit of 64 and otherwise ran as loops in every
+decoder in every cycle. It passes ``--output-groups 0``, so that make compiles many small files in parallel
+instead of a few large ones, and reads ``dv/verilator_build.mk``. That file compiles the fast path at
+``-O1`` and the slow path, which runs once at start-up, at ``-O0``. The file that holds the testbench's
+initial process, a single function of about 200,000 lines with every test task inlined, is also compiled at
+``-O0``. Verilator runs without ``--build`` and make runs after it, because Verilator keeps its memory while
+its own build compiles. The coverage build has no tracing and no threads.
 
-The coverage verilation of the default top-level bench took 1,146 CPU seconds and 7.9 GB, and wrote 792 MB
-of C++ in about 750 files. That build still counted testbench points, which ``dv/coverage/testbench.vlt`` now
-leaves out. Two of its slow-path files had each run for over 13 CPU minutes at ``-O1`` without finishing, and
-at ``-O0`` the last seven files took 84 CPU seconds. A Verilator run of a top-level test takes about 90 MB.
-The unit builds took 50 to 490 s each, except those of the correlator, cluster layer and table lookup
-benches, which took 13 to 36 minutes each on the loaded machine. The 51 unit tests of the second group took
-2,973 CPU seconds with their builds.
-
-The top-level tests that ran in Verilator took these wall times with coverage on the loaded machine:
+Most of the size and run time of the coverage build came from the ``data_position`` functions of the SECDED
+encoder and decoder. They are called with constant indices only, but the line and branch points in their
+loops kept Verilator from folding them. Every decoder evaluation therefore ran about 130,000 counter
+increments, three quarters of all the increments in the default top-level model, and the start-up code
+repeated them. ``dv/coverage/testbench.vlt`` now turns coverage off in these two function bodies, and the
+exclusion list gives the reason. The report checks that the turned-off lines are exactly those bodies.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Test
-     - Verilator with coverage
-     - Simulator (``dv/tests/run_times.txt``)
-   * - ``close_order``
-     - 236 s
-     - 69 s
-   * - ``latency``
-     - 330 s
-     - 74 s
-   * - ``cluster_last_column``
-     - 457 s
-     - 21 s
-   * - ``cluster_table_full``
-     - 502 s
-     - 23 s
-   * - ``window_overflow``
-     - 268 s
-     - 74 s
-   * - ``table_double``
-     - 248 s
-     - 76 s
-   * - ``boundary_neighbour``
-     - 246 s
-     - 77 s
-   * - ``cluster_rate``
-     - 403 s
-     - 85 s
-   * - ``even_regions``
-     - 433 s
-     - 86 s
-   * - ``full_load``
-     - 388 s
-     - 86 s
-   * - ``random_a``
-     - 356 s
-     - 89 s
+   * - Default top-level bench with coverage
+     - Before
+     - After
+   * - Verilator CPU time
+     - 1,191 s
+     - 645 s
+   * - Verilator peak memory
+     - 7.9 GB
+     - 6.0 GB
+   * - C++ written
+     - 796 MB in 744 files
+     - 405 MB in 257 files
+   * - ``unit/common_secded`` verilation
+     - 59 s, 29 MB of C++
+     - 21 s, 1.6 MB of C++
 
-``latency`` gave the simulator's figures: a latency of 617 cycles, five frames checked, at most 504 passing
-stubs, 7 idle words inside frames and 16,043 cycles. In ``unit/slow_ctrl`` the number of cycles with a voter
-mismatch differs (584 in the simulator, 588 in Verilator), because the intervals between upsets are drawn
-with ``$urandom_range`` in that run, before the benches drew from the testbench's own streams.
+Both figures were taken with the testbench points already left out.
+The verilation of this round took 2,660 s of wall time and its compile about 36 minutes with up to 18 jobs,
+because the machine's load was 40 to 60.
 
-``make coverage`` is not part of CI. It does not pass yet, and its length is an estimate, not a measurement:
-two top-level verilations of about 19 minutes each, which run one after the other, then the compile of the
-reduced bench and the top-level tests. The top-level tests above took 3 to 22 times their simulator time on
-the loaded machine. If a top-level test takes about 1.3 times its simulator time on an idle machine, the 63
-top-level tests need about 8,500 CPU seconds, or 18 minutes on 8 cores, so the step would take about 60 to 70
-minutes and the whole of ``make ci`` about 85 to 95 minutes, close to the two hours that a CI run may take.
+On the loaded machine the compile of a fast-path file took 6 to 8 CPU seconds but about 100 s of wall time,
+so the wall times of this round say more about the load than about the build.
+
+``make coverage`` is not part of CI. Its two top-level builds take about well over an hour of CPU time, and
+``scrub_repair_dropped`` took 1,167 s against 109 s in the simulator on the loaded machine.
+
 
 Gate-level runs
 ---------------
