@@ -446,7 +446,10 @@ Clusterer storage
 
 The clusterer plan was revised to fit its area budget. Line-buffer rows are plain storage that is written once
 and never relabelled, merges are recorded in the open-cluster table, and the right side of each bus boundary is
-stored by row group. One reviewer worked the cases below through the revised plan.
+stored by row group. One reviewer worked the cases below through the revised plan. The line buffer and the
+open-cluster table are built as revised. The edge columns are not: they are still rows in flops, relabelled on
+every merge and walked as runs, so the fixes of P1, P4 and P5 that concern them are not yet in the RTL, and the
+tests below run against the edge columns as they are.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +460,15 @@ stored by row group. One reviewer worked the cases below through the revised pla
      - Severity
      - Fix
      - Covered by
+   * - P1
+     - One clusterer is 315,787 cells and 31,516 flops, and the chip is 6.6 million cells, which cannot go
+       through the layout flow on a 24 GB machine.
+     - High
+     - Plain line-buffer storage, merges in the open-cluster table, edge stores and large queues in SRAM, and a
+       budget of 80,000 cells and 12,000 flops per clusterer. The line buffer and the body queues are done.
+       One clusterer is still 313,595 cells and 31,310 flops, because the edge rows (18,592 flops) remain.
+     - ``make synth-unit UNIT=hsl_cluster_layer`` (cells, flops and macros per unit). Open, listed as a known
+       issue.
    * - P2
      - With one column-parity bit per stored row, bus 0 hits at (5, 10), (7, 100) and (8, 10) find row 10 still
        holding column 5's entry, which looks like column 7, so (8, 10) joins a cluster it does not touch,
@@ -481,17 +493,29 @@ stored by row group. One reviewer worked the cases below through the revised pla
        last hit and the trailer misses 700 cycles. At 640-cycle spacing the equivalence table is still busy
        when the next crossing arrives.
      - High
-     - The right side is stored by row group, so each left hit reads at most two words, and the stores and the
-       equivalence table are double-buffered by crossing.
-     - ``hot_right_column_latency``, ``hot_right_column_640``
+     - Planned: the right side stored by row group, so each left hit reads at most two words, with the stores
+       and the equivalence table double-buffered by crossing. Not built yet. The run scan of today's flop edge
+       rows walks the right side while the crossing streams, and meets the target in this case.
+     - ``hot_right_column_latency``, ``hot_right_column_640`` (every frame exact, at most 621 cycles from the
+       last hit to the trailer)
    * - P5
      - 256 hits in column 256 with times alternating 0 and 40 at a window of 10 give 256 one-pixel fragments.
        Fragment numbers sized to the table wrap, row 64 shares row 0's number and the merger joins the wrong
        clusters.
      - High
      - Only a cluster that holds a table entry gets a fragment number. A table-full hit on an edge column leaves
-       unmerged, as the specification states.
+       unmerged, as the specification states. Fragment numbers are not built yet, and today's edge rows carry
+       table labels, but the rule that a table-full hit is never a fragment already holds.
      - ``cluster_storage`` (``hot_edge_column_split_*``), ``hot_edge_column_split``
+   * - P6
+     - Reading the neighbour's tail band and the own region as two streams does not help while the window takes
+       one top per cycle, and the same macros then serve two lanes at once. Reserving fewer scrub slots would
+       break the requirement of one in 16.
+     - Medium
+     - The own region's first 32 clusters are copied into flops as they are stored, and the window takes a top
+       from each stream per cycle while it fills (H1 to H5). The scrubber keeps one lookup slot in 16, and the
+       specification gives the cycle budget from the last hit to the trailer.
+     - ``even_regions_wide_latency`` (678 cycles), ``even_regions``, ``latency``
 
 Reading of the RTL
 ------------------

@@ -413,9 +413,13 @@ review.
        the latency target.
      - Window capacity, W2
    * - ``even_regions_wide_latency``
-     - The same crossings, and the two at a row tolerance of 511 must also meet the latency target. Listed as a
-       known failure (710 cycles).
+     - The same crossings, and the two at a row tolerance of 511 must also meet the latency target.
      - Latency target
+   * - ``dense_edge``
+     - Every cluster of both layers at the shared edge of regions 3 and 4, at row tolerances of 511 and 8.
+       Every frame must match the model, and window drops must be counted and flagged. The lane cycles are
+       reported, and no latency target applies.
+     - R12, no deadlock on neighbour reads
    * - ``window_overflow``
      - 240 tops crowded into one band of region 3 around a column of bottoms, then the same crowd across the
        boundary of bands 0 and 1 at a row tolerance of 40, then random crossings. The crowded crossings are
@@ -827,8 +831,8 @@ Coverage below).
        trailer word
    * - 256 clusters per region and layer, bend window 15 (``even_regions``)
      - every frame exact, at most 28 tops of one band in a bottom's widened reach. 693 cycles from the last
-       hit to the last trailer word with 505 stubs at a row tolerance of 8. At 511, 710 and 630 cycles with
-       512 and 448 stubs, so the latency target is missed by 10 cycles
+       hit to the last trailer word with 505 stubs at a row tolerance of 8, on the RTL before the head copy.
+       With the head copy, 661 cycles at 8 and 678 cycles with 512 stubs at 511 (``even_regions_wide_latency``)
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)

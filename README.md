@@ -23,14 +23,17 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
   so that busy buses are searched evenly, every auto-masked hit is counted as masked, and a pixel that qualifies
   while its lane's entries are full is counted.
 - ToT time-walk and column-group time correction.
-- Column-streaming clustering at one hit per cycle per bus, with an open-cluster table of 64 entries, a flagged
-  one-pixel fallback when it is full, and a merge of fragments across the seven bus boundaries of each layer
-  through SECDED-protected fragment stores.
+- Column-streaming clustering at one hit per cycle per bus. The line buffer is plain storage of label and time
+  per row, and merges are recorded in an open-cluster table of 64 entries through which every stored label is
+  translated. A flagged one-pixel fallback applies when the table is full. Fragments are merged across the
+  seven bus boundaries of each layer through SECDED-protected fragment stores, and the clusters of each bus
+  wait in a SECDED body queue of 512 clusters in SRAM.
 - Per-region cluster stores with SECDED, double-buffered by crossing, with head and tail bands marked for each
   crossing's own bend window and region offset.
 - Eight correlator lanes that search their own and the neighbouring regions through a window of four row bands
   of 32 entries, compare each bottom cluster with every band its row reach covers in one cycle, and keep the
-  best two candidates.
+  best two candidates. While the window fills, a lane takes tops from two streams, its neighbour's tail band
+  from SRAM and its own region's first 32 clusters from a copy in flops.
 - Acceptance table in two copies of active and shadow banks, eight region macros each, with SECDED on every
   lookup, a programmable default decision on a double error, a scrubber, a readback CRC and a swap at a
   requested crossing boundary.
@@ -80,7 +83,10 @@ These targets run on their own, outside the per-landing CI:
 |---|---|
 | `make coverage` | Every test in Verilator with line and branch coverage of the RTL against 90% |
 | `make seu-full` | The top-level upset test with 20,000 upsets |
-| `make synth` | Synthesis of the default build and timing at the slow and fast corners before placement |
+| `make sram-flips-full` | The top-level double-flip test over 200 frames |
+| `make synth` | Synthesis of the default build and timing at the slow and fast corners before placement, with a table of cells, flops and macros per unit |
+| `make synth-unit UNIT=NAME` | Synthesis of one unit alone, with its table of cells, flops and macros |
+| `make pnr` | Synthesis, layout with the stock OpenROAD flow at the slow and fast corners, a summary of the routed result and an equivalence proof, for each unit of `PNR_UNITS` in turn |
 | `make gate-tmr` | Every copy bit of every triplicated register has a flop of its own in the netlist |
 | `make gate-seu`, `make gate-reset` | One recorded top-level case replayed on the netlist with 200 upsets, and from unknown state |
 | `make equiv-units` | Equivalence of the netlists of the smaller units with their RTL |
@@ -122,22 +128,24 @@ with `IDLE_CLOSE` set to 8.
 
 | Item | Reason |
 |---|---|
-| Latency at a row tolerance of 511 | With 256 clusters in every region the trailer leaves 710 cycles after the last hit with 512 stubs passed, against the 700 of the specification. After the first candidate, the 512 stub words keep the output busy. About 100 cycles go to reading the neighbour's tail band and the tops within the first bottom cluster's reach, one top per cycle, and closing the gap would need a second top stream per lane. `top/even_regions_wide_latency` checks the target and is listed in `dv/tests/known_failures.txt`. |
-| Setup margin after layout | Synthesis's own estimate of the layout (wires, clock tree, port buffers) misses the 10.42 ns clock by 0.58 ns, on the clusterer's path from the label stage to the group record (`hsl_clusterer.sv`), where the timer with ideal clocks and no wires finds at least +2.7 ns in the cluster layers. Whether the routed design closes is open until `make pnr` exists. |
-| Hold before placement | -0.998 ns at the slow and -0.620 ns at the fast corner, at SRAM inputs, output ports and short register paths with ideal clocks. This is left to the hold repair of layout, and `make pnr` does not exist yet. |
-| Netlist runs | Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so `make gate-seu` and `make gate-reset` run in the project simulator. The clusterers, boundary mergers, correlation and the top have no equivalence proof. |
-| Design size | 800,211 flops and 108 mm² before placement, mostly the clusterers' edge-row stores held in flops. Synthesis runs at low effort with the units built apart, because a flat build at medium effort ran out of memory. |
+| Clusterer area | One clusterer (bus 3, two crossing banks) synthesizes to 313,595 cells and 31,310 flops, against the architecture's budget of 80,000 cells and 12,000 flops, and the design is far over its 2.5 million cells. The line buffer is now plain storage, but the edge-column rows (18,592 flops per clusterer) are still flops relabelled on every merge and scanned by trees. Moving them to row-group SRAM with fragment numbers and equivalence records, with the merge rule that this needs, is the next step. The rest of the clusterer holds about 12,600 flops, the cluster records (4,158) being the largest part. |
+| Flop arrays over 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) and its edge rows (2 x 256 x 18 bits per edge column, relabelled) in flops, above the architecture's 4,096-bit limit for flop arrays. The line buffer needs three reads and a write per cycle, which a single-port macro cannot serve. |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, one front layer and one correlator lane close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. `hsl_table` does not route: with a 40 um macro halo, detailed routing still had 3,101 violations after 18 minutes, from congestion between its 16 long SRAM macros, whose pins sit on one edge. It stays in `PNR_UNITS`, so `make pnr` fails until it routes. The clusterer, the boundary merger, the cluster store, the correlation unit as a whole, front layer 1 and the top were not laid out, so the clusterer path that synthesis's own layout estimate puts 0.58 ns short is unmeasured after route. The gate-level runs were not repeated on routed netlists. |
+| Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (on earlier RTL). The units laid out meet hold after the router's repair. |
+| Store double error read by a neighbour only | A double error in a top cluster's store word that only the neighbour lane reads drops the stub without `store_double` or `CNT_STORE_DOUBLE`, because the specification counts a top cluster's error only when its own region has a bottom to process. The requirement allows no silent corruption from a double flip. `top/store_double_uncounted` shows it and is listed in `dv/tests/known_failures.txt`. |
+| Latency with unequal region offsets | The latency budget in the specification is stated for equal region offsets. With offsets of 15 and -16 side by side, a lane's first comparison starts 122 cycles after the lanes start (`top/even_regions`, crossing 2), more than the budget's window fill. Every crossing of the test stays within 700 cycles. |
+| Dense region edges | With every cluster of both layers at the edge of regions 3 and 4 (`top/dense_edge`), 768 and 794 tops are dropped as window overflow and flagged, and the trailers leave 1,245 cycles after the last hit. The plan review accepts this case (R12). |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
-| Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage, and the cluster layers meet the slow corner with +2.7 ns. |
+| Correlation area and margin | The window fill from two streams grew the correlation unit from 794,935 to 896,025 cells (13,312 flops of head copies) and lowered its slack before placement from +4.024 to +3.196 ns. Synthesis's own wire estimate misses by 3.05 ns on the lane-settings path, against 1.52 ns before. |
+| Body queue depth | The body queue depth of 512 rests on a measured merge time of about 213 cycles, not a proof. The SRAM path of the queue is exercised by `unit/cluster_body_queue`. At the top level `top/body_queue_backlog` fills the queue only a few entries deep, and the inserted-crossing case of the review (Q2) has no top-level test. |
+| Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
-| Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. A clear written within the few cycles around a crossing start where the specification leaves its outcome free is not tested. |
-| Coverage and Verilator | `make coverage` is not in CI, because it does not pass yet and would bring CI close to its two hours. Only 19 of the 58 default-build top-level tests have run with coverage, the reduced build's top-level bench has not been built in Verilator, and `hsl_ram_sp_tile.sv`, which holds only macro instances, has no coverage point, which the report counts as a failure. A top-level verilation takes about 8 GB and 19 CPU minutes, and the top-level tests ran 3 to 22 times slower than in the simulator on a loaded machine. Every top-level test that ran in Verilator gave the simulator's figures where they were compared. The cover points `ReadbackRestart` and `RepairDropped` were not hit in that run. `top/readback_restart` and `top/scrub_repair_dropped` show both events at the ports in the simulator, but they have not run in Verilator, so their cover counts are unconfirmed. |
+| Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. `top/automask_clear_free` writes a clear 2 to 7 cycles before a crossing start, where the specification leaves its outcome free, and saw only one of the two allowed outcomes. |
+| Coverage | `make coverage` does not pass and is not in CI. On this round's RTL, while the machine was loaded, 27 of the 146 tests ran in Verilator: 87.9% of lines and 91.1% of branches over what ran, 11 of 19 cover properties hit (not a sign-off figure). The reduced build's top-level bench has not been built in Verilator, and a default top-level verilation takes about 11 CPU minutes and 6 GB. `top/scrub_repair_dropped` passed in Verilator but did not hit `RepairDropped`, although the scrub counter rose by two more than the words repaired in each round, so either the test's reading or the cover property is wrong. |
+| Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
-| Netlist figures of earlier RTL | `make synth`, the gate-level runs, `make equiv-units` and `make seu-full` were not rerun after the queue pointers, credit counters, time-correction queue, correlator lane settings, store bounds and cluster scan positions were triplicated. Each changed unit was synthesized alone before and after at the slow corner: the correlation unit grew from 766,697 to 796,416 cells and its slack fell from +4.432 to +4.057 ns, the cluster stores grew by about 9,400 cells each, and no changed unit fell below +1.39 ns (crossing control, which moved within run-to-run spread). |
-| Flop arrays over 4,096 bits | Each clusterer holds its line buffer (256 x 22 bits) and its edge rows (2 x 256 x 18 bits) in flops, above the architecture's 4,096-bit limit for flop arrays, because every hit reads several neighbours and relabels rows in the same cycle, which a single-port macro cannot serve. |
-| STATUS bits never seen set | `STATUS.mask_busy` and `STATUS.mask_refused` are read only while clear. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so no test can catch them set. |
-| Random double flips | Double errors are planted only where a test knows which frames they may change, because the model cannot predict the effect of a random double flip. |
-| Abort by a crossing without clusters | A crossing in which a layer stores no cluster takes its store buffer at the end of the crossing and can abort the correlation of the crossing two before. The specification states this, but no test drives it. |
+| Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
+| Netlist figures of earlier RTL | `make synth`, `make gate-tmr`, `make gate-seu`, `make gate-reset`, `make equiv-units` and `make seu-full` were not rerun on this RTL. Their figures are from a revision before the queue pointers, credit counters, correlator lane settings, store bounds and cluster scan positions were triplicated, before the plain line buffer, the SRAM body queues and the two-stream window fill. Icarus 13 could not compile the 5.8-million-cell netlist within 12 GB, so the gate-level runs use the project simulator. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 
 ## Layout
