@@ -171,13 +171,13 @@ read:
   can reach every frame whose last word had not been seen at the flip and whose crossing started no later than
   two cycles after the repair. A mask flip can reach the same frames if their window ended no more than 32
   cycles before the flip (the margin covers the intake's read of the mask).
-* A fragment store, cluster store, stub buffer or spy buffer word is written by its crossing before the
-  crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of margin) and
-  whose frame had not been sent. A crossing that starts later writes the word again before it reads it.
+* A fragment store, body queue, cluster store, stub buffer or spy buffer word is written by its crossing
+  before the crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of
+  margin) and whose frame had not been sent. A crossing that starts later writes the word again before it reads it.
 
 A frame that carries no double-error flag beyond the model's (``mask_double``, ``fragment_double``,
-``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any difference without a
-flag fails it. A frame that carries such a flag fails unless a flip of that kind could reach it. Its header and
+``queue_double``, ``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any
+difference without a flag fails it. A frame that carries such a flag fails unless a flip of that kind could reach it. Its header and
 the trailer fields before the earliest stage that a flagged kind feeds must equal the model's. The later fields
 are free, but the frame must still be consistent on its own: the CRC, the per-layer accounting, emitted plus
 truncated equal to passed, and every flag following its count, ``store_double`` included.
@@ -198,6 +198,9 @@ truncated equal to passed, and every flag following its count, ``store_double`` 
    * - Fragment store
      - every field from the cluster counts on
      - not compared
+   * - Body queue
+     - every field from the cluster counts on
+     - not compared
    * - Cluster store
      - every field from ``store_double`` on
      - not compared
@@ -214,15 +217,20 @@ model's. At the end of the test ``CNT_TABLE_DOUBLE`` must equal the sum of ``tab
 of frames or segments that carry its flag, a counter of a kind that was never flipped must read zero, and at
 least one double error must have been detected, the scrubber's included.
 
-A sixth of the flips go into each kind of SRAM. Mask and table flips, and half of the flips into the fragment
-stores, cluster stores and spy buffer, go into a random word of a random RAM of the kind, half of the time among
-its first 32 words, where the stores and the spy buffer keep a crossing's words. The other flips into those
-three kinds go into the next word written in any RAM of the kind. Every stub buffer flip goes into the next word
-read for sending, because a stub word can be rewritten stub by stub after its first write. A random word is skipped if
-a pair already sits in it, because four flipped bits can make another code word. Half of the pairs are
-neighbouring bits, as in a multiple-cell upset. The crossings carry 24 one-pixel fragments on each side of every
-bus boundary, so that the mergers read fragments back from their stores, and the spy copies a bus of layer 0
-in every crossing.
+A seventh of the flips go into each kind of SRAM. Mask and table flips, and half of the flips into the
+fragment stores, body queues, cluster stores and spy buffer, go into a random word of a random RAM of the kind,
+half of the time among its first 32 words, where the stores and the spy buffer keep a crossing's words. The
+other flips into those four kinds go into the next word written in any RAM of the kind. Every stub buffer flip
+goes into the next word read for sending, because a stub word can be rewritten stub by stub after its first
+write. The two bits of a flip at an access are drawn over the width of the narrowest RAM of the kind (94 bits
+for a body queue). Such a flip is withdrawn if no access comes within 64 cycles, or 700 for the fragment
+stores, body queues and stub buffer, which are used in bursts. A body queue uses its SRAM only while it holds
+more than its eight-entry head, so many of its flips are withdrawn or land in words that are written again
+before they are read. A body queue pair that falls in both clusters of a word makes two single errors, which
+count once in ``CNT_QUEUE_SINGLE``. A random word is skipped if a pair already sits in it, because four flipped
+bits can make another code word. Half of the pairs are neighbouring bits, as in a multiple-cell upset. The
+crossings carry 24 one-pixel fragments on each side of every bus boundary, so that the mergers read fragments
+back from their stores, and the spy copies a bus of layer 0 in every crossing.
 
 Initial state
 -------------
@@ -647,9 +655,9 @@ review.
        double-error counter may move.
      - No silent corruption from a single flip
    * - ``sram_double_flips``
-     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, cluster stores,
-       table banks, stub buffer, spy buffer), a sixth of the flips each, during ten crossings with the spy on,
-       checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
+     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, body queues,
+       cluster stores, table banks, stub buffer, spy buffer), a seventh of the flips each, during ten crossings
+       with the spy on, checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
      - No silent corruption from a double flip
    * - ``store_double_uncounted``
      - A double flip in the store word of a top cluster at the right edge of region 3, with bottoms in regions

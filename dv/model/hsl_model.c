@@ -1278,9 +1278,9 @@ int hm_expected_frame(unsigned int *words, int max_words) {
    The testbench notes every flip with its kind and cycle. A frame that carries the uncorrectable-error
    flag of a kind the model did not plant is checked against the flips that could reach it: a word of
    the mask or the table keeps its error until the test flips it back, so it reaches every crossing
-   read in between, while a fragment store, cluster store or stub buffer word is written by its
-   crossing before it is read, so a flip reaches only the crossings that had started and not yet been
-   sent. The fields downstream of the earliest stage hit are then free, and every field before it must
+   read in between, while a fragment store, body queue, cluster store or stub buffer word is written by
+   its crossing before it is read, so a flip reaches only the crossings that had started and not yet
+   been sent. The fields downstream of the earliest stage hit are then free, and every field before it must
    be exact. */
 
 #define FLIP_MAX 65536
@@ -1296,6 +1296,7 @@ static const struct {
     {HM_FLAG_STORE_DOUBLE, 0, 23, "cluster store"},
     {HM_FLAG_TABLE_DOUBLE, 1, 26, "table"},
     {HM_FLAG_STUB_BUFFER_DOUBLE, 0, 27, "stub buffer"},
+    {HM_FLAG_QUEUE_DOUBLE, 0, 16, "body queue"},
 };
 
 static int flip_count;

@@ -36,6 +36,7 @@ enum { HM_REJ_PARITY, HM_REJ_RANGE, HM_REJ_DUPLICATE, HM_REJ_ORDER, HM_REJ_CAP, 
 #define HM_FLAG_CLUSTER_TABLE_FULL (1 << 7)
 #define HM_FLAG_HIT_CAP_REACHED (1 << 6)
 #define HM_FLAG_FRAGMENT_DOUBLE (1 << 5)
+#define HM_FLAG_QUEUE_DOUBLE (1 << 4)
 
 /* Register-visible configuration, taken as a set at each crossing start */
 typedef struct {
@@ -111,7 +112,15 @@ int hm_band_load_max(void);
 void hm_note(const char *text);
 
 /* Random double flips in SRAM words, by kind */
-enum { HM_FLIP_MASK, HM_FLIP_FRAGMENT, HM_FLIP_STORE, HM_FLIP_TABLE, HM_FLIP_STUB_BUFFER, HM_FLIP_KINDS };
+enum {
+  HM_FLIP_MASK,
+  HM_FLIP_FRAGMENT,
+  HM_FLIP_STORE,
+  HM_FLIP_TABLE,
+  HM_FLIP_STUB_BUFFER,
+  HM_FLIP_QUEUE,
+  HM_FLIP_KINDS
+};
 void hm_flip_mode(int on);
 int hm_flip_note(int kind, long long cycle);
 void hm_flip_repaired(int index, long long cycle);

@@ -14,8 +14,9 @@
   localparam int FlipStore = 2;
   localparam int FlipTable = 3;
   localparam int FlipStubBuffer = 4;
-  localparam int FlipSpy = 5;
-  localparam int FlipKinds = 6;
+  localparam int FlipQueue = 5;
+  localparam int FlipSpy = 6;
+  localparam int FlipKinds = 7;
 
   localparam int FieldStoreDouble = 23;
   localparam int FieldTableDouble = 29;
@@ -29,7 +30,8 @@
     bit on_access;
   } double_flip_t;
 
-  // Cycles to wait for the next access: the stub buffer and the fragment stores are used in bursts
+  // Cycles to wait for the next access: the stub buffer, the fragment stores and the body queues are
+  // used in bursts
   localparam int FlipAccessWait = 64;
   localparam int FlipAccessWaitLong = 700;
 
@@ -51,6 +53,7 @@
     if (contains(path, "g_store[")) return FlipStore;
     if (contains(path, "u_table.")) return FlipTable;
     if (contains(path, "u_packer.")) return FlipStubBuffer;
+    if (contains(path, "u_body_fifo.")) return FlipQueue;
     if (contains(path, "u_spy.")) return FlipSpy;
     return -1;
   endfunction
@@ -91,27 +94,30 @@
     int           count;
     int           crossings;
     int           planted[FlipKinds];
+    int           withdrawn[FlipKinds];
     int           done;
     int           value;
     int           counted[FlipKinds];
     int           detected;
     string        kind_names[FlipKinds] = '{"mask", "fragment store", "cluster store", "table",
-                                            "stub buffer", "spy buffer"};
+                                            "stub buffer", "body queue", "spy buffer"};
     int           double_addrs[FlipKinds] = '{RegCntMaskDouble, RegCntFragDouble, RegCntStoreDouble,
-                                              RegCntTableDouble, RegCntStubBufferDouble, RegCntSpyDouble};
+                                              RegCntTableDouble, RegCntStubBufferDouble, RegCntQueueDouble,
+                                              RegCntSpyDouble};
     int           single_addrs[$] = {RegCntMaskSingle, RegCntFragSingle, RegCntStoreSingle, RegCntTableSingle,
-                                         RegCntStubBufferSingle, 'h083C, RegCntScrubSingle};
+                                         RegCntStubBufferSingle, RegCntQueueSingle, 'h083C, RegCntScrubSingle};
     string        single_names[$] = {"CNT_MASK_SINGLE", "CNT_FRAG_SINGLE", "CNT_STORE_SINGLE", "CNT_TABLE_SINGLE",
-                                     "CNT_STUB_BUFFER_SINGLE", "CNT_SPY_SINGLE", "CNT_SCRUB_SINGLE"};
+                                     "CNT_STUB_BUFFER_SINGLE", "CNT_QUEUE_SINGLE", "CNT_SPY_SINGLE",
+                                     "CNT_SCRUB_SINGLE"};
     // A flip at the next access may land in any RAM of its kind, so its bits fit the narrowest one
     string        kind_paths[FlipKinds] = '{"u_mask.", "_store.u_ram", "g_store[", "u_table.", "u_packer.",
-                                            "u_spy."};
-    int           access_width[FlipKinds] = '{22, 78, 48, 72, 156, 39};
+                                            "u_body_fifo.", "u_spy."};
+    int           access_width[FlipKinds] = '{22, 78, 48, 72, 156, 94, 39};
 
     if (!$value$plusargs("flips=%d", count)) count = 300;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 10;
 
-    // Sort the RAMs by kind, so that every kind gets a sixth of the flips
+    // Sort the RAMs by kind, so that every kind gets a seventh of the flips
     foreach (ram_paths[index]) begin
       int depth;
       int width;
@@ -122,6 +128,10 @@
       if (kind < 0) begin
         fail($sformatf("RAM %s is of no known kind", path));
         continue;
+      end
+      if (width < access_width[kind]) begin
+        fail($sformatf("RAM %s is %0d bits wide, narrower than the %0d bits flipped at an access of its kind",
+                       path, width, access_width[kind]));
       end
       by_kind[kind].push_back(paths.size());
       paths.push_back(path);
@@ -162,7 +172,10 @@
     hm_flip_mode(1);
     hm_flip_mask_empty(1);
     hm_require_exact(1);
-    foreach (planted[kind]) planted[kind] = 0;
+    foreach (planted[kind]) begin
+      planted[kind] = 0;
+      withdrawn[kind] = 0;
+    end
     repaired = 0;
     done = 0;
     fork
@@ -203,11 +216,15 @@
             ram_error(kind_paths[kind], 0, 0, -1, mask, kind == FlipStubBuffer ? RamFlipBeforeRead :
                       RamFlipAfterWrite, 1);
             for (int waited = 0; ram_applied == 0; waited++) begin
-              if (waited == (kind == FlipStubBuffer || kind == FlipFragment ? FlipAccessWaitLong : FlipAccessWait)) break;
+              if (waited == (kind == FlipStubBuffer || kind == FlipFragment || kind == FlipQueue ?
+                             FlipAccessWaitLong : FlipAccessWait)) begin
+                break;
+              end
               @(negedge clk);
             end
             if (ram_applied == 0) begin
               ram_cancel();
+              withdrawn[kind]++;
               continue;
             end
           end else begin
@@ -251,8 +268,8 @@
       i2c.reg_read(double_addrs[kind], counted[kind]);
       flagged = kind == FlipSpy ? hm_spy_double_segments() : hm_flip_frames(kind);
       detected += counted[kind];
-      $display("tb: %s: %0d double flips, %0d frames or segments flagged, double-error counter %0d",
-               kind_names[kind], planted[kind], flagged, counted[kind]);
+      $display("tb: %s: %0d double flips (%0d withdrawn), %0d frames or segments flagged, double-error counter %0d",
+               kind_names[kind], planted[kind], withdrawn[kind], flagged, counted[kind]);
       if (counted[kind] < flagged) begin
         fail($sformatf("%0d %s frames flagged, but the double-error counter counts %0d", flagged,
                        kind_names[kind], counted[kind]));
