@@ -650,7 +650,7 @@ review.
        exact.
      - Aborted correlation, design review B4
    * - ``sram_single_flips``
-     - A single flip in each of 244 random words of the 111 RAMs (half of them among the first 32 words of a
+     - A single flip in each of 245 random words of the 127 RAMs (half of them among the first 32 words of a
        RAM) during eight random crossings, never twice in one word. Every frame must be exact, and no
        double-error counter may move.
      - No silent corruption from a single flip
@@ -854,24 +854,28 @@ has not been run in Verilator yet (see Coverage below).
      - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
        1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
    * - Single flips in random SRAM words (``sram_single_flips``)
-     - 244 flips in 111 RAMs, 54 corrections counted, all 8 frames exact, no double error counted
+     - 245 flips in 127 RAMs, the 16 body queues included, 45 corrections counted, all 8 frames exact, no
+       double error counted
    * - Double flips in random SRAM words (``sram_double_flips``)
-     - 120 pairs in 10 crossings: mask 16, fragment stores 25, cluster stores 27, table 20, stub buffer 17 and
-       spy buffer 15, with 31 mask and table pairs flipped back. Every frame carried a double-error flag and
-       was consistent with the stage that it names. The flags were seen in 8 frames for the mask, 4 for the
-       fragment stores, 7 for the cluster stores and 6 for the stub buffer, and in 10 spy segments, with
-       ``CNT_MASK_DOUBLE`` 17, ``CNT_FRAG_DOUBLE`` 4, ``CNT_STORE_DOUBLE`` 15 (equal to the trailers' sum),
-       ``CNT_STUB_BUFFER_DOUBLE`` 7, ``CNT_SPY_DOUBLE`` 10 and ``CNT_SCRUB_DOUBLE`` 18. No table pair was
-       looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 8 corrected stubs, as a pair in one
-       buffer word can put one bit into each of two stub codes
+     - 71 pairs in 10 crossings: mask 9, fragment stores 8, cluster stores 9, table 11, stub buffer 13, body
+       queues 6 and spy buffer 15, with 15 mask and table pairs flipped back. Four frames were exact, and 6
+       carried a flag and were consistent with the stage that it names. The flags were seen in 4 frames for the
+       mask, 1 for the fragment stores, 2 for the cluster stores and 2 for the stub buffer, and in 8 spy
+       segments, with ``CNT_MASK_DOUBLE`` 21, ``CNT_FRAG_DOUBLE`` 1, ``CNT_STORE_DOUBLE`` 3 (equal to the
+       trailers' sum), ``CNT_STUB_BUFFER_DOUBLE`` 5, ``CNT_SPY_DOUBLE`` 9 and ``CNT_SCRUB_DOUBLE`` 7. No table
+       pair was looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 7 corrected stubs, as a pair
+       in one buffer word can put one bit into each of two stub codes. The 3 body queue flips at an access
+       saw no write within 700 cycles and were withdrawn, and no body queue word that held a pair was read,
+       so ``CNT_QUEUE_SINGLE`` and ``CNT_QUEUE_DOUBLE`` read 0 and no frame carried ``queue_double``
    * - Double flips over 200 crossings (``make sram-flips-full``)
-     - 2,330 pairs (mask 403, fragment stores 384, cluster stores 415, table 403, stub buffer 393, spy buffer
-       332), 798 mask and table pairs flipped back, 515 s. Of 200 frames 10 were exact and 190 carried a flag
-       and were consistent with it: 17 with the mask flag alone, 39 checked from the cluster counts, 103 from
-       ``store_double``, 6 from ``stubs_passed`` and 25 from ``stubs_emitted``. The double-error counters read
-       351 (mask), 46 (fragment stores), 221 (cluster stores, equal to the trailers' sum), 227 (table, equal to
-       the trailers' sum), 143 (stub buffer) and 226 (spy buffer, 203 segments flagged), and the scrubber
-       counted 81
+     - 1,146 pairs (mask 160, fragment stores 180, cluster stores 158, table 199, stub buffer 185, body queues
+       98, spy buffer 166), 358 mask and table pairs flipped back, 203 s. Of 200 frames 65 were exact and 135
+       carried a flag and were consistent with it: 32 with the mask flag alone, 11 checked from the cluster
+       counts, 48 from ``store_double``, 4 from ``stubs_passed`` and 40 from ``stubs_emitted``. The
+       double-error counters read 160 (mask), 12 (fragment stores), 78 (cluster stores, equal to the trailers'
+       sum), 76 (table, equal to the trailers' sum), 73 (stub buffer) and 106 (spy buffer, 97 segments
+       flagged), and the scrubber counted 34. Of the body queue flips at an access 88 were withdrawn without a
+       write, and the body queue counters read 0
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
      - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
        With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
