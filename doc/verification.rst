@@ -171,13 +171,13 @@ read:
   can reach every frame whose last word had not been seen at the flip and whose crossing started no later than
   two cycles after the repair. A mask flip can reach the same frames if their window ended no more than 32
   cycles before the flip (the margin covers the intake's read of the mask).
-* A fragment store, cluster store, stub buffer or spy buffer word is written by its crossing before the
-  crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of margin) and
-  whose frame had not been sent. A crossing that starts later writes the word again before it reads it.
+* A fragment store, body queue, cluster store, stub buffer or spy buffer word is written by its crossing
+  before the crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of
+  margin) and whose frame had not been sent. A crossing that starts later writes the word again before it reads it.
 
 A frame that carries no double-error flag beyond the model's (``mask_double``, ``fragment_double``,
-``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any difference without a
-flag fails it. A frame that carries such a flag fails unless a flip of that kind could reach it. Its header and
+``queue_double``, ``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any
+difference without a flag fails it. A frame that carries such a flag fails unless a flip of that kind could reach it. Its header and
 the trailer fields before the earliest stage that a flagged kind feeds must equal the model's. The later fields
 are free, but the frame must still be consistent on its own: the CRC, the per-layer accounting, emitted plus
 truncated equal to passed, and every flag following its count, ``store_double`` included.
@@ -198,6 +198,9 @@ truncated equal to passed, and every flag following its count, ``store_double`` 
    * - Fragment store
      - every field from the cluster counts on
      - not compared
+   * - Body queue
+     - every field from the cluster counts on
+     - not compared
    * - Cluster store
      - every field from ``store_double`` on
      - not compared
@@ -214,15 +217,20 @@ model's. At the end of the test ``CNT_TABLE_DOUBLE`` must equal the sum of ``tab
 of frames or segments that carry its flag, a counter of a kind that was never flipped must read zero, and at
 least one double error must have been detected, the scrubber's included.
 
-A sixth of the flips go into each kind of SRAM. Mask and table flips, and half of the flips into the fragment
-stores, cluster stores and spy buffer, go into a random word of a random RAM of the kind, half of the time among
-its first 32 words, where the stores and the spy buffer keep a crossing's words. The other flips into those
-three kinds go into the next word written in any RAM of the kind. Every stub buffer flip goes into the next word
-read for sending, because a stub word can be rewritten stub by stub after its first write. A random word is skipped if
-a pair already sits in it, because four flipped bits can make another code word. Half of the pairs are
-neighbouring bits, as in a multiple-cell upset. The crossings carry 24 one-pixel fragments on each side of every
-bus boundary, so that the mergers read fragments back from their stores, and the spy copies a bus of layer 0
-in every crossing.
+A seventh of the flips go into each kind of SRAM. Mask and table flips, and half of the flips into the
+fragment stores, body queues, cluster stores and spy buffer, go into a random word of a random RAM of the kind,
+half of the time among its first 32 words, where the stores and the spy buffer keep a crossing's words. The
+other flips into those four kinds go into the next word written in any RAM of the kind. Every stub buffer flip
+goes into the next word read for sending, because a stub word can be rewritten stub by stub after its first
+write. The two bits of a flip at an access are drawn over the width of the narrowest RAM of the kind (94 bits
+for a body queue). Such a flip is withdrawn if no access comes within 64 cycles, or 700 for the fragment
+stores, body queues and stub buffer, which are used in bursts. A body queue uses its SRAM only while it holds
+more than its eight-entry head, so many of its flips are withdrawn or land in words that are written again
+before they are read. A body queue pair that falls in both clusters of a word makes two single errors, which
+count once in ``CNT_QUEUE_SINGLE``. A random word is skipped if a pair already sits in it, because four flipped
+bits can make another code word. Half of the pairs are neighbouring bits, as in a multiple-cell upset. The
+crossings carry 24 one-pixel fragments on each side of every bus boundary, so that the mergers read fragments
+back from their stores, and the spy copies a bus of layer 0 in every crossing.
 
 Initial state
 -------------
@@ -646,14 +654,14 @@ review.
        exact.
      - Aborted correlation, design review B4
    * - ``sram_single_flips``
-     - A single flip in each of 244 random words of the 111 RAMs (half of them among the first 32 words of a
+     - A single flip in each of 245 random words of the 127 RAMs (half of them among the first 32 words of a
        RAM) during eight random crossings, never twice in one word. Every frame must be exact, and no
        double-error counter may move.
      - No silent corruption from a single flip
    * - ``sram_double_flips``
-     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, cluster stores,
-       table banks, stub buffer, spy buffer), a sixth of the flips each, during ten crossings with the spy on,
-       checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
+     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, body queues,
+       cluster stores, table banks, stub buffer, spy buffer), a seventh of the flips each, during ten crossings
+       with the spy on, checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
      - No silent corruption from a double flip
    * - ``store_double_uncounted``
      - A double flip in the store word of a top cluster at the right edge of region 3, with bottoms in regions
@@ -851,24 +859,28 @@ Coverage below).
      - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
        1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
    * - Single flips in random SRAM words (``sram_single_flips``)
-     - 244 flips in 111 RAMs, 54 corrections counted, all 8 frames exact, no double error counted
+     - 245 flips in 127 RAMs, the 16 body queues included, 45 corrections counted, all 8 frames exact, no
+       double error counted
    * - Double flips in random SRAM words (``sram_double_flips``)
-     - 120 pairs in 10 crossings: mask 16, fragment stores 25, cluster stores 27, table 20, stub buffer 17 and
-       spy buffer 15, with 31 mask and table pairs flipped back. Every frame carried a double-error flag and
-       was consistent with the stage that it names. The flags were seen in 8 frames for the mask, 4 for the
-       fragment stores, 7 for the cluster stores and 6 for the stub buffer, and in 10 spy segments, with
-       ``CNT_MASK_DOUBLE`` 17, ``CNT_FRAG_DOUBLE`` 4, ``CNT_STORE_DOUBLE`` 15 (equal to the trailers' sum),
-       ``CNT_STUB_BUFFER_DOUBLE`` 7, ``CNT_SPY_DOUBLE`` 10 and ``CNT_SCRUB_DOUBLE`` 18. No table pair was
-       looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 8 corrected stubs, as a pair in one
-       buffer word can put one bit into each of two stub codes
+     - 71 pairs in 10 crossings: mask 9, fragment stores 8, cluster stores 9, table 11, stub buffer 13, body
+       queues 6 and spy buffer 15, with 15 mask and table pairs flipped back. Four frames were exact, and 6
+       carried a flag and were consistent with the stage that it names. The flags were seen in 4 frames for the
+       mask, 1 for the fragment stores, 2 for the cluster stores and 2 for the stub buffer, and in 8 spy
+       segments, with ``CNT_MASK_DOUBLE`` 21, ``CNT_FRAG_DOUBLE`` 1, ``CNT_STORE_DOUBLE`` 3 (equal to the
+       trailers' sum), ``CNT_STUB_BUFFER_DOUBLE`` 5, ``CNT_SPY_DOUBLE`` 9 and ``CNT_SCRUB_DOUBLE`` 7. No table
+       pair was looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 7 corrected stubs, as a pair
+       in one buffer word can put one bit into each of two stub codes. The 3 body queue flips at an access
+       saw no write within 700 cycles and were withdrawn, and no body queue word that held a pair was read,
+       so ``CNT_QUEUE_SINGLE`` and ``CNT_QUEUE_DOUBLE`` read 0 and no frame carried ``queue_double``
    * - Double flips over 200 crossings (``make sram-flips-full``)
-     - 2,330 pairs (mask 403, fragment stores 384, cluster stores 415, table 403, stub buffer 393, spy buffer
-       332), 798 mask and table pairs flipped back, 515 s. Of 200 frames 10 were exact and 190 carried a flag
-       and were consistent with it: 17 with the mask flag alone, 39 checked from the cluster counts, 103 from
-       ``store_double``, 6 from ``stubs_passed`` and 25 from ``stubs_emitted``. The double-error counters read
-       351 (mask), 46 (fragment stores), 221 (cluster stores, equal to the trailers' sum), 227 (table, equal to
-       the trailers' sum), 143 (stub buffer) and 226 (spy buffer, 203 segments flagged), and the scrubber
-       counted 81
+     - 1,146 pairs (mask 160, fragment stores 180, cluster stores 158, table 199, stub buffer 185, body queues
+       98, spy buffer 166), 358 mask and table pairs flipped back, 203 s. Of 200 frames 65 were exact and 135
+       carried a flag and were consistent with it: 32 with the mask flag alone, 11 checked from the cluster
+       counts, 48 from ``store_double``, 4 from ``stubs_passed`` and 40 from ``stubs_emitted``. The
+       double-error counters read 160 (mask), 12 (fragment stores), 78 (cluster stores, equal to the trailers'
+       sum), 76 (table, equal to the trailers' sum), 73 (stub buffer) and 106 (spy buffer, 97 segments
+       flagged), and the scrubber counted 34. Of the body queue flips at an access 88 were withdrawn without a
+       write, and the body queue counters read 0
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
      - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
        With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
