@@ -1424,7 +1424,9 @@ triplicated as well. Where a lane reserves queue room for reads in flight withou
 worked out from the voted count and the valid bits in flight, so an upset in a valid bit changes at most the
 words in flight. Copies that a unit derives from a configuration set to meet timing, such as the correlator
 lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. Each cycle in which a
-voter sees a mismatch increments ``CNT_SEU``. The reset synchronizer is triplicated too, so one upset in it
+voter sees a mismatch increments ``CNT_SEU``. A front layer registers its mismatch flag before it leaves the
+layer, to meet timing after layout, so its mismatches are counted one cycle late, and a front-layer mismatch and
+another unit's mismatch one cycle later fall into one counted cycle. The reset synchronizer is triplicated too, so one upset in it
 resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 

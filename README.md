@@ -105,7 +105,7 @@ bounds and cluster scan positions were triplicated (see Known issues).
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (on earlier RTL). In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 244 random words of all 111 RAMs under traffic are corrected with every frame exact | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/sram_single_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Setup met before placement with ideal clocks: worst slack +0.939 ns at the slow corner (spy sender, every other unit +2.0 ns or better) and +4.673 ns at the fast corner. Hold is left to layout (see Known issues) | `make synth` |
+| Both corners close at 96 MHz | Met after route for the six units laid out so far (table below). The whole design is timed only before placement with ideal clocks, on earlier RTL: worst setup slack +0.939 ns at the slow corner and +4.673 ns at the fast corner. The table, the cluster units, the correlation unit and the top have no routed figure (see Known issues) | `make pnr`, `make synth` |
 | Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,321 cycles, 90 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
@@ -117,9 +117,25 @@ Other figures:
 | Clustering throughput | 8.00 hits per cycle per layer under full load | `make test` (`unit/cluster_layer`) |
 | Auto-mask detection, `N` 16 and `T` 8 | A hot pixel on a quiet bus is masked from the ninth crossing, one on a bus with 200 other hits per crossing from crossing 59 | `make test` (`top/automask_hot_busy`) |
 | Correlator window | At most 28 tops of one band in a bottom's reach with 256 clusters in every region, so no drop below the capacity of 32 | `make test` (`top/even_regions`) |
-| Size before placement | 6,582,988 cells, 800,211 flops, 173 SRAM macros, 108.0 mm² | `make synth` |
+| Size before placement | 6,582,988 cells, 800,211 flops, 173 SRAM macros, 108.0 mm² (earlier RTL) | `make synth` |
+| One clusterer (bus 3, two crossing banks), slow corner | 313,595 cells and 31,310 flops, against the budget of 80,000 and 12,000; 328,931 cells and 31,596 flops before the plain line buffer | unit synthesis of `hsl_clusterer` with `Bus=3` and `NumBanks=2`, which `make synth-unit` cannot yet set |
+| One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
+| Correlation unit | 896,025 cells, 150,799 flops, worst setup slack +3.196 ns at the slow corner before placement | `make synth-unit UNIT=hsl_correlation` |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
 | Line and branch coverage | 96.3% of lines and 97.7% of branches of the RTL, 16 of the 18 cover properties, over every unit test and 19 of the 58 top-level tests of the default build (not a sign-off figure) | `dv/run_tests.sh --verilator` with `COVERAGE=1` and the report of `make coverage` (not a full `make coverage`) |
+
+Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
+negative, each routed netlist proved equal to its RTL (`make pnr`, run unit by unit with `make pnr-unit`):
+
+| Unit | Cells | Flops | Macros | Die mm² | Setup slow | Setup fast | Hold slow | Hold fast | DRC, antenna |
+|---|---|---|---|---|---|---|---|---|---|
+| `hsl_crossing_ctrl` | 12,839 | 2,391 | 0 | 0.44 | +1.237 / 0 | +4.677 / 0 | +0.244 / 0 | +0.155 / 0 | 0, 0 |
+| `hsl_framer` | 16,444 | 2,569 | 0 | 0.51 | +2.096 / 0 | +3.031 / 0 | +0.259 / 0 | +0.202 / 0 | 0, 0 |
+| `hsl_packer` | 13,473 | 1,615 | 3 | 0.91 | +0.533 / 0 | +2.368 / 0 | +0.318 / 0 | +0.157 / 0 | 0, 0 |
+| `hsl_slow_ctrl` | 14,321 | 2,297 | 0 | 0.47 | +1.509 / 0 | +4.811 / 0 | +0.183 / 0 | +0.187 / 0 | 0, 0 |
+| `hsl_front_layer` (layer 0) | 164,721 | 27,737 | 8 | 7.85 | +0.834 / 0 | +2.637 / 0 | +0.344 / 0 | +0.119 / 0 | 0, 0 |
+| `hsl_correlator_lane` (region 0) | 110,721 | 14,727 | 0 | 3.29 | +1.301 / 0 | +2.691 / 0 | +0.380 / 0 | +0.166 / 0 | 0, 0 |
+| `hsl_table` | not routed (see Known issues) | | | | | | | | |
 
 Latency is counted from the cycle in which the last hit of the crossing is on the pins to the last trailer word,
 with `IDLE_CLOSE` set to 8.
