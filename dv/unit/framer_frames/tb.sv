@@ -158,6 +158,7 @@ module tb;
     flags[7] = cluster_of[crossing][0].table_full_clusters != 0 || cluster_of[crossing][1].table_full_clusters != 0;
     flags[6] = front_of[crossing][0].hit_cap_reached || front_of[crossing][1].hit_cap_reached;
     flags[5] = cluster_of[crossing][0].fragment_double || cluster_of[crossing][1].fragment_double;
+    flags[4] = cluster_of[crossing][0].queue_double || cluster_of[crossing][1].queue_double;
     field[index++] = flags;
     field[index] = 16'h0000;
   endfunction

@@ -55,6 +55,8 @@ module tb;
       'h082A:  return ev.cluster_table_full;
       'h082B:  return ev.frag_single;
       'h082C:  return ev.frag_double;
+      'h082D:  return ev.queue_single;
+      'h082E:  return ev.queue_double;
       default: return 0;
     endcase
   endfunction
@@ -119,7 +121,6 @@ module tb;
       16'h080F,
       16'h0818,
       16'h081F,
-      16'h082D,
       16'h082F,
       16'h0830,
       16'h07FF,
@@ -131,7 +132,7 @@ module tb;
     for (int address = 'h0800; address <= 'h0805; address++) counter_addrs.push_back(address);
     for (int address = 'h0808; address <= 'h080D; address++) counter_addrs.push_back(address);
     for (int address = 'h0810; address <= 'h0817; address++) counter_addrs.push_back(address);
-    for (int address = 'h0820; address <= 'h082C; address++) counter_addrs.push_back(address);
+    for (int address = 'h0820; address <= 'h082E; address++) counter_addrs.push_back(address);
     foreach (counter_addrs[index]) expected[counter_addrs[index]] = 0;
 
     $display("tb: counter bank, %0d counters", counter_addrs.size());
