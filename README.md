@@ -101,7 +101,7 @@ bounds and cluster scan positions were triplicated (see Known issues).
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met in every test that checks it: 609 cycles with 504 stubs passed in regions 0 to 3, 574 cycles with 480 stubs at full rate, 515 cycles under full load, 614 cycles with the spy sampling every crossing, 661 cycles with 256 clusters in every region at a row tolerance of 8 and 678 cycles with 512 stubs at 511, 621 cycles with a fully hot right-side column and late left-side hits. The specification's budget per stage holds for equal region offsets (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`) |
+| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met in every test that checks it, at worst: 610 cycles with 504 stubs passed in regions 0 to 3, 574 cycles with 480 stubs at full rate, 509 cycles under full load, 613 cycles with the spy sampling every crossing, 678 cycles with 256 clusters in every region and 512 stubs at a row tolerance of 511, 610 cycles with a fully hot right-side column and late left-side hits. The specification's budget per stage holds for equal region offsets (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (on earlier RTL). In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of all 127 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,146 flip pairs. Not met for a double error in a top cluster's store word that only a neighbour lane reads (see Known issues) | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/sram_single_flips`, `top/sram_double_flips`, `unit/cluster_body_queue`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
@@ -150,7 +150,7 @@ with `IDLE_CLOSE` set to 8.
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (on earlier RTL). The units laid out meet hold after the router's repair. |
 | Store double error read by a neighbour only | A double error in a top cluster's store word that only the neighbour lane reads drops the stub without `store_double` or `CNT_STORE_DOUBLE`, because the specification counts a top cluster's error only when its own region has a bottom to process. The requirement allows no silent corruption from a double flip. `top/store_double_uncounted` shows it and is listed in `dv/tests/known_failures.txt`. |
 | Latency with unequal region offsets | The latency budget in the specification is stated for equal region offsets. With offsets of 15 and -16 side by side, a lane's first comparison starts 122 cycles after the lanes start (`top/even_regions`, crossing 2), more than the budget's window fill. Every crossing of the test stays within 700 cycles. |
-| Dense region edges | With every cluster of both layers at the edge of regions 3 and 4 (`top/dense_edge`), 768 and 794 tops are dropped as window overflow and flagged, and the trailers leave 1,245 cycles after the last hit. The plan review accepts this case (R12). |
+| Dense region edges | With every cluster of both layers at the edge of regions 3 and 4 (`top/dense_edge`), 768 and 794 tops are dropped as window overflow and flagged, and the trailers leave 1,247 cycles after the last hit. The plan review accepts this case (R12). |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
 | Correlation area and margin | The window fill from two streams grew the correlation unit from 794,935 to 896,025 cells (13,312 flops of head copies) and lowered its slack before placement from +4.024 to +3.196 ns. Synthesis's own wire estimate misses by 3.05 ns on the lane-settings path, against 1.52 ns before. |
 | Body queue depth | The body queue depth of 512 rests on a measured merge time of about 213 cycles, not a proof. The SRAM path of the queue is exercised by `unit/cluster_body_queue`. At the top level `top/body_queue_backlog` fills the queue only a few entries deep, and the inserted-crossing case of the review (Q2) has no top-level test. In `top/sram_double_flips` and `make sram-flips-full` no flip in a body-queue word was ever read, so the top-level handling of `queue_double` is untested. |
