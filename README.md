@@ -96,7 +96,8 @@ These targets run on their own, outside the per-landing CI:
 Each figure names the make target that measured it. Figures that are missing were not measured. The figures
 of `make synth`, `make gate-tmr`, `make gate-seu`, `make gate-reset`, `make equiv-units` and `make seu-full`
 were measured on earlier RTL, before the queue pointers, credit counters, correlator lane settings, store
-bounds and cluster scan positions were triplicated (see Known issues).
+bounds and cluster scan positions were triplicated, and before the plain line buffer, the SRAM body queues
+and the two-stream window fill (see Known issues).
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
@@ -120,9 +121,9 @@ Other figures:
 | Size before placement | 6,582,988 cells, 800,211 flops, 173 SRAM macros, 108.0 mm² (earlier RTL) | `make synth` |
 | One clusterer (bus 3, two crossing banks), slow corner | 313,595 cells and 31,310 flops, against the budget of 80,000 and 12,000; 328,931 cells and 31,596 flops before the plain line buffer | unit synthesis of `hsl_clusterer` with `Bus=3` and `NumBanks=2`, which `make synth-unit` cannot yet set |
 | One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
-| Correlation unit | 896,025 cells, 150,799 flops, worst setup slack +3.196 ns at the slow corner before placement | `make synth-unit UNIT=hsl_correlation` |
+| Correlation unit | 896,025 cells, 150,799 flops, worst setup slack +3.196 ns at the slow corner before placement | unit synthesis of `hsl_correlation` before `make synth-unit` existed |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
-| Line and branch coverage | 96.3% of lines and 97.7% of branches of the RTL, 16 of the 18 cover properties, over every unit test and 19 of the 58 top-level tests of the default build (not a sign-off figure) | `dv/run_tests.sh --verilator` with `COVERAGE=1` and the report of `make coverage` (not a full `make coverage`) |
+| Line and branch coverage | 87.9% of lines and 91.1% of branches of the RTL, 11 of the 19 cover properties, over the 27 of 146 tests that ran in Verilator on this round's RTL (not a sign-off figure). An earlier revision gave 96.3% and 97.7% over every unit test and 19 top-level tests | `make coverage` parts, merged with `dv/coverage/run.sh --report` (not a full `make coverage`) |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
 negative, each routed netlist proved equal to its RTL (`make pnr`, run unit by unit with `make pnr-unit`):
