@@ -24,24 +24,8 @@ SYNTH_CELL_LEF := $(KIT_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
 # Cells the layout platform keeps out of designs
 SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 
-# Every single-port macro that the RAM wrapper can pick
-SYNTH_MACROS := \
-  RM_IHPSG13_1P_256x8_c3_bm_bist \
-  RM_IHPSG13_1P_256x16_c2_bm_bist \
-  RM_IHPSG13_1P_256x32_c2_bm_bist \
-  RM_IHPSG13_1P_256x48_c2_bm_bist \
-  RM_IHPSG13_1P_256x64_c2_bm_bist \
-  RM_IHPSG13_1P_512x8_c3_bm_bist \
-  RM_IHPSG13_1P_512x16_c2_bm_bist \
-  RM_IHPSG13_1P_512x32_c2_bm_bist \
-  RM_IHPSG13_1P_512x64_c2_bm_bist \
-  RM_IHPSG13_1P_1024x8_c2_bm_bist \
-  RM_IHPSG13_1P_1024x16_c2_bm_bist \
-  RM_IHPSG13_1P_1024x32_c2_bm_bist \
-  RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_1P_2048x64_c2_bm_bist \
-  RM_IHPSG13_1P_4096x8_c3_bm_bist \
-  RM_IHPSG13_1P_4096x16_c3_bm_bist
+include $(dir $(lastword $(MAKEFILE_LIST)))sram_macros.mk
+SYNTH_MACROS := $(HSL_SRAM_MACROS)
 
 SYNTH_MACRO_LEFS := $(foreach macro,$(SYNTH_MACROS),$(KIT_REF)/sg13g2_sram/lef/$(macro).lef)
 

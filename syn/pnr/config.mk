@@ -16,23 +16,8 @@ export CORNERS = slow fast
 
 # Single-port SRAM macros that the RAM wrapper can pick
 PNR_KIT_SRAM = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-PNR_MACROS = \
-  RM_IHPSG13_1P_256x8_c3_bm_bist \
-  RM_IHPSG13_1P_256x16_c2_bm_bist \
-  RM_IHPSG13_1P_256x32_c2_bm_bist \
-  RM_IHPSG13_1P_256x48_c2_bm_bist \
-  RM_IHPSG13_1P_256x64_c2_bm_bist \
-  RM_IHPSG13_1P_512x8_c3_bm_bist \
-  RM_IHPSG13_1P_512x16_c2_bm_bist \
-  RM_IHPSG13_1P_512x32_c2_bm_bist \
-  RM_IHPSG13_1P_512x64_c2_bm_bist \
-  RM_IHPSG13_1P_1024x8_c2_bm_bist \
-  RM_IHPSG13_1P_1024x16_c2_bm_bist \
-  RM_IHPSG13_1P_1024x32_c2_bm_bist \
-  RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_1P_2048x64_c2_bm_bist \
-  RM_IHPSG13_1P_4096x8_c3_bm_bist \
-  RM_IHPSG13_1P_4096x16_c3_bm_bist
+include $(PNR_SETTINGS_DIR)/../sram_macros.mk
+PNR_MACROS = $(HSL_SRAM_MACROS)
 
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lef/$(macro).lef)
 export ADDITIONAL_GDS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/gds/$(macro).gds)
