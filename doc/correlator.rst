@@ -73,7 +73,7 @@ Because the copy holds what the SRAM returned at the read-back, an error planted
 read-back is seen by the own lane through the copy exactly as through the SRAM. Its single and double flags are
 counted when the own lane takes the entry, as for an SRAM read, and an entry with a double error is dropped.
 An upset that strikes the SRAM word after its read-back is seen only by the neighbour lane that reads the head
-band from the SRAM.
+band from the SRAM, and that read counts it.
 
 
 The bands and the correlator window rely on the order in which the clusters of one section arrive. A
@@ -116,8 +116,16 @@ comparison in that lane, and the other two alternate. While the window fills, th
 body clusters from the copy, so the arbiter serves only the tail band and both streams run at one top per
 cycle. A lane requests one word at a time, so it never waits on one SRAM while holding another. The head copy
 is served by a port of its own, so no lane can wait on another for it. A word read with a double error is
-dropped. Every bottom read and every top read by the region's own lane counts its single and double errors, so
-each stored word is counted at most once per crossing in ``store_double`` and in the register counters.
+dropped by the lane that read it.
+
+Every read counts its single and double errors, whichever lane it serves: the bottom reads, the top reads from
+the SRAM and the own lane's head copy reads. A word is therefore counted once by each lane that reads it, and a
+top word up to three times per crossing. The arbiter grants one read per region and cycle, so the block sees at
+most 24 events of each kind per cycle (eight regions of each source). The events are registered and summed, and
+the end record and the register counters add the same sums, so ``store_double`` and ``CNT_STORE_DOUBLE`` advance
+together. A lane reads only while it has bottom clusters left. A bottom is compared only once each top stream
+has passed its widened reach, so the lane reads every top within the bend window of a bottom that it compares,
+and up to a queue of tops beyond the reach of its last one.
 
 Window
 ~~~~~~

@@ -441,6 +441,33 @@ SECDED was added.
        read word is registered before it is decoded, to keep the decoder off the SRAM output path.
      - ``cluster_layer`` unit test (single and double errors planted in every store word after its write)
 
+Cluster store counting
+----------------------
+
+The cluster stores counted a top word's errors only in the lane of the word's own region. The case below came
+from a top-level test of that rule and was worked through the counting of every lane before the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 8 30 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A double flip in the store word of a top cluster at the right edge of region 3, with a bottom cluster in
+       region 4 only. Lane 3 has nothing to compare and never reads the word, and lane 4 reads it from the tail
+       band and drops it without counting, so the frame loses a stub with no ``store_double`` and
+       ``CNT_STORE_DOUBLE`` unchanged. A flip after the head copy's read-back gave the same loss in the left
+       neighbour's head band even when the own lane had bottoms.
+     - High
+     - Every read counts its errors, whichever lane it serves, so a word is counted once per lane that reads it
+       and every drop is flagged in its crossing. Each region's arbiter grants one read per cycle, so the event
+       sum keeps its 24 inputs and its width.
+     - ``store_double_uncounted``, ``store_error_counting``, ``sram_double_flips``
+
 Clusterer storage
 -----------------
 

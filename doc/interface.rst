@@ -501,8 +501,8 @@ when it can never form a stub, which is when it is wide, when a bottom cluster's
 ``[RT_EDGE0, RT_EDGE4)``, or when a top cluster's time is outside ``[RT_EDGE0 + DT_MIN, RT_EDGE4 - 1 + DT_MAX]``
 with ``DT_MAX = DT_MIN + (8 << DT_SHIFT) - 1``. Such clusters are counted in ``clusters_discarded``. A cluster
 that finds its region full is dropped and counted in ``store_region_full``. A stored word read back with a
-double error is dropped and counted in ``store_double``. The limit of 256 per region is the store's, and it
-applies even while other regions have room.
+double error is dropped by the lane that read it and counted in ``store_double``. The limit of 256 per region is
+the store's, and it applies even while other regions have room.
 
 The store is double-buffered by crossing. If a crossing's first cluster needs the buffer of a crossing that is
 still being correlated, the correlation of the older crossing stops at once. A crossing in which a layer stores
@@ -514,12 +514,20 @@ compared still give their stubs. An abort that comes after every bottom cluster 
 and never affects the next crossing. Both layers end a crossing within a few hundred cycles of each other, so
 one layer never runs two crossings ahead of the other. A lane compares at most one bottom cluster per cycle.
 
-Store errors are counted per stored word, once per crossing at most, in ``CNT_STORE_SINGLE`` for a corrected
-word and in ``CNT_STORE_DOUBLE`` and ``store_double`` for a word with a double error. Every bottom cluster is
-read and counted once. A top cluster is read by up to three lanes but counted only by the lane of its own
-region, and the reads of the neighbour lanes correct or drop the word in the same way without counting it. A
-top cluster whose own lane has no bottom cluster to process is not read by that lane, so its error can go
-uncounted.
+Store errors are counted per read, as the fragment store errors are. Every read of a word with a single error
+is corrected and counted in ``CNT_STORE_SINGLE``. Every read of a word with a double error is counted in
+``CNT_STORE_DOUBLE`` and in the ``store_double`` of the crossing, and the lane that made the read drops the
+cluster. ``CNT_STORE_DOUBLE`` therefore advances by exactly the ``store_double`` of each crossing. A bottom
+cluster is read once, by the lane of its own region, unless the correlation is aborted first. A top cluster of
+region ``r`` can be read by the lanes of regions ``r - 1``, ``r`` and ``r + 1``, at most once by each in a
+crossing, so the word of a top cluster is counted up to three times.
+
+A lane reads the stores only while it has bottom clusters left to compare. A lane whose region stores no bottom
+cluster reads nothing, and an aborted correlation stops reading. Lane ``r`` reads every top cluster ``T`` for
+which one of its compared bottom clusters ``B`` has ``|T.col_half - B.col_half - REGION_OFFSET[r]| <=
+BEND_WINDOW``, whatever their rows and times. Whether it reads the other top clusters of regions ``r - 1`` to
+``r + 1`` is not specified. A top cluster that a double error removes from the candidates of a bottom cluster has
+therefore been read by that bottom cluster's lane, and its crossing reports ``store_double`` above zero.
 
 Stub formation
 --------------
