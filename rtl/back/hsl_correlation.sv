@@ -561,8 +561,8 @@ module hsl_correlation
     return count_ones(events[15:0]) + count_ones(16'(events[23:16]));
   endfunction
 
-  // SRAM error events: every bottom read, and top reads by the region's own lane from the SRAM
-  // or from the head copy
+  // SRAM error events of every read. A top word is counted by each lane that reads it, because a
+  // neighbour lane that drops a word silently would lose its stub unflagged.
   logic [23:0] single_event_q;
   logic [23:0] double_event_q;
   logic [15:0] drop_event_q;
@@ -578,12 +578,10 @@ module hsl_correlation
       drop_step_q <= '0;
     end else begin
       for (int region = 0; region < NumRegions; region++) begin
-        logic own_read;
-        own_read = (read_owner_q[region][StoreReadLatency-1] == 2'd1);
         single_event_q[region] <= read_single[LayerBottom][region];
         double_event_q[region] <= read_double[LayerBottom][region];
-        single_event_q[NumRegions+region] <= read_single[LayerTop][region] && own_read;
-        double_event_q[NumRegions+region] <= read_double[LayerTop][region] && own_read;
+        single_event_q[NumRegions+region] <= read_single[LayerTop][region];
+        double_event_q[NumRegions+region] <= read_double[LayerTop][region];
         single_event_q[2*NumRegions+region] <= copy_single[region];
         double_event_q[2*NumRegions+region] <= copy_double[region];
       end
@@ -650,6 +648,12 @@ module hsl_correlation
   end
   for (genvar region = 0; region < NumRegions; region++) begin : g_check_region
     `HSL_ASSERT(OneGrant, $onehot0(region_grant[region]), clk_i, rst_ni)
+    `HSL_ASSERT(TopReadGranted,
+                read_valid[LayerTop][region] |-> $past(|region_grant[region], StoreReadLatency),
+                clk_i, rst_ni)
+    `HSL_COVER(NeighbourReadDouble,
+               read_double[LayerTop][region] && (read_owner_q[region][StoreReadLatency-1] != 2'd1),
+               clk_i, rst_ni)
     `HSL_ASSERT(NoCandidateOutsideRun,
                 |cand_valid_o[region] |-> ((seq_q.state == SeqRun) ||
                 (seq_q.state == SeqDrain) || (seq_q.state == SeqSetup)),
