@@ -666,7 +666,7 @@ review.
    * - ``store_double_uncounted``
      - A double flip in the store word of a top cluster at the right edge of region 3, with bottoms in regions
        3 and 4, then in region 4 only, checked by the same rule. The model is told of the flip, not of its
-       effect. Listed as a known failure (see Results).
+       effect.
      - No silent corruption from a double flip
    * - ``empty_crossing_abort``
      - Three rounds of a crossing of 2,048 bottoms that each give two passing stubs, a light crossing that
@@ -882,10 +882,10 @@ Coverage below).
        flagged), and the scrubber counted 34. Of the body queue flips at an access 88 were withdrawn without a
        write, and the body queue counters read 0
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
-     - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
-       With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
-       ``store_double`` and ``CNT_STORE_DOUBLE`` unchanged, so a double error in an SRAM word changed a frame
-       silently, which the specification's counting rule allows and the requirement forbids
+     - Passes. With bottoms in regions 3 and 4 the flip drops both stubs of the top, the frame carries
+       ``store_double`` and ``CNT_STORE_DOUBLE`` reads 2, one for each lane that read the word. With the bottom
+       in region 4 only, the frame has 2 stubs of the model's 3, carries ``store_double``, and
+       ``CNT_STORE_DOUBLE`` advances from 2 to 3
    * - Store buffer taken at the end of a crossing without clusters (``empty_crossing_abort``)
      - 547, 1,008 and 582 of 2,048 bottoms left unprocessed when the crossing without clusters closed after 512
        cycles, after 64 cycles (resync) and after 485 cycles (out-of-time clusters only). The light crossing
