@@ -121,7 +121,7 @@ Other figures:
 | Size before placement | 6,582,988 cells, 800,211 flops, 173 SRAM macros, 108.0 mm² (earlier RTL) | `make synth` |
 | One clusterer (bus 3, two crossing banks), slow corner | 313,595 cells and 31,310 flops, against the budget of 80,000 and 12,000; 328,931 cells and 31,596 flops before the plain line buffer | unit synthesis of `hsl_clusterer` with `Bus=3` and `NumBanks=2`, which `make synth-unit` cannot yet set |
 | One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
-| Correlation unit | 896,025 cells, 150,799 flops, worst setup slack +3.196 ns at the slow corner before placement | unit synthesis of `hsl_correlation` before `make synth-unit` existed |
+| Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
 | Line and branch coverage | 87.9% of lines and 91.1% of branches of the RTL, 11 of the 19 cover properties, over the 27 of 146 tests that ran in Verilator on this round's RTL (not a sign-off figure). An earlier revision gave 96.3% and 97.7% over every unit test and 19 top-level tests | `make coverage` parts, merged with `dv/coverage/run.sh --report` (not a full `make coverage`) |
 
