@@ -60,6 +60,13 @@ module hsl_correlator_lane
   localparam int unsigned CopyCreditWidth = $clog2(CopyQueueDepth + 1) + 1;
   localparam int unsigned OutQueueCountWidth = $clog2(OutQueueDepth + 1);
 
+  // Change of a credit count: a read takes a place, and an entry that leaves its queue or a read
+  // that returns nothing gives one back
+  function automatic logic signed [2:0] credit_change(input logic taken, input logic freed,
+                                                      input logic returned);
+    return $signed(3'(freed) + 3'(returned) - 3'(taken));
+  endfunction
+
   // Control state
   lane_ctrl_t       ctrl_q;
   lane_ctrl_t       ctrl_d;
@@ -70,11 +77,12 @@ module hsl_correlator_lane
   assign active = ctrl_q.run && !ctrl_q.aborted && !abort_i;
 
   // Bottom read pointer: left-edge section, then body
-  logic [  StoreCountWidth-1:0] bottom_limit;
-  logic                         bottom_at_end;
-  logic [BottomCreditWidth-1:0] bottom_credit_q;
-  logic [BottomCreditWidth-1:0] bottom_credit_d;
-  logic                         bottom_req;
+  logic        [  StoreCountWidth-1:0] bottom_limit;
+  logic                                bottom_at_end;
+  logic        [BottomCreditWidth-1:0] bottom_credit_q;
+  logic        [BottomCreditWidth-1:0] bottom_credit_d;
+  logic signed [                  2:0] bottom_credit_change;
+  logic                                bottom_req;
 
   assign bottom_limit = ctrl_q.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
   assign bottom_at_end = (ctrl_q.bottom_index >= bottom_limit);
@@ -84,12 +92,13 @@ module hsl_correlator_lane
                                               ~ctrl_q.bottom_index[StoreAddrWidth-1:0];
 
   // Top read pointer: left tail band, own sections, right edge section and head band
-  logic       [StoreCountWidth-1:0] top_limit;
-  logic                             top_at_end;
-  logic       [ TopCreditWidth-1:0] top_credit_q;
-  logic       [ TopCreditWidth-1:0] top_credit_d;
-  logic                             top_req;
-  top_phase_e                       top_next_phase;
+  logic        [StoreCountWidth-1:0] top_limit;
+  logic                              top_at_end;
+  logic        [ TopCreditWidth-1:0] top_credit_q;
+  logic        [ TopCreditWidth-1:0] top_credit_d;
+  logic signed [                2:0] top_credit_change;
+  logic                              top_req;
+  top_phase_e                        top_next_phase;
 
   always_comb begin
     case (ctrl_q.top_phase)
@@ -134,10 +143,11 @@ module hsl_correlator_lane
                       ~ctrl_q.top_index[StoreAddrWidth-1:0] : ctrl_q.top_index[StoreAddrWidth-1:0];
 
   // Head copy pointer: the first body words of the own region, beside the SRAM reads
-  logic                       copy_at_end;
-  logic [CopyCreditWidth-1:0] copy_credit_q;
-  logic [CopyCreditWidth-1:0] copy_credit_d;
-  logic                       copy_req;
+  logic                              copy_at_end;
+  logic        [CopyCreditWidth-1:0] copy_credit_q;
+  logic        [CopyCreditWidth-1:0] copy_credit_d;
+  logic signed [                2:0] copy_credit_change;
+  logic                              copy_req;
 
   assign copy_at_end = (ctrl_q.copy_index >= own_marks_i.copied);
   assign copy_req = active && (ctrl_q.remaining != '0) && !copy_at_end && (copy_credit_q != '0);
@@ -337,21 +347,9 @@ module hsl_correlator_lane
 
   assign bottom_unused = bottom_inflight_q[StoreReadLatency-1] && !(bottom_valid_i && !bottom_double_i);
 
-  always_comb begin
-    if (start_i) begin
-      bottom_credit_d = BottomCreditWidth'(BottomQueueDepth);
-    end else begin
-      case ({
-        bottom_req, head_load, bottom_unused
-      })
-        3'b100: bottom_credit_d = bottom_credit_q - 1'b1;
-        3'b010, 3'b001: bottom_credit_d = bottom_credit_q + 1'b1;
-        3'b011: bottom_credit_d = bottom_credit_q + BottomCreditWidth'(2);
-        3'b111: bottom_credit_d = bottom_credit_q + 1'b1;
-        default: bottom_credit_d = bottom_credit_q;
-      endcase
-    end
-  end
+  assign bottom_credit_change = credit_change(bottom_req, head_load, bottom_unused);
+  assign bottom_credit_d = start_i ? BottomCreditWidth'(BottomQueueDepth) :
+      bottom_credit_q + BottomCreditWidth'(bottom_credit_change);
 
   hsl_tmr_reg #(
       .Width(BottomCreditWidth),
@@ -414,21 +412,9 @@ module hsl_correlator_lane
   // A granted read that returns nothing (a double error) gives its place back
   assign top_returned_empty = top_inflight_q[StoreReadLatency-1] && !top_valid_i;
 
-  always_comb begin
-    if (start_i) begin
-      top_credit_d = TopCreditWidth'(TopQueueDepth);
-    end else begin
-      case ({
-        top_req && top_grant_i, top_pop, top_returned_empty
-      })
-        3'b100: top_credit_d = top_credit_q - 1'b1;
-        3'b010, 3'b001: top_credit_d = top_credit_q + 1'b1;
-        3'b011: top_credit_d = top_credit_q + TopCreditWidth'(2);
-        3'b111: top_credit_d = top_credit_q + 1'b1;
-        default: top_credit_d = top_credit_q;
-      endcase
-    end
-  end
+  assign top_credit_change = credit_change(top_req && top_grant_i, top_pop, top_returned_empty);
+  assign top_credit_d = start_i ? TopCreditWidth'(TopQueueDepth) :
+      top_credit_q + TopCreditWidth'(top_credit_change);
 
   hsl_tmr_reg #(
       .Width(TopCreditWidth),
@@ -481,21 +467,9 @@ module hsl_correlator_lane
   assign copy_single_o = copy_valid_i && copy_data_i.single_error;
   assign copy_double_o = copy_valid_i && copy_data_i.double_error;
 
-  always_comb begin
-    if (start_i) begin
-      copy_credit_d = CopyCreditWidth'(CopyQueueDepth);
-    end else begin
-      case ({
-        copy_req, copy_pop, copy_returned_empty
-      })
-        3'b100: copy_credit_d = copy_credit_q - 1'b1;
-        3'b010, 3'b001: copy_credit_d = copy_credit_q + 1'b1;
-        3'b011: copy_credit_d = copy_credit_q + CopyCreditWidth'(2);
-        3'b111: copy_credit_d = copy_credit_q + 1'b1;
-        default: copy_credit_d = copy_credit_q;
-      endcase
-    end
-  end
+  assign copy_credit_change = credit_change(copy_req, copy_pop, copy_returned_empty);
+  assign copy_credit_d = start_i ? CopyCreditWidth'(CopyQueueDepth) :
+      copy_credit_q + CopyCreditWidth'(copy_credit_change);
 
   hsl_tmr_reg #(
       .Width(CopyCreditWidth),
