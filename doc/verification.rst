@@ -132,8 +132,15 @@ is counted. A double error in a mask word unmasks that word for the crossing and
 store word drops that cluster and counts ``store_double``, and one in a stub buffer word drops one to four
 stubs of that word, which must appear as truncated with ``stub_buffer_double`` set. A test can also plant an error
 in the code of every stub of a crossing, which counts each stub read for sending and drops every one of them on
-a double error. A top store word is counted only when its own region has a bottom cluster to read it. A double
-error in a fragment store word takes the fragment out of the boundary walk from the run that reads it, so a
+a double error. A store word is counted once by each lane that reads it.
+The specification fixes that a bottom word is read once, by its own lane, and that a top word is read by every
+lane with a bottom that has it within the bend window, but leaves open whether another lane of its own or a
+neighbour region reads it, as long as that lane has a bottom at all. The model then gives ``store_double`` and the
+store counters as a range from the sure reads to the possible ones, ``store_double`` must follow its count, and an
+aborted correlation lowers the range to zero. A double error in a body queue word counts ``CNT_QUEUE_DOUBLE``
+once, sets ``queue_double`` and drops the clusters of the word whose code words it hits. Which body clusters of
+the bus share that word is not specified, so the model requires the test to make them all alike and without a
+candidate pair, and fails otherwise. A double error in a fragment store word takes the fragment out of the boundary walk from the run that reads it, so a
 fragment not yet merged there is dropped, and it sets ``fragment_double``. A spy buffer word with a planted
 error counts once when its segment is checked, and a double error sets exactly that segment's flag. Where a full stub buffer
 may truncate a crossing, its emitted and truncated counts are left free, but they must add up to the passed
@@ -582,9 +589,10 @@ review.
        without the word. The same word written after the pass is taken.
      - Shadow write during a readback
    * - ``store_error_counting``
-     - The lone top cluster of region 3 sits at its right edge, where bottoms of regions 3 and 4 read it. A
-       single and a double error in its store word are counted once. With a bottom in region 4 only, its own
-       lane never reads it, so neither error is counted, and the double error still removes its stub.
+     - The lone top cluster of region 3 sits at its right edge, within the bend window of bottoms in regions
+       3 and 4. A single and a double error in its store word are counted twice with both bottoms and once
+       with the region 4 bottom alone, and the double error removes its stubs. A bottom in region 2 that
+       cannot reach it allows one more read, so those steps expect a range. The model gives every count.
      - Cluster store SECDED counters
    * - ``stub_buffer_error_counting``
      - Crossings with one passing stub and an error in every stub code of the buffer word read for it: one

@@ -33,6 +33,8 @@ typedef struct {
   int number;
   uint32_t header;
   int field[TRAILER_FIELDS];
+  int slack[TRAILER_FIELDS];     /* a field may exceed its value by this much */
+  int store_sure[2];             /* store reads counted as single and double errors that must happen */
   int nstubs;
   uint32_t *stubs;
   int limits;                    /* LIMIT_* bits the model found for this crossing */
@@ -68,6 +70,7 @@ static int calibration_pending;
 static int mask_addr, table_addr;
 static int table_staged[4];
 static int counters[0x30];
+static int counter_slack[0x30]; /* a counter may exceed its value by this much */
 
 static xing_t xings[MAX_XINGS];
 static expect_t queue[EXPECT_QUEUE];
@@ -86,6 +89,7 @@ static unsigned char mask_error[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
 static int store_error_kind[HM_LAYERS], store_error_col[HM_LAYERS], store_error_row[HM_LAYERS];
 static int frag_error_kind[HM_LAYERS], frag_error_boundary[HM_LAYERS], frag_error_side[HM_LAYERS];
 static int frag_error_row[HM_LAYERS];
+static int queue_error_kind[HM_LAYERS], queue_error_bus[HM_LAYERS], queue_error_dropped[HM_LAYERS];
 static int stub_buffer_error;
 static int stub_buffer_every;
 static int readback_running;
@@ -171,11 +175,13 @@ void hm_model_reset(int twe) {
   mask_addr = table_addr = 0;
   memset(table_staged, 0, sizeof(table_staged));
   memset(counters, 0, sizeof(counters));
+  memset(counter_slack, 0, sizeof(counter_slack));
   parse_state = 0;
   frame_len = body_count = 0;
   memset(mask_error, 0, sizeof(mask_error));
   memset(store_error_kind, 0, sizeof(store_error_kind));
   memset(frag_error_kind, 0, sizeof(frag_error_kind));
+  memset(queue_error_kind, 0, sizeof(queue_error_kind));
   buffer_double_dropped = 0;
   stub_buffer_error = 0;
   stub_buffer_every = 0;
@@ -189,6 +195,13 @@ static void counter_inc(int index) {
   if (counters[index] < 65535) counters[index]++;
 }
 
+/* Advance a counter by low to high events */
+static void counter_add_range(int index, int low, int high) {
+  int top = sat16(counters[index] + counter_slack[index] + high);
+  counters[index] = sat16(counters[index] + low);
+  counter_slack[index] = top - counters[index];
+}
+
 void hm_reg_write(int addr, int data) {
   data &= 0xFFFF;
   hm_spy_reg_write(addr, data);
@@ -199,6 +212,7 @@ void hm_reg_write(int addr, int data) {
     if (data & 4) hm_swap_request(run_enable);
     if (data & 8) {
       memset(counters, 0, sizeof(counters));
+      memset(counter_slack, 0, sizeof(counter_slack));
       hm_am_clear_counters();
     }
   } else if (addr == 0x0010) {
@@ -301,6 +315,12 @@ int hm_reg_expect(int addr) {
     return hm_spy_reg_expect(addr);
   }
   return -1;
+}
+
+/* How far a register may read above hm_reg_expect, where the specification leaves a count open */
+int hm_reg_expect_slack(int addr) {
+  if (addr >= 0x0800 && addr < 0x0830) return counter_slack[addr - 0x0800];
+  return 0;
 }
 
 void hm_swap_request(int running) {
@@ -570,6 +590,52 @@ static void expect_push(const expect_t *expect) {
   queue_count++;
 }
 
+/* Drop clusters of one bus for a planted body queue double error. Any of the bus's body clusters may
+   share the word, so they must all be alike, stored or not alike, and in no candidate pair, with no store
+   or window limit in the crossing. Returns 1 when the choice could change more than the counts. */
+static int queue_body_drop(const xing_t *xing, int layer, int bus, int dropped, int *nclusters,
+                           hm_cluster_stats_t *stats) {
+  static int body[HM_MAX_CLUSTERS];
+  const hm_back_cfg_t *back = &xing->cfg.back;
+  int first = HM_COLS_PER_BUS * bus, last = first + HM_COLS_PER_BUS - 1;
+  int count = 0, undetermined = 0, stored = 0;
+  hm_pair_stats_t pstats;
+
+  /* Find the body clusters of the bus */
+  for (int index = 0; index < nclusters[layer]; index++) {
+    const hm_cluster_t *cluster = &cluster_buf[layer][index];
+    if (cluster->col_min < first || cluster->col_max > last) continue;
+    if (!cluster->overflow && (cluster->col_min == first || cluster->col_max == last)) continue;
+    body[count++] = index;
+  }
+  printf("model: crossing %d: double error in a body queue word of layer %d bus %d drops %d of its %d body "
+         "clusters\n", xing->number, layer, bus, dropped, count);
+  if (count < dropped) return 1;
+
+  /* Check that the choice does not matter */
+  for (int index = 0; index < count; index++) {
+    const hm_cluster_t *cluster = &cluster_buf[layer][body[index]];
+    int pairs = hm_cluster_pairs(cluster_buf[0], nclusters[0], cluster_buf[1], nclusters[1], back, layer,
+                                 body[index]);
+    if (index == 0) stored = hm_cluster_stored(cluster, layer, back);
+    if (cluster->overflow || cluster->wide || hm_cluster_stored(cluster, layer, back) != stored || pairs > 0) {
+      undetermined = 1;
+    }
+  }
+  hm_candidates(cluster_buf[0], nclusters[0], cluster_buf[1], nclusters[1], back, NULL, 0, &pstats);
+  if (pstats.store_limited || pstats.window_limited) undetermined = 1;
+
+  /* Drop the first ones, from the back so that the indices hold */
+  for (int index = dropped - 1; index >= 0; index--) {
+    int at = body[index];
+    memmove(&cluster_buf[layer][at], &cluster_buf[layer][at + 1],
+            sizeof(hm_cluster_t) * (size_t)(nclusters[layer] - at - 1));
+    nclusters[layer]--;
+  }
+  stats->clusters -= dropped;
+  return undetermined;
+}
+
 /* Run the crossing through the chain and queue its expected frame */
 void hm_xing_close(int handle, int close_offset, int resync) {
   xing_t *xing = &xings[handle];
@@ -627,45 +693,70 @@ void hm_xing_close(int handle, int close_offset, int resync) {
     }
   }
 
-  /* A planted store error hits the cluster with the given center */
+  /* A planted body queue error: a single error is corrected and counted once per word, and a double
+     error drops the clusters of the word whose code words it hits. Which body clusters of the bus
+     share that word is not specified, so the test must give the model clusters whose loss changes
+     nothing but the counts, and the model checks that it does. */
+  int queue_double = 0;
   for (int layer = 0; layer < HM_LAYERS; layer++) {
-    int found = -1;
-    if (!store_error_kind[layer]) continue;
+    int kind = queue_error_kind[layer];
+    if (!kind) continue;
+    queue_error_kind[layer] = 0;
+    if (kind == 1) {
+      counter_inc(0x2D);
+      continue;
+    }
+    counter_inc(0x2E);
+    queue_double = 1;
+    if (queue_body_drop(xing, layer, queue_error_bus[layer], queue_error_dropped[layer], nclusters,
+                        &cstats[layer])) {
+      fail("the model cannot tell which clusters the planted body queue error drops");
+    }
+  }
+
+  /* A planted store error hits the stored cluster with the given center. Every read of its word counts
+     it: a bottom word is read once, by its own lane, and a top word once by each lane that reads it,
+     which the specification fixes only for the lanes with a bottom that has it in the bend window. */
+  int store_sure[2] = {0, 0}, store_possible[2] = {0, 0};
+  for (int layer = 0; layer < HM_LAYERS; layer++) {
+    int kind = store_error_kind[layer];
+    int found = -1, sure = 0, possible = 0;
+    if (!kind) continue;
+    store_error_kind[layer] = 0;
     for (int index = 0; index < nclusters[layer] && found < 0; index++) {
       if (cluster_buf[layer][index].col_half == store_error_col[layer] &&
           cluster_buf[layer][index].row_half == store_error_row[layer]) {
         found = index;
       }
     }
-    /* A top word is counted only by the lane of its own region, which reads it only when that
-       region has a stored bottom cluster to process */
-    int counted = 1;
-    if (found >= 0 && layer == 1) {
-      const hm_back_cfg_t *back = &xing->cfg.back;
-      counted = 0;
-      for (int index = 0; index < nclusters[0]; index++) {
-        const hm_cluster_t *bottom = &cluster_buf[0][index];
-        if (bottom->region == cluster_buf[1][found].region && !bottom->wide &&
-            bottom->time_min >= back->rt_edge[0] && bottom->time_min < back->rt_edge[4]) {
-          counted = 1;
-        }
-      }
-    }
     if (found < 0) {
       fail("planted store error matches no cluster");
-    } else if (store_error_kind[layer] == 1) {
-      if (counted) counter_inc(0x22);
-    } else {
+      continue;
+    }
+    if (!hm_cluster_stored(&cluster_buf[layer][found], layer, &xing->cfg.back)) {
+      fail("planted store error hits a cluster that is not stored");
+      continue;
+    }
+    hm_store_reads(cluster_buf[0], nclusters[0], cluster_buf[1], nclusters[1], layer, found, &xing->cfg.back,
+                   &sure, &possible);
+    printf("model: crossing %d: %s error in the store word of layer %d cluster (%d, %d), read %d to %d times\n",
+           xing->number, kind == 1 ? "single" : "double", layer, store_error_col[layer], store_error_row[layer],
+           sure, possible);
+    store_sure[kind - 1] += sure;
+    store_possible[kind - 1] += possible;
+    /* Every lane that could pair with a top reads it, so a double error drops it everywhere it matters */
+    if (kind == 2) {
       memmove(&cluster_buf[layer][found], &cluster_buf[layer][found + 1],
               sizeof(hm_cluster_t) * (size_t)(nclusters[layer] - found - 1));
       nclusters[layer]--;
-      if (counted) {
-        store_double++;
-        counter_inc(0x23);
-      }
     }
-    store_error_kind[layer] = 0;
   }
+  counter_add_range(0x22, store_sure[0], store_possible[0]);
+  counter_add_range(0x23, store_sure[1], store_possible[1]);
+  store_double = store_sure[1];
+  expect.slack[23] = store_possible[1] - store_sure[1];
+  expect.store_sure[0] = store_sure[0];
+  expect.store_sure[1] = store_sure[1];
 
   memset(&pstats, 0, sizeof(pstats));
   int passed = hm_correlate(cluster_buf[0], nclusters[0], cluster_buf[1], nclusters[1],
@@ -729,6 +820,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   if (expect.field[20]) flags |= HM_FLAG_CLUSTER_TABLE_FULL;
   if (cap_reached) flags |= HM_FLAG_HIT_CAP_REACHED;
   if (fragment_double) flags |= HM_FLAG_FRAGMENT_DOUBLE;
+  if (queue_double) flags |= HM_FLAG_QUEUE_DOUBLE;
   expect.field[30] = flags;
   for (int index = 0; index < 31; index++) expect.field[index] = sat16(expect.field[index]);
   expect.nstubs = stored;
@@ -958,6 +1050,20 @@ static void check_frame(long long cycle) {
   int loose_counts = lanes_cut || (limits & LIMIT_ABORT);
   int window_free = limits & (LIMIT_WINDOW | LIMIT_TEST);
 
+  /* An aborted correlation stops reading the stores, so no store read of a planted error is sure */
+  int low[TRAILER_FIELDS], high[TRAILER_FIELDS];
+  for (int index = 0; index < TRAILER_FIELDS; index++) {
+    low[index] = expect->field[index];
+    high[index] = expect->field[index] + expect->slack[index];
+  }
+  if (limits & LIMIT_ABORT) {
+    low[23] = 0;
+    for (int kind = 0; kind < 2; kind++) {
+      counters[0x22 + kind] -= expect->store_sure[kind];
+      counter_slack[0x22 + kind] += expect->store_sure[kind];
+    }
+  }
+
   /* Trailer fields; the stub counts are free only where clusters or bottoms may be lost */
   for (int index = 0; index < 31; index++) {
     int got = field[index], want = expect->field[index];
@@ -974,8 +1080,16 @@ static void check_frame(long long cycle) {
       if (limits & LIMIT_TEST) free_bits |= HM_FLAG_STORE_REGION_FULL;
       if (limits & LIMIT_ABORT) free_bits |= HM_FLAG_CORRELATION_ABORTED;
       if (expect->buffer_loose) free_bits |= HM_FLAG_STUB_TRUNCATED;
+      if (low[23] == 0 && high[23] > 0) free_bits |= HM_FLAG_STORE_DOUBLE;
       got &= ~free_bits;
       want &= ~free_bits;
+    } else if (low[index] < want || high[index] > want) {
+      if (!loose && (got < low[index] || got > high[index])) {
+        snprintf(text, sizeof(text), "frame %d: trailer %s = %d, expected %d to %d", expect->number,
+                 field_names[index], got, low[index], high[index]);
+        fail(text);
+      }
+      continue;
     }
     if (!loose && got != want) {
       if (index == 24) {
@@ -998,6 +1112,7 @@ static void check_frame(long long cycle) {
       const char *name;
     } follows[] = {{HM_FLAG_WINDOW_OVERFLOW, 24, "window_overflow"},
                    {HM_FLAG_STORE_REGION_FULL, 22, "store_region_full"},
+                   {HM_FLAG_STORE_DOUBLE, 23, "store_double"},
                    {HM_FLAG_CORRELATION_ABORTED, 25, "correlation_aborted"},
                    {HM_FLAG_STUB_TRUNCATED, 28, "stub_truncated"},
                    {HM_FLAG_TABLE_DOUBLE, 29, "table_double"}};
@@ -1212,6 +1327,12 @@ void hm_store_error(int layer, int col_half, int row_half, int kind) {
 
 void hm_stub_buffer_error(int kind) { stub_buffer_error = kind; }
 
+void hm_queue_error(int layer, int bus, int kind, int dropped) {
+  queue_error_kind[layer & 1] = kind;
+  queue_error_bus[layer & 1] = bus & 7;
+  queue_error_dropped[layer & 1] = dropped;
+}
+
 void hm_frag_error(int layer, int boundary, int side, int row, int kind) {
   frag_error_kind[layer & 1] = kind;
   frag_error_boundary[layer & 1] = boundary;
@@ -1411,7 +1532,7 @@ static int check_flipped_frame(expect_t *expect, const int *field, const uint32_
     } else if (free_field[index]) {
       continue;
     }
-    if (got != want) {
+    if (got != want && !(got > want && got <= want + expect->slack[index])) {
       snprintf(text, sizeof(text), "frame %d: trailer %s = %d, expected %d, before the stage that a flip hit",
                expect->number, field_names[index], got, want);
       fail(text);

@@ -58,6 +58,7 @@ typedef struct {
 void hm_model_reset(int time_walk_enable);
 void hm_reg_write(int addr, int data);
 int hm_reg_expect(int addr);
+int hm_reg_expect_slack(int addr);
 void hm_swap_request(int running);
 void hm_fcmd_calibration(void);
 void hm_fcmd_resync(void);
@@ -96,6 +97,8 @@ int hm_expected_rej_total(int layer, int cause);
 void hm_set_tolerant(int on);
 void hm_mask_error(int layer, int bus, int word, int kind);
 void hm_store_error(int layer, int col_half, int row_half, int kind);
+/* Body queue word error in the next crossing: kind 1 single, 2 double dropping that many body clusters of the bus */
+void hm_queue_error(int layer, int bus, int kind, int dropped);
 void hm_stub_buffer_error(int kind);
 void hm_stub_buffer_error_every(int kind);
 void hm_frag_error(int layer, int boundary, int side, int row, int kind);

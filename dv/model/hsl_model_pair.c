@@ -19,6 +19,10 @@ static int top_stored(const hm_cluster_t *cluster, const hm_back_cfg_t *cfg) {
          cluster->time_min <= cfg->rt_edge[4] - 1 + dt_max(cfg);
 }
 
+int hm_cluster_stored(const hm_cluster_t *cluster, int layer, const hm_back_cfg_t *cfg) {
+  return layer == 0 ? bottom_stored(cluster, cfg) : top_stored(cluster, cfg);
+}
+
 /* Highest bin whose lower edge the time has reached; for increasing edges this is the bin
    with RT_EDGE[k] <= time < RT_EDGE[k + 1] */
 static int rt_bin(int time, const hm_back_cfg_t *cfg) {
@@ -293,4 +297,69 @@ int hm_stub_possible(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top
     }
   }
   return 0;
+}
+
+/* Stored clusters of one layer and region */
+static int region_count(const hm_cluster_t *clusters, int count, int layer, int region, const hm_back_cfg_t *cfg) {
+  int stored = 0;
+  for (int index = 0; index < count; index++) {
+    if (clusters[index].region == region && hm_cluster_stored(&clusters[index], layer, cfg)) stored++;
+  }
+  return stored;
+}
+
+void hm_store_reads(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt, int layer, int index,
+                    const hm_back_cfg_t *cfg, int *sure, int *possible) {
+  const hm_cluster_t *cluster = layer == 0 ? &bottom[index] : &top[index];
+  int region = cluster->region;
+  /* Past the capacity of a region the stored clusters depend on arrival order */
+  int own_full = layer == 0 ? region_count(bottom, nb, 0, region, cfg) > HM_REGION_CAPACITY
+                            : region_count(top, nt, 1, region, cfg) > HM_REGION_CAPACITY;
+  *sure = 0;
+  *possible = 0;
+  if (!hm_cluster_stored(cluster, layer, cfg)) return;
+
+  /* A bottom is read once, by its own lane */
+  if (layer == 0) {
+    *possible = 1;
+    *sure = !own_full;
+    return;
+  }
+
+  for (int lane = region - 1; lane <= region + 1; lane++) {
+    int has_bottom = 0, must_read = 0;
+    if (lane < 0 || lane >= HM_REGIONS) continue;
+    for (int b = 0; b < nb; b++) {
+      const hm_cluster_t *bc = &bottom[b];
+      if (bc->region != lane || !bottom_stored(bc, cfg)) continue;
+      has_bottom = 1;
+      if (pair_abs(cluster->col_half - bc->col_half - cfg->region_offset[lane]) <= cfg->bend_window) must_read = 1;
+    }
+    if (own_full || region_count(bottom, nb, 0, lane, cfg) > HM_REGION_CAPACITY) must_read = 0;
+    *possible += has_bottom;
+    *sure += must_read;
+  }
+}
+
+int hm_cluster_pairs(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                     const hm_back_cfg_t *cfg, int layer, int index) {
+  int pairs = 0;
+  for (int b = 0; b < nb; b++) {
+    const hm_cluster_t *bc = &bottom[b];
+    int r = bc->region;
+    if (layer == 0 && b != index) continue;
+    if (!bottom_stored(bc, cfg) || rt_bin(bc->time_min, cfg) < 0) continue;
+    for (int t = 0; t < nt; t++) {
+      const hm_cluster_t *tc = &top[t];
+      int dt;
+      if (layer == 1 && t != index) continue;
+      if (!top_stored(tc, cfg) || pair_abs(tc->region - r) > 1) continue;
+      if (pair_abs(tc->col_half - bc->col_half - cfg->region_offset[r]) > cfg->bend_window) continue;
+      if (pair_abs(tc->row_half - bc->row_half) > cfg->row_tolerance) continue;
+      dt = tc->time_min - bc->time_min;
+      if (dt < cfg->dt_min || dt > dt_max(cfg)) continue;
+      pairs++;
+    }
+  }
+  return pairs;
 }

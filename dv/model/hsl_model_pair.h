@@ -73,6 +73,20 @@ int hm_stub_possible(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top
                      const hm_back_cfg_t *cfg, const unsigned long long table_words[2048],
                      const unsigned char table_double[2048], unsigned word);
 
+/* Whether a cluster of the bottom (layer 0) or top (layer 1) store passes the discard rules */
+int hm_cluster_stored(const hm_cluster_t *cluster, int layer, const hm_back_cfg_t *cfg);
+
+/* Reads of the store word of cluster index of the bottom (layer 0) or top (layer 1) list in a crossing.
+   A bottom is read once, by its own lane. A top must be read by each lane with a stored bottom that has
+   it within the bend window, and may be read by each lane of its own or a neighbour region that stores
+   a bottom at all. */
+void hm_store_reads(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt, int layer, int index,
+                    const hm_back_cfg_t *cfg, int *sure, int *possible);
+
+/* Candidate pairs, before ranking, in which the given bottom (layer 0) or top (layer 1) cluster takes part */
+int hm_cluster_pairs(const hm_cluster_t *bottom, int nb, const hm_cluster_t *top, int nt,
+                     const hm_back_cfg_t *cfg, int layer, int index);
+
 /* 32-bit stub word from its fields */
 unsigned hm_stub_word(int col_half, int row_half, int bend, int dt_bin, int rt_bin, int quality);
 

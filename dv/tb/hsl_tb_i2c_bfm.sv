@@ -242,12 +242,26 @@ interface hsl_tb_i2c_bfm #(
     end
   endtask
 
-  // Compare a register with the model's mirror
+  // Compare a register with the model's mirror, or with its range where the count is left open
   task automatic reg_check_model(input int addr, input string name);
     int expected;
+    int slack;
+    int value;
     expected = hm_reg_expect(addr);
-    if (expected < 0) fail($sformatf("model has no value for 0x%04h", addr));
-    else reg_check(addr, expected, name);
+    slack = hm_reg_expect_slack(addr);
+    if (expected < 0) begin
+      fail($sformatf("model has no value for 0x%04h", addr));
+    end else if (slack == 0) begin
+      reg_check(addr, expected, name);
+    end else begin
+      reg_read(addr, value);
+      if (value < expected || value > expected + slack) begin
+        fail($sformatf("%s (0x%04h) reads %0d, expected %0d to %0d", name, addr, value, expected,
+                       expected + slack));
+      end else begin
+        $display("tb: %s = %0d, within %0d to %0d", name, value, expected, expected + slack);
+      end
+    end
   endtask
 
   task automatic wait_status_bit(input int bit_index, input bit value, input int max_polls = 200);

@@ -8,6 +8,7 @@ package hsl_tb_pkg;
   import "DPI-C" function void hm_model_reset(input int time_walk_enable);
   import "DPI-C" function void hm_reg_write(input int addr, input int data);
   import "DPI-C" function int hm_reg_expect(input int addr);
+  import "DPI-C" function int hm_reg_expect_slack(input int addr);
   import "DPI-C" function void hm_swap_request(input int running);
   import "DPI-C" function void hm_fcmd_calibration();
   import "DPI-C" function void hm_fcmd_resync();
@@ -59,6 +60,8 @@ package hsl_tb_pkg;
                                              input int kind);
   import "DPI-C" function void hm_store_error(input int layer, input int col_half, input int row_half,
                                               input int kind);
+  import "DPI-C" function void hm_queue_error(input int layer, input int bus, input int kind,
+                                              input int dropped);
   import "DPI-C" function void hm_stub_buffer_error(input int kind);
   import "DPI-C" function void hm_set_buffer_loose(input int on);
   import "DPI-C" function int hm_buffer_truncated_frames();

@@ -317,41 +317,46 @@
 
   // SECDED counters
 
-  // A top at the right edge of region 3 with bottoms in region 3, region 4 or both, and two pairs elsewhere
-  function automatic int store_count_crossing(input bit bottom3, input bit bottom4);
+  // A top at the right edge of region 3 with bottoms in region 3, region 4 or both, optionally a bottom in
+  // region 2 too far away to pair with it, and two pairs elsewhere
+  function automatic int store_count_crossing(input bit bottom3, input bit bottom4, input bit bottom2 = 1'b0);
     int handle;
     handle = hm_xing_new();
     push_hit(handle, 1, 5, 255, 100, 20, 6);
     if (bottom3) push_hit(handle, 0, 5, 255, 100, 20, 6);
     if (bottom4) push_hit(handle, 0, 5, 256, 103, 20, 6);
+    if (bottom2) push_hit(handle, 0, 5, 150, 100, 20, 6);
     push_pair(handle, 7, 20, 60);
     push_pair(handle, 7, 400, 180);
     return handle;
   endfunction
 
-  // A top word read by its own lane and a neighbour lane is counted once, and not at all without a
-  // bottom in its own region
+  // Every lane that reads a top store word counts its error. The lanes of regions 3 and 4 must read the
+  // top, since it lies in the bend window of their bottoms, and the lane of region 2 may read it, so the
+  // counts of the last two steps are ranges.
   task automatic test_store_error_counting();
     int addrs[$];
     string names[$];
-    bit bottoms[4][2];
-    int kinds[4];
+    bit bottoms[6][3];
+    int kinds[6];
 
     addrs = {RegCntStoreSingle, RegCntStoreDouble};
     names = {"CNT_STORE_SINGLE", "CNT_STORE_DOUBLE"};
-    bottoms = '{'{1'b1, 1'b1}, '{1'b1, 1'b1}, '{1'b0, 1'b1}, '{1'b0, 1'b1}};
-    kinds = '{1, 2, 1, 2};
+    bottoms = '{'{1'b1, 1'b1, 1'b0}, '{1'b1, 1'b1, 1'b0}, '{1'b0, 1'b1, 1'b0}, '{1'b0, 1'b1, 1'b0},
+                '{1'b0, 1'b1, 1'b1}, '{1'b1, 1'b1, 1'b1}};
+    kinds = '{1, 2, 1, 2, 1, 2};
     bring_up();
     i2c.reg_write(RegRowTolerance, 8);
     hits.run_crossing(store_count_crossing(1'b1, 1'b1), xing_defaults(640));
     sb.drain();
-    for (int step = 0; step < 4; step++) begin
-      $display("tb: %s error in the top word of region 3, bottoms in region 3 %0d and region 4 %0d",
-               kinds[step] == 1 ? "single" : "double", bottoms[step][0], bottoms[step][1]);
+    for (int step = 0; step < 6; step++) begin
+      $display("tb: %s error in the top word of region 3, bottoms in region 3 %0d, region 4 %0d and region 2 %0d",
+               kinds[step] == 1 ? "single" : "double", bottoms[step][0], bottoms[step][1], bottoms[step][2]);
       ram_error("g_store[1].,g_region[3].", 256, 48, -1,
                 kinds[step] == 1 ? 512'(1) << 17 : (512'(1) << 6) | (512'(1) << 33), RamFlipAfterWrite, 1);
       hm_store_error(1, 510, 200, kinds[step]);
-      hits.run_crossing(store_count_crossing(bottoms[step][0], bottoms[step][1]), xing_defaults(640));
+      hits.run_crossing(store_count_crossing(bottoms[step][0], bottoms[step][1], bottoms[step][2]),
+                        xing_defaults(640));
       sb.drain();
       if (ram_applied != 1) fail("the store error was not planted");
       check_counters(addrs, names);
