@@ -687,5 +687,5 @@ were moved, and the cases below came out of it.
        four-entry write stage and an eight-entry head in flops. Errors are counted in ``CNT_QUEUE_SINGLE`` and
        ``CNT_QUEUE_DOUBLE`` and flagged in the trailer (``queue_double``).
      - ``cluster_body_queue`` (filled, wrapped, full rate, reset under traffic, planted errors),
-       ``sram_single_flips``, ``cluster_layer``. No top-level test runs the inserted crossing case, so no
-       top-level test fills a body queue beyond its head.
+       ``sram_single_flips``, ``cluster_layer``, and at the top level ``body_queue_errors``, which runs the
+       inserted crossing case with 60-cycle-old errors in the queue SRAM. Its queue held 62 SRAM words.

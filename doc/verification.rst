@@ -634,6 +634,16 @@ review.
        closes a cluster almost every cycle from its start. The first crossing must complete while those
        clusters stream into the body queue of bus 4, and every frame must be exact.
      - Q1, body queues
+   * - ``body_queue_errors``
+     - Three times, an inserted crossing of 256 cycles (``WD_GUARD`` 255) whose last 128 cycles fill boundary 4
+       of both layers, followed by a real start just after its guard interval. From that start bus 6 of the
+       bottom layer closes 248 one-pixel clusters that no top can pair with, which wait in the body queue of
+       bus 6 while the inserted crossing merges. An error is planted in a queue SRAM word written 60 cycles
+       into the crossing: a single error, a double error in one cluster's code word, and double errors in both.
+       The queue must hold at least 32 SRAM words at once. Every frame must be exact, the frame of each double
+       error carries ``queue_double`` with one or two fewer bottom clusters, and ``CNT_QUEUE_SINGLE``,
+       ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` match the model.
+     - Q2, body queue SECDED counters
    * - ``readback_restart``
      - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
        ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached

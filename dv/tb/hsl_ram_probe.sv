@@ -65,6 +65,21 @@ module hsl_ram_probe #(
     end
   endtask
 
+  // Count the accesses of a watched RAM and the most words written but not yet read
+  bit watched = 1'b0;
+
+  always @(ram_watch_fire) begin
+    watched = ram_watch_path != "" && ram_path_matches(path, ram_watch_path);
+  end
+
+  always @(negedge clk_i) begin
+    if (watched && req_i === 1'b1) begin
+      if (we_i === 1'b1) ram_watch_writes++;
+      else ram_watch_reads++;
+      if (ram_watch_writes - ram_watch_reads > ram_watch_peak) ram_watch_peak = ram_watch_writes - ram_watch_reads;
+    end
+  end
+
   // Register, then serve each request: flip, set or compare a word at once, or flip one after
   // the next matching write or read
   initial begin

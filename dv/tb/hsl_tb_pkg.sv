@@ -285,6 +285,12 @@ package hsl_tb_pkg;
   int           ram_last_index = -1;
   string        ram_last_path = "";
   event         ram_fire;
+  // Accesses of the RAM that ram_watch_path names, counted from the last ram_watch_fire
+  string        ram_watch_path = "";
+  int           ram_watch_writes = 0;
+  int           ram_watch_reads = 0;
+  int           ram_watch_peak = 0;
+  event         ram_watch_fire;
 
   function automatic void ram_register(input string path, input int depth, input int width);
     ram_registered++;

@@ -244,6 +244,116 @@
     report_checks("body_queue_backlog");
   endtask
 
+  // Body queue words
+
+  localparam int QueueBus = 6;
+  localparam int QueueGuard = 255;
+  localparam int QueuePlantDelay = 60;
+  localparam int QueuePlantWait = 300;
+  // SRAM words that the queue must have held at once for the case to count as deep
+  localparam int QueueDeepWords = 32;
+
+  // An inserted crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows, so
+  // that its merge runs long after the real start that follows its guard interval
+  function automatic int queue_dense_crossing();
+    int handle;
+    handle = hm_xing_new();
+    for (int index = 0; index < 128; index++) begin
+      push_hit(handle, 0, QueueGuard - 127 + index, 255, 2 * index, 20, 5);
+      if (index % 16 == 0) push_hit(handle, 1, QueueGuard - 127 + index, 255, 2 * index, 20, 5);
+      push_hit(handle, 0, QueueGuard - 127 + index, 256, 2 * index, 21, 5);
+      if (index % 16 == 8) push_hit(handle, 1, QueueGuard - 127 + index, 256, 2 * index, 21, 5);
+    end
+    return handle;
+  endfunction
+
+  // From its first cycle, bus 6 of the bottom layer closes one-pixel clusters, eight in every second
+  // column, that no top can pair with, while pairs in region 1 give the crossing its stubs
+  function automatic int queue_stream_crossing(input int shift);
+    int handle;
+    handle = hm_xing_new();
+    for (int column = 0; column < 31; column++) begin
+      for (int row = 0; row < 8; row++) begin
+        push_hit(handle, 0, 8 * column + row, 64 * QueueBus + 1 + 2 * column, 32 * row + 2 * shift, 30, 4);
+      end
+    end
+    for (int index = 0; index < 4; index++) push_pair(handle, 5 + index, 84, 100 + 20 * index);
+    return handle;
+  endfunction
+
+  // A real start just after the guard interval of an inserted crossing with a long merge, so the body
+  // queue of bus 6 runs deep through its SRAM, and an error planted in a word written there: a single
+  // error, a double error in the code word of one cluster, and double errors in both
+  task automatic test_body_queue_errors();
+    int addrs[$];
+    string names[$];
+    int kinds[3];
+    int dropped[3];
+    logic [511:0] masks[3];
+    string path;
+
+    addrs = {RegCntQueueSingle, RegCntQueueDouble, RegCntWatchdog};
+    names = {"CNT_QUEUE_SINGLE", "CNT_QUEUE_DOUBLE", "CNT_WATCHDOG"};
+    kinds = '{1, 2, 2};
+    dropped = '{0, 1, 2};
+    // A word holds two 47-bit code words, the older cluster in the lower one
+    masks = '{512'(1) << 20, (512'(1) << 20) | (512'(1) << 21),
+              (512'(1) << 20) | (512'(1) << 21) | (512'(1) << 67) | (512'(1) << 68)};
+    path = $sformatf("g_layer[0].,g_body[%0d].,u_body_fifo.", QueueBus);
+    bring_up();
+    hm_require_exact(1);
+    i2c.reg_write(RegWdGuard, QueueGuard);
+    set_control(1'b1, 1'b1);
+    run_random(1, 960);
+    for (int step = 0; step < 3; step++) begin
+      xing_opts_t opts;
+      $display("tb: step %0d: %s error in a body queue word of bus %0d, %0d clusters dropped", step,
+               kinds[step] == 1 ? "single" : "double", QueueBus, dropped[step]);
+      run_random(1, 960 + 16 + 1);
+      ram_watch_path = path;
+      ram_watch_writes = 0;
+      ram_watch_reads = 0;
+      ram_watch_peak = 0;
+      ->ram_watch_fire;
+      opts = xing_defaults(QueueGuard + 1);
+      opts.send_start = 1'b0;
+      opts.inserted = 1'b1;
+      hits.run_crossing(queue_dense_crossing(), opts);
+      hm_queue_error(0, QueueBus, kinds[step], dropped[step]);
+      fork
+        hits.run_crossing(queue_stream_crossing(step), xing_defaults(640));
+        begin
+          int start;
+          repeat (QueuePlantDelay) @(posedge clk);
+          start = cycle;
+          ram_error(path, 0, 0, -1, masks[step], RamFlipAfterWrite, 1);
+          for (int waited = 0; waited < QueuePlantWait && ram_applied == 0; waited++) @(negedge clk);
+          if (ram_applied != 1) begin
+            ram_cancel();
+            fail($sformatf("no body queue word of bus %0d written within %0d cycles of offset %0d",
+                           QueueBus, QueuePlantWait, QueuePlantDelay));
+          end else begin
+            $display("tb: error planted in word %0d of %s, %0d cycles after the request", ram_last_index,
+                     ram_last_path, cycle - start);
+          end
+        end
+      join
+      $display("tb: body queue of bus %0d: %0d words written and %0d read, at most %0d held in the SRAM",
+               QueueBus, ram_watch_writes, ram_watch_reads, ram_watch_peak);
+      if (ram_watch_peak < QueueDeepWords) begin
+        fail($sformatf("the body queue held at most %0d SRAM words, fewer than the %0d this case needs",
+                       ram_watch_peak, QueueDeepWords));
+      end
+    end
+    ram_watch_path = "";
+    ->ram_watch_fire;
+    random_with_write(2, 960, RegControl, 1);
+    sb.drain();
+    check_counters(addrs, names);
+    sb.check_reject_counters();
+    report_checks("body_queue_errors");
+  endtask
+
   task automatic run_fixes_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -252,6 +362,7 @@
       "watchdog_lowered": test_watchdog_lowered();
       "slot_reuse_overload": test_slot_reuse_overload();
       "body_queue_backlog": test_body_queue_backlog();
+      "body_queue_errors": test_body_queue_errors();
       default: found = 1'b0;
     endcase
   endtask
