@@ -635,14 +635,15 @@ review.
        clusters stream into the body queue of bus 4, and every frame must be exact.
      - Q1, body queues
    * - ``body_queue_errors``
-     - Three times, an inserted crossing of 256 cycles (``WD_GUARD`` 255) whose last 128 cycles fill boundary 4
-       of both layers, followed by a real start just after its guard interval. From that start bus 6 of the
-       bottom layer closes 248 one-pixel clusters that no top can pair with, which wait in the body queue of
+     - Four times, an inserted crossing of 256 cycles (``WD_GUARD`` 255) whose last 128 cycles fill boundary 4
+       of one layer, followed by a real start just after its guard interval. From that start bus 6 of the
+       same layer closes 248 one-pixel clusters that nothing can pair with, which wait in the body queue of
        bus 6 while the inserted crossing merges. An error is planted in a queue SRAM word written 60 cycles
-       into the crossing: a single error, a double error in one cluster's code word, and double errors in both.
-       The queue must hold at least 32 SRAM words at once. Every frame must be exact, the frame of each double
-       error carries ``queue_double`` with one or two fewer bottom clusters, and ``CNT_QUEUE_SINGLE``,
-       ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` match the model.
+       into the crossing: in the bottom layer a single error, a double error in one cluster's code word and
+       double errors in both, then double errors in both in the top layer. The queue must hold at least 32
+       SRAM words at once. Every frame must be exact, the frame of each double error carries
+       ``queue_double`` with one or two fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and
+       ``CNT_WATCHDOG`` match the model.
      - Q2, body queue SECDED counters
    * - ``readback_restart``
      - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is

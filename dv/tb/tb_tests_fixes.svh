@@ -253,28 +253,31 @@
   // SRAM words that the queue must have held at once for the case to count as deep
   localparam int QueueDeepWords = 32;
 
-  // An inserted crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows, so
-  // that its merge runs long after the real start that follows its guard interval
-  function automatic int queue_dense_crossing();
+  // An inserted crossing whose last 128 cycles fill boundary 4 of one layer with alternating rows, so
+  // that the merge of that layer runs long after the real start that follows its guard interval. With
+  // the bottom layer dense the top layer repeats a sparse part, so that some bottoms form stubs. With
+  // the top layer dense the bottom layer stays empty there, because a bottom would see more tops in
+  // its reach than a band of the correlator window holds.
+  function automatic int queue_dense_crossing(input int layer);
     int handle;
     handle = hm_xing_new();
     for (int index = 0; index < 128; index++) begin
-      push_hit(handle, 0, QueueGuard - 127 + index, 255, 2 * index, 20, 5);
-      if (index % 16 == 0) push_hit(handle, 1, QueueGuard - 127 + index, 255, 2 * index, 20, 5);
-      push_hit(handle, 0, QueueGuard - 127 + index, 256, 2 * index, 21, 5);
-      if (index % 16 == 8) push_hit(handle, 1, QueueGuard - 127 + index, 256, 2 * index, 21, 5);
+      push_hit(handle, layer, QueueGuard - 127 + index, 255, 2 * index, 20, 5);
+      push_hit(handle, layer, QueueGuard - 127 + index, 256, 2 * index, 21, 5);
+      if (layer == 0 && index % 16 == 0) push_hit(handle, 1, QueueGuard - 127 + index, 255, 2 * index, 20, 5);
+      if (layer == 0 && index % 16 == 8) push_hit(handle, 1, QueueGuard - 127 + index, 256, 2 * index, 21, 5);
     end
     return handle;
   endfunction
 
-  // From its first cycle, bus 6 of the bottom layer closes one-pixel clusters, eight in every second
-  // column, that no top can pair with, while pairs in region 1 give the crossing its stubs
-  function automatic int queue_stream_crossing(input int shift);
+  // From its first cycle, bus 6 of one layer closes one-pixel clusters, eight in every second column,
+  // that nothing can pair with, while pairs in region 1 give the crossing its stubs
+  function automatic int queue_stream_crossing(input int layer, input int shift);
     int handle;
     handle = hm_xing_new();
     for (int column = 0; column < 31; column++) begin
       for (int row = 0; row < 8; row++) begin
-        push_hit(handle, 0, 8 * column + row, 64 * QueueBus + 1 + 2 * column, 32 * row + 2 * shift, 30, 4);
+        push_hit(handle, layer, 8 * column + row, 64 * QueueBus + 1 + 2 * column, 32 * row + 2 * shift, 30, 4);
       end
     end
     for (int index = 0; index < 4; index++) push_pair(handle, 5 + index, 84, 100 + 20 * index);
@@ -283,32 +286,36 @@
 
   // A real start just after the guard interval of an inserted crossing with a long merge, so the body
   // queue of bus 6 runs deep through its SRAM, and an error planted in a word written there: a single
-  // error, a double error in the code word of one cluster, and double errors in both
+  // error, a double error in the code word of one cluster, and double errors in both, in the bottom layer
+  // and then in the top layer
   task automatic test_body_queue_errors();
     int addrs[$];
     string names[$];
-    int kinds[3];
-    int dropped[3];
-    logic [511:0] masks[3];
-    string path;
+    int layers[4];
+    int kinds[4];
+    int dropped[4];
+    logic [511:0] masks[4];
 
     addrs = {RegCntQueueSingle, RegCntQueueDouble, RegCntWatchdog};
     names = {"CNT_QUEUE_SINGLE", "CNT_QUEUE_DOUBLE", "CNT_WATCHDOG"};
-    kinds = '{1, 2, 2};
-    dropped = '{0, 1, 2};
+    layers = '{0, 0, 0, 1};
+    kinds = '{1, 2, 2, 2};
+    dropped = '{0, 1, 2, 2};
     // A word holds two 47-bit code words, the older cluster in the lower one
     masks = '{512'(1) << 20, (512'(1) << 20) | (512'(1) << 21),
-              (512'(1) << 20) | (512'(1) << 21) | (512'(1) << 67) | (512'(1) << 68)};
-    path = $sformatf("g_layer[0].,g_body[%0d].,u_body_fifo.", QueueBus);
+              (512'(1) << 20) | (512'(1) << 21) | (512'(1) << 67) | (512'(1) << 68),
+              (512'(1) << 5) | (512'(1) << 40) | (512'(1) << 50) | (512'(1) << 90)};
     bring_up();
     hm_require_exact(1);
     i2c.reg_write(RegWdGuard, QueueGuard);
     set_control(1'b1, 1'b1);
     run_random(1, 960);
-    for (int step = 0; step < 3; step++) begin
+    for (int step = 0; step < 4; step++) begin
       xing_opts_t opts;
-      $display("tb: step %0d: %s error in a body queue word of bus %0d, %0d clusters dropped", step,
-               kinds[step] == 1 ? "single" : "double", QueueBus, dropped[step]);
+      string path;
+      path = $sformatf("g_layer[%0d].,g_body[%0d].,u_body_fifo.", layers[step], QueueBus);
+      $display("tb: step %0d: %s error in a body queue word of layer %0d bus %0d, %0d clusters dropped", step,
+               kinds[step] == 1 ? "single" : "double", layers[step], QueueBus, dropped[step]);
       run_random(1, 960 + 16 + 1);
       ram_watch_path = path;
       ram_watch_writes = 0;
@@ -318,10 +325,10 @@
       opts = xing_defaults(QueueGuard + 1);
       opts.send_start = 1'b0;
       opts.inserted = 1'b1;
-      hits.run_crossing(queue_dense_crossing(), opts);
-      hm_queue_error(0, QueueBus, kinds[step], dropped[step]);
+      hits.run_crossing(queue_dense_crossing(layers[step]), opts);
+      hm_queue_error(layers[step], QueueBus, kinds[step], dropped[step]);
       fork
-        hits.run_crossing(queue_stream_crossing(step), xing_defaults(640));
+        hits.run_crossing(queue_stream_crossing(layers[step], step), xing_defaults(640));
         begin
           int start;
           repeat (QueuePlantDelay) @(posedge clk);
