@@ -591,8 +591,9 @@ static void expect_push(const expect_t *expect) {
 }
 
 /* Drop clusters of one bus for a planted body queue double error. Any of the bus's body clusters may
-   share the word, so they must all be alike, stored or not alike, and in no candidate pair, with no store
-   or window limit in the crossing. Returns 1 when the choice could change more than the counts. */
+   share the word, so none of them may be wide, overflowed or in a candidate pair, they must all be stored
+   or all discarded, and the crossing must reach no store or window limit. Returns 1 when the choice could
+   change more than the counts. */
 static int queue_body_drop(const xing_t *xing, int layer, int bus, int dropped, int *nclusters,
                            hm_cluster_stats_t *stats) {
   static int body[HM_MAX_CLUSTERS];
