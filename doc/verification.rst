@@ -905,6 +905,15 @@ Coverage below).
        ``store_double`` and ``CNT_STORE_DOUBLE`` reads 2, one for each lane that read the word. With the bottom
        in region 4 only, the frame has 2 stubs of the model's 3, carries ``store_double``, and
        ``CNT_STORE_DOUBLE`` advances from 2 to 3
+   * - Store errors counted per read (``store_error_counting``, ``sram_errors``)
+     - The top word near the boundary of regions 3 and 4 was counted twice with bottoms in both regions and
+       once with the region 4 bottom alone, for single and double errors. With a region 2 bottom added, the
+       counters advanced by 1 of 1 to 2 allowed reads (single) and 2 of 2 to 3 (double). In ``sram_errors`` the
+       lone top of region 3 was counted once of 1 to 3 allowed, every frame exact
+   * - Body queue errors behind an inserted crossing (``body_queue_errors``)
+     - In each of the four steps 116 words passed through the queue SRAM of bus 6 and up to 62 were held at
+       once. Every frame was exact, the three frames with a double error carried ``queue_double`` with one or two
+       fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` read 1, 3 and 4
    * - Store buffer taken at the end of a crossing without clusters (``empty_crossing_abort``)
      - 547, 1,008 and 582 of 2,048 bottoms left unprocessed when the crossing without clusters closed after 512
        cycles, after 64 cycles (resync) and after 485 cycles (out-of-time clusters only). The light crossing
