@@ -132,8 +132,15 @@ is counted. A double error in a mask word unmasks that word for the crossing and
 store word drops that cluster and counts ``store_double``, and one in a stub buffer word drops one to four
 stubs of that word, which must appear as truncated with ``stub_buffer_double`` set. A test can also plant an error
 in the code of every stub of a crossing, which counts each stub read for sending and drops every one of them on
-a double error. A top store word is counted only when its own region has a bottom cluster to read it. A double
-error in a fragment store word takes the fragment out of the boundary walk from the run that reads it, so a
+a double error. A store word is counted once by each lane that reads it.
+The specification fixes that a bottom word is read once, by its own lane, and that a top word is read by every
+lane with a bottom that has it within the bend window, but leaves open whether another lane of its own or a
+neighbour region reads it, as long as that lane has a bottom at all. The model then gives ``store_double`` and the
+store counters as a range from the sure reads to the possible ones, ``store_double`` must follow its count, and an
+aborted correlation lowers the range to zero. A double error in a body queue word counts ``CNT_QUEUE_DOUBLE``
+once, sets ``queue_double`` and drops the clusters of the word whose code words it hits. Which body clusters of
+the bus share that word is not specified, so the model requires the test to make them all alike and without a
+candidate pair, and fails otherwise. A double error in a fragment store word takes the fragment out of the boundary walk from the run that reads it, so a
 fragment not yet merged there is dropped, and it sets ``fragment_double``. A spy buffer word with a planted
 error counts once when its segment is checked, and a double error sets exactly that segment's flag. Where a full stub buffer
 may truncate a crossing, its emitted and truncated counts are left free, but they must add up to the passed
@@ -582,9 +589,10 @@ review.
        without the word. The same word written after the pass is taken.
      - Shadow write during a readback
    * - ``store_error_counting``
-     - The lone top cluster of region 3 sits at its right edge, where bottoms of regions 3 and 4 read it. A
-       single and a double error in its store word are counted once. With a bottom in region 4 only, its own
-       lane never reads it, so neither error is counted, and the double error still removes its stub.
+     - The lone top cluster of region 3 sits at its right edge, within the bend window of bottoms in regions
+       3 and 4. A single and a double error in its store word are counted twice with both bottoms and once
+       with the region 4 bottom alone, and the double error removes its stubs. A bottom in region 2 that
+       cannot reach it allows one more read, so those steps expect a range. The model gives every count.
      - Cluster store SECDED counters
    * - ``stub_buffer_error_counting``
      - Crossings with one passing stub and an error in every stub code of the buffer word read for it: one
@@ -626,6 +634,17 @@ review.
        closes a cluster almost every cycle from its start. The first crossing must complete while those
        clusters stream into the body queue of bus 4, and every frame must be exact.
      - Q1, body queues
+   * - ``body_queue_errors``
+     - Four times, an inserted crossing of 256 cycles (``WD_GUARD`` 255) whose last 128 cycles fill boundary 4
+       of one layer, followed by a real start just after its guard interval. From that start bus 6 of the
+       same layer closes 248 one-pixel clusters that nothing can pair with, which wait in the body queue of
+       bus 6 while the inserted crossing merges. An error is planted in a queue SRAM word written 60 cycles
+       into the crossing: in the bottom layer a single error, a double error in one cluster's code word and
+       double errors in both, then double errors in both in the top layer. The queue must hold at least 32
+       SRAM words at once. Every frame must be exact, the frame of each double error carries
+       ``queue_double`` with one or two fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and
+       ``CNT_WATCHDOG`` match the model.
+     - Q2, body queue SECDED counters
    * - ``readback_restart``
      - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
        ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached
@@ -886,6 +905,15 @@ Coverage below).
        ``store_double`` and ``CNT_STORE_DOUBLE`` reads 2, one for each lane that read the word. With the bottom
        in region 4 only, the frame has 2 stubs of the model's 3, carries ``store_double``, and
        ``CNT_STORE_DOUBLE`` advances from 2 to 3
+   * - Store errors counted per read (``store_error_counting``, ``sram_errors``)
+     - The top word near the boundary of regions 3 and 4 was counted twice with bottoms in both regions and
+       once with the region 4 bottom alone, for single and double errors. With a region 2 bottom added, the
+       counters advanced by 1 of 1 to 2 allowed reads (single) and 2 of 2 to 3 (double). In ``sram_errors`` the
+       lone top of region 3 was counted once of 1 to 3 allowed, every frame exact
+   * - Body queue errors behind an inserted crossing (``body_queue_errors``)
+     - In each of the four steps 116 words passed through the queue SRAM of bus 6 and up to 62 were held at
+       once. Every frame was exact, the three frames with a double error carried ``queue_double`` with one or two
+       fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` read 1, 3 and 4
    * - Store buffer taken at the end of a crossing without clusters (``empty_crossing_abort``)
      - 547, 1,008 and 582 of 2,048 bottoms left unprocessed when the crossing without clusters closed after 512
        cycles, after 64 cycles (resync) and after 485 cycles (out-of-time clusters only). The light crossing
