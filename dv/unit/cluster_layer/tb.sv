@@ -97,6 +97,11 @@ module tb;
   localparam int KindHotEdgeSplit = 22;
   localparam int KindBothEdges = 23;
   localparam int KindAbsorbedFull = 24;
+  localparam int KindMergeLadder = 25;
+  localparam int KindBoundaryChains = 26;
+  localparam int KindBoundaryRunsRandom = 27;
+  localparam int KindEdgeColumnsSplit = 28;
+  localparam int KindTableFlush = 29;
 
   typedef struct {
     string name;
@@ -235,7 +240,15 @@ module tb;
     return mask;
   endfunction
 
-`ifndef CLUSTER_STORAGE_CASES
+  // The directed case lists plant no store errors
+`ifdef CLUSTER_STORAGE_CASES
+  `define CLUSTER_DIRECTED_ONLY
+`endif
+`ifdef CLUSTER_MERGE_CASES
+  `define CLUSTER_DIRECTED_ONLY
+`endif
+
+`ifndef CLUSTER_DIRECTED_ONLY
   for (genvar boundary = 1; boundary < BusesPerLayer; boundary++) begin : g_plant
     // Take the store widths at run time, because Verilator refuses a hierarchical
     // reference in a parameter
@@ -669,6 +682,31 @@ module tb;
     jobs.push_back(make_job("absorbed_entries_to_last_column", KindAbsorbedFull, 60, 4, 0, 0));
     jobs.push_back(make_job("absorbed_entries_in_last_column", KindAbsorbedFull, 61, 4, 0, 0));
     jobs.push_back(make_job("absorbed_entries_bubbles", KindAbsorbedFull, 10, 4, 50, 2));
+    foreach (jobs[index]) drive(jobs[index]);
+    drain();
+`elsif CLUSTER_MERGE_CASES
+    // Merge chains in one bus and across the bus boundaries
+    jobs.push_back(make_job("three_way_merges_back_to_back", KindMergeLadder, 21, 4, 0, 0));
+    jobs.push_back(make_job("three_way_merges_narrow_bands", KindMergeLadder, 4, 4, 0, 0));
+    jobs.push_back(make_job("two_way_merges_every_row", KindMergeLadder, 121, 4, 0, 0));
+    jobs.push_back(make_job("two_way_merges_narrow_bands", KindMergeLadder, 104, 4, 0, 0));
+    jobs.push_back(make_job("three_way_merges_bubbles", KindMergeLadder, 4, 4, 50, 2));
+    jobs.push_back(make_job("boundary_run_chains", KindBoundaryChains, 0, 4, 0, 0));
+    jobs.push_back(make_job("boundary_run_chains_rotated", KindBoundaryChains, 13, 4, 0, 0));
+    jobs.push_back(make_job("boundary_run_chains_bubbles", KindBoundaryChains, 22, 4, 60, 3));
+    jobs.push_back(make_job("boundary_run_chains_full_table", KindBoundaryChains, 305, 4, 0, 0));
+    jobs.push_back(make_job("boundary_run_chains_late", KindBoundaryChains, 7, 4, 0, 0, LeadLate));
+    jobs.push_back(make_job("boundary_runs_random_sparse", KindBoundaryRunsRandom, 30, 4, 0, 0));
+    jobs.push_back(make_job("boundary_runs_random_dense", KindBoundaryRunsRandom, 145, 4, 0, 0));
+    jobs.push_back(make_job("boundary_runs_random_full_table", KindBoundaryRunsRandom, 260, 4, 0, 0));
+    jobs.push_back(make_job("boundary_runs_random_window_2", KindBoundaryRunsRandom, 345, 2, 0, 0));
+    jobs.push_back(make_job("boundary_runs_random_window_6", KindBoundaryRunsRandom, 445, 6, 30, 1));
+    jobs.push_back(make_job("edge_columns_full_tables_pairs", KindEdgeColumnsSplit, 0, 4, 0, 0));
+    jobs.push_back(make_job("edge_columns_full_tables_offset", KindEdgeColumnsSplit, 2, 4, 0, 0));
+    jobs.push_back(make_job("edge_columns_one_time_chain", KindEdgeColumnsSplit, 12, 4, 0, 0));
+    jobs.push_back(make_job("table_flushed_at_crossing_end", KindTableFlush, 4, 4, 0, 0));
+    jobs.push_back(make_job("first_column_table_flushed", KindTableFlush, 1, 4, 0, 0));
+    jobs.push_back(make_job("first_column_table_closed_at_once", KindTableFlush, 3, 4, 0, 0));
     foreach (jobs[index]) drive(jobs[index]);
     drain();
 `else

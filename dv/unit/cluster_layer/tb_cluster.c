@@ -39,7 +39,12 @@ enum {
   KIND_HOT_COLUMNS,
   KIND_HOT_EDGE_SPLIT,
   KIND_BOTH_EDGES,
-  KIND_ABSORBED_FULL
+  KIND_ABSORBED_FULL,
+  KIND_MERGE_LADDER,
+  KIND_BOUNDARY_CHAINS,
+  KIND_BOUNDARY_RUNS_RANDOM,
+  KIND_EDGE_COLUMNS_SPLIT,
+  KIND_TABLE_FLUSH
 };
 
 typedef struct {
@@ -483,10 +488,171 @@ static void make_absorbed_full(int offset) {
   }
 }
 
+/* A column of clusters with times alternating eight apart beside a column of hits at the time between them,
+   in bands of the given height. With every_row clear the second column has a hit at every odd row of the
+   band, and each of those hits merges three open clusters, one of them the survivor of the hit before. With
+   every_row set every row has a hit, and the hits from the second on each merge two clusters, back to back */
+static void ladder(int col_alternate, int col_merge, int base, int height, int every_row, int time) {
+  int r;
+  for (r = 0; r < height; r++) grid_put(col_alternate, base + r, (r & 1) ? time + 8 : time, 2);
+  for (r = every_row ? 0 : 1; r < height; r += every_row ? 1 : 2) grid_put(col_merge, base + r, time + 4, 3);
+}
+
+/* Ladders in columns 0 and 1, 20 and 21, 40 and 41 and 62 and 63 of every bus, so that the merges also run in
+   both edge columns. At the bus edges alternate bands put the merging hits next to the boundary */
+static void make_merge_ladder(int param) {
+  int height = param % 100, every_row = param / 100;
+  int step = height < 10 ? 17 : 84;
+  int bands = 63 / height < 15 ? 63 / height : 15;
+  int bus, band;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int first = bus * HM_COLS_PER_BUS;
+    for (band = 0; band < bands; band++) {
+      int base = 2 + band * step;
+      int time = 20 + 10 * (band % 5);
+      int inner = band & 1;
+      ladder(first + (inner ? 1 : 0), first + (inner ? 0 : 1), base, height, every_row, time);
+      ladder(first + 20, first + 21, base, height, every_row, time);
+      ladder(first + 40, first + 41, base, height, every_row, time);
+      ladder(first + (inner ? 63 : 62), first + (inner ? 62 : 63), base, height, every_row, time);
+    }
+  }
+}
+
+/* Boundary patterns as pixels relative to a boundary: column -2 and -1 are the last two columns of the left
+   bus, 0 and 1 the first two of the right bus; rows and times are relative to the band */
+typedef struct {
+  int col, row, time;
+} pixel_t;
+
+typedef struct {
+  int height, count;
+  pixel_t pixels[16];
+} pattern_t;
+
+static const pattern_t chain_patterns[] = {
+    /* Two runs a side, interleaved: the first runs pair, the rest find both fragments merged */
+    {4, 6, {{-1, 0, 0}, {-2, 1, 0}, {-1, 2, 0}, {0, 1, 0}, {1, 2, 0}, {0, 3, 0}}},
+    /* Two left runs against two one-run right fragments: the second right fragment touches the merged left
+       fragment and leaves alone */
+    {4, 5, {{-1, 0, 0}, {-2, 1, 0}, {-1, 2, 0}, {0, 1, 0}, {0, 3, 0}}},
+    /* First runs out of time, second runs pair */
+    {3, 6, {{-1, 0, 8}, {-2, 1, 4}, {-1, 2, 0}, {0, 0, 0}, {1, 1, 4}, {0, 2, 4}}},
+    /* A left run between the two runs of another left fragment pairs first, and the outer fragment pairs
+       with the next right fragment */
+    {3, 6, {{-1, 0, 0}, {-2, 1, 0}, {-1, 2, 0}, {-1, 1, 9}, {0, 1, 9}, {0, 2, 0}}},
+    /* A wide left fragment is passed over, and the right fragment pairs with its second run below */
+    {7, 9, {{-1, 0, 0}, {-1, 1, 0}, {-1, 2, 0}, {-1, 3, 0}, {-1, 4, 0}, {-1, 6, 0}, {0, 4, 0}, {1, 5, 0},
+            {0, 6, 0}}},
+    /* Zipper: the second left run pairs with the first right run, the next pair forms two runs later */
+    {9, 12, {{-1, 0, 0}, {-2, 1, 0}, {-1, 2, 0}, {0, 3, 0}, {1, 4, 0}, {0, 5, 0}, {-1, 5, 9}, {-2, 6, 9},
+             {-1, 7, 9}, {0, 6, 9}, {1, 7, 9}, {0, 8, 9}}},
+    /* Three fragments a side in a staircase of two-row runs, each touching two of the other side */
+    {8, 12, {{-1, 0, 0}, {-1, 1, 0}, {0, 1, 0}, {0, 2, 0}, {-1, 3, 6}, {-1, 4, 6}, {0, 4, 3}, {0, 5, 3},
+             {-1, 6, 0}, {-1, 7, 0}, {0, 7, 6}, {0, 8, 6}}},
+    /* A left run whose first row is eight later than the right run, and whose earliest time, in its last
+       row, pairs */
+    {4, 7, {{-1, 0, 8}, {-1, 1, 4}, {-1, 2, 0}, {-2, 3, 2}, {0, 0, 0}, {0, 1, 0}, {1, 2, 0}}},
+};
+
+#define CHAIN_PATTERNS ((int)(sizeof chain_patterns / sizeof chain_patterns[0]))
+
+/* Place a pattern, mirrored left to right and top to bottom as asked */
+static void place_pattern(int boundary_col, int base, int time, const pattern_t *pattern, int mirror_columns,
+                          int mirror_rows) {
+  int k;
+  for (k = 0; k < pattern->count; k++) {
+    const pixel_t *pixel = &pattern->pixels[k];
+    int col = mirror_columns ? -1 - pixel->col : pixel->col;
+    int row = mirror_rows ? pattern->height - 1 - pixel->row : pixel->row;
+    grid_put(boundary_col + col, base + row, time + pixel->time, 3);
+  }
+}
+
+/* Every pattern and its mirror images at each of the seven boundaries, rotated by the boundary and by param
+   modulo 100. Patterns are five rows apart, or param / 100 rows when that is set; at three rows apart the
+   right side meets a full table */
+static void make_boundary_chains(int param) {
+  int gap = param / 100 ? param / 100 : 5;
+  int bus;
+  for (bus = 1; bus < HM_BUSES; bus++) {
+    int boundary_col = bus * HM_COLS_PER_BUS;
+    int base = 1, band = 0;
+    while (1) {
+      int variant = (band + 3 * bus + param % 100) % (4 * CHAIN_PATTERNS);
+      const pattern_t *pattern = &chain_patterns[variant % CHAIN_PATTERNS];
+      if (base + pattern->height > 255) break;
+      place_pattern(boundary_col, base, 20 + 7 * (band % 6), pattern, (variant / CHAIN_PATTERNS) & 1,
+                    (variant / CHAIN_PATTERNS) >> 1);
+      base += pattern->height + gap;
+      band++;
+    }
+  }
+}
+
+/* Short row segments in the four columns around every boundary, each pixel present with the given chance and
+   its time one of four steps three apart, so fragments of one or more runs meet on both sides */
+static void make_boundary_runs_random(int fill_percent) {
+  int bus;
+  for (bus = 1; bus < HM_BUSES; bus++) {
+    int boundary_col = bus * HM_COLS_PER_BUS;
+    int row = rng_range(0, 2);
+    while (row < 256) {
+      int length = rng_range(3, 7);
+      int time = rng_range(10, 100);
+      int r, c;
+      for (r = row; r < row + length && r < 256; r++) {
+        for (c = -2; c <= 1; c++) {
+          if (rng_range(1, 100) <= fill_percent) grid_put(boundary_col + c, r, time + 3 * rng_range(0, 3), 2);
+        }
+      }
+      row += length + rng_range(1, 2);
+    }
+  }
+}
+
+/* The two columns on each side of every boundary full, in 64 clusters of four rows a side with times
+   alternating 20 apart, so each side fills its table. Only the odd boundaries take them, because a bus
+   carries at most 512 hits. The right side is shifted down by shift rows, so that each right cluster
+   touches two left ones. With one_time set every hit has the same time, and every fifth row is left empty
+   to split the clusters */
+static void make_edge_columns_split(int shift, int one_time) {
+  int bus, r, c;
+  for (bus = 1; bus < HM_BUSES; bus += 2) {
+    int boundary_col = bus * HM_COLS_PER_BUS;
+    for (r = 0; r < 256; r++) {
+      int right = r - shift;
+      int left_time = one_time ? 30 : ((r / 4) & 1) ? 40 : 20;
+      int right_time = one_time ? 30 : ((right / 4) & 1) ? 40 : 20;
+      if (one_time && r % 5 == 4) left_time = -1;
+      if (one_time && right % 5 == 4) right_time = -1;
+      for (c = -2; c <= 1; c++) {
+        if (c < 0 && left_time >= 0) grid_put(boundary_col + c, r, left_time, 2);
+        if (c >= 0 && right >= 0 && right_time >= 0) grid_put(boundary_col + c, r, right_time, 2);
+      }
+    }
+  }
+}
+
+/* 64 one-pixel clusters in column 0, 62 or 63 of every bus, as the mask in param selects (1, 2 and 4), that
+   stay open to the end of the crossing or until the next column of hits closes them all at once */
+static void make_table_flush(int mask) {
+  int bus, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int first = bus * HM_COLS_PER_BUS;
+    for (r = 0; r < 256; r += 4) {
+      if (mask & 1) grid_put(first, r, 30, 3);
+      if (mask & 4) grid_put(first + 62, r + 1, 30, 3);
+      if (mask & 2) grid_put(first + 63, r + ((mask & 4) ? 3 : 0), 30, 3);
+    }
+  }
+}
+
 int tbc_generate(int slot, int kind, int seed, int param) {
   crossing_t *crossing = &crossings[slot % SLOTS];
   int bus, total = 0;
   rng_state = 0x9e3779b97f4a7c15ULL ^ ((unsigned long long)(unsigned)seed << 17) ^ (unsigned long long)kind;
+  if (kind == KIND_BOUNDARY_RUNS_RANDOM) rng_state ^= (unsigned long long)(unsigned)param << 40;
   if (rng_state == 0) rng_state = 1;
   memset(crossing, 0, sizeof *crossing);
   grid_clear();
@@ -594,6 +760,21 @@ int tbc_generate(int slot, int kind, int seed, int param) {
       break;
     case KIND_ABSORBED_FULL:
       make_absorbed_full(param);
+      break;
+    case KIND_MERGE_LADDER:
+      make_merge_ladder(param);
+      break;
+    case KIND_BOUNDARY_CHAINS:
+      make_boundary_chains(param);
+      break;
+    case KIND_BOUNDARY_RUNS_RANDOM:
+      make_boundary_runs_random(param % 100);
+      break;
+    case KIND_EDGE_COLUMNS_SPLIT:
+      make_edge_columns_split(param % 10, param / 10);
+      break;
+    case KIND_TABLE_FLUSH:
+      make_table_flush(param);
       break;
     default:
       fprintf(stderr, "tbc_generate: unknown kind %d\n", kind);

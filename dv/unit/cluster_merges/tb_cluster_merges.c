@@ -1,0 +1,2 @@
+/* Cluster layer stimulus for the merge cases */
+#include "../cluster_layer/tb_cluster.c"
