@@ -203,6 +203,142 @@
     report_checks("boundary_neighbour");
   endtask
 
+  // Pixel beside a bus boundary: columns -2 and -1 are the last two of the left bus, 0 and 1 the first
+  // two of the right bus. The layer is swapped when asked, so that bottoms and tops trade places.
+  function automatic void edge_pixel(input int layer, input bit swap, input int first_col, input int col,
+                                     input int row, input int toa);
+    hm_gen_pixel(swap ? 1 - layer : layer, first_col + col, row, toa, 6);
+  endfunction
+
+  // Boundary clusters merged from fragments of several runs, whose best tops lie in the neighbour region
+  // among tops of their own region, at both edges of the bend window and across a row band edge
+  function automatic int boundary_runs_crossing(input int offsets[8], input bit swap);
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int boundary = 1; boundary < 8; boundary++) begin
+      int first_col;
+      int left;
+      int right;
+      first_col = boundary * 64;
+      left = offsets[boundary-1] / 2;
+      right = offsets[boundary] / 2;
+
+      // Two runs a side, the earliest time on the right: bottom centred in region b - 1, tops at bends
+      // 6 and 12 in region b and -8 in region b - 1
+      edge_pixel(0, swap, first_col, -1, 10, 42);
+      edge_pixel(0, swap, first_col, -2, 11, 42);
+      edge_pixel(0, swap, first_col, -1, 12, 42);
+      edge_pixel(0, swap, first_col, 0, 11, 40);
+      edge_pixel(0, swap, first_col, 1, 12, 40);
+      edge_pixel(0, swap, first_col, 0, 13, 40);
+      edge_pixel(1, swap, first_col, 2 + left, 11, 40);
+      edge_pixel(1, swap, first_col, 3 + left, 12, 40);
+      edge_pixel(1, swap, first_col, 5 + left, 8, 40);
+      edge_pixel(1, swap, first_col, 6 + left, 9, 40);
+      edge_pixel(1, swap, first_col, -5 + left, 11, 40);
+      edge_pixel(1, swap, first_col, -4 + left, 12, 40);
+
+      // One left run against two right runs and a fourth column: bottom centred in region b, tops at
+      // bend -8 in region b - 1 and at 8 and 12 in region b, so the tie at eight goes to the smaller bend
+      edge_pixel(0, swap, first_col, -1, 30, 52);
+      edge_pixel(0, swap, first_col, -1, 31, 52);
+      edge_pixel(0, swap, first_col, 0, 30, 50);
+      edge_pixel(0, swap, first_col, 1, 31, 50);
+      edge_pixel(0, swap, first_col, 0, 32, 50);
+      edge_pixel(0, swap, first_col, 2, 31, 50);
+      edge_pixel(1, swap, first_col, -4 + right, 30, 50);
+      edge_pixel(1, swap, first_col, -3 + right, 31, 50);
+      edge_pixel(1, swap, first_col, 4 + right, 30, 50);
+      edge_pixel(1, swap, first_col, 5 + right, 31, 50);
+      edge_pixel(1, swap, first_col, 6 + right, 34, 50);
+      edge_pixel(1, swap, first_col, 7 + right, 35, 50);
+
+      // Two left runs against two one-run right fragments: the first merges, the second leaves alone in
+      // region b, and each bottom has a top in the other's region
+      edge_pixel(0, swap, first_col, -1, 50, 45);
+      edge_pixel(0, swap, first_col, -2, 51, 45);
+      edge_pixel(0, swap, first_col, -1, 52, 45);
+      edge_pixel(0, swap, first_col, 0, 51, 45);
+      edge_pixel(0, swap, first_col, 0, 53, 45);
+      edge_pixel(1, swap, first_col, 2 + left, 50, 45);
+      edge_pixel(1, swap, first_col, 3 + left, 51, 45);
+      edge_pixel(1, swap, first_col, -4 + right, 53, 45);
+      edge_pixel(1, swap, first_col, -3 + right, 54, 45);
+
+      // Top merged through its second runs only, centred in region b - 1, over a four-column bottom line
+      // centred in region b
+      for (int col = -1; col <= 2; col++) edge_pixel(0, swap, first_col, col, 71, 56);
+      edge_pixel(1, swap, first_col, -1, 70, 64);
+      edge_pixel(1, swap, first_col, -2, 71, 60);
+      edge_pixel(1, swap, first_col, -1, 72, 56);
+      edge_pixel(1, swap, first_col, 0, 70, 56);
+      edge_pixel(1, swap, first_col, 1, 71, 60);
+      edge_pixel(1, swap, first_col, 0, 72, 60);
+
+      // Tops merged across a run of another fragment: the inner pair and the outer pair each give a top
+      // in region b - 1, matched by time to one of two bottom lines centred in region b
+      edge_pixel(1, swap, first_col, -1, 90, 60);
+      edge_pixel(1, swap, first_col, -2, 91, 60);
+      edge_pixel(1, swap, first_col, -1, 92, 60);
+      edge_pixel(1, swap, first_col, -1, 91, 69);
+      edge_pixel(1, swap, first_col, 0, 91, 69);
+      edge_pixel(1, swap, first_col, 0, 92, 60);
+      for (int col = -1; col <= 2; col++) begin
+        edge_pixel(0, swap, first_col, col, 89, 60);
+        edge_pixel(0, swap, first_col, col, 91, 69);
+      end
+
+      // Both edges of the bend window in the neighbour region: bends 15 and 16 from a bottom of region
+      // b - 1, and -15 and -16 from a bottom of region b
+      edge_pixel(0, swap, first_col, -1, 111, 70);
+      edge_pixel(0, swap, first_col, 0, 111, 70);
+      edge_pixel(1, swap, first_col, 7 + left, 110, 70);
+      edge_pixel(1, swap, first_col, 7 + left, 112, 70);
+      edge_pixel(1, swap, first_col, 8 + left, 112, 70);
+      for (int col = -1; col <= 1; col++) edge_pixel(0, swap, first_col, col, 117, 72);
+      edge_pixel(1, swap, first_col, -8 + right, 116, 72);
+      edge_pixel(1, swap, first_col, -7 + right, 116, 72);
+      edge_pixel(1, swap, first_col, -8 + right, 118, 72);
+
+      // Bottom across the edge of row bands 1 and 2, top in region b and band 1
+      for (int row = 127; row <= 129; row++) begin
+        edge_pixel(0, swap, first_col, -1, row, 75);
+        edge_pixel(0, swap, first_col, 0, row, 75);
+      end
+      edge_pixel(1, swap, first_col, 2 + left, 125, 75);
+      edge_pixel(1, swap, first_col, 3 + left, 126, 75);
+    end
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+    return handle;
+  endfunction
+
+  // The boundary cases above at three offset settings, each with the layers as given and swapped
+  task automatic test_boundary_neighbour_runs();
+    int settings[3][8] = '{'{0, 0, 0, 0, 0, 0, 0, 0}, '{4, -4, 4, -4, 4, -4, 4, -4},
+                           '{-4, 4, -4, 4, -4, 4, -4, 4}};
+    int tolerances[3] = '{8, 8, 12};
+
+    bring_up_wide(8'hFF);
+    i2c.reg_write(RegBendWindow, 15);
+    hm_require_exact(1);
+    for (int pass = 0; pass < 3; pass++) begin
+      int offsets[8];
+      offsets = settings[pass];
+      set_offsets(offsets);
+      i2c.reg_write(RegRowTolerance, tolerances[pass]);
+      for (int swap = 0; swap < 2; swap++) begin
+        int handle;
+        handle = boundary_runs_crossing(offsets, swap[0]);
+        $display("tb: pass %0d%s: region offsets from %0d, row tolerance %0d, %0d words", pass,
+                 swap ? ", layers swapped" : "", offsets[0], tolerances[pass], hm_xing_total(handle));
+        hits.run_crossing(handle, xing_defaults(640));
+      end
+    end
+    sb.drain();
+    report_checks("boundary_neighbour_runs");
+  endtask
+
   // Bend windows past both sensor edges, pushed further out by the region offsets
   task automatic test_sensor_edge();
     int settings[3][2] = '{'{-16, 15}, '{15, -16}, '{0, 0}};
@@ -286,6 +422,7 @@
       "even_regions": test_even_regions();
       "window_overflow": test_window_overflow();
       "boundary_neighbour": test_boundary_neighbour();
+      "boundary_neighbour_runs": test_boundary_neighbour_runs();
       "sensor_edge": test_sensor_edge();
       "dense_edge": test_dense_edge();
       default: found = 1'b0;
