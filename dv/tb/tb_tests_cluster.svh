@@ -117,12 +117,92 @@
     report_checks("stale_rows_crossings");
   endtask
 
+  // The two columns on each side of boundaries 1, 3, 5 and 7 full on both layers, in clusters of four
+  // rows with times alternating 20 apart, so every bus sends 512 hits at full rate and both tables of
+  // each boundary fill. Shift moves the right side down, so that each right cluster touches two left
+  // ones; with one_time set every hit has the same time and every fifth row is empty.
+  function automatic int edge_columns_crossing(input int shift, input bit one_time);
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int boundary = 1; boundary < 8; boundary += 2) begin
+      for (int row = 0; row < 256; row++) begin
+        int right;
+        int left_toa;
+        int right_toa;
+        right = row - shift;
+        left_toa = one_time ? 30 : (row / 4) % 2 ? 40 : 20;
+        right_toa = one_time ? 30 : (right / 4) % 2 ? 40 : 20;
+        for (int layer = 0; layer < 2; layer++) begin
+          for (int col = -2; col < 0; col++) begin
+            if (!one_time || row % 5 != 4) hm_gen_pixel(layer, 64 * boundary + col, row, left_toa, 6);
+          end
+          for (int col = 0; col < 2; col++) begin
+            if (right >= 0 && (!one_time || right % 5 != 4)) begin
+              hm_gen_pixel(layer, 64 * boundary + col, row, right_toa, 6);
+            end
+          end
+        end
+      end
+    end
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
+    return handle;
+  endfunction
+
+  // Every boundary with a full column of four-row clusters a side on both layers, which gives 448 stubs,
+  // and 64 one-pixel pairs in column 20 of bus 0 for 512 in all. Every bus sends 512 hits but bus 7,
+  // and the first-column clusters of each bus close at once when its last column starts.
+  function automatic int edge_columns_stubs_crossing();
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int row = 0; row < 256; row++) begin
+        for (int boundary = 1; boundary < 8; boundary++) begin
+          hm_gen_pixel(layer, 64 * boundary - 1, row, (row / 4) % 2 ? 40 : 20, 6);
+          hm_gen_pixel(layer, 64 * boundary, row, (row / 4) % 2 ? 40 : 20, 6);
+        end
+        if (row % 4 == 0) hm_gen_pixel(layer, 20, row, 30, 6);
+      end
+    end
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
+    return handle;
+  endfunction
+
+  // Trailer latency when every boundary merge pairs a full table of fragments a side, and with 512 stubs
+  task automatic test_edge_columns_latency();
+    int shifts[3] = '{0, 2, 2};
+    bring_up();
+    hm_require_exact(1);
+    for (int index = 0; index < 4; index++) begin
+      for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+        int handle;
+        if (index < 3) begin
+          handle = edge_columns_crossing(shifts[index], index == 2);
+          $display("tb: crossing %0d.%0d: edge columns full, right side %0d rows down%s, %0d words", index,
+                   repeat_index, shifts[index], index == 2 ? ", one time" : "", hm_xing_total(handle));
+        end else begin
+          handle = edge_columns_stubs_crossing();
+          $display("tb: crossing %0d.%0d: one full column a side at every boundary, %0d words", index,
+                   repeat_index, hm_xing_total(handle));
+        end
+        hits.run_crossing(handle, xing_defaults(640));
+      end
+    end
+    sb.drain();
+    sb.check_reject_counters();
+    report_checks("edge_columns_latency");
+    $display("tb: most stubs passed in one crossing: %0d", hm_passed_max());
+    check_latency(700);
+  endtask
+
   task automatic run_cluster_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "hot_right_column_latency": test_hot_right_column_latency();
       "hot_edge_column_split": test_hot_edge_column_split();
       "stale_rows_crossings": test_stale_rows_crossings();
+      "edge_columns_latency": test_edge_columns_latency();
       default: found = 1'b0;
     endcase
   endtask

@@ -704,6 +704,7 @@ module tb;
     jobs.push_back(make_job("edge_columns_full_tables_pairs", KindEdgeColumnsSplit, 0, 4, 0, 0));
     jobs.push_back(make_job("edge_columns_full_tables_offset", KindEdgeColumnsSplit, 2, 4, 0, 0));
     jobs.push_back(make_job("edge_columns_one_time_chain", KindEdgeColumnsSplit, 12, 4, 0, 0));
+    jobs.push_back(make_job("edge_columns_one_column_a_side", KindEdgeColumnsSplit, 100, 4, 0, 0));
     jobs.push_back(make_job("table_flushed_at_crossing_end", KindTableFlush, 4, 4, 0, 0));
     jobs.push_back(make_job("first_column_table_flushed", KindTableFlush, 1, 4, 0, 0));
     jobs.push_back(make_job("first_column_table_closed_at_once", KindTableFlush, 3, 4, 0, 0));

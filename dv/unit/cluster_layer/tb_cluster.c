@@ -634,6 +634,19 @@ static void make_edge_columns_split(int shift, int one_time) {
   }
 }
 
+/* One full column a side at every boundary, in four-row clusters with times alternating 20 apart, and 64
+   one-pixel clusters in column 20 */
+static void make_edge_columns_single(void) {
+  int bus, r;
+  for (r = 0; r < 256; r++) {
+    for (bus = 1; bus < HM_BUSES; bus++) {
+      grid_put(bus * HM_COLS_PER_BUS - 1, r, ((r / 4) & 1) ? 40 : 20, 2);
+      grid_put(bus * HM_COLS_PER_BUS, r, ((r / 4) & 1) ? 40 : 20, 2);
+    }
+    if (r % 4 == 0) grid_put(20, r, 30, 2);
+  }
+}
+
 /* 64 one-pixel clusters in column 0, 62 or 63 of every bus, as the mask in param selects (1, 2 and 4), that
    stay open to the end of the crossing or until the next column of hits closes them all at once */
 static void make_table_flush(int mask) {
@@ -771,7 +784,11 @@ int tbc_generate(int slot, int kind, int seed, int param) {
       make_boundary_runs_random(param % 100);
       break;
     case KIND_EDGE_COLUMNS_SPLIT:
-      make_edge_columns_split(param % 10, param / 10);
+      if (param == 100) {
+        make_edge_columns_single();
+      } else {
+        make_edge_columns_split(param % 10, param / 10);
+      }
       break;
     case KIND_TABLE_FLUSH:
       make_table_flush(param);
