@@ -438,6 +438,15 @@ review.
        match lies in the neighbouring region, some of them merged too, without and with region offsets of
        four half-pixels in both directions. Every frame must be exact.
      - Requirement corner case
+   * - ``boundary_neighbour_runs``
+     - At every bus boundary, bottom and top clusters merged from fragments of two runs a side, through their
+       first runs, through their second runs only, or around a run of another fragment, with the earliest time
+       on either side. Their best tops lie in the neighbour region among tops of their own region, including a
+       tie in ``|bend|`` between the two regions, bends of 15 and 16 on both sides and a bottom across the edge
+       of row bands 1 and 2. Three settings of region offsets (none, and four half-pixels alternating both ways)
+       at row tolerances of 8, 8 and 12, each with the layers as placed and swapped, at a bend window of 15
+       with a table that accepts every bend. Every frame must be exact.
+     - Requirement corner case
    * - ``sensor_edge``
      - Bottom clusters in the 14 columns next to each sensor edge at a bend window of 15, with region offsets
        of -16 and 15 that push the window past column 0 or 511, then the opposite signs, then no offset. Tops
@@ -462,6 +471,15 @@ review.
        random crossings. Trailer counts (``table_full_clusters``, ``fragments_merged``, clusters) and
        ``CNT_CLUSTER_TABLE_FULL`` against the model.
      - Open-cluster table, boundary merge, design review P5
+   * - ``edge_columns_latency``
+     - The two columns on each side of boundaries 1, 3, 5 and 7 full on both layers, in four-row clusters with
+       times alternating 20 apart, so every bus sends 512 hits and both fragment tables of each boundary fill.
+       The right side is then shifted by two rows, so each right cluster touches two left ones, without and
+       with one time for every hit. Last, one full column a side at every boundary and 64 pairs in column 20,
+       which pass 512 stubs. Two crossings of each, 640 cycles apart. Every frame must be exact, and the
+       latency from the last hit to the last trailer word must not exceed 700 cycles. The 512-stub crossings
+       take 990 cycles, so the test is listed as a known failure.
+     - Latency target, boundary merge
    * - ``stale_rows_crossings``
      - On every bus of both layers, columns of hits one to five columns apart whose rows alternate between two
        sets one row apart, so every hit sits next to a row stored two or more columns back. The same crossing
@@ -703,7 +721,7 @@ against the model:
    * - Case
      - Tests
    * - A cluster spanning a bus boundary whose top match lies in the neighbour region
-     - ``boundary_neighbour``
+     - ``boundary_neighbour``, ``boundary_neighbour_runs``
    * - A bend window past the sensor edge, at columns 0 and 511, with region offsets that push it out
      - ``sensor_edge``
    * - A swap request mid-crossing
@@ -788,6 +806,57 @@ the model's. The crossings run in this order, 640 cycles apart:
    * - ``absorbed_entries_to_last_column``, ``absorbed_entries_in_last_column``, ``absorbed_entries_bubbles``
      - The same from column 60 and from column 61, where the last column follows, and from column 10 with half
        the bus cycles empty.
+
+The cluster merge unit test (``dv/unit/cluster_merges``) runs the same testbench on crossings that chain
+merges inside a bus and across its boundaries, checked against the model in the same way, at seeds 1 and 2.
+A hit can join at most three open clusters, not four: three of its four earlier neighbours touch each other,
+and three times within ``TOA_WINDOW`` of the hit cannot all be more than ``TOA_WINDOW`` apart. The crossings run in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Crossing
+     - What it checks
+   * - ``three_way_merges_back_to_back``
+     - Ladders in columns 0 and 1, 20 and 21, 40 and 41 and 62 and 63 of every bus: a column of 21 rows whose
+       times alternate eight apart, beside a column with a hit at every second row at the time between, so
+       that each of those hits merges three open clusters, one of them the previous hit's survivor. Three
+       ladders to a column fill the table with 63 clusters.
+   * - ``three_way_merges_narrow_bands``, ``three_way_merges_bubbles``
+     - The same in 15 bands of four rows, so the clusters stay narrow and the edge-column ladders merge across
+       the boundaries as fragments of two runs, at full rate and with half the bus cycles empty.
+   * - ``two_way_merges_every_row``, ``two_way_merges_narrow_bands``
+     - The same ladders with a hit at every row of the second column, so every hit from the second on merges
+       two clusters in consecutive cycles.
+   * - ``boundary_run_chains``, ``boundary_run_chains_rotated``, ``boundary_run_chains_bubbles``,
+       ``boundary_run_chains_late``
+     - Eight patterns of fragments with one to three runs a side at every boundary, each also mirrored left to
+       right and top to bottom: interleaved runs that pair first and then meet merged fragments, a second right
+       fragment that touches an already merged left one, first runs out of time with the second runs pairing, a
+       run between the two runs of another fragment, a wide fragment passed over, a zipper, a staircase of
+       two-row runs and a run whose earliest time is in its last row. In four orders, one with 60 percent of
+       the bus cycles empty and one ending in the last cycle of its window.
+   * - ``boundary_run_chains_full_table``
+     - The patterns three rows apart, so the right side of every boundary meets a full table and some of its
+       first-column hits leave as table-full clusters between fragments.
+   * - ``boundary_runs_random_sparse``, ``boundary_runs_random_dense``, ``boundary_runs_random_full_table``,
+       ``boundary_runs_random_window_2``, ``boundary_runs_random_window_6``
+     - Random row segments in the two columns on each side of every boundary, with pixels present at 30, 45 or
+       60 percent and times three apart, at ToA windows of 4, 2 and 6. The dense ones fill the tables.
+   * - ``edge_columns_full_tables_pairs``, ``edge_columns_full_tables_offset``, ``edge_columns_one_time_chain``
+     - The two columns on each side of boundaries 1, 3, 5 and 7 full, in 64 four-row clusters a side with
+       alternating times, so both tables of each boundary fill and 64 pairs merge. Then the right side two rows
+       down, so every right run touches two left runs, and the same with one time and every fifth row empty.
+   * - ``edge_columns_one_column_a_side``
+     - One full column of four-row clusters on each side of every boundary, as in the 512-stub crossing of
+       ``edge_columns_latency``.
+   * - ``table_flushed_at_crossing_end``, ``first_column_table_flushed``
+     - 64 one-pixel clusters in column 62 or in column 0 of every bus, which stay open until the crossing end
+       and then close together, as body clusters or as first-column fragments.
+   * - ``first_column_table_closed_at_once``
+     - 64 one-pixel fragments in column 0 of every bus, all closed by the first hit in column 63, where 64 more
+       fragments open and merge with the next bus's first column.
 
 The body queue unit testbench (``dv/unit/cluster_body_queue``) runs a queue of 16 SRAM words against a queue
 model for 40,000 cycles of random pushes and pops. Some phases block the output so that the SRAM fills and
