@@ -824,8 +824,9 @@ and three times within ``TOA_WINDOW`` of the hit cannot all be more than ``TOA_W
        that each of those hits merges three open clusters, one of them the previous hit's survivor. Three
        ladders to a column fill the table with 63 clusters.
    * - ``three_way_merges_narrow_bands``, ``three_way_merges_bubbles``
-     - The same in 15 bands of four rows, so the clusters stay narrow and the edge-column ladders merge across
-       the boundaries as fragments of two runs, at full rate and with half the bus cycles empty.
+     - The same in 15 bands of four rows, so the clusters stay narrow and every edge-column ladder merges
+       across its boundary, one side of each pair as a fragment of two runs. At full rate and with half the
+       bus cycles empty.
    * - ``two_way_merges_every_row``, ``two_way_merges_narrow_bands``
      - The same ladders with a hit at every row of the second column, so every hit from the second on merges
        two clusters in consecutive cycles.
