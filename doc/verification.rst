@@ -821,8 +821,9 @@ and three times within ``TOA_WINDOW`` of the hit cannot all be more than ``TOA_W
    * - ``three_way_merges_back_to_back``
      - Ladders in columns 0 and 1, 20 and 21, 40 and 41 and 62 and 63 of every bus: a column of 21 rows whose
        times alternate eight apart, beside a column with a hit at every second row at the time between, so
-       that each of those hits merges three open clusters, one of them the previous hit's survivor. Three
-       ladders to a column fill the table with 63 clusters.
+       that each of those hits merges three open clusters, one of them the previous hit's survivor. At the bus
+       edges the two columns of every second ladder are swapped. Three ladders to a column fill the table with
+       63 clusters, and 800 hits of the crossing merge three clusters.
    * - ``three_way_merges_narrow_bands``, ``three_way_merges_bubbles``
      - The same in 15 bands of four rows, so the clusters stay narrow and every edge-column ladder merges
        across its boundary, one side of each pair as a fragment of two runs. At full rate and with half the
