@@ -859,6 +859,8 @@ and three times within ``TOA_WINDOW`` of the hit cannot all be more than ``TOA_W
    * - ``first_column_table_closed_at_once``
      - 64 one-pixel fragments in column 0 of every bus, all closed by the first hit in column 63, where 64 more
        fragments open and merge with the next bus's first column.
+   * - ``boundary_runs_random_0`` to ``_7``
+     - Random boundary runs as above, with the fill, ToA window, empty bus cycles and start drawn from the seed.
 
 The body queue unit testbench (``dv/unit/cluster_body_queue``) runs a queue of 16 SRAM words against a queue
 model for 40,000 cycles of random pushes and pops. Some phases block the output so that the SRAM fills and

@@ -708,6 +708,17 @@ module tb;
     jobs.push_back(make_job("table_flushed_at_crossing_end", KindTableFlush, 4, 4, 0, 0));
     jobs.push_back(make_job("first_column_table_flushed", KindTableFlush, 1, 4, 0, 0));
     jobs.push_back(make_job("first_column_table_closed_at_once", KindTableFlush, 3, 4, 0, 0));
+
+    // Random boundary runs on this seed
+    for (int index = 0; index < 8; index++) begin
+      automatic int fill = int'(random_range(StreamMain, 60, 20));
+      automatic int toa = int'(random_range(StreamMain, 8, 1));
+      automatic int gap_percent = int'(random_range(StreamMain, 2)) * 30;
+      automatic int tail = int'(random_range(StreamMain, 2));
+      automatic int lead = int'(random_range(StreamMain, 1)) ? LeadLate : 0;
+      jobs.push_back(make_job($sformatf("boundary_runs_random_%0d", index), KindBoundaryRunsRandom,
+                              100 * (index + 5) + fill, toa, gap_percent, tail, lead));
+    end
     foreach (jobs[index]) drive(jobs[index]);
     drain();
 `else
