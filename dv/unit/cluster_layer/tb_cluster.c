@@ -491,7 +491,7 @@ static void make_absorbed_full(int offset) {
 /* A column of clusters with times alternating eight apart beside a column of hits at the time between them,
    in bands of the given height. With every_row clear the second column has a hit at every odd row of the
    band, and each of those hits merges three open clusters, one of them the survivor of the hit before. With
-   every_row set every row has a hit, and the hits from the second on each merge two clusters, back to back */
+   every_row set every row has a hit, and every hit merges two clusters, back to back */
 static void ladder(int col_alternate, int col_merge, int base, int height, int every_row, int time) {
   int r;
   for (r = 0; r < height; r++) grid_put(col_alternate, base + r, (r & 1) ? time + 8 : time, 2);
@@ -499,7 +499,8 @@ static void ladder(int col_alternate, int col_merge, int base, int height, int e
 }
 
 /* Ladders in columns 0 and 1, 20 and 21, 40 and 41 and 62 and 63 of every bus, so that the merges also run in
-   both edge columns. At the bus edges alternate bands put the merging hits next to the boundary */
+   both edge columns. At the bus edges the two columns of every second band are swapped, so the two sides of
+   a boundary take the merging hits in turn */
 static void make_merge_ladder(int param) {
   int height = param % 100, every_row = param / 100;
   int step = height < 10 ? 17 : 84;
