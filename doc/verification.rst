@@ -829,8 +829,8 @@ and three times within ``TOA_WINDOW`` of the hit cannot all be more than ``TOA_W
        across its boundary, one side of each pair as a fragment of two runs. At full rate and with half the
        bus cycles empty.
    * - ``two_way_merges_every_row``, ``two_way_merges_narrow_bands``
-     - The same ladders with a hit at every row of the second column, so every hit from the second on merges
-       two clusters in consecutive cycles.
+     - The same ladders with a hit at every row of the second column, so the hits merge two clusters at a time
+       in consecutive cycles (1,600 and 1,104 such hits).
    * - ``boundary_run_chains``, ``boundary_run_chains_rotated``, ``boundary_run_chains_bubbles``,
        ``boundary_run_chains_late``
      - Eight patterns of fragments with one to three runs a side at every boundary, each also mirrored left to

@@ -491,7 +491,7 @@ static void make_absorbed_full(int offset) {
 /* A column of clusters with times alternating eight apart beside a column of hits at the time between them,
    in bands of the given height. With every_row clear the second column has a hit at every odd row of the
    band, and each of those hits merges three open clusters, one of them the survivor of the hit before. With
-   every_row set every row has a hit, and every hit merges two clusters, back to back */
+   every_row set every row has a hit, and the hits merge two clusters at a time, back to back */
 static void ladder(int col_alternate, int col_merge, int base, int height, int every_row, int time) {
   int r;
   for (r = 0; r < height; r++) grid_put(col_alternate, base + r, (r & 1) ? time + 8 : time, 2);
