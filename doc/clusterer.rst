@@ -75,17 +75,22 @@ sequencing.
      - Cluster records and the record fold of the record stage, with the read port of the emission.
    * - ``hsl_cluster_emitter``
      - ToT sum pipeline, ToT accumulators, the three emission stages and the fragment counters.
+   * - ``hsl_cluster_numbers``
+     - First-column and last-column fragment numbers of every entry, their fold in the record stage, the links
+       of merged numbers, the triplicated issue counts and the read port of the emission.
    * - ``hsl_cluster_edges``
      - Both edge columns of the bus, each with its rows and its run scan.
    * - ``hsl_cluster_edge_rows``
-     - First-column or last-column rows of every bank, written, relabelled, finalized and cleared. It is
-       placed once for each edge column that the bus has.
+     - First-column or last-column rows of every bank, written once, with the present mask, the link array,
+       the linked and leave masks and the root look-ups. It is placed once for each edge column that the bus
+       has.
    * - ``hsl_cluster_first_scan``
      - Run scan of the first-column rows. Its crossing sequencing is part of the clusterer's own triplicated
-       state, and its scan position and run valid flag are a triplicated register of its own.
+       state, and its scan position and run valid flag are a triplicated register of its own. It writes back
+       the root of every row it enters.
    * - ``hsl_cluster_last_scan``
      - Run scan of the last-column rows, with its own triplicated control state, which includes the scan
-       position and the run valid flag.
+       position and the run valid flag. It writes back roots in the same way.
    * - ``hsl_cluster_row_pick``
      - Lowest present row of one bank, its entry and the number of the row after it, found in a tree of
        pairs. Both scans place one per bank.
@@ -213,25 +218,72 @@ emission sequencing, and the upset injector reaches them through that register. 
 planes, the survivor labels and the open, absorbed and waiting sets are cluster data like the records, and
 they are not triplicated. The planes are cleared at every column start and crossing end.
 
+The fragment number issue counts are a triplicated register, and the tag of the record stage, which selects
+the bank of the edge-row writes and tells the last-column scan that its crossing has left, is part of the
+clusterer's triplicated control state. The edge rows, the link arrays and the leave masks are data.
+
 Boundary merge
 --------------
 
 Fragments can gain runs until they close, in the first column and, under the close rule, in the last column
 too. A last-column fragment can hold rows 90 and 93 of column 63 through its hits in column 62, or two runs
-with another fragment's run between them. The rows of both boundary columns are therefore kept per crossing in
-two 256-row arrays, which are relabelled on every merge. When a fragment leaves, its rows are
-relabelled with its fragment number and marked final. First-column and last-column fragments are numbered
-apart, and the record and a wide flag go to the right or left store of the merger at that number.
+with another fragment's run between them. The rows of both boundary columns are kept per crossing, each row
+written once with the time of its hit and a fragment number, and never rewritten when clusters merge.
+
+Fragment numbers
+~~~~~~~~~~~~~~~~
+
+Each table entry carries a first-column number and a last-column number, each with a valid bit, in
+``hsl_cluster_numbers``. The record stage folds them for every hit: a side's number is the smallest valid
+number among the merged clusters, and a hit in the edge column whose clusters have no number of that side is
+given the next number of the crossing. An overflow hit gets no number and writes no row. The hit's row is then
+written with the folded number, so rows are written in the record stage, one stage after the label stage. The
+issue counts are a triplicated register and restart at each crossing end.
+
+Numbers are issued in row order, because every hit of an edge column arrives in row order, and the hit at the
+topmost row of a fragment in that column is always the one that was issued a number. A fragment's smallest
+number is therefore the number of its topmost row, and it is the number that the fragment leaves with. A
+first-column number is issued only while the sweep is in column 0, where no cluster closes and no entry is
+freed, so a crossing issues at most 64. A last-column crossing issues at most one number per row, 256.
+
+When clusters that hold numbers of one side merge, every number other than the smallest is linked to it.
+Links are written into a small array per side and crossing bank (64 or 256 numbers), through up to four
+write ports, together with a linked mask. A link always points to a smaller number. Nothing is rewritten
+per row, and the only per-entry logic is the fold over the 66 table entries.
+
+Finding the root of a row
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A number's root is found in two reads of the link array: ``step(step(n))``, where ``step(n)`` is the link of
+``n`` when ``n`` is linked and ``n`` itself otherwise. The row's fragment has left when the leave mask holds
+its root. The leave mask is set from the numbers of each fragment as it leaves, in the emission read stage.
+
+Two reads are enough because the scan writes back what it finds. Whenever a scan enters a row whose fragment
+has left, it writes the root into the link of that row's number. Take a row with number ``n`` that is linked
+to ``p``. Then ``p < n``, so the row at which ``p`` was issued lies above and has been scanned. The scan waits
+at each row until its fragment has left, and ``p`` was linked to the same cluster as ``n`` before that
+cluster left, so the scan wrote the final root into the link of ``p``. While the scan waits at a row, that
+row's number is never linked: a link to a smaller number would name a row that the scan has passed, whose
+fragment would have left already. The assertion ``CompressOpen`` checks that every root the scan writes back
+has left, and ``LinksDown`` that every link points to a smaller number.
+
+The link, linked and leave arrays are cleared with the present mask when the scan of their bank ends.
+
+Run scans
+~~~~~~~~~
 
 The runs are walked while the crossing streams, in the order the specification gives:
 
-* The first-column scan of a crossing starts once the bus has a hit past its first column, or at the crossing
-  end. It moves down the rows one per cycle and waits at a row until its fragment has left. A run ends at the
-  first row below that is empty, belongs to another fragment or is not yet final. A row that is not final
-  can never join a fragment that has already closed, so the last case is a real run end.
-* The last-column scan works the same way but runs while the bus still streams its last column. A row is
-  written when its hit is labelled, so every row above a present row has been swept, and the scan may move to
-  the next present row at once. It closes the column only after the crossing has left the input.
+* The first-column scan of a crossing starts once the record stage has a hit past the bus's first column, or
+  at the crossing end. It moves down the rows one per cycle and waits at a row until its fragment has left. A
+  run ends at the first row below that is empty, has another root or has not yet left. A row whose fragment is
+  still open can never join a fragment that has already left, so the last case is a real run end. The run
+  carries the root as its fragment number.
+* The last-column scan works the same way but runs while the bus still streams its last column. Rows are
+  written in hit order, so every row above a present row has been swept, and the scan may move to the next
+  present row at once. It closes the column only after the crossing has left the record stage.
+* Each scan looks up three numbers per cycle: its own row, the row below and the next present row. Each look-up
+  is two reads of the link array and one of the leave mask.
 * Runs of either side take the record of their fragment from the store of that side, or from a four-entry
   buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
   Store words carry SECDED. The word read is registered before it is decoded, so a run enters its walk
@@ -249,7 +301,8 @@ right run ends before the left run and can neither pair nor leave as a lone frag
 the right pointer. The walk then steps over it and makes the step with the second right run in the same cycle.
 This keeps one left run per cycle for the dense patterns in which every second right run has already merged.
 
-The merged state of each fragment is kept in one flag per fragment number and side, cleared when the walk of
+Fragment numbers are sparse, because a number absorbed by a merge never leaves. The merged state of each
+fragment is kept in one flag per fragment number and side, cleared when the walk of
 the crossing ends. The result therefore depends only on the hit lists, whichever bus reaches the boundary first.
 A merged pair leaves at once, and an unmerged fragment of either side leaves when its last run is passed. The
 last run is the one that ends at the largest row of the fragment in the boundary column.
@@ -414,8 +467,17 @@ before they compare it, and the read of a body queue adds its two reads in fligh
 same way. They are the only stages of the layer with an add and a compare in series, and they are left so
 because the operands are at most five bits wide.
 
-The first-column and last-column rows of each clusterer (256 rows of 18 bits per bank each, in flops) and
-the two stores of each merger (256 words per bank) are kept per crossing bank. The local parameter ``CrossingBanks``
+The edge rows are plain storage but still flops: 256 rows of 14 bits (first column) or 16 bits (last column)
+per bank, with a link array of 64 x 6 or 256 x 8 bits per bank and the present, linked and leave masks. That is
+over the specification's limit of 4,096 bits for a flop array, and the clusterer stays over its flop budget
+until the rows move to single-port SRAM by row group.
+
+Each scan looks up three numbers per cycle, and each look-up is a pick over 256 rows followed by two reads of
+the link array and a read of the leave mask, all in one cycle.
+
+The first-column and last-column rows of each clusterer and the two stores of each merger (256 words per
+bank) are kept per crossing bank. A right store uses only its first 64 words per bank, since first-column
+numbers stay below 64. The local parameter ``CrossingBanks``
 of ``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingBanks`` serves a crossing slot.
 
 .. list-table::

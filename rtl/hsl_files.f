@@ -28,6 +28,7 @@ rtl/cluster/hsl_cluster_first_scan.sv
 rtl/cluster/hsl_cluster_last_scan.sv
 rtl/cluster/hsl_cluster_line_buffer.sv
 rtl/cluster/hsl_cluster_roots.sv
+rtl/cluster/hsl_cluster_numbers.sv
 rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_cluster_fragment_store.sv
 rtl/cluster/hsl_boundary_output.sv

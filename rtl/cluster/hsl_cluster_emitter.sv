@@ -27,14 +27,13 @@ module hsl_cluster_emitter
     input  logic                                     select_i,
     input  logic [   LabelWidth-1:0]                 select_label_i,
     input  logic [    SlotWidth-1:0]                 select_tag_i,
-    input  logic                                     done_i,
     output logic [   LabelWidth-1:0]                 read_label_o,
     input  logic [     RawWidth-1:0]                 read_record_i,
+    input  logic [    FragWidth-1:0]                 read_frag_i,
+    input  logic [    FragWidth-1:0]                 read_last_frag_i,
     // Record read stage, seen by the edge-column rows
     output logic                                     read_valid_o,
     output logic [    SlotWidth-1:0]                 read_tag_o,
-    output logic [    FragWidth-1:0]                 frag_o,
-    output logic [    FragWidth-1:0]                 last_frag_o,
     output logic                                     busy_o,
     // Emitted cluster
     output logic                                     emit_valid_o,
@@ -161,8 +160,6 @@ module hsl_cluster_emitter
   label_t                       e1_label_q;
   logic         [SlotWidth-1:0] e1_tag_q;
   cluster_raw_t                 e1_record;
-  logic         [  FragWidth:0] frag_counter_q;
-  logic         [  FragWidth:0] last_frag_counter_q;
 
   typedef struct packed {
     logic                 valid;
@@ -214,8 +211,6 @@ module hsl_cluster_emitter
       e1_tag_q <= '0;
       e2_q <= '0;
       e3_q <= '0;
-      frag_counter_q <= '0;
-      last_frag_counter_q <= '0;
     end else begin
       e1_valid_q <= select_i;
       e1_label_q <= select_label_i;
@@ -225,8 +220,8 @@ module hsl_cluster_emitter
       e2_q.label <= e1_label_q;
       e2_q.bypass <= e1_bypass;
       e2_q.tag <= e1_tag_q;
-      e2_q.frag <= frag_counter_q[FragWidth-1:0];
-      e2_q.last_frag <= last_frag_counter_q[FragWidth-1:0];
+      e2_q.frag <= read_frag_i;
+      e2_q.last_frag <= read_last_frag_i;
       e2_q.col_limit <= {1'b0, e1_record.col_min} + (ColWidth + 1)'(4);
       e2_q.row_limit <= {1'b0, e1_record.row_min} + (RowWidth + 1)'(4);
       e3_q.valid <= e2_q.valid;
@@ -237,23 +232,11 @@ module hsl_cluster_emitter
       e3_q.last_frag <= e2_q.last_frag;
       e3_q.col_limit <= e2_q.col_limit;
       e3_q.row_limit <= e2_q.row_limit;
-      if (done_i) begin
-        frag_counter_q <= '0;
-      end else if (e1_valid_q && e1_record.in_first && !e1_record.overflow) begin
-        frag_counter_q <= frag_counter_q + 1'b1;
-      end
-      if (done_i) begin
-        last_frag_counter_q <= '0;
-      end else if (e1_valid_q && e1_record.in_last && !e1_record.overflow) begin
-        last_frag_counter_q <= last_frag_counter_q + 1'b1;
-      end
     end
   end
 
   assign read_valid_o = e1_valid_q;
   assign read_tag_o = e1_tag_q;
-  assign frag_o = frag_counter_q[FragWidth-1:0];
-  assign last_frag_o = last_frag_counter_q[FragWidth-1:0];
   assign busy_o = e1_valid_q || e2_q.valid || e3_q.valid;
 
   assign emit_valid_o = e3_q.valid;

@@ -5,14 +5,22 @@ module hsl_cluster_first_scan
 #(
     parameter  int unsigned NumBanks   = NumSlots,
     localparam int unsigned BankWidth  = $clog2(NumBanks),
-    localparam int unsigned FragWidth  = RowWidth,
-    localparam int unsigned EntryWidth = 2 + TimeWidth + FragWidth,
+    parameter  int unsigned NumberWidth = FirstFragWidth,
+    localparam int unsigned EntryWidth = TimeWidth + NumberWidth,
     localparam int unsigned RunWidth   = $bits(cluster_run_t)
 ) (
     input  logic                                              clk_i,
     input  logic [          2:0]                              rst_tmr_ni,
     input  logic                                              rst_ni,
     input  logic [ NumBanks-1:0][NumRows-1:0][EntryWidth-1:0] rows_i,
+    input  logic [ NumBanks-1:0][NumRows-1:0]                 present_i,
+    output logic [BankWidth-1:0]                              query_bank_o,
+    output logic [          2:0][NumberWidth-1:0]             query_number_o,
+    input  logic [          2:0][NumberWidth-1:0]             query_root_i,
+    input  logic [          2:0]                              query_final_i,
+    output logic                                              compress_o,
+    output logic [NumberWidth-1:0]                            compress_number_o,
+    output logic [NumberWidth-1:0]                            compress_root_o,
     input  logic [SlotWidth-1:0]                              scan_tag_i,
     input  logic                                              active_i,
     input  logic                                              started_i,
@@ -32,12 +40,17 @@ module hsl_cluster_first_scan
 
   `include "hsl_assert.svh"
 
+  typedef logic [NumberWidth-1:0] number_t;
+
   typedef struct packed {
-    logic                 present;
-    logic                 final_label;
     logic [TimeWidth-1:0] time_rel;
-    logic [FragWidth-1:0] label;
+    number_t              number;
   } entry_t;
+
+  // Query ports of the stored numbers
+  localparam int unsigned QueryHere = 0;
+  localparam int unsigned QueryNext = 1;
+  localparam int unsigned QueryFound = 2;
 
   // Scan position, triplicated
   typedef struct packed {
@@ -69,6 +82,13 @@ module hsl_cluster_first_scan
   entry_t                                    entry_here;
   entry_t                                    entry_next;
   entry_t                                    entry_found;
+  logic                                      next_present;
+  number_t                                   here_root;
+  number_t                                   next_root;
+  number_t                                   found_root;
+  logic                                      here_final;
+  logic                                      next_final;
+  logic                                      found_final;
   logic                                      scan_seek;
   logic                                      scan_load;
   logic                                      scan_extend;
@@ -101,17 +121,19 @@ module hsl_cluster_first_scan
   entry_t [NumBanks-1:0]               bank_entry;
 
   logic   [NumBanks-1:0][ NumRows-1:0] bank_present;
+  logic   [NumBanks-1:0]               bank_next_present;
 
   always_comb begin
     logic searching;
     searching = !started_i && !loading_i;
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int row = 0; row < NumRows; row++) begin
-        bank_present[bank][row] = rows[bank][row].present &&
+        bank_present[bank][row] = present_i[bank][row] &&
                                   (searching || RowWidth'(row) > scan_ctrl_q.row);
       end
       bank_here[bank] = rows[bank][scan_ctrl_q.row];
       bank_next[bank] = rows[bank][scan_ctrl_q.next];
+      bank_next_present[bank] = present_i[bank][scan_ctrl_q.next];
     end
   end
 
@@ -135,10 +157,24 @@ module hsl_cluster_first_scan
     entry_here = bank_here[scan_index];
     entry_next = bank_next[scan_index];
     entry_found = bank_entry[scan_index];
-    // A row whose fragment is still open belongs to another fragment than the closed one above it
-    continues = (scan_ctrl_q.row != '1) && entry_next.present && entry_next.final_label &&
-                entry_next.label == entry_here.label;
+    next_present = bank_next_present[scan_index];
   end
+
+  // Roots of the rows in view
+  assign query_bank_o = scan_index;
+  assign query_number_o[QueryHere] = entry_here.number;
+  assign query_number_o[QueryNext] = entry_next.number;
+  assign query_number_o[QueryFound] = entry_found.number;
+  assign here_root = query_root_i[QueryHere];
+  assign next_root = query_root_i[QueryNext];
+  assign found_root = query_root_i[QueryFound];
+  assign here_final = query_final_i[QueryHere];
+  assign next_final = query_final_i[QueryNext];
+  assign found_final = query_final_i[QueryFound];
+
+  // A row whose fragment is still open belongs to another fragment than the closed one above it
+  assign continues = (scan_ctrl_q.row != '1) && next_present && next_final &&
+                     next_root == here_root;
 
   // Scan actions of this cycle
   always_comb begin
@@ -151,7 +187,7 @@ module hsl_cluster_first_scan
       if (ending_i) begin
         scan_close = scan_free;
       end else if (loading_i) begin
-        scan_load = entry_here.final_label;
+        scan_load = here_final;
       end else if (!started_i) begin
         scan_seek = 1'b1;
       end else if (continues) begin
@@ -196,7 +232,7 @@ module hsl_cluster_first_scan
             last: scan_ctrl_q.row,
             time_min: scan_time_q,
             eoc: 1'b0,
-            frag: entry_here.label
+            frag: RowWidth'(here_root)
         };
         run_tag_q <= scan_tag_i;
       end
@@ -210,7 +246,25 @@ module hsl_cluster_first_scan
   assign load_o = scan_load;
   assign advance_o = scan_seek || scan_break;
   assign found_o = next_found;
-  assign found_final_o = entry_found.final_label;
+  assign found_final_o = found_final;
+
+  // Give each row that the scan enters the root of its fragment
+  always_comb begin
+    compress_o = 1'b0;
+    compress_number_o = entry_found.number;
+    compress_root_o = found_root;
+    if (scan_load) begin
+      compress_o = 1'b1;
+      compress_number_o = entry_here.number;
+      compress_root_o = here_root;
+    end else if (scan_extend) begin
+      compress_o = 1'b1;
+      compress_number_o = entry_next.number;
+      compress_root_o = next_root;
+    end else if ((scan_seek || scan_break) && next_found && found_final) begin
+      compress_o = 1'b1;
+    end
+  end
   assign run_valid_o = scan_ctrl_q.run_valid;
   assign run_o = run_q;
   assign run_tag_o = run_tag_q;
@@ -218,7 +272,7 @@ module hsl_cluster_first_scan
   logic unused;
   assign unused = ^{entry_here, entry_next, entry_found, next_row_plus[RowWidth]};
 
-  `HSL_ASSERT_NEVER(RunRowStillOpen, scan_break && !entry_here.final_label, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(RunRowStillOpen, scan_break && !here_final, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(RunKnown, run_valid_o, clk_i, rst_ni)
 
 endmodule

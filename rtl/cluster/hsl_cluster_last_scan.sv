@@ -5,14 +5,22 @@ module hsl_cluster_last_scan
 #(
     parameter  int unsigned NumBanks   = NumSlots,
     localparam int unsigned BankWidth  = $clog2(NumBanks),
-    localparam int unsigned FragWidth  = RowWidth,
-    localparam int unsigned EntryWidth = 2 + TimeWidth + FragWidth,
+    parameter  int unsigned NumberWidth = LastFragWidth,
+    localparam int unsigned EntryWidth = TimeWidth + NumberWidth,
     localparam int unsigned RunWidth   = $bits(cluster_run_t)
 ) (
     input  logic                                              clk_i,
     input  logic [          2:0]                              rst_tmr_ni,
     input  logic                                              rst_ni,
     input  logic [ NumBanks-1:0][NumRows-1:0][EntryWidth-1:0] rows_i,
+    input  logic [ NumBanks-1:0][NumRows-1:0]                 present_i,
+    output logic [BankWidth-1:0]                              query_bank_o,
+    output logic [          2:0][NumberWidth-1:0]             query_number_o,
+    input  logic [          2:0][NumberWidth-1:0]             query_root_i,
+    input  logic [          2:0]                              query_final_i,
+    output logic                                              compress_o,
+    output logic [NumberWidth-1:0]                            compress_number_o,
+    output logic [NumberWidth-1:0]                            compress_root_o,
     input  logic [SlotWidth-1:0]                              in_tag_i,
     output logic                                              clear_o,
     output logic [BankWidth-1:0]                              clear_bank_o,
@@ -26,12 +34,17 @@ module hsl_cluster_last_scan
 
   `include "hsl_assert.svh"
 
+  typedef logic [NumberWidth-1:0] number_t;
+
   typedef struct packed {
-    logic                 present;
-    logic                 final_label;
     logic [TimeWidth-1:0] time_rel;
-    logic [FragWidth-1:0] label;
+    number_t              number;
   } entry_t;
+
+  // Query ports of the stored numbers
+  localparam int unsigned QueryHere = 0;
+  localparam int unsigned QueryBelow = 1;
+  localparam int unsigned QueryFound = 2;
 
   // Control state, triplicated
   typedef struct packed {
@@ -69,6 +82,13 @@ module hsl_cluster_last_scan
   entry_t                                    here;
   entry_t                                    below;
   entry_t                                    found_entry;
+  logic                                      below_present;
+  number_t                                   here_root;
+  number_t                                   below_root;
+  number_t                                   found_root;
+  logic                                      here_final;
+  logic                                      below_final;
+  logic                                      found_final;
   logic                                      last_seek;
   logic                                      last_load;
   logic                                      last_extend;
@@ -103,15 +123,17 @@ module hsl_cluster_last_scan
   entry_t [NumBanks-1:0]               bank_entry;
 
   logic   [NumBanks-1:0][ NumRows-1:0] bank_present;
+  logic   [NumBanks-1:0]               bank_below_present;
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int row = 0; row < NumRows; row++) begin
-        bank_present[bank][row] = rows[bank][row].present &&
+        bank_present[bank][row] = present_i[bank][row] &&
                                   (RowWidth + 1)'(row) >= last_ctrl_q.floor;
       end
       bank_here[bank]  = rows[bank][last_ctrl_q.row];
       bank_below[bank] = rows[bank][last_ctrl_q.next];
+      bank_below_present[bank] = present_i[bank][last_ctrl_q.next];
     end
   end
 
@@ -135,9 +157,23 @@ module hsl_cluster_last_scan
     here = bank_here[last_index];
     below = bank_below[last_index];
     found_entry = bank_entry[last_index];
-    last_continues = (last_ctrl_q.row != '1) && below.present && below.final_label &&
-                     below.label == here.label;
+    below_present = bank_below_present[last_index];
   end
+
+  // Roots of the rows in view
+  assign query_bank_o = last_index;
+  assign query_number_o[QueryHere] = here.number;
+  assign query_number_o[QueryBelow] = below.number;
+  assign query_number_o[QueryFound] = found_entry.number;
+  assign here_root = query_root_i[QueryHere];
+  assign below_root = query_root_i[QueryBelow];
+  assign found_root = query_root_i[QueryFound];
+  assign here_final = query_final_i[QueryHere];
+  assign below_final = query_final_i[QueryBelow];
+  assign found_final = query_final_i[QueryFound];
+
+  assign last_continues = (last_ctrl_q.row != '1) && below_present && below_final &&
+                          below_root == here_root;
 
   // Scan actions of this cycle
   always_comb begin
@@ -149,7 +185,7 @@ module hsl_cluster_last_scan
     if (last_ctrl_q.ending) begin
       last_close = last_free;
     end else if (last_ctrl_q.loading) begin
-      last_load = here.final_label;
+      last_load = here_final;
     end else if (!last_ctrl_q.running) begin
       last_seek = 1'b1;
     end else if (last_continues) begin
@@ -165,8 +201,8 @@ module hsl_cluster_last_scan
     if (last_ctrl_q.run_valid && run_ready_i) last_ctrl_d.run_valid = 1'b0;
     if (last_close || last_break) last_ctrl_d.run_valid = 1'b1;
     if (last_seek || last_break) begin
-      last_ctrl_d.running = found && found_entry.final_label;
-      last_ctrl_d.loading = found && !found_entry.final_label;
+      last_ctrl_d.running = found && found_final;
+      last_ctrl_d.loading = found && !found_final;
       // The column ends only once the crossing has left the input
       last_ctrl_d.ending  = !found && all_swept;
       if (found) begin
@@ -210,13 +246,31 @@ module hsl_cluster_last_scan
             last: last_ctrl_q.row,
             time_min: last_time_q,
             eoc: 1'b0,
-            frag: here.label
+            frag: RowWidth'(here_root)
         };
         last_tag_q <= last_ctrl_q.scan_tag;
       end
       if ((last_seek || last_break) && found) last_time_q <= found_entry.time_rel;
       if (last_load) last_time_q <= here.time_rel;
       if (last_extend) last_time_q <= min_time(last_time_q, below.time_rel);
+    end
+  end
+
+  // Give each row that the scan enters the root of its fragment
+  always_comb begin
+    compress_o = 1'b0;
+    compress_number_o = found_entry.number;
+    compress_root_o = found_root;
+    if (last_load) begin
+      compress_o = 1'b1;
+      compress_number_o = here.number;
+      compress_root_o = here_root;
+    end else if (last_extend) begin
+      compress_o = 1'b1;
+      compress_number_o = below.number;
+      compress_root_o = below_root;
+    end else if ((last_seek || last_break) && found && found_final) begin
+      compress_o = 1'b1;
     end
   end
 
@@ -230,7 +284,7 @@ module hsl_cluster_last_scan
   logic unused;
   assign unused = ^{here, found_entry};
 
-  `HSL_ASSERT_NEVER(LastRunRowStillOpen, last_break && !here.final_label, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LastRunRowStillOpen, last_break && !here_final, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(LastRunKnown, run_valid_o, clk_i, rst_ni)
 
 endmodule

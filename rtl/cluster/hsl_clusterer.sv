@@ -46,7 +46,6 @@ module hsl_clusterer
   localparam int unsigned NumNeighbours = 4;
   localparam int unsigned FragWidth = RowWidth;
   localparam bit HasFirst = (Bus != 0);
-  localparam bit HasLast = (Bus != BusesPerLayer - 1);
   localparam int unsigned GroupWidth = $clog2(NumEntries) + 1;
 
   typedef logic [LabelWidth-1:0] label_t;
@@ -108,6 +107,7 @@ module hsl_clusterer
   // Control state, triplicated
   typedef struct packed {
     logic [SlotWidth-1:0]     in_tag;
+    logic [SlotWidth-1:0]     record_tag;
     logic [SlotWidth-1:0]     emit_tag;
     logic [NumSlots-1:0]      ended;
     logic [SlotWidth-1:0]     scan_tag;
@@ -163,6 +163,7 @@ module hsl_clusterer
   // Record-update stage registers, also the forwarding source for the next hit
   typedef struct packed {
     logic                                     valid;
+    logic                                     last;
     logic                                     overflow;
     label_t                                   label;
     logic [NumNeighbours-1:0]                 absorbed;
@@ -354,14 +355,10 @@ module hsl_clusterer
   logic   [   NumEntries-1:0]                 free_vec;
   logic                                       table_full;
   label_t                                     alloc_label;
-  logic                                       in_last_col;
   logic                                       at_last_col;
-  logic                                       in_first_col;
 
   assign hit = p2_q.valid;
   assign at_last_col = (p2_q.x == LocalColWidth'(LastLocalCol));
-  assign in_last_col = HasLast && at_last_col;
-  assign in_first_col = HasFirst && (p2_q.x == '0);
   assign close_vec = hit ? (open_q & key_passed_q) : '0;
 
   hsl_cluster_labeller #(
@@ -416,6 +413,7 @@ module hsl_clusterer
   always_comb begin
     p3_d = '0;
     p3_d.valid = hit;
+    p3_d.last = p2_q.last;
     p3_d.overflow = overflow;
     p3_d.label = new_label;
     p3_d.absorbed = absorbed;
@@ -602,11 +600,55 @@ module hsl_clusterer
       .read_record_o    (e1_record)
   );
 
+  // Fragment numbers
+  logic                                           number_seu;
+  logic                                           first_write;
+  logic [FirstFragWidth-1:0]                      first_number;
+  logic [ NumNeighbours-1:0]                      first_link;
+  logic [ NumNeighbours-1:0][FirstFragWidth-1:0]  first_link_from;
+  logic                                           last_write;
+  logic [ LastFragWidth-1:0]                      last_number;
+  logic [ NumNeighbours-1:0]                      last_link;
+  logic [ NumNeighbours-1:0][ LastFragWidth-1:0]  last_link_from;
+  logic                                           e1_first_valid;
+  logic [FirstFragWidth-1:0]                      e1_first;
+  logic                                           e1_last_valid;
+  logic [ LastFragWidth-1:0]                      e1_last;
+
+  hsl_cluster_numbers #(
+      .Bus          (Bus),
+      .NumEntries   (NumEntries),
+      .NumNeighbours(NumNeighbours)
+  ) u_numbers (
+      .clk_i             (clk_i),
+      .rst_tmr_ni        (rst_tmr_ni),
+      .rst_ni            (rst_ni),
+      .record_valid_i    (p3_q.valid),
+      .record_overflow_i (p3_q.overflow),
+      .record_last_i     (p3_q.last),
+      .record_label_i    (p3_q.label),
+      .record_x_i        (p3_q.x),
+      .record_member_i   (p3_q.member),
+      .record_labels_i   (p3_q.labels),
+      .first_write_o     (first_write),
+      .first_number_o    (first_number),
+      .first_link_o      (first_link),
+      .first_link_from_o (first_link_from),
+      .last_write_o      (last_write),
+      .last_number_o     (last_number),
+      .last_link_o       (last_link),
+      .last_link_from_o  (last_link_from),
+      .read_label_i      (e1_label),
+      .read_first_valid_o(e1_first_valid),
+      .read_first_o      (e1_first),
+      .read_last_valid_o (e1_last_valid),
+      .read_last_o       (e1_last),
+      .seu_o             (number_seu)
+  );
+
   // ToT sums and emission
   logic                 e1_valid;
   logic [SlotWidth-1:0] e1_tag;
-  logic [FragWidth-1:0] frag_count;
-  logic [FragWidth-1:0] last_frag_count;
   logic                 emit_busy;
 
   hsl_cluster_emitter #(
@@ -628,13 +670,12 @@ module hsl_clusterer
       .select_i          (select),
       .select_label_i    (select_label),
       .select_tag_i      (ctrl_q.emit_tag),
-      .done_i            (done_o),
       .read_label_o      (e1_label),
       .read_record_i     (e1_record),
+      .read_frag_i       (FragWidth'(e1_first)),
+      .read_last_frag_i  (FragWidth'(e1_last)),
       .read_valid_o      (e1_valid),
       .read_tag_o        (e1_tag),
-      .frag_o            (frag_count),
-      .last_frag_o       (last_frag_count),
       .busy_o            (emit_busy),
       .emit_valid_o      (emit_valid_o),
       .emit_o            (emit_o),
@@ -677,47 +718,47 @@ module hsl_clusterer
   hsl_cluster_edges #(
       .Bus          (Bus),
       .NumBanks     (NumBanks),
-      .LabelWidth   (LabelWidth),
       .NumNeighbours(NumNeighbours)
   ) u_edges (
-      .clk_i             (clk_i),
-      .rst_tmr_ni        (rst_tmr_ni),
-      .rst_ni            (rst_ni),
-      .absorbed_i        (absorbed),
-      .inset_i           (inset),
-      .raw_labels_i      (p2_q.neighbour_label),
-      .previous_i        (p3_q.label),
-      .survivor_i        (survivor),
-      .in_tag_i          (ctrl_q.in_tag),
-      .write_first_i     (hit && in_first_col && !overflow),
-      .write_last_i      (hit && in_last_col && !overflow),
-      .write_row_i       (p2_q.y),
-      .write_time_i      (p2_q.time_rel),
-      .write_label_i     (new_label),
-      .finalize_i        (e1_valid),
-      .finalize_tag_i    (e1_tag),
-      .finalize_label_i  (e1_label),
-      .frag_i            (frag_count),
-      .last_frag_i       (last_frag_count),
-      .scan_tag_i        (ctrl_q.scan_tag),
-      .scan_active_i     (scan_active),
-      .scan_started_i    (ctrl_q.scan_started),
-      .scan_loading_i    (ctrl_q.scan_loading),
-      .scan_ending_i     (ctrl_q.scan_ending),
-      .scan_close_o      (scan_clear),
-      .scan_load_o       (scan_load),
-      .scan_advance_o    (scan_advance),
-      .scan_found_o      (next_found),
-      .scan_found_final_o(found_final),
-      .run_valid_o       (run_valid_o),
-      .run_o             (run_o),
-      .run_tag_o         (run_tag_o),
-      .run_ready_i       (run_ready_i),
-      .last_run_valid_o  (last_run_valid_o),
-      .last_run_o        (last_run_o),
-      .last_run_tag_o    (last_run_tag_o),
-      .last_run_ready_i  (last_run_ready_i),
-      .seu_o             (edges_seu)
+      .clk_i               (clk_i),
+      .rst_tmr_ni          (rst_tmr_ni),
+      .rst_ni              (rst_ni),
+      .in_tag_i            (ctrl_q.record_tag),
+      .write_row_i         (p3_q.y),
+      .write_time_i        (p3_q.time_rel),
+      .write_first_i       (first_write),
+      .first_number_i      (first_number),
+      .first_link_i        (first_link),
+      .first_link_from_i   (first_link_from),
+      .write_last_i        (last_write),
+      .last_number_i       (last_number),
+      .last_link_i         (last_link),
+      .last_link_from_i    (last_link_from),
+      .leave_i             (e1_valid),
+      .leave_tag_i         (e1_tag),
+      .leave_first_i       (e1_first_valid),
+      .leave_first_number_i(e1_first),
+      .leave_last_i        (e1_last_valid),
+      .leave_last_number_i (e1_last),
+      .scan_tag_i          (ctrl_q.scan_tag),
+      .scan_active_i       (scan_active),
+      .scan_started_i      (ctrl_q.scan_started),
+      .scan_loading_i      (ctrl_q.scan_loading),
+      .scan_ending_i       (ctrl_q.scan_ending),
+      .scan_close_o        (scan_clear),
+      .scan_load_o         (scan_load),
+      .scan_advance_o      (scan_advance),
+      .scan_found_o        (next_found),
+      .scan_found_final_o  (found_final),
+      .run_valid_o         (run_valid_o),
+      .run_o               (run_o),
+      .run_tag_o           (run_tag_o),
+      .run_ready_i         (run_ready_i),
+      .last_run_valid_o    (last_run_valid_o),
+      .last_run_o          (last_run_o),
+      .last_run_tag_o      (last_run_tag_o),
+      .last_run_ready_i    (last_run_ready_i),
+      .seu_o               (edges_seu)
   );
 
   // Next control state
@@ -735,14 +776,16 @@ module hsl_clusterer
       ctrl_d.written_col = p2_q.x;
     end
     if (p2_q.last) ctrl_d.written_started = 1'b0;
-    // Mark the first column complete once per crossing, at its first later hit or at its end
-    if (!ctrl_q.column_passed && (p2_q.last || (hit && p2_q.x != '0))) begin
-      ctrl_d.column_done[ctrl_q.in_tag] = 1'b1;
+    // Edge rows are written in the record stage, one stage after the label stage, under its tag
+    ctrl_d.record_tag = ctrl_q.in_tag;
+    // Mark the first column complete once per crossing, once its last row is written
+    if (!ctrl_q.column_passed && (p3_q.last || (p3_q.valid && p3_q.x != '0))) begin
+      ctrl_d.column_done[ctrl_q.record_tag] = 1'b1;
       ctrl_d.column_passed = 1'b1;
     end
+    if (p3_q.last) ctrl_d.column_passed = 1'b0;
     if (p2_q.last) begin
       ctrl_d.ended[ctrl_q.in_tag] = 1'b1;
-      ctrl_d.column_passed = 1'b0;
       ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
     end
     case ({group_issue, flush_issue})
@@ -780,7 +823,7 @@ module hsl_clusterer
     end
   end
 
-  assign seu_o = ctrl_seu || edges_seu;
+  assign seu_o = ctrl_seu || edges_seu || number_seu;
 
   // A hit never touches a cluster that closes at its position
   logic [NumNeighbours-1:0] neighbour_closing;

@@ -204,6 +204,14 @@ package hsl_pkg;
     logic [RowWidth-1:0]    last_row_max;
   } cluster_raw_t;
 
+  // Fragment numbers of one crossing. A first-column number is issued only in the bus's first
+  // column, where no cluster closes, so the open table bounds it. A last-column number can be
+  // issued at every row.
+  localparam int unsigned FirstFragments = OpenClusterEntries;
+  localparam int unsigned FirstFragWidth = $clog2(FirstFragments);
+  localparam int unsigned LastFragments = NumRows;
+  localparam int unsigned LastFragWidth = RowWidth;
+
   // Run of one fragment in a boundary column, or the end of the column
   typedef struct packed {
     logic [RowWidth-1:0]  first;

@@ -97,6 +97,7 @@ module tb;
   localparam int KindHotEdgeSplit = 22;
   localparam int KindBothEdges = 23;
   localparam int KindAbsorbedFull = 24;
+  localparam int KindFragmentLinks = 25;
 
   typedef struct {
     string name;
@@ -669,6 +670,8 @@ module tb;
     jobs.push_back(make_job("absorbed_entries_to_last_column", KindAbsorbedFull, 60, 4, 0, 0));
     jobs.push_back(make_job("absorbed_entries_in_last_column", KindAbsorbedFull, 61, 4, 0, 0));
     jobs.push_back(make_job("absorbed_entries_bubbles", KindAbsorbedFull, 10, 4, 50, 2));
+    jobs.push_back(make_job("fragment_links", KindFragmentLinks, 0, 6, 0, 0));
+    jobs.push_back(make_job("fragment_links_bubbles", KindFragmentLinks, 0, 6, 40, 2));
     foreach (jobs[index]) drive(jobs[index]);
     drain();
 `else

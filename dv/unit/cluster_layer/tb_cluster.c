@@ -39,7 +39,8 @@ enum {
   KIND_HOT_COLUMNS,
   KIND_HOT_EDGE_SPLIT,
   KIND_BOTH_EDGES,
-  KIND_ABSORBED_FULL
+  KIND_ABSORBED_FULL,
+  KIND_FRAGMENT_LINKS
 };
 
 typedef struct {
@@ -483,6 +484,45 @@ static void make_absorbed_full(int offset) {
   }
 }
 
+/* Fragments that are numbered apart and merge later. In the first column of every bus, four lines at
+   rows 0, 10, 20 and 30 are joined bottom up (30 to 20, then 20 to 10, then 10 to 0), so the numbers of
+   the later rows link through every earlier one. In the last column, one hit merges three numbered
+   clusters that are kept apart by time (window 6), and a later hit joins them to a fourth. */
+static void make_fragment_links(void) {
+  int bus, c, r;
+  for (bus = 0; bus < HM_BUSES; bus++) {
+    int first = bus * HM_COLS_PER_BUS;
+    int last = first + HM_COLS_PER_BUS - 1;
+    for (c = first; c <= first + 16; c++) {
+      grid_put(c, 0, 50, 1);
+      grid_put(c, 10, 50, 1);
+    }
+    for (c = first; c <= first + 11; c++) grid_put(c, 20, 50, 1);
+    for (c = first; c <= first + 6; c++) grid_put(c, 30, 50, 1);
+    for (r = 21; r <= 29; r++) grid_put(first + 6, r, 50, 1);
+    for (r = 11; r <= 19; r++) grid_put(first + 11, r, 50, 1);
+    for (r = 1; r <= 9; r++) grid_put(first + 16, r, 50, 1);
+
+    /* S: number 0 at row 70, down column last - 4 and back to row 111 */
+    for (c = last - 4; c <= last; c++) grid_put(c, 70, 38, 1);
+    for (r = 71; r <= 111; r++) grid_put(last - 4, r, 38, 1);
+    for (c = last - 3; c <= last - 1; c++) grid_put(c, 111, 38, 1);
+    /* R: number 1 at row 80, down column last - 2 to row 101 */
+    grid_put(last, 80, 32, 1);
+    grid_put(last - 1, 80, 32, 1);
+    for (r = 80; r <= 101; r++) grid_put(last - 2, r, 32, 1);
+    grid_put(last - 1, 101, 32, 1);
+    /* Q: number 2 at row 90, rows 90 to 99 of the column before */
+    for (r = 90; r <= 99; r++) grid_put(last - 1, r, 20, 1);
+    grid_put(last, 90, 20, 1);
+    /* P: number 3 at row 99, then the hit at row 100 that merges P, Q and R */
+    grid_put(last, 99, 32, 1);
+    for (r = 100; r <= 111; r++) grid_put(last, r, 26, 1);
+    /* The hit that joins S */
+    grid_put(last, 112, 32, 1);
+  }
+}
+
 int tbc_generate(int slot, int kind, int seed, int param) {
   crossing_t *crossing = &crossings[slot % SLOTS];
   int bus, total = 0;
@@ -594,6 +634,9 @@ int tbc_generate(int slot, int kind, int seed, int param) {
       break;
     case KIND_ABSORBED_FULL:
       make_absorbed_full(param);
+      break;
+    case KIND_FRAGMENT_LINKS:
+      make_fragment_links();
       break;
     default:
       fprintf(stderr, "tbc_generate: unknown kind %d\n", kind);
