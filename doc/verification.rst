@@ -788,6 +788,10 @@ the model's. The crossings run in this order, 640 cycles apart:
    * - ``absorbed_entries_to_last_column``, ``absorbed_entries_in_last_column``, ``absorbed_entries_bubbles``
      - The same from column 60 and from column 61, where the last column follows, and from column 10 with half
        the bus cycles empty.
+   * - ``fragment_links``, ``fragment_links_bubbles``
+     - In the first column of every bus, lines at rows 0, 10, 20 and 30 joined bottom up, so the numbers of the
+       lower rows link through every number above them. In the last column, one hit merges three numbered
+       clusters kept apart by time and a later hit joins a fourth.
 
 The body queue unit testbench (``dv/unit/cluster_body_queue``) runs a queue of 16 SRAM words against a queue
 model for 40,000 cycles of random pushes and pops. Some phases block the output so that the SRAM fills and
