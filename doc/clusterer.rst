@@ -426,28 +426,32 @@ The dense case keeps its delay for two reasons. The last bus has hits in its fir
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
-Synthesis of one clusterer alone (``Bus = 3``, two crossing banks) at the slow corner with the technology
-LEF gives the figures below. The slack is that of the synthesized netlist with ideal clocks, with half of
-the cycle given to every port.
+``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
+apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, with the relabelled rows of
+the previous design beside the rows written once. The slack is the synthesis estimate for the whole layer at
+the mapping corner.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
-   * - Cells
-     - 313,595
-   * - Flops
-     - 31,310
-   * - Flops of the first-column and last-column rows
-     - 18,592
-   * - Flops of the line buffer rows and planes
-     - 4,608
-   * - Worst setup slack, slow corner
-     - 1.87 ns
+     - Relabelled rows
+     - Rows written once
+   * - Cells of one clusterer
+     - 320,916
+     - 285,659
+   * - Flops of one clusterer
+     - 31,261
+     - 36,446
+   * - Worst setup slack estimate of the layer
+     - -2.52 ns
+     - -6.17 ns
 
-The edge-column rows and their relabelling still hold most of the cells and flops. The rest of the clusterer
-holds about 12,600 flops, of which the cluster records are 4,158.
+The rows are still flops, and the link arrays, the masks and the numbers of the table entries add about
+5,000 flops. The per-row relabel logic is gone, but the three root look-ups of each scan, each a pick over
+256 rows and two reads of a link array, hold most of the remaining edge logic, and the longest path runs from
+a scan's position through a look-up into the link array. Both are removed when the rows move to SRAM and the
+scans take one row per cycle from a queue.
 
 Per-crossing counts
 -------------------
@@ -473,7 +477,8 @@ over the specification's limit of 4,096 bits for a flop array, and the clusterer
 until the rows move to single-port SRAM by row group.
 
 Each scan looks up three numbers per cycle, and each look-up is a pick over 256 rows followed by two reads of
-the link array and a read of the leave mask, all in one cycle.
+the link array and a read of the leave mask, all in one cycle. The synthesis estimate misses the clock on that
+path by 6.17 ns (see Measured figures).
 
 The first-column and last-column rows of each clusterer and the two stores of each merger (256 words per
 bank) are kept per crossing bank. A right store uses only its first 64 words per bank, since first-column
