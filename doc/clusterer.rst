@@ -79,21 +79,17 @@ sequencing.
      - First-column and last-column fragment numbers of every entry, their fold in the record stage, the links
        of merged numbers, the triplicated issue counts and the read port of the emission.
    * - ``hsl_cluster_edges``
-     - Both edge columns of the bus, each with its rows and its run scan.
-   * - ``hsl_cluster_edge_rows``
-     - First-column or last-column rows of every bank, written once, with the present mask, the link array,
-       the linked and leave masks and the root look-ups. It is placed once for each edge column that the bus
-       has.
-   * - ``hsl_cluster_first_scan``
-     - Run scan of the first-column rows. Its crossing sequencing is part of the clusterer's own triplicated
-       state, and its scan position and run valid flag are a triplicated register of its own. It writes back
-       the root of every row it enters.
-   * - ``hsl_cluster_last_scan``
-     - Run scan of the last-column rows, with its own triplicated control state, which includes the scan
-       position and the run valid flag. It writes back roots in the same way.
-   * - ``hsl_cluster_row_pick``
-     - Lowest present row of one bank, its entry and the number of the row after it, found in a tree of
-       pairs. Both scans place one per bank.
+     - Both edge columns of the bus, each with its store, its links and its run scan.
+   * - ``hsl_cluster_edge_store``
+     - Rows of one edge column in single-port SRAM by groups of four, with SECDED, the write buffer of the
+       open group, the present mask, and the read side that passes the present rows of the scanned bank in
+       row order through a 16-entry queue. Its write and read pointers are a triplicated register.
+   * - ``hsl_cluster_edge_links``
+     - Link array, linked and leave masks of one edge column and the root look-up of the row at the head of
+       the queue.
+   * - ``hsl_cluster_edge_scan``
+     - Run scan of one edge column, placed for the first and the last column. Its crossing tag, run position
+       and run valid flag are a triplicated register. It writes back the root of every row it enters.
 
 Line buffer
 ~~~~~~~~~~~
@@ -220,7 +216,10 @@ they are not triplicated. The planes are cleared at every column start and cross
 
 The fragment number issue counts are a triplicated register, and the tag of the record stage, which selects
 the bank of the edge-row writes and tells the last-column scan that its crossing has left, is part of the
-clusterer's triplicated control state. The edge rows, the link arrays and the leave masks are data.
+clusterer's triplicated control state. Each edge store keeps its open group, seal request, read position,
+words in flight, stop flag and queue pointers in a triplicated register, and each edge scan its crossing tag,
+run position and run valid flag. The SRAM words, the write buffer, the queue entries, the present masks, the
+link arrays and the leave masks are data.
 
 Boundary merge
 --------------
@@ -228,7 +227,8 @@ Boundary merge
 Fragments can gain runs until they close, in the first column and, under the close rule, in the last column
 too. A last-column fragment can hold rows 90 and 93 of column 63 through its hits in column 62, or two runs
 with another fragment's run between them. The rows of both boundary columns are kept per crossing, each row
-written once with the time of its hit and a fragment number, and never rewritten when clusters merge.
+written once with the time of its hit and a fragment number, and never rewritten when clusters merge. They
+are stored by groups of four rows in SRAM (see Edge-column stores below).
 
 Fragment numbers
 ~~~~~~~~~~~~~~~~
@@ -269,21 +269,55 @@ has left, and ``LinksDown`` that every link points to a smaller number.
 
 The link, linked and leave arrays are cleared with the present mask when the scan of their bank ends.
 
+Edge-column stores
+~~~~~~~~~~~~~~~~~~
+
+Each edge column of a bus has one single-port SRAM of 128 words through the RAM wrapper, 64 groups of four
+rows per crossing bank. A word holds ``{time, number}`` for its four rows (56 data bits and 7 check bits in the
+first column, 64 and 8 in the last), and the present mask of 256 bits per bank, in flops, says which rows hold
+a hit. Rows arrive in row order, so the rows of one group gather in a write buffer of four entries, and the
+buffer is written as one word, once, when a row of another group or bank arrives or one cycle after the
+column is sealed. The first column is sealed when the record stage passes it, the last column at the
+crossing end.
+
+The read side serves the bank of its scan. It picks the next group at or after its position that has a
+present row and is complete, reads its word, registers it, decodes it, and pushes its present rows into a
+16-entry queue in the next cycle. A read is issued only when the queue has room for four rows for each word
+in flight and for the new one, so up to three words are in flight and a dense column streams at one word per
+cycle. A group is complete when the write buffer has moved past it, or the column is sealed and the buffer has
+been written. Writes take the port first, so a read waits while a write is due.
+
+The scan takes the row at the head of the queue. It extends its run when that row is the next row, has left
+and has the run's root, and it ends the run when the head row does not fit or when the read side has passed
+the row below the run without finding it. In the same cycle it can start the next run with the head row, so
+the scan still takes one row per cycle. The read side reports as passed every row below the oldest group it
+has in flight or its next group, and reports the column done once it is sealed, every group is passed and no
+word is in flight. The run scan then closes the column with its end-of-column marker and clears the present,
+linked and leave masks of the bank.
+
+A single error in a word read is corrected and counted. The first word read with a double error stops the read
+side for that crossing: it is counted, its rows and every later row are dropped, the words still in flight are
+neither counted nor passed on, and the column is reported done once they have drained. Every row that the
+scan has entered before then lies above the bad word, so the two-read root look-up stays exact, and a row
+whose link points past a dropped row is never looked at. Each clusterer reports the corrected and the double
+errors of each column, with the crossing tag of the double error, and the layer sums them for
+``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` and sets ``edge_double`` in the crossing's trailer.
+
 Run scans
 ~~~~~~~~~
 
 The runs are walked while the crossing streams, in the order the specification gives:
 
 * The first-column scan of a crossing starts once the record stage has a hit past the bus's first column, or
-  at the crossing end. It moves down the rows one per cycle and waits at a row until its fragment has left. A
-  run ends at the first row below that is empty, has another root or has not yet left. A row whose fragment is
-  still open can never join a fragment that has already left, so the last case is a real run end. The run
-  carries the root as its fragment number.
+  at the crossing end. It takes the present rows one per cycle and waits at a row until its fragment has
+  left. A run ends at the first row below that is empty, has another root or has not yet left. A row whose
+  fragment is still open can never join a fragment that has already left, so the last case is a real run end.
+  The run carries the root as its fragment number.
 * The last-column scan works the same way but runs while the bus still streams its last column. Rows are
-  written in hit order, so every row above a present row has been swept, and the scan may move to the next
-  present row at once. It closes the column only after the crossing has left the record stage.
-* Each scan looks up three numbers per cycle: its own row, the row below and the next present row. Each look-up
-  is two reads of the link array and one of the leave mask.
+  written in hit order, so every row of a complete group has been swept. It closes the column only after the
+  crossing has left the record stage.
+* Each scan looks up one number per cycle, the row at the head of its queue, in two reads of the link array
+  and one of the leave mask.
 * Runs of either side take the record of their fragment from the store of that side, or from a four-entry
   buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
   Store words carry SECDED. The word read is registered before it is decoded, so a run enters its walk
@@ -318,8 +352,8 @@ half-pixels below the merged output, which the store's order rule allows.
 Queues
 ------
 
-Every queue between the clusterers, the mergers and the cluster stores is listed below. Only the body queues
-hold more than 4,096 bits, and they are in SRAM.
+Every queue between the clusterers, the mergers and the cluster stores is listed below, with the row queue
+of each edge column. Only the body queues hold more than 4,096 bits, and they are in SRAM.
 
 .. list-table::
    :header-rows: 1
@@ -348,6 +382,10 @@ hold more than 4,096 bits, and they are in SRAM.
      - ``hsl_cluster_fragment_store``
      - 4 of 82 bits (left) or 81 bits (right)
      - 328 or 324 bits of flops
+   * - Edge rows, one per edge column of a bus
+     - ``hsl_cluster_edge_store``
+     - 16 rows of 22 bits (first column) or 24 bits (last column)
+     - 352 or 384 bits of flops, and a write buffer of four rows
 
 Body queue depth
 ~~~~~~~~~~~~~~~~
@@ -471,14 +509,16 @@ before they compare it, and the read of a body queue adds its two reads in fligh
 same way. They are the only stages of the layer with an add and a compare in series, and they are left so
 because the operands are at most five bits wide.
 
-The edge rows are plain storage but still flops: 256 rows of 14 bits (first column) or 16 bits (last column)
-per bank, with a link array of 64 x 6 or 256 x 8 bits per bank and the present, linked and leave masks. That is
-over the specification's limit of 4,096 bits for a flop array, and the clusterer stays over its flop budget
-until the rows move to single-port SRAM by row group.
+The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, which is the
+specification's limit for a flop array. It takes up to four link writes and one write-back per cycle, which a
+single-port SRAM cannot serve.
 
-Each scan looks up three numbers per cycle, and each look-up is a pick over 256 rows followed by two reads of
-the link array and a read of the leave mask, all in one cycle. The synthesis estimate misses the clock on that
-path by 6.17 ns (see Measured figures).
+The root look-up is two reads of the link array and a read of the leave mask after the queue head, in one
+cycle.
+
+A row of the open group waits in the write buffer until a later group starts or the column is sealed, so the
+last-column scan can end a run only once the column has moved one group past it. The delays from ``last_i`` to
+``done_o`` measured below did not change.
 
 The first-column and last-column rows of each clusterer and the two stores of each merger (256 words per
 bank) are kept per crossing bank. A right store uses only its first 64 words per bank, since first-column

@@ -480,6 +480,18 @@ unchanged, so a run on the other side that would have paired with the dropped fr
 candidate. Both counters count store reads, so a fragment whose word has an error is counted once for each of
 its runs that read the word from a store.
 
+Each clusterer keeps the rows of its boundary columns in SRAM, by groups of four rows (rows ``4g`` to
+``4g + 3``), one SECDED-protected word per group, crossing slot and column. The word of a group that has a hit
+is written once, when the column has moved past the group or the column is complete, and it is read once, when
+its runs are walked, in row order. A single error in a word read is corrected and counted in ``CNT_EDGE_SINGLE``, and the walk goes
+on as if the word were intact. A word read with a double error is counted in ``CNT_EDGE_DOUBLE`` and sets the
+trailer flag ``edge_double`` of its crossing. Its rows and every later row of that column are then taken as
+empty at that boundary for that crossing: the run list of that side ends with the last row above the word,
+and the words below it are not counted. The fragments keep their records, so a fragment whose largest row in
+that column is in the word or below it is never passed and leaves only if it merges through an earlier run. A
+fragment that had not merged is therefore dropped and appears in no cluster count of the trailer. The walk
+ends as usual, so the crossing's frame is never held back by an edge-column error.
+
 Wide clusters are counted per crossing and never form stubs.
 
 Body queues
@@ -784,7 +796,7 @@ Every count is the crossing's own and saturates at 65,535. The counts that are n
 of both layers. Idle words can appear inside a frame, and they are skipped by the CRC. The error flags are, from bit 15 down:
 ``stub_buffer_double``, ``mask_double``, ``stub_truncated``, ``table_double``, ``correlation_aborted``,
 ``window_overflow``, ``store_double``, ``store_region_full``, ``cluster_table_full``, ``hit_cap_reached``,
-``fragment_double`` (bit 5), ``queue_double`` (bit 4) and four zero bits. Each flag is set when the matching event happened in the
+``fragment_double`` (bit 5), ``queue_double`` (bit 4), ``edge_double`` (bit 3) and three zero bits. Each flag is set when the matching event happened in the
 crossing.
 
 The CRC-16 uses the polynomial 0x1021 and the initial value 0xFFFF, with no reflection and no final XOR. It
@@ -1303,6 +1315,16 @@ write one to trigger (reads as zero), W1C write one to clear.
      - RO
      - 0
      - hits of layer 0 and layer 1 masked by an auto-mask entry
+   * - 0x0836
+     - ``CNT_EDGE_SINGLE``
+     - RO
+     - 0
+     - corrected edge-column store words read by the clusterers, both layers
+   * - 0x0837
+     - ``CNT_EDGE_DOUBLE``
+     - RO
+     - 0
+     - edge-column store words read with a double error, both layers
    * - 0x0838
      - ``CNT_SPY_CAPTURES``
      - RO
@@ -1455,6 +1477,14 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
        merged are never used, and a first-column number is below 64. Its word is
        written once, when the fragment leaves the clusterer, and every read of it comes later and before the
        crossing's trailer is sent.
+   * - Edge-column stores
+     - ``{check[6:0], data[55:0]}`` (first column), ``{check[7:0], data[63:0]}`` (last column)
+     - ``g_layer[l].u_cluster.g_bus[b].u_clusterer.u_edges.g_first.u_rows.u_ram`` holds the first-column rows
+       of bus ``b`` and ``g_last.u_rows.u_ram`` the last-column rows, 128 words each. Rows ``4g`` to ``4g + 3``
+       of crossing slot ``s`` are at address ``{s[0], g[5:0]}``, each row as ``{time[7:0], number}`` at bits
+       ``14k`` (first column, 6-bit number) or ``16k`` (last column, 8-bit number) for row ``4g + k``. The
+       fields of a row that has no hit are unused. Only the words of groups with a hit are written and read,
+       each once per crossing, the read after the write and before the crossing's trailer is sent.
    * - Body queues
      - ``{check1[6:0], data1[39:0], check0[6:0], data0[39:0]}``
      - ``g_layer[l].u_cluster.g_body[b].u_body_fifo.u_ram`` holds the body clusters of bus ``b``, 256 words.

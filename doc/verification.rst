@@ -800,6 +800,14 @@ planted in the next word to be read. Every cycle it checks the head, its double-
 error counters, and that the head is never empty at full rate while more than eight entries of the output
 crossing wait.
 
+The edge store unit testbench (``dv/unit/edge_store_errors``) runs one cluster layer with one-pixel fragment
+pairs across boundary 3 and flips one or two bits of chosen edge-column store words just after their write.
+The expected clusters, counts and flags follow from the specification's merge rule by hand: a single error in
+every word changes nothing and is counted once per word, and a double error in a right word, a left word or
+the first right word drops the fragments of that side from the word down, lets their partners leave alone and
+leaves uncounted the later words of that side. One case keeps a fragment that merges through its run above the
+bad word, and a clean crossing follows the errors.
+
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
 each of the three band boundaries of every region, with bottom clusters in both bands at exactly the row

@@ -21,11 +21,7 @@ rtl/front/hsl_mask.sv
 rtl/front/hsl_time_corr.sv
 rtl/cluster/hsl_cluster_body_queue.sv
 rtl/cluster/hsl_cluster_close_keys.sv
-rtl/cluster/hsl_cluster_edge_rows.sv
 rtl/cluster/hsl_cluster_emitter.sv
-rtl/cluster/hsl_cluster_row_pick.sv
-rtl/cluster/hsl_cluster_first_scan.sv
-rtl/cluster/hsl_cluster_last_scan.sv
 rtl/cluster/hsl_cluster_line_buffer.sv
 rtl/cluster/hsl_cluster_roots.sv
 rtl/cluster/hsl_cluster_numbers.sv
@@ -36,6 +32,9 @@ rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_layer.sv
 rtl/cluster/hsl_cluster_window.sv
 rtl/cluster/hsl_cluster_labeller.sv
+rtl/cluster/hsl_cluster_edge_links.sv
+rtl/cluster/hsl_cluster_edge_scan.sv
+rtl/cluster/hsl_cluster_edge_store.sv
 rtl/cluster/hsl_cluster_edges.sv
 rtl/cluster/hsl_clusterer.sv
 rtl/back/hsl_cluster_store.sv

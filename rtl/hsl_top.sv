@@ -114,6 +114,8 @@ module hsl_top
   logic             [    NumLayers-1:0][               3:0]      frag_double;
   logic             [    NumLayers-1:0][               3:0]      queue_single;
   logic             [    NumLayers-1:0][               3:0]      queue_double;
+  logic             [    NumLayers-1:0][               3:0]      edge_single;
+  logic             [    NumLayers-1:0][               3:0]      edge_double;
   logic             [              4:0]                          store_single;
   logic             [              4:0]                          store_double;
   logic             [              4:0]                          table_single;
@@ -295,6 +297,8 @@ module hsl_top
         .frag_double_o  (frag_double[layer]),
         .queue_single_o (queue_single[layer]),
         .queue_double_o (queue_double[layer]),
+        .edge_single_o  (edge_single[layer]),
+        .edge_double_o  (edge_double[layer]),
         .seu_o          (cluster_seu[layer])
     );
   end
@@ -492,6 +496,8 @@ module hsl_top
     events.frag_double = 5'(frag_double[0]) + 5'(frag_double[1]);
     events.queue_single = 5'(queue_single[0]) + 5'(queue_single[1]);
     events.queue_double = 5'(queue_double[0]) + 5'(queue_double[1]);
+    events.edge_single = 5'(edge_single[0]) + 5'(edge_single[1]);
+    events.edge_double = 5'(edge_double[0]) + 5'(edge_double[1]);
   end
 
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o}, clk_i, rst_n)

@@ -243,6 +243,8 @@
 #define HSL_CNT_AUTOMASK_FULL(layer) (0x0830u + (layer))
 #define HSL_CNT_AUTOMASK_ENTERED(layer) (0x0832u + (layer))
 #define HSL_CNT_AUTOMASK_MASKED(layer) (0x0834u + (layer))
+#define HSL_CNT_EDGE_SINGLE 0x0836u
+#define HSL_CNT_EDGE_DOUBLE 0x0837u
 #define HSL_CNT_SPY_CAPTURES 0x0838u
 #define HSL_CNT_SPY_SKIPPED 0x0839u
 #define HSL_CNT_SPY_DROPPED 0x083Au

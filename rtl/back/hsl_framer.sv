@@ -215,6 +215,7 @@ module hsl_framer
     body.flags.hit_cap_reached = front[0].hit_cap_reached || front[1].hit_cap_reached;
     body.flags.fragment_double = cluster[0].fragment_double || cluster[1].fragment_double;
     body.flags.queue_double = cluster[0].queue_double || cluster[1].queue_double;
+    body.flags.edge_double = cluster[0].edge_double || cluster[1].edge_double;
   end
 
   // Frame words

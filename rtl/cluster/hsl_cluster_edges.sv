@@ -13,32 +13,27 @@ module hsl_cluster_edges
     input  logic [              2:0]                     rst_tmr_ni,
     input  logic                                         rst_ni,
     input  logic [    SlotWidth-1:0]                     in_tag_i,
+    input  logic [     NumSlots-1:0]                     column_done_i,
     input  logic [     RowWidth-1:0]                     write_row_i,
     input  logic [    TimeWidth-1:0]                     write_time_i,
     input  logic                                         write_first_i,
     input  logic [FirstFragWidth-1:0]                    first_number_i,
     input  logic [NumNeighbours-1:0]                     first_link_i,
     input  logic [NumNeighbours-1:0][FirstFragWidth-1:0] first_link_from_i,
+    input  logic                                         first_seal_i,
     input  logic                                         write_last_i,
     input  logic [ LastFragWidth-1:0]                    last_number_i,
     input  logic [NumNeighbours-1:0]                     last_link_i,
     input  logic [NumNeighbours-1:0][ LastFragWidth-1:0] last_link_from_i,
+    input  logic                                         last_seal_i,
     input  logic                                         leave_i,
     input  logic [    SlotWidth-1:0]                     leave_tag_i,
     input  logic                                         leave_first_i,
     input  logic [FirstFragWidth-1:0]                    leave_first_number_i,
     input  logic                                         leave_last_i,
     input  logic [ LastFragWidth-1:0]                    leave_last_number_i,
-    input  logic [    SlotWidth-1:0]                     scan_tag_i,
-    input  logic                                         scan_active_i,
-    input  logic                                         scan_started_i,
-    input  logic                                         scan_loading_i,
-    input  logic                                         scan_ending_i,
-    output logic                                         scan_close_o,
-    output logic                                         scan_load_o,
-    output logic                                         scan_advance_o,
-    output logic                                         scan_found_o,
-    output logic                                         scan_found_final_o,
+    output logic                                         close_o,
+    output logic [    SlotWidth-1:0]                     close_tag_o,
     output logic                                         run_valid_o,
     output logic [     RunWidth-1:0]                     run_o,
     output logic [    SlotWidth-1:0]                     run_tag_o,
@@ -47,6 +42,9 @@ module hsl_cluster_edges
     output logic [     RunWidth-1:0]                     last_run_o,
     output logic [    SlotWidth-1:0]                     last_run_tag_o,
     input  logic                                         last_run_ready_i,
+    output logic [              1:0]                     store_single_o,
+    output logic [              1:0]                     store_double_o,
+    output logic [              1:0][SlotWidth-1:0]      store_double_tag_o,
     output logic                                         seu_o
 );
 
@@ -54,199 +52,282 @@ module hsl_cluster_edges
 
   localparam bit HasFirst = (Bus != 0);
   localparam bit HasLast = (Bus != BusesPerLayer - 1);
-  localparam int unsigned NumQueries = 3;
-  localparam int unsigned FirstEntryWidth = TimeWidth + FirstFragWidth;
 
   logic [BankWidth-1:0] in_index;
   logic [BankWidth-1:0] leave_index;
-  logic [BankWidth-1:0] scan_index;
   logic                 first_seu;
   logic                 last_seu;
 
   assign in_index    = in_tag_i[BankWidth-1:0];
   assign leave_index = leave_tag_i[BankWidth-1:0];
-  assign scan_index  = scan_tag_i[BankWidth-1:0];
 
-  // First-column rows of each crossing
-  logic [NumBanks-1:0][NumRows-1:0][FirstEntryWidth-1:0] first_rows;
-  logic [NumBanks-1:0][NumRows-1:0]                      first_present;
-  logic [BankWidth-1:0]                                  first_query_bank;
-  logic [NumQueries-1:0][FirstFragWidth-1:0]             first_query_number;
-  logic [NumQueries-1:0][FirstFragWidth-1:0]             first_query_root;
-  logic [NumQueries-1:0]                                 first_query_final;
-  logic                                                  first_compress;
-  logic [FirstFragWidth-1:0]                             first_compress_number;
-  logic [FirstFragWidth-1:0]                             first_compress_root;
-
+  // First column: rows written once the record stage labels them, streamed once the column is complete
   if (HasFirst) begin : g_first
-    hsl_cluster_edge_rows #(
+    logic [BankWidth-1:0]      stream_bank;
+    logic                      stream_start;
+    logic                      stream_sealed;
+    logic                      stream_clear;
+    logic                      head_valid;
+    logic [RowWidth-1:0]       head_row;
+    logic [TimeWidth-1:0]      head_time;
+    logic [FirstFragWidth-1:0] head_number;
+    logic                      pop;
+    logic [RowWidth:0]         bound;
+    logic                      done;
+    logic [FirstFragWidth-1:0] query_root;
+    logic                      query_final;
+    logic                      compress;
+    logic [FirstFragWidth-1:0] compress_number;
+    logic [FirstFragWidth-1:0] compress_root;
+    logic                      scan_seu;
+    logic                      store_seu;
+    logic [FirstFragWidth-1:0] query_number;
+
+    hsl_cluster_edge_store #(
+        .NumBanks   (NumBanks),
+        .NumberWidth(FirstFragWidth)
+    ) u_rows (
+        .clk_i          (clk_i),
+        .rst_tmr_ni     (rst_tmr_ni),
+        .rst_ni         (rst_ni),
+        .write_i        (write_first_i),
+        .write_bank_i   (in_index),
+        .write_row_i    (write_row_i),
+        .write_time_i   (write_time_i),
+        .write_number_i (first_number_i),
+        .seal_i         (first_seal_i),
+        .stream_bank_i  (stream_bank),
+        .stream_start_i (stream_start),
+        .stream_sealed_i(stream_sealed),
+        .stream_clear_i (stream_clear),
+        .head_valid_o   (head_valid),
+        .head_row_o     (head_row),
+        .head_time_o    (head_time),
+        .head_number_o  (head_number),
+        .pop_i          (pop),
+        .bound_o        (bound),
+        .done_o         (done),
+        .single_o       (store_single_o[0]),
+        .double_o       (store_double_o[0]),
+        .seu_o          (store_seu)
+    );
+
+    hsl_cluster_edge_links #(
         .NumBanks  (NumBanks),
         .NumNumbers(FirstFragments),
-        .NumLinks  (NumNeighbours),
-        .NumQueries(NumQueries)
-    ) u_rows (
+        .NumLinks  (NumNeighbours)
+    ) u_links (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .write_i          (write_first_i),
-        .write_bank_i     (in_index),
-        .write_row_i      (write_row_i),
-        .write_time_i     (write_time_i),
-        .write_number_i   (first_number_i),
         .link_i           (first_link_i),
+        .link_bank_i      (in_index),
         .link_from_i      (first_link_from_i),
         .link_to_i        (first_number_i),
         .leave_i          (leave_i && leave_first_i),
         .leave_bank_i     (leave_index),
         .leave_number_i   (leave_first_number_i),
-        .compress_i       (first_compress),
-        .compress_bank_i  (scan_index),
-        .compress_number_i(first_compress_number),
-        .compress_root_i  (first_compress_root),
-        .clear_i          (scan_close_o),
-        .clear_bank_i     (scan_index),
-        .query_bank_i     (first_query_bank),
-        .query_number_i   (first_query_number),
-        .query_root_o     (first_query_root),
-        .query_final_o    (first_query_final),
-        .rows_o           (first_rows),
-        .present_o        (first_present)
-    );
-  end else begin : g_no_first
-    logic no_first_unused;
-    assign no_first_unused = ^{first_link_i, first_link_from_i, first_number_i, leave_first_i,
-                               leave_first_number_i, first_compress, first_compress_number,
-                               first_compress_root, first_query_bank, first_query_number,
-                               scan_index};
-    assign first_rows = '0;
-    assign first_present = '0;
-    assign first_query_root = '0;
-    assign first_query_final = '0;
-  end
-
-  // First-column run scan, row by row once the column is complete and each row's fragment has left
-  hsl_cluster_first_scan #(
-      .NumBanks   (NumBanks),
-      .NumberWidth(FirstFragWidth)
-  ) u_first_scan (
-      .clk_i            (clk_i),
-      .rst_tmr_ni       (rst_tmr_ni),
-      .rst_ni           (rst_ni),
-      .rows_i           (first_rows),
-      .present_i        (first_present),
-      .query_bank_o     (first_query_bank),
-      .query_number_o   (first_query_number),
-      .query_root_i     (first_query_root),
-      .query_final_i    (first_query_final),
-      .compress_o       (first_compress),
-      .compress_number_o(first_compress_number),
-      .compress_root_o  (first_compress_root),
-      .scan_tag_i       (scan_tag_i),
-      .active_i         (scan_active_i),
-      .started_i        (scan_started_i),
-      .loading_i        (scan_loading_i),
-      .ending_i         (scan_ending_i),
-      .close_o          (scan_close_o),
-      .load_o           (scan_load_o),
-      .advance_o        (scan_advance_o),
-      .found_o          (scan_found_o),
-      .found_final_o    (scan_found_final_o),
-      .run_valid_o      (run_valid_o),
-      .run_o            (run_o),
-      .run_tag_o        (run_tag_o),
-      .run_ready_i      (run_ready_i),
-      .seu_o            (first_seu)
-  );
-
-  // Last-column rows of each crossing and their run scan. A row is written when its hit is
-  // recorded, so every row above a present row has been swept and the scan can walk the column
-  // while the bus still streams it.
-  if (HasLast) begin : g_last
-    localparam int unsigned LastEntryWidth = TimeWidth + LastFragWidth;
-
-    logic [ NumBanks-1:0][NumRows-1:0][LastEntryWidth-1:0] rows;
-    logic [ NumBanks-1:0][NumRows-1:0]                     present;
-    logic                                                  last_close;
-    logic [BankWidth-1:0]                                  last_index;
-    logic [SlotWidth-1:0]                                  last_scan_tag;
-    logic [BankWidth-1:0]                                  query_bank;
-    logic [NumQueries-1:0][LastFragWidth-1:0]              query_number;
-    logic [NumQueries-1:0][LastFragWidth-1:0]              query_root;
-    logic [NumQueries-1:0]                                 query_final;
-    logic                                                  compress;
-    logic [LastFragWidth-1:0]                              compress_number;
-    logic [LastFragWidth-1:0]                              compress_root;
-
-    hsl_cluster_edge_rows #(
-        .NumBanks  (NumBanks),
-        .NumNumbers(LastFragments),
-        .NumLinks  (NumNeighbours),
-        .NumQueries(NumQueries)
-    ) u_rows (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .write_i          (write_last_i),
-        .write_bank_i     (in_index),
-        .write_row_i      (write_row_i),
-        .write_time_i     (write_time_i),
-        .write_number_i   (last_number_i),
-        .link_i           (last_link_i),
-        .link_from_i      (last_link_from_i),
-        .link_to_i        (last_number_i),
-        .leave_i          (leave_i && leave_last_i),
-        .leave_bank_i     (leave_index),
-        .leave_number_i   (leave_last_number_i),
         .compress_i       (compress),
-        .compress_bank_i  (last_index),
         .compress_number_i(compress_number),
         .compress_root_i  (compress_root),
-        .clear_i          (last_close),
-        .clear_bank_i     (last_index),
-        .query_bank_i     (query_bank),
+        .clear_i          (stream_clear),
+        .query_bank_i     (stream_bank),
         .query_number_i   (query_number),
         .query_root_o     (query_root),
-        .query_final_o    (query_final),
-        .rows_o           (rows),
-        .present_o        (present)
+        .query_final_o    (query_final)
     );
 
-    hsl_cluster_last_scan #(
+    hsl_cluster_edge_scan #(
         .NumBanks   (NumBanks),
-        .NumberWidth(LastFragWidth)
-    ) u_last_scan (
+        .NumberWidth(FirstFragWidth),
+        .FirstColumn(1'b1)
+    ) u_scan (
         .clk_i            (clk_i),
         .rst_tmr_ni       (rst_tmr_ni),
         .rst_ni           (rst_ni),
-        .rows_i           (rows),
-        .present_i        (present),
-        .query_bank_o     (query_bank),
+        .column_done_i    (column_done_i),
+        .in_tag_i         (in_tag_i),
+        .stream_bank_o    (stream_bank),
+        .stream_start_o   (stream_start),
+        .stream_sealed_o  (stream_sealed),
+        .stream_clear_o   (stream_clear),
+        .head_valid_i     (head_valid),
+        .head_row_i       (head_row),
+        .head_time_i      (head_time),
+        .head_number_i    (head_number),
+        .pop_o            (pop),
+        .bound_i          (bound),
+        .done_i           (done),
         .query_number_o   (query_number),
         .query_root_i     (query_root),
         .query_final_i    (query_final),
         .compress_o       (compress),
         .compress_number_o(compress_number),
         .compress_root_o  (compress_root),
+        .close_o          (close_o),
+        .close_tag_o      (close_tag_o),
+        .run_valid_o      (run_valid_o),
+        .run_o            (run_o),
+        .run_tag_o        (run_tag_o),
+        .run_ready_i      (run_ready_i),
+        .seu_o            (scan_seu)
+    );
+
+    assign store_double_tag_o[0] = close_tag_o;
+    assign first_seu = scan_seu || store_seu;
+
+    `HSL_ASSERT_NEVER(FirstColumnBankBusy,
+                      write_first_i && 32'(SlotWidth'(in_tag_i - close_tag_o)) >= NumBanks, clk_i,
+                      rst_ni)
+  end else begin : g_no_first
+    logic no_first_unused;
+    assign no_first_unused = ^{first_link_i, first_link_from_i, first_number_i, leave_first_i,
+                               leave_first_number_i, write_first_i, first_seal_i, run_ready_i,
+                               column_done_i};
+    assign first_seu = 1'b0;
+    assign close_o = 1'b0;
+    assign close_tag_o = '0;
+    assign run_valid_o = 1'b0;
+    assign run_o = '0;
+    assign run_tag_o = '0;
+    assign store_single_o[0] = 1'b0;
+    assign store_double_o[0] = 1'b0;
+    assign store_double_tag_o[0] = '0;
+  end
+
+  // Last column: streamed while the bus sweeps it, rows in hit order
+  if (HasLast) begin : g_last
+    logic [BankWidth-1:0]     stream_bank;
+    logic                     stream_start;
+    logic                     stream_sealed;
+    logic                     stream_clear;
+    logic                     head_valid;
+    logic [RowWidth-1:0]      head_row;
+    logic [TimeWidth-1:0]     head_time;
+    logic [LastFragWidth-1:0] head_number;
+    logic                     pop;
+    logic [RowWidth:0]        bound;
+    logic                     done;
+    logic [LastFragWidth-1:0] query_root;
+    logic                     query_final;
+    logic                     compress;
+    logic [LastFragWidth-1:0] compress_number;
+    logic [LastFragWidth-1:0] compress_root;
+    logic                     scan_seu;
+    logic                     store_seu;
+    logic [LastFragWidth-1:0] query_number;
+    logic                     last_close;
+    logic [SlotWidth-1:0]     last_close_tag;
+
+    hsl_cluster_edge_store #(
+        .NumBanks   (NumBanks),
+        .NumberWidth(LastFragWidth)
+    ) u_rows (
+        .clk_i          (clk_i),
+        .rst_tmr_ni     (rst_tmr_ni),
+        .rst_ni         (rst_ni),
+        .write_i        (write_last_i),
+        .write_bank_i   (in_index),
+        .write_row_i    (write_row_i),
+        .write_time_i   (write_time_i),
+        .write_number_i (last_number_i),
+        .seal_i         (last_seal_i),
+        .stream_bank_i  (stream_bank),
+        .stream_start_i (stream_start),
+        .stream_sealed_i(stream_sealed),
+        .stream_clear_i (stream_clear),
+        .head_valid_o   (head_valid),
+        .head_row_o     (head_row),
+        .head_time_o    (head_time),
+        .head_number_o  (head_number),
+        .pop_i          (pop),
+        .bound_o        (bound),
+        .done_o         (done),
+        .single_o       (store_single_o[1]),
+        .double_o       (store_double_o[1]),
+        .seu_o          (store_seu)
+    );
+
+    hsl_cluster_edge_links #(
+        .NumBanks  (NumBanks),
+        .NumNumbers(LastFragments),
+        .NumLinks  (NumNeighbours)
+    ) u_links (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .link_i           (last_link_i),
+        .link_bank_i      (in_index),
+        .link_from_i      (last_link_from_i),
+        .link_to_i        (last_number_i),
+        .leave_i          (leave_i && leave_last_i),
+        .leave_bank_i     (leave_index),
+        .leave_number_i   (leave_last_number_i),
+        .compress_i       (compress),
+        .compress_number_i(compress_number),
+        .compress_root_i  (compress_root),
+        .clear_i          (stream_clear),
+        .query_bank_i     (stream_bank),
+        .query_number_i   (query_number),
+        .query_root_o     (query_root),
+        .query_final_o    (query_final)
+    );
+
+    hsl_cluster_edge_scan #(
+        .NumBanks   (NumBanks),
+        .NumberWidth(LastFragWidth),
+        .FirstColumn(1'b0)
+    ) u_scan (
+        .clk_i            (clk_i),
+        .rst_tmr_ni       (rst_tmr_ni),
+        .rst_ni           (rst_ni),
+        .column_done_i    (column_done_i),
         .in_tag_i         (in_tag_i),
-        .clear_o          (last_close),
-        .clear_bank_o     (last_index),
-        .scan_tag_o       (last_scan_tag),
+        .stream_bank_o    (stream_bank),
+        .stream_start_o   (stream_start),
+        .stream_sealed_o  (stream_sealed),
+        .stream_clear_o   (stream_clear),
+        .head_valid_i     (head_valid),
+        .head_row_i       (head_row),
+        .head_time_i      (head_time),
+        .head_number_i    (head_number),
+        .pop_o            (pop),
+        .bound_i          (bound),
+        .done_i           (done),
+        .query_number_o   (query_number),
+        .query_root_i     (query_root),
+        .query_final_i    (query_final),
+        .compress_o       (compress),
+        .compress_number_o(compress_number),
+        .compress_root_o  (compress_root),
+        .close_o          (last_close),
+        .close_tag_o      (last_close_tag),
         .run_valid_o      (last_run_valid_o),
         .run_o            (last_run_o),
         .run_tag_o        (last_run_tag_o),
         .run_ready_i      (last_run_ready_i),
-        .seu_o            (last_seu)
+        .seu_o            (scan_seu)
     );
 
+    assign store_double_tag_o[1] = last_close_tag;
+    assign last_seu = scan_seu || store_seu;
+
+    // The last-column scan clears its own bank, so its close is not needed outside
+    logic last_unused;
+    assign last_unused = last_close;
+
     `HSL_ASSERT_NEVER(LastColumnBankBusy,
-                      write_last_i && 32'(SlotWidth'(in_tag_i - last_scan_tag)) >= NumBanks, clk_i,
-                      rst_ni)
+                      write_last_i && 32'(SlotWidth'(in_tag_i - last_close_tag)) >= NumBanks,
+                      clk_i, rst_ni)
   end else begin : g_no_last
     logic no_last_unused;
     assign no_last_unused = ^{last_run_ready_i, write_last_i, last_number_i, last_link_i,
-                              last_link_from_i, leave_last_i, leave_last_number_i};
+                              last_link_from_i, leave_last_i, leave_last_number_i, last_seal_i};
     assign last_seu = 1'b0;
     assign last_run_valid_o = 1'b0;
     assign last_run_o = '0;
     assign last_run_tag_o = '0;
+    assign store_single_o[1] = 1'b0;
+    assign store_double_o[1] = 1'b0;
+    assign store_double_tag_o[1] = '0;
   end
 
   assign seu_o = first_seu || last_seu;
@@ -254,9 +335,5 @@ module hsl_cluster_edges
   // Only the bank bits of the leave tag select a bank
   logic unused;
   assign unused = ^leave_tag_i;
-
-  `HSL_ASSERT_NEVER(FirstColumnBankBusy,
-                    write_first_i && 32'(SlotWidth'(in_tag_i - scan_tag_i)) >= NumBanks, clk_i,
-                    rst_ni)
 
 endmodule

@@ -30,6 +30,8 @@ module hsl_cluster_layer
     output logic           [              3:0] frag_double_o,
     output logic           [              3:0] queue_single_o,
     output logic           [              3:0] queue_double_o,
+    output logic           [              3:0] edge_single_o,
+    output logic           [              3:0] edge_double_o,
     output logic                               seu_o
 );
 
@@ -92,6 +94,9 @@ module hsl_cluster_layer
   logic [BusesPerLayer-1:0][SlotWidth-1:0] last_run_tag;
   logic [BusesPerLayer-1:0]                last_run_ready;
   logic [BusesPerLayer-1:0]                bus_seu;
+  logic [BusesPerLayer-1:0][          1:0] edge_single;
+  logic [BusesPerLayer-1:0][          1:0] edge_double;
+  logic [BusesPerLayer-1:0][1:0][SlotWidth-1:0] edge_double_tag;
 
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_bus
     hsl_clusterer #(
@@ -124,6 +129,9 @@ module hsl_cluster_layer
         .last_run_o      (last_run[bus]),
         .last_run_tag_o  (last_run_tag[bus]),
         .last_run_ready_i(last_run_ready[bus]),
+        .edge_single_o   (edge_single[bus]),
+        .edge_double_o   (edge_double[bus]),
+        .edge_double_tag_o(edge_double_tag[bus]),
         .seu_o           (bus_seu[bus])
     );
   end
@@ -474,6 +482,7 @@ module hsl_cluster_layer
   logic        [     NumSlots-1:0][   CountWidth-1:0] table_full_q;
   logic        [     NumSlots-1:0]                    frag_lost_q;
   logic        [     NumSlots-1:0]                    queue_lost_q;
+  logic        [     NumSlots-1:0]                    edge_lost_q;
   logic                                               report;
 
   assign report = settling && ctrl_q.settle == 2'd1;
@@ -521,6 +530,7 @@ module hsl_cluster_layer
       table_full_o <= '0;
       frag_lost_q <= '0;
       queue_lost_q <= '0;
+      edge_lost_q <= '0;
     end else begin
       leaving_q <= count_flags(leaving_flags);
       leaving_wide_q <= count_flags(leaving_wide_flags);
@@ -545,9 +555,20 @@ module hsl_cluster_layer
           table_full_q[slot] <= '0;
           frag_lost_q[slot] <= 1'b0;
           queue_lost_q[slot] <= 1'b0;
+          edge_lost_q[slot] <= 1'b0;
         end else begin
           logic lost_now;
+          logic edge_lost_now;
           lost_now = 1'b0;
+          edge_lost_now = 1'b0;
+          for (int bus = 0; bus < BusesPerLayer; bus++) begin
+            for (int side = 0; side < 2; side++) begin
+              if (edge_double[bus][side] && edge_double_tag[bus][side] == SlotWidth'(slot)) begin
+                edge_lost_now = 1'b1;
+              end
+            end
+          end
+          edge_lost_q[slot] <= edge_lost_q[slot] || edge_lost_now;
           for (int boundary = 1; boundary <= NumBoundaries; boundary++) begin
             for (int side = 0; side < 2; side++) begin
               if (frag_double[boundary][side] &&
@@ -592,6 +613,7 @@ module hsl_cluster_layer
       stats_o.table_full_clusters <= table_full_q[ctrl_q.out_tag];
       stats_o.fragment_double <= frag_lost_q[ctrl_q.out_tag];
       stats_o.queue_double <= queue_lost_q[ctrl_q.out_tag];
+      stats_o.edge_double <= edge_lost_q[ctrl_q.out_tag];
     end
   end
 
@@ -622,6 +644,25 @@ module hsl_cluster_layer
     end else begin
       queue_single_o <= count_flags(body_single);
       queue_double_o <= count_flags(body_double);
+    end
+  end
+
+  // Edge-column store words read with errors, summed for the counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_single_o <= '0;
+      edge_double_o <= '0;
+    end else begin
+      logic [3:0] single_sum;
+      logic [3:0] double_sum;
+      single_sum = '0;
+      double_sum = '0;
+      for (int bus = 0; bus < BusesPerLayer; bus++) begin
+        single_sum = single_sum + 4'(edge_single[bus][0]) + 4'(edge_single[bus][1]);
+        double_sum = double_sum + 4'(edge_double[bus][0]) + 4'(edge_double[bus][1]);
+      end
+      edge_single_o <= single_sum;
+      edge_double_o <= double_sum;
     end
   end
 

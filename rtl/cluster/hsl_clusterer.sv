@@ -34,6 +34,9 @@ module hsl_clusterer
     output logic       [ RunWidth-1:0] last_run_o,
     output logic       [SlotWidth-1:0] last_run_tag_o,
     input  logic                       last_run_ready_i,
+    output logic       [          1:0] edge_single_o,
+    output logic       [          1:0] edge_double_o,
+    output logic       [          1:0][SlotWidth-1:0] edge_double_tag_o,
     output logic                       seu_o
 );
 
@@ -110,12 +113,8 @@ module hsl_clusterer
     logic [SlotWidth-1:0]     record_tag;
     logic [SlotWidth-1:0]     emit_tag;
     logic [NumSlots-1:0]      ended;
-    logic [SlotWidth-1:0]     scan_tag;
     logic [NumSlots-1:0]      column_done;
     logic                     column_passed;
-    logic                     scan_started;
-    logic                     scan_loading;
-    logic                     scan_ending;
     logic [GroupWidth-1:0]    issue_group;
     logic [GroupWidth-1:0]    emit_group;
     logic                     read_started;
@@ -685,8 +684,9 @@ module hsl_clusterer
       .emit_last_frag_o  (emit_last_frag_o)
   );
 
-  logic scan_active;
-  logic scan_clear;
+  logic                 scan_clear;
+  logic [SlotWidth-1:0] scan_clear_tag;
+  logic                 first_seal;
 
   // Crossing sequencing
   logic emit_done;
@@ -707,13 +707,11 @@ module hsl_clusterer
   assign overflow_tag_o = ctrl_q.in_tag;
 
   // Edge columns
-  logic scan_load;
-  logic scan_advance;
-  logic next_found;
-  logic found_final;
   logic edges_seu;
 
-  assign scan_active = HasFirst && ctrl_q.column_done[ctrl_q.scan_tag];
+  // The first column is complete, and its rows are sealed, once the record stage has a hit past it
+  // or the crossing end
+  assign first_seal = !ctrl_q.column_passed && (p3_q.last || (p3_q.valid && p3_q.x != '0));
 
   hsl_cluster_edges #(
       .Bus          (Bus),
@@ -724,32 +722,27 @@ module hsl_clusterer
       .rst_tmr_ni          (rst_tmr_ni),
       .rst_ni              (rst_ni),
       .in_tag_i            (ctrl_q.record_tag),
+      .column_done_i       (ctrl_q.column_done),
       .write_row_i         (p3_q.y),
       .write_time_i        (p3_q.time_rel),
       .write_first_i       (first_write),
       .first_number_i      (first_number),
       .first_link_i        (first_link),
       .first_link_from_i   (first_link_from),
+      .first_seal_i        (first_seal),
       .write_last_i        (last_write),
       .last_number_i       (last_number),
       .last_link_i         (last_link),
       .last_link_from_i    (last_link_from),
+      .last_seal_i         (p3_q.last),
       .leave_i             (e1_valid),
       .leave_tag_i         (e1_tag),
       .leave_first_i       (e1_first_valid),
       .leave_first_number_i(e1_first),
       .leave_last_i        (e1_last_valid),
       .leave_last_number_i (e1_last),
-      .scan_tag_i          (ctrl_q.scan_tag),
-      .scan_active_i       (scan_active),
-      .scan_started_i      (ctrl_q.scan_started),
-      .scan_loading_i      (ctrl_q.scan_loading),
-      .scan_ending_i       (ctrl_q.scan_ending),
-      .scan_close_o        (scan_clear),
-      .scan_load_o         (scan_load),
-      .scan_advance_o      (scan_advance),
-      .scan_found_o        (next_found),
-      .scan_found_final_o  (found_final),
+      .close_o             (scan_clear),
+      .close_tag_o         (scan_clear_tag),
       .run_valid_o         (run_valid_o),
       .run_o               (run_o),
       .run_tag_o           (run_tag_o),
@@ -758,6 +751,9 @@ module hsl_clusterer
       .last_run_o          (last_run_o),
       .last_run_tag_o      (last_run_tag_o),
       .last_run_ready_i    (last_run_ready_i),
+      .store_single_o      (edge_single_o),
+      .store_double_o      (edge_double_o),
+      .store_double_tag_o  (edge_double_tag_o),
       .seu_o               (edges_seu)
   );
 
@@ -779,7 +775,7 @@ module hsl_clusterer
     // Edge rows are written in the record stage, one stage after the label stage, under its tag
     ctrl_d.record_tag = ctrl_q.in_tag;
     // Mark the first column complete once per crossing, once its last row is written
-    if (!ctrl_q.column_passed && (p3_q.last || (p3_q.valid && p3_q.x != '0))) begin
+    if (first_seal) begin
       ctrl_d.column_done[ctrl_q.record_tag] = 1'b1;
       ctrl_d.column_passed = 1'b1;
     end
@@ -799,27 +795,10 @@ module hsl_clusterer
       ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
       ctrl_d.emit_tag = ctrl_q.emit_tag + 1'b1;
     end
-    if (scan_clear) begin
-      ctrl_d.column_done[ctrl_q.scan_tag] = 1'b0;
-      ctrl_d.scan_tag = ctrl_q.scan_tag + 1'b1;
-      ctrl_d.scan_ending = 1'b0;
-    end
-    if (scan_load) begin
-      ctrl_d.scan_loading = 1'b0;
-      ctrl_d.scan_started = 1'b1;
-    end
-    if (scan_advance) begin
-      ctrl_d.scan_ending  = !next_found;
-      ctrl_d.scan_started = next_found && found_final;
-      ctrl_d.scan_loading = next_found && !found_final;
-    end
+    if (scan_clear) ctrl_d.column_done[scan_clear_tag] = 1'b0;
     if (!HasFirst) begin
       ctrl_d.column_done = '0;
       ctrl_d.column_passed = 1'b0;
-      ctrl_d.scan_tag = '0;
-      ctrl_d.scan_started = 1'b0;
-      ctrl_d.scan_loading = 1'b0;
-      ctrl_d.scan_ending = 1'b0;
     end
   end
 

@@ -47,7 +47,9 @@ module hsl_counter_bank
   localparam int unsigned AutomaskCounters = 3 * NumLayers;
   localparam int unsigned SlotSpyCaptures = SlotAutomask + AutomaskCounters;
   localparam int unsigned NumSpyCounters = 6;
-  localparam int unsigned NumCounters = SlotSpyCaptures + NumSpyCounters;
+  localparam int unsigned SlotEdgeSingle = SlotSpyCaptures + NumSpyCounters;
+  localparam int unsigned SlotEdgeDouble = SlotEdgeSingle + 1;
+  localparam int unsigned NumCounters = SlotEdgeDouble + 1;
   localparam int unsigned IndexWidth = $clog2(NumCounters);
 
   // Register pages of the counters
@@ -58,6 +60,7 @@ module hsl_counter_bank
   localparam int unsigned ControlCounters = SlotMaskSingle - SlotFcmdInvalid;
   localparam int unsigned MemoryCounters = SlotAutomask - SlotMaskSingle;
   localparam int unsigned SpyCounterBase = 8;
+  localparam int unsigned EdgeCounterBase = 6;
 
   counter_events_t                                            events_q;
   automask_events_t [      NumLayers-1:0]                     automask_events_q;
@@ -127,6 +130,8 @@ module hsl_counter_bank
     increment[SlotSpyCaptures+3] = IncrementWidth'(spy_events_q.segment_sent);
     increment[SlotSpyCaptures+4] = IncrementWidth'(spy_events_q.single_error);
     increment[SlotSpyCaptures+5] = IncrementWidth'(spy_events_q.double_error);
+    increment[SlotEdgeSingle] = events_q.edge_single;
+    increment[SlotEdgeDouble] = events_q.edge_double;
   end
 
   // Count and saturate
@@ -173,6 +178,9 @@ module hsl_counter_bank
         if (addr_i[3:0] < 4'(AutomaskCounters)) begin
           read_hit  = 1'b1;
           read_slot = IndexWidth'(SlotAutomask) + IndexWidth'(addr_i[3:0]);
+        end else if (addr_i[3:1] == 3'(EdgeCounterBase / 2)) begin
+          read_hit  = 1'b1;
+          read_slot = IndexWidth'(SlotEdgeSingle) + IndexWidth'(addr_i[0]);
         end else begin
           read_hit = (addr_i[3:0] >= 4'(SpyCounterBase))
               && (addr_i[3:0] < 4'(SpyCounterBase + NumSpyCounters));

@@ -330,7 +330,8 @@ package hsl_pkg;
     logic hit_cap_reached;
     logic fragment_double;
     logic queue_double;
-    logic [3:0] reserved;
+    logic edge_double;
+    logic [2:0] reserved;
   } frame_flags_t;
 
   // Per-layer hit accounting for one crossing
@@ -382,6 +383,7 @@ package hsl_pkg;
     logic [CountWidth-1:0] table_full_clusters;
     logic                  fragment_double;
     logic                  queue_double;
+    logic                  edge_double;
   } cluster_stats_t;
 
   typedef struct packed {
@@ -486,6 +488,8 @@ package hsl_pkg;
     logic [4:0]                     frag_double;
     logic [4:0]                     queue_single;
     logic [4:0]                     queue_double;
+    logic [4:0]                     edge_single;
+    logic [4:0]                     edge_double;
   } counter_events_t;
 
   // Intake reject causes

@@ -9,17 +9,16 @@ rtl/common/hsl_ram_sp_tile.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_secded_dec.sv
 rtl/cluster/hsl_cluster_close_keys.sv
-rtl/cluster/hsl_cluster_edge_rows.sv
 rtl/cluster/hsl_cluster_emitter.sv
-rtl/cluster/hsl_cluster_row_pick.sv
-rtl/cluster/hsl_cluster_first_scan.sv
-rtl/cluster/hsl_cluster_last_scan.sv
 rtl/cluster/hsl_cluster_line_buffer.sv
 rtl/cluster/hsl_cluster_roots.sv
 rtl/cluster/hsl_cluster_numbers.sv
 rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_cluster_window.sv
 rtl/cluster/hsl_cluster_labeller.sv
+rtl/cluster/hsl_cluster_edge_links.sv
+rtl/cluster/hsl_cluster_edge_scan.sv
+rtl/cluster/hsl_cluster_edge_store.sv
 rtl/cluster/hsl_cluster_edges.sv
 rtl/cluster/hsl_clusterer.sv
 rtl/cluster/hsl_cluster_fragment_store.sv

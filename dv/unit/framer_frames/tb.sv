@@ -159,6 +159,7 @@ module tb;
     flags[6] = front_of[crossing][0].hit_cap_reached || front_of[crossing][1].hit_cap_reached;
     flags[5] = cluster_of[crossing][0].fragment_double || cluster_of[crossing][1].fragment_double;
     flags[4] = cluster_of[crossing][0].queue_double || cluster_of[crossing][1].queue_double;
+    flags[3] = cluster_of[crossing][0].edge_double || cluster_of[crossing][1].edge_double;
     field[index++] = flags;
     field[index] = 16'h0000;
   endfunction

@@ -57,6 +57,8 @@ module tb;
       'h082C:  return ev.frag_double;
       'h082D:  return ev.queue_single;
       'h082E:  return ev.queue_double;
+      'h0836:  return ev.edge_single;
+      'h0837:  return ev.edge_double;
       default: return 0;
     endcase
   endfunction
@@ -133,6 +135,7 @@ module tb;
     for (int address = 'h0808; address <= 'h080D; address++) counter_addrs.push_back(address);
     for (int address = 'h0810; address <= 'h0817; address++) counter_addrs.push_back(address);
     for (int address = 'h0820; address <= 'h082E; address++) counter_addrs.push_back(address);
+    for (int address = 'h0836; address <= 'h0837; address++) counter_addrs.push_back(address);
     foreach (counter_addrs[index]) expected[counter_addrs[index]] = 0;
 
     $display("tb: counter bank, %0d counters", counter_addrs.size());

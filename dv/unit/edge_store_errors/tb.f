@@ -1,0 +1,8 @@
++incdir+dv/unit/common
++incdir+rtl/common
+rtl/pkg/hsl_pkg.sv
+-y rtl/cluster
+-y rtl/common
++libext+.sv
+dv/tb/hsl_tb_random_pkg.sv
+dv/unit/edge_store_errors/tb.sv
