@@ -120,9 +120,16 @@ module hsl_cluster_edge_store
       .check_o(open_check)
   );
 
+  // Clear the other rows when a group opens, so that every bit of a word written is known
   always_ff @(posedge clk_i) begin
     if (write_i) begin
-      open_entries_q[write_row_i[1:0]] <= '{time_rel: write_time_i, number: write_number_i};
+      for (int slot = 0; slot < RowsPerWord; slot++) begin
+        if (write_row_i[1:0] == 2'(slot)) begin
+          open_entries_q[slot] <= '{time_rel: write_time_i, number: write_number_i};
+        end else if (!write_same) begin
+          open_entries_q[slot] <= '0;
+        end
+      end
     end
   end
 

@@ -30,7 +30,7 @@ module tb;
   } expect_t;
 
   logic           [              2:0] rst_tmr_n;
-  logic                               rst_n = 1'b0;
+  logic                               rst_n = 1'b1;
   logic           [BusesPerLayer-1:0] valid = '0;
   timed_hit_t     [BusesPerLayer-1:0] hit = '0;
   logic                               last = 1'b0;
@@ -299,6 +299,8 @@ module tb;
       cfg_back[s] = '0;
       cfg_back[s].toa_window = TimeWidth'(ToaWindow);
     end
+    // A reset starts with a falling edge
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
