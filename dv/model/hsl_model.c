@@ -86,6 +86,12 @@ static unsigned char mask_error[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
 static int store_error_kind[HM_LAYERS], store_error_col[HM_LAYERS], store_error_row[HM_LAYERS];
 static int frag_error_kind[HM_LAYERS], frag_error_boundary[HM_LAYERS], frag_error_side[HM_LAYERS];
 static int frag_error_row[HM_LAYERS];
+#define EDGE_ERRORS_MAX 16
+static struct {
+  int bus, last, group, kind;
+} edge_error[HM_LAYERS][EDGE_ERRORS_MAX];
+static int edge_error_count[HM_LAYERS];
+static int edge_counters[2]; /* CNT_EDGE_SINGLE, CNT_EDGE_DOUBLE */
 static int stub_buffer_error;
 static int stub_buffer_every;
 static int readback_running;
@@ -176,6 +182,8 @@ void hm_model_reset(int twe) {
   memset(mask_error, 0, sizeof(mask_error));
   memset(store_error_kind, 0, sizeof(store_error_kind));
   memset(frag_error_kind, 0, sizeof(frag_error_kind));
+  memset(edge_error_count, 0, sizeof(edge_error_count));
+  memset(edge_counters, 0, sizeof(edge_counters));
   buffer_double_dropped = 0;
   stub_buffer_error = 0;
   stub_buffer_every = 0;
@@ -189,6 +197,11 @@ static void counter_inc(int index) {
   if (counters[index] < 65535) counters[index]++;
 }
 
+static void edge_counter_add(int index, int count) {
+  edge_counters[index] += count;
+  if (edge_counters[index] > 65535) edge_counters[index] = 65535;
+}
+
 void hm_reg_write(int addr, int data) {
   data &= 0xFFFF;
   hm_spy_reg_write(addr, data);
@@ -199,6 +212,7 @@ void hm_reg_write(int addr, int data) {
     if (data & 4) hm_swap_request(run_enable);
     if (data & 8) {
       memset(counters, 0, sizeof(counters));
+      memset(edge_counters, 0, sizeof(edge_counters));
       hm_am_clear_counters();
     }
   } else if (addr == 0x0010) {
@@ -293,6 +307,7 @@ int hm_reg_expect(int addr) {
   if (addr >= 0x0100 && addr <= 0x013F) return live.timewalk[(addr >> 5) & 1][addr & 31];
   if (addr >= 0x0200 && addr <= 0x027F) return live.offset[(addr >> 6) & 1][addr & 63] & 0xFF;
   if (addr >= 0x0800 && addr < 0x0830) return counters[addr - 0x0800];
+  if (addr == 0x0836 || addr == 0x0837) return edge_counters[addr - 0x0836];
   if ((addr >= 0x0500 && addr <= 0x05FF) || (addr >= 0x0830 && addr <= 0x0837)) {
     return hm_am_reg_expect(addr);
   }
@@ -582,6 +597,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   int mask_double = 0;
   int store_double = 0;
   int fragment_double = 0;
+  int edge_double = 0;
   int end;
   long long last_hit = -1;
 
@@ -613,6 +629,11 @@ void hm_xing_close(int handle, int close_offset, int resync) {
     memset(&cstats[layer], 0, sizeof(cstats[layer]));
     hm_cluster_set_frag_error(frag_error_boundary[layer], frag_error_side[layer], frag_error_row[layer],
                               frag_error_kind[layer]);
+    hm_cluster_clear_edge_errors();
+    for (int index = 0; index < edge_error_count[layer]; index++) {
+      hm_cluster_add_edge_error(edge_error[layer][index].bus, edge_error[layer][index].last,
+                                edge_error[layer][index].group, edge_error[layer][index].kind);
+    }
     nclusters[layer] = hm_cluster_layer(hits, nhits, xing->cfg.toa_window, cluster_buf[layer],
                                         HM_MAX_CLUSTERS, &cstats[layer]);
     if (frag_error_kind[layer]) {
@@ -624,6 +645,16 @@ void hm_xing_close(int handle, int close_offset, int resync) {
       if (doubles) fragment_double = 1;
       hm_cluster_set_frag_error(0, 0, 0, 0);
       frag_error_kind[layer] = 0;
+    }
+    if (edge_error_count[layer]) {
+      int singles, doubles;
+      hm_cluster_edge_counts(&singles, &doubles);
+      edge_counter_add(0, singles);
+      edge_counter_add(1, doubles);
+      if (doubles) edge_double = 1;
+      printf("model: layer %d edge-column store errors read: %d single, %d double\n", layer, singles, doubles);
+      hm_cluster_clear_edge_errors();
+      edge_error_count[layer] = 0;
     }
   }
 
@@ -729,6 +760,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   if (expect.field[20]) flags |= HM_FLAG_CLUSTER_TABLE_FULL;
   if (cap_reached) flags |= HM_FLAG_HIT_CAP_REACHED;
   if (fragment_double) flags |= HM_FLAG_FRAGMENT_DOUBLE;
+  if (edge_double) flags |= HM_FLAG_EDGE_DOUBLE;
   expect.field[30] = flags;
   for (int index = 0; index < 31; index++) expect.field[index] = sat16(expect.field[index]);
   expect.nstubs = stored;
@@ -1219,6 +1251,21 @@ void hm_frag_error(int layer, int boundary, int side, int row, int kind) {
   frag_error_row[layer & 1] = row;
 }
 
+/* An edge-column store word of the next crossing closed: bus, last 0 for the bus's first column or 1 for
+   its last, row group and kind. Several words of a layer can be named for one crossing. */
+void hm_edge_error(int layer, int bus, int last, int group, int kind) {
+  int count = edge_error_count[layer & 1];
+  if (count == EDGE_ERRORS_MAX) {
+    fail("too many edge-column store errors for one crossing");
+    return;
+  }
+  edge_error[layer & 1][count].bus = bus;
+  edge_error[layer & 1][count].last = last;
+  edge_error[layer & 1][count].group = group;
+  edge_error[layer & 1][count].kind = kind;
+  edge_error_count[layer & 1] = count + 1;
+}
+
 void hm_stub_buffer_error_every(int kind) { stub_buffer_every = kind; }
 
 void hm_readback_running(int on) { readback_running = on; }
@@ -1278,9 +1325,9 @@ int hm_expected_frame(unsigned int *words, int max_words) {
    The testbench notes every flip with its kind and cycle. A frame that carries the uncorrectable-error
    flag of a kind the model did not plant is checked against the flips that could reach it: a word of
    the mask or the table keeps its error until the test flips it back, so it reaches every crossing
-   read in between, while a fragment store, body queue, cluster store or stub buffer word is written by
-   its crossing before it is read, so a flip reaches only the crossings that had started and not yet
-   been sent. The fields downstream of the earliest stage hit are then free, and every field before it must
+   read in between, while a fragment store, edge store, body queue, cluster store or stub buffer word is
+   written by its crossing before it is read, so a flip reaches only the crossings that had started and
+   not yet been sent. The fields downstream of the earliest stage hit are then free, and every field before it must
    be exact. */
 
 #define FLIP_MAX 65536
@@ -1297,6 +1344,7 @@ static const struct {
     {HM_FLAG_TABLE_DOUBLE, 1, 26, "table"},
     {HM_FLAG_STUB_BUFFER_DOUBLE, 0, 27, "stub buffer"},
     {HM_FLAG_QUEUE_DOUBLE, 0, 16, "body queue"},
+    {HM_FLAG_EDGE_DOUBLE, 0, 16, "edge store"},
 };
 
 static int flip_count;

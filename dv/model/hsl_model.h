@@ -37,6 +37,7 @@ enum { HM_REJ_PARITY, HM_REJ_RANGE, HM_REJ_DUPLICATE, HM_REJ_ORDER, HM_REJ_CAP, 
 #define HM_FLAG_HIT_CAP_REACHED (1 << 6)
 #define HM_FLAG_FRAGMENT_DOUBLE (1 << 5)
 #define HM_FLAG_QUEUE_DOUBLE (1 << 4)
+#define HM_FLAG_EDGE_DOUBLE (1 << 3)
 
 /* Register-visible configuration, taken as a set at each crossing start */
 typedef struct {
@@ -99,6 +100,7 @@ void hm_store_error(int layer, int col_half, int row_half, int kind);
 void hm_stub_buffer_error(int kind);
 void hm_stub_buffer_error_every(int kind);
 void hm_frag_error(int layer, int boundary, int side, int row, int kind);
+void hm_edge_error(int layer, int bus, int last, int group, int kind);
 void hm_readback_running(int on);
 void hm_set_buffer_loose(int on);
 int hm_buffer_truncated_frames(void);
@@ -119,6 +121,7 @@ enum {
   HM_FLIP_TABLE,
   HM_FLIP_STUB_BUFFER,
   HM_FLIP_QUEUE,
+  HM_FLIP_EDGE,
   HM_FLIP_KINDS
 };
 void hm_flip_mode(int on);

@@ -43,6 +43,69 @@ void hm_cluster_frag_counts(int *singles, int *doubles) {
   *doubles = frag_doubles;
 }
 
+/* Edge-column store errors planted for the next layer clustered */
+#define EDGE_ERRORS_MAX 16
+#define EDGE_GROUP_ROWS 4
+#define EDGE_GROUPS (HM_ROWS / EDGE_GROUP_ROWS)
+
+static struct {
+  int bus, last, group, kind;
+} edge_errors[EDGE_ERRORS_MAX];
+static int edge_error_count;
+static int edge_singles, edge_doubles;
+
+void hm_cluster_add_edge_error(int bus, int last, int group, int kind) {
+  if (edge_error_count == EDGE_ERRORS_MAX) {
+    fprintf(stderr, "hm_cluster_add_edge_error: more than %d errors in one layer\n", EDGE_ERRORS_MAX);
+    return;
+  }
+  edge_errors[edge_error_count].bus = bus;
+  edge_errors[edge_error_count].last = last ? 1 : 0;
+  edge_errors[edge_error_count].group = group;
+  edge_errors[edge_error_count].kind = kind;
+  edge_error_count++;
+}
+
+void hm_cluster_clear_edge_errors(void) { edge_error_count = 0; }
+
+void hm_cluster_edge_counts(int *singles, int *doubles) {
+  *singles = edge_singles;
+  *doubles = edge_doubles;
+}
+
+/* Read the edge-column words of one boundary column in row order and count their errors. Only groups
+   with a hit have a word. Returns the first row taken as empty: the top row of the first word read with
+   a double error, whose later words are not read, or HM_ROWS. */
+static int edge_column_limit(const hm_hit_t *hits, int nhits, int bus, int last, int column) {
+  unsigned char has_hit[EDGE_GROUPS];
+  int single[EDGE_GROUPS], double_error[EDGE_GROUPS];
+  int group, i;
+
+  memset(has_hit, 0, sizeof has_hit);
+  memset(single, 0, sizeof single);
+  memset(double_error, 0, sizeof double_error);
+  for (i = 0; i < nhits; i++) {
+    if (hits[i].col == column && hits[i].row >= 0 && hits[i].row < HM_ROWS) {
+      has_hit[hits[i].row / EDGE_GROUP_ROWS] = 1;
+    }
+  }
+  for (i = 0; i < edge_error_count; i++) {
+    if (edge_errors[i].bus != bus || edge_errors[i].last != last) continue;
+    if (edge_errors[i].group < 0 || edge_errors[i].group >= EDGE_GROUPS) continue;
+    if (edge_errors[i].kind == 2) double_error[edge_errors[i].group] = 1;
+    else if (edge_errors[i].kind == 1) single[edge_errors[i].group] = 1;
+  }
+  for (group = 0; group < EDGE_GROUPS; group++) {
+    if (!has_hit[group]) continue;
+    if (double_error[group]) {
+      edge_doubles++;
+      return group * EDGE_GROUP_ROWS;
+    }
+    if (single[group]) edge_singles++;
+  }
+  return HM_ROWS;
+}
+
 static int find_root(int *parent, int index) {
   while (parent[index] != index) {
     parent[index] = parent[parent[index]];
@@ -256,12 +319,12 @@ static int cluster_bus(int bus, const hm_hit_t *hits, int nhits, int toa_window,
 
 /* Runs of one bus's boundary column, in row order */
 static int boundary_runs(const hm_hit_t *hits, int nhits, const int *hit_cluster, const int *cluster_base,
-                         const bus_cluster_t *clusters, int column, run_t *runs) {
+                         const bus_cluster_t *clusters, int column, int row_limit, run_t *runs) {
   int count = 0;
   int i;
   for (i = 0; i < nhits; i++) {
     int fragment;
-    if (hits[i].col != column || hit_cluster[i] < 0) continue;
+    if (hits[i].col != column || hit_cluster[i] < 0 || hits[i].row >= row_limit) continue;
     if (clusters[hit_cluster[i]].overflow) continue;
     fragment = *cluster_base + hit_cluster[i];
     if (count > 0 && runs[count - 1].fragment == fragment && runs[count - 1].last + 1 == hits[i].row) {
@@ -296,6 +359,7 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
 
   memset(stats, 0, sizeof *stats);
   frag_singles = frag_doubles = 0;
+  edge_singles = edge_doubles = 0;
 
   /* Cluster every bus on its own */
   for (bus = 0; bus < HM_BUSES; bus++) {
@@ -323,10 +387,13 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
   /* Merge fragments across the seven inner boundaries */
   for (bus = 1; bus < HM_BUSES; bus++) {
     int boundary_col = bus * HM_COLS_PER_BUS;
+    /* A double error in an edge-column word empties its rows and every later row of that column */
+    int left_limit = edge_column_limit(hits[bus - 1], nhits[bus - 1], bus - 1, 1, boundary_col - 1);
+    int right_limit = edge_column_limit(hits[bus], nhits[bus], bus, 0, boundary_col);
     int nleft = boundary_runs(hits[bus - 1], nhits[bus - 1], hit_cluster[bus - 1], &cluster_base[bus - 1],
-                              bus_clusters[bus - 1], boundary_col - 1, left_runs);
+                              bus_clusters[bus - 1], boundary_col - 1, left_limit, left_runs);
     int nright = boundary_runs(hits[bus], nhits[bus], hit_cluster[bus], &cluster_base[bus],
-                               bus_clusters[bus], boundary_col, right_runs);
+                               bus_clusters[bus], boundary_col, right_limit, right_runs);
     int left = 0, right = 0;
     int planted = -1, planted_read = 0, poisoned = -1;
     memset(merged_here, 0, (size_t)total);
@@ -372,6 +439,23 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
       } else {
         left++;
         right++;
+      }
+    }
+
+    /* A fragment with a hit in the emptied rows is never passed, so it leaves only if it merged here */
+    for (int side = 0; side < 2; side++) {
+      int side_bus = side ? bus : bus - 1;
+      int limit = side ? right_limit : left_limit;
+      int column = side ? boundary_col : boundary_col - 1;
+      if (limit >= HM_ROWS) continue;
+      for (i = 0; i < nhits[side_bus] && i < MAX_HITS_PER_BUS; i++) {
+        const hm_hit_t *hit = &hits[side_bus][i];
+        int local_cluster = hit_cluster[side_bus][i];
+        int fragment;
+        if (hit->col != column || hit->row < limit || local_cluster < 0) continue;
+        if (bus_clusters[side_bus][local_cluster].overflow) continue;
+        fragment = cluster_base[side_bus] + local_cluster;
+        if (!merged_here[fragment]) dropped[fragment] = 1;
       }
     }
   }

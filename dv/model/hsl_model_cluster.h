@@ -40,6 +40,13 @@ int hm_cluster_layer(const hm_hit_t *const hits[8], const int nhits[8], int toa_
 void hm_cluster_set_frag_error(int boundary, int side, int row, int kind);
 void hm_cluster_frag_counts(int *singles, int *doubles);
 
+/* Edge-column store error for the next layer clustered: bus 0 to 7, last 0 for its first column or 1 for
+   its last, row group (rows 4 * group to 4 * group + 3), kind 1 single or 2 double; and the words with an
+   error that the walks read */
+void hm_cluster_add_edge_error(int bus, int last, int group, int kind);
+void hm_cluster_clear_edge_errors(void);
+void hm_cluster_edge_counts(int *singles, int *doubles);
+
 /* Fill the record fields (centre, width class, wide, region) from the box */
 void hm_cluster_finish(hm_cluster_t *cluster);
 
