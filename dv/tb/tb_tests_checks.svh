@@ -9,6 +9,8 @@
   localparam int RegCntFragDouble = 'h082C;
   localparam int RegCntQueueSingle = 'h082D;
   localparam int RegCntQueueDouble = 'h082E;
+  localparam int RegCntEdgeSingle = 'h0836;
+  localparam int RegCntEdgeDouble = 'h0837;
 
   localparam int HistLayer0First = 96;
   localparam int HistLayer1First = 512 + 352;
@@ -400,6 +402,7 @@
 
   localparam int FragBoundary = 3;
   localparam int FragCount = 16;
+  localparam int FragStoreSlotWords = 256;
 
   function automatic int frag_row(input int index);
     return 10 + 14 * index;
@@ -449,7 +452,12 @@
         ram_cancel();
         return;
       end
-      $display("tb: fragment store write %0d seen at cycle %0d", write, cycle);
+      $display("tb: fragment store write %0d seen at cycle %0d, address %0d of %s", write, cycle, ram_last_index,
+               ram_last_path);
+      // Each right fragment here is one hit, numbered in row order, and they close in that order
+      if (!contains(ram_last_path, "u_right_store") || ram_last_index % FragStoreSlotWords != write) begin
+        fail($sformatf("store write %0d of merger %0d is not right fragment %0d", write, FragBoundary, write));
+      end
     end
     planted = 1'b1;
   endtask

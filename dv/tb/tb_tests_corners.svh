@@ -446,11 +446,13 @@
     if (!$value$plusargs("flips=%d", count)) count = 300;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 8;
     double_addrs = {RegCntMaskDouble, RegCntStoreDouble, RegCntTableDouble, RegCntScrubDouble,
-                    RegCntStubBufferDouble, RegCntFragDouble, RegCntQueueDouble, RegCntSpyDouble};
+                    RegCntStubBufferDouble, RegCntFragDouble, RegCntQueueDouble, RegCntEdgeDouble,
+                    RegCntSpyDouble};
     double_names = {"CNT_MASK_DOUBLE", "CNT_STORE_DOUBLE", "CNT_TABLE_DOUBLE", "CNT_SCRUB_DOUBLE",
-                    "CNT_STUB_BUFFER_DOUBLE", "CNT_FRAG_DOUBLE", "CNT_QUEUE_DOUBLE", "CNT_SPY_DOUBLE"};
+                    "CNT_STUB_BUFFER_DOUBLE", "CNT_FRAG_DOUBLE", "CNT_QUEUE_DOUBLE", "CNT_EDGE_DOUBLE",
+                    "CNT_SPY_DOUBLE"};
     single_addrs = {RegCntMaskSingle, RegCntStoreSingle, RegCntTableSingle, RegCntScrubSingle,
-                    RegCntStubBufferSingle, RegCntFragSingle, RegCntQueueSingle};
+                    RegCntStubBufferSingle, RegCntFragSingle, RegCntQueueSingle, RegCntEdgeSingle};
 
     // Every RAM that a probe reached, with its shape
     foreach (ram_paths[index]) begin

@@ -15,8 +15,9 @@
   localparam int FlipTable = 3;
   localparam int FlipStubBuffer = 4;
   localparam int FlipQueue = 5;
-  localparam int FlipSpy = 6;
-  localparam int FlipKinds = 7;
+  localparam int FlipEdge = 6;
+  localparam int FlipSpy = 7;
+  localparam int FlipKinds = 8;
 
   localparam int FieldStoreDouble = 23;
   localparam int FieldTableDouble = 29;
@@ -30,8 +31,8 @@
     bit on_access;
   } double_flip_t;
 
-  // Cycles to wait for the next access: the stub buffer, the fragment stores and the body queues are
-  // used in bursts
+  // Cycles to wait for the next access: the stub buffer, the fragment stores, the edge-column stores
+  // and the body queues are used in bursts
   localparam int FlipAccessWait = 64;
   localparam int FlipAccessWaitLong = 700;
 
@@ -54,6 +55,7 @@
     if (contains(path, "u_table.")) return FlipTable;
     if (contains(path, "u_packer.")) return FlipStubBuffer;
     if (contains(path, "u_body_fifo.")) return FlipQueue;
+    if (contains(path, "u_edges.")) return FlipEdge;
     if (contains(path, "u_spy.")) return FlipSpy;
     return -1;
   endfunction
@@ -100,24 +102,25 @@
     int           counted[FlipKinds];
     int           detected;
     string        kind_names[FlipKinds] = '{"mask", "fragment store", "cluster store", "table",
-                                            "stub buffer", "body queue", "spy buffer"};
+                                            "stub buffer", "body queue", "edge store", "spy buffer"};
     int           double_addrs[FlipKinds] = '{RegCntMaskDouble, RegCntFragDouble, RegCntStoreDouble,
                                               RegCntTableDouble, RegCntStubBufferDouble, RegCntQueueDouble,
-                                              RegCntSpyDouble};
+                                              RegCntEdgeDouble, RegCntSpyDouble};
     int           single_addrs[$] = {RegCntMaskSingle, RegCntFragSingle, RegCntStoreSingle, RegCntTableSingle,
-                                         RegCntStubBufferSingle, RegCntQueueSingle, 'h083C, RegCntScrubSingle};
+                                     RegCntStubBufferSingle, RegCntQueueSingle, RegCntEdgeSingle, 'h083C,
+                                     RegCntScrubSingle};
     string        single_names[$] = {"CNT_MASK_SINGLE", "CNT_FRAG_SINGLE", "CNT_STORE_SINGLE", "CNT_TABLE_SINGLE",
-                                     "CNT_STUB_BUFFER_SINGLE", "CNT_QUEUE_SINGLE", "CNT_SPY_SINGLE",
-                                     "CNT_SCRUB_SINGLE"};
+                                     "CNT_STUB_BUFFER_SINGLE", "CNT_QUEUE_SINGLE", "CNT_EDGE_SINGLE",
+                                     "CNT_SPY_SINGLE", "CNT_SCRUB_SINGLE"};
     // A flip at the next access may land in any RAM of its kind, so its bits fit the narrowest one
     string        kind_paths[FlipKinds] = '{"u_mask.", "_store.u_ram", "g_store[", "u_table.", "u_packer.",
-                                            "u_body_fifo.", "u_spy."};
-    int           access_width[FlipKinds] = '{22, 78, 48, 72, 156, 94, 39};
+                                            "u_body_fifo.", "u_edges.", "u_spy."};
+    int           access_width[FlipKinds] = '{22, 78, 48, 72, 156, 94, 63, 39};
 
     if (!$value$plusargs("flips=%d", count)) count = 300;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 10;
 
-    // Sort the RAMs by kind, so that every kind gets a seventh of the flips
+    // Sort the RAMs by kind, so that every kind gets an eighth of the flips
     foreach (ram_paths[index]) begin
       int depth;
       int width;
@@ -216,7 +219,8 @@
             ram_error(kind_paths[kind], 0, 0, -1, mask, kind == FlipStubBuffer ? RamFlipBeforeRead :
                       RamFlipAfterWrite, 1);
             for (int waited = 0; ram_applied == 0; waited++) begin
-              if (waited == (kind == FlipStubBuffer || kind == FlipFragment || kind == FlipQueue ?
+              if (waited == (kind == FlipStubBuffer || kind == FlipFragment || kind == FlipQueue ||
+                             kind == FlipEdge ?
                              FlipAccessWaitLong : FlipAccessWait)) begin
                 break;
               end
