@@ -793,6 +793,7 @@
   `include "tb_tests_corners.svh"
   `include "tb_tests_signoff.svh"
   `include "tb_tests_cluster.svh"
+  `include "tb_tests_edge.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -826,6 +827,7 @@
         if (!found) run_corner_test(name, found);
         if (!found) run_signoff_test(name, found);
         if (!found) run_cluster_test(name, found);
+        if (!found) run_edge_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end
