@@ -171,12 +171,12 @@ read:
   can reach every frame whose last word had not been seen at the flip and whose crossing started no later than
   two cycles after the repair. A mask flip can reach the same frames if their window ended no more than 32
   cycles before the flip (the margin covers the intake's read of the mask).
-* A fragment store, body queue, cluster store, stub buffer or spy buffer word is written by its crossing
-  before the crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of
+* A fragment store, edge-column store, body queue, cluster store, stub buffer or spy buffer word is written
+  by its crossing before the crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of
   margin) and whose frame had not been sent. A crossing that starts later writes the word again before it reads it.
 
 A frame that carries no double-error flag beyond the model's (``mask_double``, ``fragment_double``,
-``queue_double``, ``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any
+``edge_double``, ``queue_double``, ``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any
 difference without a flag fails it. A frame that carries such a flag fails unless a flip of that kind could reach it. Its header and
 the trailer fields before the earliest stage that a flagged kind feeds must equal the model's. The later fields
 are free, but the frame must still be consistent on its own: the CRC, the per-layer accounting, emitted plus
@@ -199,6 +199,9 @@ truncated equal to passed, and every flag following its count, ``store_double`` 
      - every field from the cluster counts on
      - not compared
    * - Body queue
+     - every field from the cluster counts on
+     - not compared
+   * - Edge-column store
      - every field from the cluster counts on
      - not compared
    * - Cluster store
@@ -598,8 +601,29 @@ review.
        sixth, eighth, eleventh or seventh fragment written, in the cycle after its write. A single error is
        counted in ``CNT_FRAG_SINGLE`` with no frame change. A double error is counted in ``CNT_FRAG_DOUBLE``,
        the top fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set
-       with one merge and one stub fewer.
+       with one merge and one stub fewer. Every store write that the planting counts must land at the address
+       of the right fragment with that number, as the specification numbers fragments.
      - Fragment store SECDED
+   * - ``edge_store_errors``
+     - Six fragment pairs and a lone left fragment across boundary 5 in both layers, with the hits of each
+       boundary column eight cycles apart. One left fragment (rows 37 to 40) still merges when row 40 is
+       emptied, one (rows 58 to 60) merges only through row 60, and one (rows 98 to 100, joined through the
+       column before) merges only through row 100. Errors go into chosen words just after their write, found
+       by address. In turn: no error, a single error in a left word, a double error in the left word of rows
+       40 to 43, a single error in a right word with a double error in the left word of rows 100 to 103 and a
+       single error below it, and in layer 0 a double error in the right word of rows 40 to 43 with a single
+       error in a left word. Every frame and ``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` must equal the model's,
+       and the trailer's cluster counts, merges and ``edge_double`` must equal the values worked out by hand
+       from the specification's rule. Without a double error each layer leaves 7 clusters, with 12 merges in
+       all. A double error in a left word of layer 1 also drops the lone left fragment, so that layer leaves 6
+       clusters with 8 or 10 merges in all, and the one in a right word of layer 0 leaves 7 clusters with 8
+       merges. Random crossings follow.
+     - Edge-column store SECDED
+   * - ``edge_double_reuse``
+     - Double errors in the words of rows 40 to 43 of the same pattern (right in layer 0, left in layer 1),
+       then three clean crossings, so the third takes the slot half of the first again. Every frame must equal
+       the model's, only the first frame carries ``edge_double``, and ``CNT_EDGE_DOUBLE`` reads 2.
+     - Edge-column store state after a double error
    * - ``seu_flow_control``
      - Every triplicated register that holds a queue pointer or count or a credit counter takes one upset in
        one copy, in random order, twice over, while crossings run back to back. Every frame matches the model
@@ -659,8 +683,8 @@ review.
        double-error counter may move.
      - No silent corruption from a single flip
    * - ``sram_double_flips``
-     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, body queues,
-       cluster stores, table banks, stub buffer, spy buffer), a seventh of the flips each, during ten crossings
+     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, edge-column stores,
+       body queues, cluster stores, table banks, stub buffer, spy buffer), an eighth of the flips each, during ten crossings
        with the spy on, checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
      - No silent corruption from a double flip
    * - ``store_double_uncounted``
@@ -715,9 +739,9 @@ against the model:
      - ``resync_hot``
    * - Single and double errors in the mask, store and stub buffer SRAMs, read back over I2C
      - ``mask_errors``, ``sram_errors``, ``store_error_counting``, ``stub_buffer_error_counting``
-   * - Single and double errors in the table, fragment store and spy buffer SRAMs
+   * - Single and double errors in the table, fragment store, edge-column store and spy buffer SRAMs
      - ``table_double``, ``table_scrub``, ``readback_uncorrectable``, ``fragment_store_errors``,
-       ``spy_secded``
+       ``edge_store_errors``, ``edge_double_reuse``, ``spy_secded``
    * - A single flip in any SRAM word
      - ``sram_single_flips``
    * - A double flip in any SRAM word
@@ -871,19 +895,18 @@ Coverage below).
      - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
        1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
    * - Single flips in random SRAM words (``sram_single_flips``)
-     - 245 flips in 127 RAMs, the 16 body queues included, 45 corrections counted, all 8 frames exact, no
-       double error counted
+     - 245 flips in 155 RAMs, the 16 body queues and 28 edge-column stores included, 26 corrections counted,
+       all 8 frames exact, no double error counted
    * - Double flips in random SRAM words (``sram_double_flips``)
-     - 71 pairs in 10 crossings: mask 9, fragment stores 8, cluster stores 9, table 11, stub buffer 13, body
-       queues 6 and spy buffer 15, with 15 mask and table pairs flipped back. Four frames were exact, and 6
-       carried a flag and were consistent with the stage that it names. The flags were seen in 4 frames for the
-       mask, 1 for the fragment stores, 2 for the cluster stores and 2 for the stub buffer, and in 8 spy
-       segments, with ``CNT_MASK_DOUBLE`` 21, ``CNT_FRAG_DOUBLE`` 1, ``CNT_STORE_DOUBLE`` 3 (equal to the
-       trailers' sum), ``CNT_STUB_BUFFER_DOUBLE`` 5, ``CNT_SPY_DOUBLE`` 9 and ``CNT_SCRUB_DOUBLE`` 7. No table
-       pair was looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 7 corrected stubs, as a pair
-       in one buffer word can put one bit into each of two stub codes. The 3 body queue flips at an access
-       saw no write within 700 cycles and were withdrawn, and no body queue word that held a pair was read,
-       so ``CNT_QUEUE_SINGLE`` and ``CNT_QUEUE_DOUBLE`` read 0 and no frame carried ``queue_double``
+     - 92 pairs in 10 crossings: mask 11, fragment stores 12, cluster stores 19, table 14, stub buffer 9, body
+       queues 11, edge-column stores 7 and spy buffer 9, with 17 mask and table pairs flipped back. One frame
+       was exact, and 9 carried a flag and were consistent with the stage that it names. The flags were seen
+       in 6 frames for the mask, 1 for the fragment stores, 7 for the cluster stores, 1 for the stub buffer
+       and 3 for the edge-column stores, and in 3 spy segments, with ``CNT_MASK_DOUBLE`` 14,
+       ``CNT_FRAG_DOUBLE`` 1, ``CNT_STORE_DOUBLE`` 13 (equal to the trailers' sum), ``CNT_STUB_BUFFER_DOUBLE``
+       1, ``CNT_EDGE_DOUBLE`` 4 and ``CNT_SPY_DOUBLE`` 3. The frame flagged for the edge-column stores alone
+       had 160 of the model's 193 stubs. ``CNT_STUB_BUFFER_SINGLE`` counted 6 corrected stubs. Three body
+       queue and two spy buffer flips at an access saw no write in time and were withdrawn
    * - Double flips over 200 crossings (``make sram-flips-full``)
      - 1,146 pairs (mask 160, fragment stores 180, cluster stores 158, table 199, stub buffer 185, body queues
        98, spy buffer 166), 358 mask and table pairs flipped back, 203 s. Of 200 frames 65 were exact and 135
@@ -898,6 +921,18 @@ Coverage below).
        With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
        ``store_double`` and ``CNT_STORE_DOUBLE`` unchanged, so a double error in an SRAM word changed a frame
        silently, which the specification's counting rule allows and the requirement forbids
+   * - Edge-column store errors (``edge_store_errors``)
+     - Fails on a design assertion only. Every frame was exact and both counters matched the model at every
+       step (``CNT_EDGE_SINGLE`` 0, 1, 1, 2, 3 and ``CNT_EDGE_DOUBLE`` 0, 0, 1, 2, 3), and the trailers gave 7
+       and 7 clusters with 12 merges, 7 and 7 with 12, 6 and 7 with 8, 6 and 7 with 10, and 7 and 7 with 8,
+       with ``edge_double`` in the last three, as worked out by hand. The single error below the double error
+       of the third step was planted and not counted. In the fifth crossing, which takes the slot half of the
+       third again with no error in layer 1, the assertion ``LeaveTwice`` of the last-column edge links of
+       layer 1, bus 4 fired twice
+   * - Clean crossings after edge-column double errors (``edge_double_reuse``)
+     - Fails on the same assertion, in the third crossing (the first to take the slot half of the one with
+       the errors again), for the last column of layer 1 only. Its frame and the other three were exact, only
+       the first carried ``edge_double``, and ``CNT_EDGE_DOUBLE`` read 2
    * - Store buffer taken at the end of a crossing without clusters (``empty_crossing_abort``)
      - 547, 1,008 and 582 of 2,048 bottoms left unprocessed when the crossing without clusters closed after 512
        cycles, after 64 cycles (resync) and after 485 cycles (out-of-time clusters only). The light crossing
