@@ -908,14 +908,16 @@ Coverage below).
        had 160 of the model's 193 stubs. ``CNT_STUB_BUFFER_SINGLE`` counted 6 corrected stubs. Three body
        queue and two spy buffer flips at an access saw no write in time and were withdrawn
    * - Double flips over 200 crossings (``make sram-flips-full``)
-     - 1,146 pairs (mask 160, fragment stores 180, cluster stores 158, table 199, stub buffer 185, body queues
-       98, spy buffer 166), 358 mask and table pairs flipped back, 203 s. Of 200 frames 65 were exact and 135
-       carried a flag and were consistent with it: 32 with the mask flag alone, 11 checked from the cluster
-       counts, 48 from ``store_double``, 4 from ``stubs_passed`` and 40 from ``stubs_emitted``. The
-       double-error counters read 160 (mask), 12 (fragment stores), 78 (cluster stores, equal to the trailers'
-       sum), 76 (table, equal to the trailers' sum), 73 (stub buffer) and 106 (spy buffer, 97 segments
-       flagged), and the scrubber counted 34. Of the body queue flips at an access 88 were withdrawn without a
-       write, and the body queue counters read 0
+     - Fails on a design assertion. 1,216 pairs (mask 164, fragment stores 150, cluster stores 150, table 180,
+       stub buffer 190, body queues 88, edge-column stores 145, spy buffer 149), 341 mask and table pairs
+       flipped back, 123 s. Of 200 frames 37 were exact and 163 carried a flag and were consistent with it: 33
+       with flags alone, 70 checked from the cluster counts (12 of them for the edge-column stores alone), 34
+       from ``store_double``, 2 from ``stubs_passed`` and 24 from ``stubs_emitted``. The double-error counters
+       read 184 (mask), 16 (fragment stores), 85 (cluster stores), 8 (table), 81 (stub buffer), 72
+       (edge-column stores, 61 frames flagged) and 96 (spy buffer, 83 segments flagged), and the scrubber
+       counted 36. Of the body queue flips at an access 89 were withdrawn without a write. The assertion
+       ``LeaveTwice`` of the edge links fired 333 times in 21 of the 28 edge-column columns, first-column
+       and last-column alike, each time after a double flip in that column's store
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
      - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
        With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
