@@ -917,7 +917,7 @@ Coverage below).
        (edge-column stores, 61 frames flagged) and 96 (spy buffer, 83 segments flagged), and the scrubber
        counted 36. Of the body queue flips at an access 89 were withdrawn without a write. The assertion
        ``LeaveTwice`` of the edge links fired 333 times in 21 of the 28 edge-column columns, first-column
-       and last-column alike, each time after a double flip in that column's store
+       and last-column alike, and in each column only after a double flip in its store
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
      - Fails. With bottoms in regions 3 and 4 the flip drops both stubs of the top and sets ``store_double``.
        With the bottom in region 4 only, the frame has 2 stubs of the model's 3, ``stubs_passed`` 2, no
