@@ -54,15 +54,17 @@ module hsl_cluster_edge_links
       linked_q <= '0;
       left_q   <= '0;
     end else begin
-      if (clear_i) begin
-        linked_q[query_bank_i] <= '0;
-        left_q[query_bank_i]   <= '0;
-      end
       for (int k = 0; k < NumLinks; k++) begin
         if (link_i[k]) linked_q[link_bank_i][link_from_i[k]] <= 1'b1;
       end
       if (compress_i) linked_q[query_bank_i][compress_number_i] <= 1'b1;
       if (leave_i) left_q[leave_bank_i][leave_number_i] <= 1'b1;
+
+      // Clear last, so that a late event of the closing crossing leaves no mark in its bank
+      if (clear_i) begin
+        linked_q[query_bank_i] <= '0;
+        left_q[query_bank_i]   <= '0;
+      end
     end
   end
 

@@ -82,6 +82,14 @@ module hsl_cluster_edges
     logic                      scan_seu;
     logic                      store_seu;
     logic [FirstFragWidth-1:0] query_number;
+    logic                      link_current;
+    logic                      leave_current;
+
+    // Drop the links and leaves of a crossing whose scan has closed. Only a double error in the store
+    // closes a scan before every fragment of its crossing has left, and such late events would mark the
+    // bank for the crossing that takes it next.
+    assign link_current  = (SlotWidth'(close_tag_o - in_tag_i) != SlotWidth'(1));
+    assign leave_current = (SlotWidth'(close_tag_o - leave_tag_i) != SlotWidth'(1));
 
     hsl_cluster_edge_store #(
         .NumBanks   (NumBanks),
@@ -119,11 +127,11 @@ module hsl_cluster_edges
     ) u_links (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .link_i           (first_link_i),
+        .link_i           (first_link_i & {NumNeighbours{link_current}}),
         .link_bank_i      (in_index),
         .link_from_i      (first_link_from_i),
         .link_to_i        (first_number_i),
-        .leave_i          (leave_i && leave_first_i),
+        .leave_i          (leave_i && leave_first_i && leave_current),
         .leave_bank_i     (leave_index),
         .leave_number_i   (leave_first_number_i),
         .compress_i       (compress),
@@ -217,6 +225,12 @@ module hsl_cluster_edges
     logic [LastFragWidth-1:0] query_number;
     logic                     last_close;
     logic [SlotWidth-1:0]     last_close_tag;
+    logic                     link_current;
+    logic                     leave_current;
+
+    // Drop the late links and leaves of a closed crossing, as in the first column
+    assign link_current  = (SlotWidth'(last_close_tag - in_tag_i) != SlotWidth'(1));
+    assign leave_current = (SlotWidth'(last_close_tag - leave_tag_i) != SlotWidth'(1));
 
     hsl_cluster_edge_store #(
         .NumBanks   (NumBanks),
@@ -254,11 +268,11 @@ module hsl_cluster_edges
     ) u_links (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .link_i           (last_link_i),
+        .link_i           (last_link_i & {NumNeighbours{link_current}}),
         .link_bank_i      (in_index),
         .link_from_i      (last_link_from_i),
         .link_to_i        (last_number_i),
-        .leave_i          (leave_i && leave_last_i),
+        .leave_i          (leave_i && leave_last_i && leave_current),
         .leave_bank_i     (leave_index),
         .leave_number_i   (leave_last_number_i),
         .compress_i       (compress),
@@ -331,9 +345,5 @@ module hsl_cluster_edges
   end
 
   assign seu_o = first_seu || last_seu;
-
-  // Only the bank bits of the leave tag select a bank
-  logic unused;
-  assign unused = ^leave_tag_i;
 
 endmodule
