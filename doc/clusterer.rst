@@ -75,20 +75,21 @@ sequencing.
      - Cluster records and the record fold of the record stage, with the read port of the emission.
    * - ``hsl_cluster_emitter``
      - ToT sum pipeline, ToT accumulators, the three emission stages and the fragment counters.
+   * - ``hsl_cluster_numbers``
+     - First-column and last-column fragment numbers of every entry, their fold in the record stage, the links
+       of merged numbers, the triplicated issue counts and the read port of the emission.
    * - ``hsl_cluster_edges``
-     - Both edge columns of the bus, each with its rows and its run scan.
-   * - ``hsl_cluster_edge_rows``
-     - First-column or last-column rows of every bank, written, relabelled, finalized and cleared. It is
-       placed once for each edge column that the bus has.
-   * - ``hsl_cluster_first_scan``
-     - Run scan of the first-column rows. Its crossing sequencing is part of the clusterer's own triplicated
-       state, and its scan position and run valid flag are a triplicated register of its own.
-   * - ``hsl_cluster_last_scan``
-     - Run scan of the last-column rows, with its own triplicated control state, which includes the scan
-       position and the run valid flag.
-   * - ``hsl_cluster_row_pick``
-     - Lowest present row of one bank, its entry and the number of the row after it, found in a tree of
-       pairs. Both scans place one per bank.
+     - Both edge columns of the bus, each with its store, its links and its run scan.
+   * - ``hsl_cluster_edge_store``
+     - Rows of one edge column in single-port SRAM by groups of four, with SECDED, the write buffer of the
+       open group, the present mask, and the read side that passes the present rows of the scanned bank in
+       row order through a 16-entry queue. Its write and read pointers are a triplicated register.
+   * - ``hsl_cluster_edge_links``
+     - Link array, linked and leave masks of one edge column and the root look-up of the row at the head of
+       the queue.
+   * - ``hsl_cluster_edge_scan``
+     - Run scan of one edge column, placed for the first and the last column. Its crossing tag, run position
+       and run valid flag are a triplicated register. It writes back the root of every row it enters.
 
 Line buffer
 ~~~~~~~~~~~
@@ -213,25 +214,110 @@ emission sequencing, and the upset injector reaches them through that register. 
 planes, the survivor labels and the open, absorbed and waiting sets are cluster data like the records, and
 they are not triplicated. The planes are cleared at every column start and crossing end.
 
+The fragment number issue counts are a triplicated register, and the tag of the record stage, which selects
+the bank of the edge-row writes and tells the last-column scan that its crossing has left, is part of the
+clusterer's triplicated control state. Each edge store keeps its open group, seal request, read position,
+words in flight, stop flag and queue pointers in a triplicated register, and each edge scan its crossing tag,
+run position and run valid flag. The SRAM words, the write buffer, the queue entries, the present masks, the
+link arrays and the leave masks are data.
+
 Boundary merge
 --------------
 
 Fragments can gain runs until they close, in the first column and, under the close rule, in the last column
 too. A last-column fragment can hold rows 90 and 93 of column 63 through its hits in column 62, or two runs
-with another fragment's run between them. The rows of both boundary columns are therefore kept per crossing in
-two 256-row arrays, which are relabelled on every merge. When a fragment leaves, its rows are
-relabelled with its fragment number and marked final. First-column and last-column fragments are numbered
-apart, and the record and a wide flag go to the right or left store of the merger at that number.
+with another fragment's run between them. The rows of both boundary columns are kept per crossing, each row
+written once with the time of its hit and a fragment number, and never rewritten when clusters merge. They
+are stored by groups of four rows in SRAM (see Edge-column stores below).
+
+Fragment numbers
+~~~~~~~~~~~~~~~~
+
+Each table entry carries a first-column number and a last-column number, each with a valid bit, in
+``hsl_cluster_numbers``. The record stage folds them for every hit: a side's number is the smallest valid
+number among the merged clusters, and a hit in the edge column whose clusters have no number of that side is
+given the next number of the crossing. An overflow hit gets no number and writes no row. The hit's row is then
+written with the folded number, so rows are written in the record stage, one stage after the label stage. The
+issue counts are a triplicated register and restart at each crossing end.
+
+Numbers are issued in row order, because every hit of an edge column arrives in row order, and the hit at the
+topmost row of a fragment in that column is always the one that was issued a number. A fragment's smallest
+number is therefore the number of its topmost row, and it is the number that the fragment leaves with. A
+first-column number is issued only while the sweep is in column 0, where no cluster closes and no entry is
+freed, so a crossing issues at most 64. A last-column crossing issues at most one number per row, 256.
+
+When clusters that hold numbers of one side merge, every number other than the smallest is linked to it.
+Links are written into a small array per side and crossing bank (64 or 256 numbers), through up to four
+write ports, together with a linked mask. A link always points to a smaller number. Nothing is rewritten
+per row, and the only per-entry logic is the fold over the 66 table entries.
+
+Finding the root of a row
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A number's root is found in two reads of the link array: ``step(step(n))``, where ``step(n)`` is the link of
+``n`` when ``n`` is linked and ``n`` itself otherwise. The row's fragment has left when the leave mask holds
+its root. The leave mask is set from the numbers of each fragment as it leaves, in the emission read stage.
+
+Two reads are enough because the scan writes back what it finds. Whenever a scan enters a row whose fragment
+has left, it writes the root into the link of that row's number. Take a row with number ``n`` that is linked
+to ``p``. Then ``p < n``, so the row at which ``p`` was issued lies above and has been scanned. The scan waits
+at each row until its fragment has left, and ``p`` was linked to the same cluster as ``n`` before that
+cluster left, so the scan wrote the final root into the link of ``p``. While the scan waits at a row, that
+row's number is never linked: a link to a smaller number would name a row that the scan has passed, whose
+fragment would have left already. The assertion ``CompressOpen`` checks that every root the scan writes back
+has left, and ``LinksDown`` that every link points to a smaller number.
+
+The link, linked and leave arrays are cleared with the present mask when the scan of their bank ends.
+
+Edge-column stores
+~~~~~~~~~~~~~~~~~~
+
+Each edge column of a bus has one single-port SRAM of 128 words through the RAM wrapper, 64 groups of four
+rows per crossing bank. A word holds ``{time, number}`` for its four rows (56 data bits and 7 check bits in the
+first column, 64 and 8 in the last), and the present mask of 256 bits per bank, in flops, says which rows hold
+a hit. Rows arrive in row order, so the rows of one group gather in a write buffer of four entries, and the
+buffer is written as one word, once, when a row of another group or bank arrives or one cycle after the
+column is sealed. The first column is sealed when the record stage passes it, the last column at the
+crossing end.
+
+The read side serves the bank of its scan. It picks the next group at or after its position that has a
+present row and is complete, reads its word, registers it, decodes it, and pushes its present rows into a
+16-entry queue in the next cycle. A read is issued only when the queue has room for four rows for each word
+in flight and for the new one, so up to three words are in flight and a dense column streams at one word per
+cycle. A group is complete when the write buffer has moved past it, or the column is sealed and the buffer has
+been written. Writes take the port first, so a read waits while a write is due.
+
+The scan takes the row at the head of the queue. It extends its run when that row is the next row, has left
+and has the run's root, and it ends the run when the head row does not fit or when the read side has passed
+the row below the run without finding it. In the same cycle it can start the next run with the head row, so
+the scan still takes one row per cycle. The read side reports as passed every row below the oldest group it
+has in flight or its next group, and reports the column done once it is sealed, every group is passed and no
+word is in flight. The run scan then closes the column with its end-of-column marker and clears the present,
+linked and leave masks of the bank.
+
+A single error in a word read is corrected and counted. The first word read with a double error stops the read
+side for that crossing: it is counted, its rows and every later row are dropped, the words still in flight are
+neither counted nor passed on, and the column is reported done once they have drained. Every row that the
+scan has entered before then lies above the bad word, so the two-read root look-up stays exact, and a row
+whose link points past a dropped row is never looked at. Each clusterer reports the corrected and the double
+errors of each column, with the crossing tag of the double error, and the layer sums them for
+``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` and sets ``edge_double`` in the crossing's trailer.
+
+Run scans
+~~~~~~~~~
 
 The runs are walked while the crossing streams, in the order the specification gives:
 
-* The first-column scan of a crossing starts once the bus has a hit past its first column, or at the crossing
-  end. It moves down the rows one per cycle and waits at a row until its fragment has left. A run ends at the
-  first row below that is empty, belongs to another fragment or is not yet final. A row that is not final
-  can never join a fragment that has already closed, so the last case is a real run end.
-* The last-column scan works the same way but runs while the bus still streams its last column. A row is
-  written when its hit is labelled, so every row above a present row has been swept, and the scan may move to
-  the next present row at once. It closes the column only after the crossing has left the input.
+* The first-column scan of a crossing starts once the record stage has a hit past the bus's first column, or
+  at the crossing end. It takes the present rows one per cycle and waits at a row until its fragment has
+  left. A run ends at the first row below that is empty, has another root or has not yet left. A row whose
+  fragment is still open can never join a fragment that has already left, so the last case is a real run end.
+  The run carries the root as its fragment number.
+* The last-column scan works the same way but runs while the bus still streams its last column. Rows are
+  written in hit order, so every row of a complete group has been swept. It closes the column only after the
+  crossing has left the record stage.
+* Each scan looks up one number per cycle, the row at the head of its queue, in two reads of the link array
+  and one of the leave mask.
 * Runs of either side take the record of their fragment from the store of that side, or from a four-entry
   buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
   Store words carry SECDED. The word read is registered before it is decoded, so a run enters its walk
@@ -249,7 +335,8 @@ right run ends before the left run and can neither pair nor leave as a lone frag
 the right pointer. The walk then steps over it and makes the step with the second right run in the same cycle.
 This keeps one left run per cycle for the dense patterns in which every second right run has already merged.
 
-The merged state of each fragment is kept in one flag per fragment number and side, cleared when the walk of
+Fragment numbers are sparse, because a number absorbed by a merge never leaves. The merged state of each
+fragment is kept in one flag per fragment number and side, cleared when the walk of
 the crossing ends. The result therefore depends only on the hit lists, whichever bus reaches the boundary first.
 A merged pair leaves at once, and an unmerged fragment of either side leaves when its last run is passed. The
 last run is the one that ends at the largest row of the fragment in the boundary column.
@@ -265,8 +352,8 @@ half-pixels below the merged output, which the store's order rule allows.
 Queues
 ------
 
-Every queue between the clusterers, the mergers and the cluster stores is listed below. Only the body queues
-hold more than 4,096 bits, and they are in SRAM.
+Every queue between the clusterers, the mergers and the cluster stores is listed below, with the row queue
+of each edge column. Only the body queues hold more than 4,096 bits, and they are in SRAM.
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +382,10 @@ hold more than 4,096 bits, and they are in SRAM.
      - ``hsl_cluster_fragment_store``
      - 4 of 82 bits (left) or 81 bits (right)
      - 328 or 324 bits of flops
+   * - Edge rows, one per edge column of a bus
+     - ``hsl_cluster_edge_store``
+     - 16 rows of 22 bits (first column) or 24 bits (last column)
+     - 352 or 384 bits of flops, and a write buffer of four rows
 
 Body queue depth
 ~~~~~~~~~~~~~~~~
@@ -373,28 +464,32 @@ The dense case keeps its delay for two reasons. The last bus has hits in its fir
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
-Synthesis of one clusterer alone (``Bus = 3``, two crossing banks) at the slow corner with the technology
-LEF gives the figures below. The slack is that of the synthesized netlist with ideal clocks, with half of
-the cycle given to every port.
+``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
+apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, with the relabelled rows of
+the previous design beside the rows written once. The slack is the synthesis estimate for the whole layer at
+the mapping corner.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
-   * - Cells
-     - 313,595
-   * - Flops
-     - 31,310
-   * - Flops of the first-column and last-column rows
-     - 18,592
-   * - Flops of the line buffer rows and planes
-     - 4,608
-   * - Worst setup slack, slow corner
-     - 1.87 ns
+     - Relabelled rows
+     - Rows written once
+   * - Cells of one clusterer
+     - 320,916
+     - 285,659
+   * - Flops of one clusterer
+     - 31,261
+     - 36,446
+   * - Worst setup slack estimate of the layer
+     - -2.52 ns
+     - -6.17 ns
 
-The edge-column rows and their relabelling still hold most of the cells and flops. The rest of the clusterer
-holds about 12,600 flops, of which the cluster records are 4,158.
+The rows are still flops, and the link arrays, the masks and the numbers of the table entries add about
+5,000 flops. The per-row relabel logic is gone, but the three root look-ups of each scan, each a pick over
+256 rows and two reads of a link array, hold most of the remaining edge logic, and the longest path runs from
+a scan's position through a look-up into the link array. Both are removed when the rows move to SRAM and the
+scans take one row per cycle from a queue.
 
 Per-crossing counts
 -------------------
@@ -414,8 +509,20 @@ before they compare it, and the read of a body queue adds its two reads in fligh
 same way. They are the only stages of the layer with an add and a compare in series, and they are left so
 because the operands are at most five bits wide.
 
-The first-column and last-column rows of each clusterer (256 rows of 18 bits per bank each, in flops) and
-the two stores of each merger (256 words per bank) are kept per crossing bank. The local parameter ``CrossingBanks``
+The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, which is the
+specification's limit for a flop array. It takes up to four link writes and one write-back per cycle, which a
+single-port SRAM cannot serve.
+
+The root look-up is two reads of the link array and a read of the leave mask after the queue head, in one
+cycle.
+
+A row of the open group waits in the write buffer until a later group starts or the column is sealed, so the
+last-column scan can end a run only once the column has moved one group past it. The delays from ``last_i`` to
+``done_o`` measured below did not change.
+
+The first-column and last-column rows of each clusterer and the two stores of each merger (256 words per
+bank) are kept per crossing bank. A right store uses only its first 64 words per bank, since first-column
+numbers stay below 64. The local parameter ``CrossingBanks``
 of ``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingBanks`` serves a crossing slot.
 
 .. list-table::

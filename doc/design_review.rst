@@ -473,10 +473,11 @@ Clusterer storage
 
 The clusterer plan was revised to fit its area budget. Line-buffer rows are plain storage that is written once
 and never relabelled, merges are recorded in the open-cluster table, and the right side of each bus boundary is
-stored by row group. One reviewer worked the cases below through the revised plan. The line buffer and the
-open-cluster table are built as revised. The edge columns are not: they are still rows in flops, relabelled on
-every merge and walked as runs, so the fixes of P1, P4 and P5 that concern them are not yet in the RTL, and the
-tests below run against the edge columns as they are.
+stored by row group. One reviewer worked the cases below through the revised plan. The line buffer, the
+open-cluster table and the edge columns are built as revised, with one difference: the rows of both edge
+columns are kept in single-port SRAM by groups of four rows and read once each as a stream in row order, and
+merges of numbered fragments are recorded as links in the clusterer, so the merger still walks runs as the
+specification states rather than reading two words per left hit.
 
 .. list-table::
    :header-rows: 1
@@ -492,10 +493,12 @@ tests below run against the edge columns as they are.
        through the layout flow on a 24 GB machine.
      - High
      - Plain line-buffer storage, merges in the open-cluster table, edge stores and large queues in SRAM, and a
-       budget of 80,000 cells and 12,000 flops per clusterer. The line buffer and the body queues are done.
-       One clusterer is still 313,595 cells and 31,310 flops, because the edge rows (18,592 flops) remain.
-     - ``make synth-unit UNIT=hsl_cluster_layer`` (cells, flops and macros per unit). Open, listed as a known
-       issue.
+       budget of 80,000 cells and 12,000 flops per clusterer. The line buffer, the body queues and the edge
+       stores are done. One inner clusterer went from 320,916 cells and 31,261 flops to 175,054 cells and
+       22,248 flops, still over the budget: the records, the line buffer and the link arrays of the edge
+       columns remain in flops.
+     - ``make synth-unit UNIT=hsl_cluster_layer`` (cells, flops and macros per unit). Missed after two rounds,
+       listed as a known issue with this figure.
    * - P2
      - With one column-parity bit per stored row, bus 0 hits at (5, 10), (7, 100) and (8, 10) find row 10 still
        holding column 5's entry, which looks like column 7, so (8, 10) joins a cluster it does not touch,
@@ -520,20 +523,22 @@ tests below run against the edge columns as they are.
        last hit and the trailer misses 700 cycles. At 640-cycle spacing the equivalence table is still busy
        when the next crossing arrives.
      - High
-     - Planned: the right side stored by row group, so each left hit reads at most two words, with the stores
-       and the equivalence table double-buffered by crossing. Not built yet. The run scan of today's flop edge
-       rows walks the right side while the crossing streams, and meets the target in this case.
-     - ``hot_right_column_latency``, ``hot_right_column_640`` (every frame exact, at most 621 cycles from the
-       last hit to the trailer)
+     - Both edge columns are stored by row group in single-port SRAM, double-buffered by crossing, and each
+       is read once as a stream in row order by a run scan that runs while the crossing streams. The merger
+       still walks runs and has no equivalence table, because merges of numbered fragments are resolved by
+       links in the clusterer. The case meets the target.
+     - ``hot_right_column_latency``, ``hot_right_column_640`` (every frame exact, 613 cycles from the last hit
+       to the trailer with the rows in SRAM)
    * - P5
      - 256 hits in column 256 with times alternating 0 and 40 at a window of 10 give 256 one-pixel fragments.
        Fragment numbers sized to the table wrap, row 64 shares row 0's number and the merger joins the wrong
        clusters.
      - High
-     - Only a cluster that holds a table entry gets a fragment number. A table-full hit on an edge column leaves
-       unmerged, as the specification states. Fragment numbers are not built yet, and today's edge rows carry
-       table labels, but the rule that a table-full hit is never a fragment already holds.
-     - ``cluster_storage`` (``hot_edge_column_split_*``), ``hot_edge_column_split``
+     - Only a cluster that holds a table entry gets a fragment number, given in row order per crossing and
+       edge column, so a first column needs at most 64 numbers and a last column at most 256, and numbers
+       never wrap (assertions on both). A table-full hit on an edge column leaves unmerged, as the
+       specification states.
+     - ``cluster_storage`` (``hot_edge_column_split_*``, ``fragment_links*``), ``hot_edge_column_split``
    * - P6
      - Reading the neighbour's tail band and the own region as two streams does not help while the window takes
        one top per cycle, and the same macros then serve two lanes at once. Reserving fewer scrub slots would

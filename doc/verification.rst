@@ -178,12 +178,12 @@ read:
   can reach every frame whose last word had not been seen at the flip and whose crossing started no later than
   two cycles after the repair. A mask flip can reach the same frames if their window ended no more than 32
   cycles before the flip (the margin covers the intake's read of the mask).
-* A fragment store, body queue, cluster store, stub buffer or spy buffer word is written by its crossing
-  before the crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of
+* A fragment store, edge-column store, body queue, cluster store, stub buffer or spy buffer word is written
+  by its crossing before the crossing reads it. A flip can therefore reach only a crossing that had started (two cycles of
   margin) and whose frame had not been sent. A crossing that starts later writes the word again before it reads it.
 
 A frame that carries no double-error flag beyond the model's (``mask_double``, ``fragment_double``,
-``queue_double``, ``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any
+``edge_double``, ``queue_double``, ``store_double``, ``table_double``, ``stub_buffer_double``) gets the exact check, so any
 difference without a flag fails it. A frame that carries such a flag fails unless a flip of that kind could reach it. Its header and
 the trailer fields before the earliest stage that a flagged kind feeds must equal the model's. The later fields
 are free, but the frame must still be consistent on its own: the CRC, the per-layer accounting, emitted plus
@@ -206,6 +206,9 @@ truncated equal to passed, and every flag following its count, ``store_double`` 
      - every field from the cluster counts on
      - not compared
    * - Body queue
+     - every field from the cluster counts on
+     - not compared
+   * - Edge-column store
      - every field from the cluster counts on
      - not compared
    * - Cluster store
@@ -624,8 +627,29 @@ review.
        sixth, eighth, eleventh or seventh fragment written, in the cycle after its write. A single error is
        counted in ``CNT_FRAG_SINGLE`` with no frame change. A double error is counted in ``CNT_FRAG_DOUBLE``,
        the top fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set
-       with one merge and one stub fewer.
+       with one merge and one stub fewer. Every store write that the planting counts must land at the address
+       of the right fragment with that number, as the specification numbers fragments.
      - Fragment store SECDED
+   * - ``edge_store_errors``
+     - Six fragment pairs and a lone left fragment across boundary 5 in both layers, with the hits of each
+       boundary column eight cycles apart. One left fragment (rows 37 to 40) still merges when row 40 is
+       emptied, one (rows 58 to 60) merges only through row 60, and one (rows 98 to 100, joined through the
+       column before) merges only through row 100. Errors go into chosen words just after their write, found
+       by address. In turn: no error, a single error in a left word, a double error in the left word of rows
+       40 to 43, a single error in a right word with a double error in the left word of rows 100 to 103 and a
+       single error below it, and in layer 0 a double error in the right word of rows 40 to 43 with a single
+       error in a left word. Every frame and ``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` must equal the model's,
+       and the trailer's cluster counts, merges and ``edge_double`` must equal the values worked out by hand
+       from the specification's rule. Without a double error each layer leaves 7 clusters, with 12 merges in
+       all. A double error in a left word of layer 1 also drops the lone left fragment, so that layer leaves 6
+       clusters with 8 or 10 merges in all, and the one in a right word of layer 0 leaves 7 clusters with 8
+       merges. Random crossings follow.
+     - Edge-column store SECDED
+   * - ``edge_double_reuse``
+     - Double errors in the words of rows 40 to 43 of the same pattern (right in layer 0, left in layer 1),
+       then three clean crossings, so the third takes the slot half of the first again. Every frame must equal
+       the model's, only the first frame carries ``edge_double``, and ``CNT_EDGE_DOUBLE`` reads 2.
+     - Edge-column store state after a double error
    * - ``seu_flow_control``
      - Every triplicated register that holds a queue pointer or count or a credit counter takes one upset in
        one copy, in random order, twice over, while crossings run back to back. Every frame matches the model
@@ -696,8 +720,8 @@ review.
        double-error counter may move.
      - No silent corruption from a single flip
    * - ``sram_double_flips``
-     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, body queues,
-       cluster stores, table banks, stub buffer, spy buffer), a seventh of the flips each, during ten crossings
+     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, edge-column stores,
+       body queues, cluster stores, table banks, stub buffer, spy buffer), an eighth of the flips each, during ten crossings
        with the spy on, checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
      - No silent corruption from a double flip
    * - ``store_double_uncounted``
@@ -752,9 +776,9 @@ against the model:
      - ``resync_hot``
    * - Single and double errors in the mask, store and stub buffer SRAMs, read back over I2C
      - ``mask_errors``, ``sram_errors``, ``store_error_counting``, ``stub_buffer_error_counting``
-   * - Single and double errors in the table, fragment store and spy buffer SRAMs
+   * - Single and double errors in the table, fragment store, edge-column store and spy buffer SRAMs
      - ``table_double``, ``table_scrub``, ``readback_uncorrectable``, ``fragment_store_errors``,
-       ``spy_secded``
+       ``edge_store_errors``, ``edge_double_reuse``, ``spy_secded``
    * - A single flip in any SRAM word
      - ``sram_single_flips``
    * - A double flip in any SRAM word
@@ -825,6 +849,10 @@ the model's. The crossings run in this order, 640 cycles apart:
    * - ``absorbed_entries_to_last_column``, ``absorbed_entries_in_last_column``, ``absorbed_entries_bubbles``
      - The same from column 60 and from column 61, where the last column follows, and from column 10 with half
        the bus cycles empty.
+   * - ``fragment_links``, ``fragment_links_bubbles``
+     - In the first column of every bus, lines at rows 0, 10, 20 and 30 joined bottom up, so the numbers of the
+       lower rows link through every number above them. In the last column, one hit merges three numbered
+       clusters kept apart by time and a later hit joins a fourth.
 
 The cluster merge unit test (``dv/unit/cluster_merges``) runs the same testbench on crossings that chain
 merges inside a bus and across its boundaries, checked against the model in the same way, at seeds 1 and 2.
@@ -887,6 +915,14 @@ wraps, others run both sides at full rate, and one reset comes under traffic. Si
 planted in the next word to be read. Every cycle it checks the head, its double-error mark, the counts and the
 error counters, and that the head is never empty at full rate while more than eight entries of the output
 crossing wait.
+
+The edge store unit testbench (``dv/unit/edge_store_errors``) runs one cluster layer with one-pixel fragment
+pairs across boundary 3 and flips one or two bits of chosen edge-column store words just after their write.
+The expected clusters, counts and flags follow from the specification's merge rule by hand: a single error in
+every word changes nothing and is counted once per word, and a double error in a right word, a left word or
+the first right word drops the fragments of that side from the word down, lets their partners leave alone and
+leaves uncounted the later words of that side. One case keeps a fragment that merges through its run above the
+bad word, and a clean crossing follows the errors.
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
@@ -951,28 +987,30 @@ Coverage below).
      - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
        1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
    * - Single flips in random SRAM words (``sram_single_flips``)
-     - 245 flips in 127 RAMs, the 16 body queues included, 45 corrections counted, all 8 frames exact, no
-       double error counted
+     - 245 flips in 155 RAMs, the 16 body queues and 28 edge-column stores included, 26 corrections counted,
+       all 8 frames exact, no double error counted
    * - Double flips in random SRAM words (``sram_double_flips``)
-     - 71 pairs in 10 crossings: mask 9, fragment stores 8, cluster stores 9, table 11, stub buffer 13, body
-       queues 6 and spy buffer 15, with 15 mask and table pairs flipped back. Four frames were exact, and 6
-       carried a flag and were consistent with the stage that it names. The flags were seen in 4 frames for the
-       mask, 1 for the fragment stores, 2 for the cluster stores and 2 for the stub buffer, and in 8 spy
-       segments, with ``CNT_MASK_DOUBLE`` 21, ``CNT_FRAG_DOUBLE`` 1, ``CNT_STORE_DOUBLE`` 3 (equal to the
-       trailers' sum), ``CNT_STUB_BUFFER_DOUBLE`` 5, ``CNT_SPY_DOUBLE`` 9 and ``CNT_SCRUB_DOUBLE`` 7. No table
-       pair was looked up before its repair. ``CNT_STUB_BUFFER_SINGLE`` counted 7 corrected stubs, as a pair
-       in one buffer word can put one bit into each of two stub codes. The 3 body queue flips at an access
-       saw no write within 700 cycles and were withdrawn, and no body queue word that held a pair was read,
-       so ``CNT_QUEUE_SINGLE`` and ``CNT_QUEUE_DOUBLE`` read 0 and no frame carried ``queue_double``
+     - 92 pairs in 10 crossings: mask 11, fragment stores 12, cluster stores 19, table 14, stub buffer 9, body
+       queues 11, edge-column stores 7 and spy buffer 9, with 17 mask and table pairs flipped back. One frame
+       was exact, and 9 carried a flag and were consistent with the stage that it names. The flags were seen
+       in 6 frames for the mask, 1 for the fragment stores, 7 for the cluster stores, 1 for the stub buffer
+       and 3 for the edge-column stores, and in 3 spy segments, with ``CNT_MASK_DOUBLE`` 14,
+       ``CNT_FRAG_DOUBLE`` 1, ``CNT_STORE_DOUBLE`` 13 (equal to the trailers' sum), ``CNT_STUB_BUFFER_DOUBLE``
+       1, ``CNT_EDGE_DOUBLE`` 4 and ``CNT_SPY_DOUBLE`` 3. The frame flagged for the edge-column stores alone
+       had 160 of the model's 193 stubs. ``CNT_STUB_BUFFER_SINGLE`` counted 6 corrected stubs. Three body
+       queue and two spy buffer flips at an access saw no write in time and were withdrawn
    * - Double flips over 200 crossings (``make sram-flips-full``)
-     - 1,146 pairs (mask 160, fragment stores 180, cluster stores 158, table 199, stub buffer 185, body queues
-       98, spy buffer 166), 358 mask and table pairs flipped back, 203 s. Of 200 frames 65 were exact and 135
-       carried a flag and were consistent with it: 32 with the mask flag alone, 11 checked from the cluster
-       counts, 48 from ``store_double``, 4 from ``stubs_passed`` and 40 from ``stubs_emitted``. The
-       double-error counters read 160 (mask), 12 (fragment stores), 78 (cluster stores, equal to the trailers'
-       sum), 76 (table, equal to the trailers' sum), 73 (stub buffer) and 106 (spy buffer, 97 segments
-       flagged), and the scrubber counted 34. Of the body queue flips at an access 88 were withdrawn without a
-       write, and the body queue counters read 0
+     - Fails on a design assertion. 1,216 pairs (mask 164, fragment stores 150, cluster stores 150, table 180,
+       stub buffer 190, body queues 88, edge-column stores 145, spy buffer 149), 341 mask and table pairs
+       flipped back, 123 s. Of 200 frames 37 were exact and 163 carried a flag and were consistent with it: 33
+       with flags alone, 70 checked from the cluster counts (12 of them for the edge-column stores alone), 34
+       from ``store_double``, 2 from ``stubs_passed`` and 24 from ``stubs_emitted``. The double-error counters
+       read 184 (mask), 16 (fragment stores), 85 (cluster stores), 8 (table), 81 (stub buffer), 72
+       (edge-column stores, 61 frames flagged) and 96 (spy buffer, 83 segments flagged), and the scrubber
+       counted 36. Of the body queue flips at an access 89 were withdrawn without a write. In this run the
+       assertion ``LeaveTwice`` of the edge links fired 333 times in 21 of the 28 edge columns, each time after
+       a double flip in that column's store. After the edge links dropped the late events of a closed crossing,
+       the run passed in 91 s with no assertion
    * - Top store word read only by a neighbour lane (``store_double_uncounted``)
      - Passes. With bottoms in regions 3 and 4 the flip drops both stubs of the top, the frame carries
        ``store_double`` and ``CNT_STORE_DOUBLE`` reads 2, one for each lane that read the word. With the bottom
@@ -987,6 +1025,17 @@ Coverage below).
      - In each of the four steps 116 words passed through the queue SRAM of bus 6 and up to 62 were held at
        once. Every frame was exact, the three frames with a double error carried ``queue_double`` with one or two
        fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` read 1, 3 and 4
+   * - Edge-column store errors (``edge_store_errors``)
+     - Passes. Every frame was exact and both counters matched the model at every step (``CNT_EDGE_SINGLE``
+       0, 1, 1, 2, 3 and ``CNT_EDGE_DOUBLE`` 0, 0, 1, 2, 3), and the trailers gave 7 and 7 clusters with 12
+       merges, 7 and 7 with 12, 6 and 7 with 8, 6 and 7 with 10, and 7 and 7 with 8, with ``edge_double`` in
+       the last three, as worked out by hand. The single error below the double error of the third step was
+       planted and not counted. Before the edge links dropped the late events of a closed crossing, the
+       assertion ``LeaveTwice`` fired in the fifth crossing, which takes the slot half of the third again
+   * - Clean crossings after edge-column double errors (``edge_double_reuse``)
+     - Passes. Every frame was exact, only the first carried ``edge_double``, and ``CNT_EDGE_DOUBLE`` read 2.
+       Before the same fix ``LeaveTwice`` fired in the third crossing, the first to take the slot half of the
+       one with the errors again
    * - Store buffer taken at the end of a crossing without clusters (``empty_crossing_abort``)
      - 547, 1,008 and 582 of 2,048 bottoms left unprocessed when the crossing without clusters closed after 512
        cycles, after 64 cycles (resync) and after 485 cycles (out-of-time clusters only). The light crossing

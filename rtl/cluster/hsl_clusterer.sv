@@ -34,6 +34,9 @@ module hsl_clusterer
     output logic       [ RunWidth-1:0] last_run_o,
     output logic       [SlotWidth-1:0] last_run_tag_o,
     input  logic                       last_run_ready_i,
+    output logic       [          1:0] edge_single_o,
+    output logic       [          1:0] edge_double_o,
+    output logic       [          1:0][SlotWidth-1:0] edge_double_tag_o,
     output logic                       seu_o
 );
 
@@ -46,7 +49,6 @@ module hsl_clusterer
   localparam int unsigned NumNeighbours = 4;
   localparam int unsigned FragWidth = RowWidth;
   localparam bit HasFirst = (Bus != 0);
-  localparam bit HasLast = (Bus != BusesPerLayer - 1);
   localparam int unsigned GroupWidth = $clog2(NumEntries) + 1;
 
   typedef logic [LabelWidth-1:0] label_t;
@@ -108,14 +110,11 @@ module hsl_clusterer
   // Control state, triplicated
   typedef struct packed {
     logic [SlotWidth-1:0]     in_tag;
+    logic [SlotWidth-1:0]     record_tag;
     logic [SlotWidth-1:0]     emit_tag;
     logic [NumSlots-1:0]      ended;
-    logic [SlotWidth-1:0]     scan_tag;
     logic [NumSlots-1:0]      column_done;
     logic                     column_passed;
-    logic                     scan_started;
-    logic                     scan_loading;
-    logic                     scan_ending;
     logic [GroupWidth-1:0]    issue_group;
     logic [GroupWidth-1:0]    emit_group;
     logic                     read_started;
@@ -163,6 +162,7 @@ module hsl_clusterer
   // Record-update stage registers, also the forwarding source for the next hit
   typedef struct packed {
     logic                                     valid;
+    logic                                     last;
     logic                                     overflow;
     label_t                                   label;
     logic [NumNeighbours-1:0]                 absorbed;
@@ -354,14 +354,10 @@ module hsl_clusterer
   logic   [   NumEntries-1:0]                 free_vec;
   logic                                       table_full;
   label_t                                     alloc_label;
-  logic                                       in_last_col;
   logic                                       at_last_col;
-  logic                                       in_first_col;
 
   assign hit = p2_q.valid;
   assign at_last_col = (p2_q.x == LocalColWidth'(LastLocalCol));
-  assign in_last_col = HasLast && at_last_col;
-  assign in_first_col = HasFirst && (p2_q.x == '0);
   assign close_vec = hit ? (open_q & key_passed_q) : '0;
 
   hsl_cluster_labeller #(
@@ -416,6 +412,7 @@ module hsl_clusterer
   always_comb begin
     p3_d = '0;
     p3_d.valid = hit;
+    p3_d.last = p2_q.last;
     p3_d.overflow = overflow;
     p3_d.label = new_label;
     p3_d.absorbed = absorbed;
@@ -602,11 +599,55 @@ module hsl_clusterer
       .read_record_o    (e1_record)
   );
 
+  // Fragment numbers
+  logic                                           number_seu;
+  logic                                           first_write;
+  logic [FirstFragWidth-1:0]                      first_number;
+  logic [ NumNeighbours-1:0]                      first_link;
+  logic [ NumNeighbours-1:0][FirstFragWidth-1:0]  first_link_from;
+  logic                                           last_write;
+  logic [ LastFragWidth-1:0]                      last_number;
+  logic [ NumNeighbours-1:0]                      last_link;
+  logic [ NumNeighbours-1:0][ LastFragWidth-1:0]  last_link_from;
+  logic                                           e1_first_valid;
+  logic [FirstFragWidth-1:0]                      e1_first;
+  logic                                           e1_last_valid;
+  logic [ LastFragWidth-1:0]                      e1_last;
+
+  hsl_cluster_numbers #(
+      .Bus          (Bus),
+      .NumEntries   (NumEntries),
+      .NumNeighbours(NumNeighbours)
+  ) u_numbers (
+      .clk_i             (clk_i),
+      .rst_tmr_ni        (rst_tmr_ni),
+      .rst_ni            (rst_ni),
+      .record_valid_i    (p3_q.valid),
+      .record_overflow_i (p3_q.overflow),
+      .record_last_i     (p3_q.last),
+      .record_label_i    (p3_q.label),
+      .record_x_i        (p3_q.x),
+      .record_member_i   (p3_q.member),
+      .record_labels_i   (p3_q.labels),
+      .first_write_o     (first_write),
+      .first_number_o    (first_number),
+      .first_link_o      (first_link),
+      .first_link_from_o (first_link_from),
+      .last_write_o      (last_write),
+      .last_number_o     (last_number),
+      .last_link_o       (last_link),
+      .last_link_from_o  (last_link_from),
+      .read_label_i      (e1_label),
+      .read_first_valid_o(e1_first_valid),
+      .read_first_o      (e1_first),
+      .read_last_valid_o (e1_last_valid),
+      .read_last_o       (e1_last),
+      .seu_o             (number_seu)
+  );
+
   // ToT sums and emission
   logic                 e1_valid;
   logic [SlotWidth-1:0] e1_tag;
-  logic [FragWidth-1:0] frag_count;
-  logic [FragWidth-1:0] last_frag_count;
   logic                 emit_busy;
 
   hsl_cluster_emitter #(
@@ -628,13 +669,12 @@ module hsl_clusterer
       .select_i          (select),
       .select_label_i    (select_label),
       .select_tag_i      (ctrl_q.emit_tag),
-      .done_i            (done_o),
       .read_label_o      (e1_label),
       .read_record_i     (e1_record),
+      .read_frag_i       (FragWidth'(e1_first)),
+      .read_last_frag_i  (FragWidth'(e1_last)),
       .read_valid_o      (e1_valid),
       .read_tag_o        (e1_tag),
-      .frag_o            (frag_count),
-      .last_frag_o       (last_frag_count),
       .busy_o            (emit_busy),
       .emit_valid_o      (emit_valid_o),
       .emit_o            (emit_o),
@@ -644,8 +684,9 @@ module hsl_clusterer
       .emit_last_frag_o  (emit_last_frag_o)
   );
 
-  logic scan_active;
-  logic scan_clear;
+  logic                 scan_clear;
+  logic [SlotWidth-1:0] scan_clear_tag;
+  logic                 first_seal;
 
   // Crossing sequencing
   logic emit_done;
@@ -666,58 +707,54 @@ module hsl_clusterer
   assign overflow_tag_o = ctrl_q.in_tag;
 
   // Edge columns
-  logic scan_load;
-  logic scan_advance;
-  logic next_found;
-  logic found_final;
   logic edges_seu;
 
-  assign scan_active = HasFirst && ctrl_q.column_done[ctrl_q.scan_tag];
+  // The first column is complete, and its rows are sealed, once the record stage has a hit past it
+  // or the crossing end
+  assign first_seal = !ctrl_q.column_passed && (p3_q.last || (p3_q.valid && p3_q.x != '0));
 
   hsl_cluster_edges #(
       .Bus          (Bus),
       .NumBanks     (NumBanks),
-      .LabelWidth   (LabelWidth),
       .NumNeighbours(NumNeighbours)
   ) u_edges (
-      .clk_i             (clk_i),
-      .rst_tmr_ni        (rst_tmr_ni),
-      .rst_ni            (rst_ni),
-      .absorbed_i        (absorbed),
-      .inset_i           (inset),
-      .raw_labels_i      (p2_q.neighbour_label),
-      .previous_i        (p3_q.label),
-      .survivor_i        (survivor),
-      .in_tag_i          (ctrl_q.in_tag),
-      .write_first_i     (hit && in_first_col && !overflow),
-      .write_last_i      (hit && in_last_col && !overflow),
-      .write_row_i       (p2_q.y),
-      .write_time_i      (p2_q.time_rel),
-      .write_label_i     (new_label),
-      .finalize_i        (e1_valid),
-      .finalize_tag_i    (e1_tag),
-      .finalize_label_i  (e1_label),
-      .frag_i            (frag_count),
-      .last_frag_i       (last_frag_count),
-      .scan_tag_i        (ctrl_q.scan_tag),
-      .scan_active_i     (scan_active),
-      .scan_started_i    (ctrl_q.scan_started),
-      .scan_loading_i    (ctrl_q.scan_loading),
-      .scan_ending_i     (ctrl_q.scan_ending),
-      .scan_close_o      (scan_clear),
-      .scan_load_o       (scan_load),
-      .scan_advance_o    (scan_advance),
-      .scan_found_o      (next_found),
-      .scan_found_final_o(found_final),
-      .run_valid_o       (run_valid_o),
-      .run_o             (run_o),
-      .run_tag_o         (run_tag_o),
-      .run_ready_i       (run_ready_i),
-      .last_run_valid_o  (last_run_valid_o),
-      .last_run_o        (last_run_o),
-      .last_run_tag_o    (last_run_tag_o),
-      .last_run_ready_i  (last_run_ready_i),
-      .seu_o             (edges_seu)
+      .clk_i               (clk_i),
+      .rst_tmr_ni          (rst_tmr_ni),
+      .rst_ni              (rst_ni),
+      .in_tag_i            (ctrl_q.record_tag),
+      .column_done_i       (ctrl_q.column_done),
+      .write_row_i         (p3_q.y),
+      .write_time_i        (p3_q.time_rel),
+      .write_first_i       (first_write),
+      .first_number_i      (first_number),
+      .first_link_i        (first_link),
+      .first_link_from_i   (first_link_from),
+      .first_seal_i        (first_seal),
+      .write_last_i        (last_write),
+      .last_number_i       (last_number),
+      .last_link_i         (last_link),
+      .last_link_from_i    (last_link_from),
+      .last_seal_i         (p3_q.last),
+      .leave_i             (e1_valid),
+      .leave_tag_i         (e1_tag),
+      .leave_first_i       (e1_first_valid),
+      .leave_first_number_i(e1_first),
+      .leave_last_i        (e1_last_valid),
+      .leave_last_number_i (e1_last),
+      .close_o             (scan_clear),
+      .close_tag_o         (scan_clear_tag),
+      .run_valid_o         (run_valid_o),
+      .run_o               (run_o),
+      .run_tag_o           (run_tag_o),
+      .run_ready_i         (run_ready_i),
+      .last_run_valid_o    (last_run_valid_o),
+      .last_run_o          (last_run_o),
+      .last_run_tag_o      (last_run_tag_o),
+      .last_run_ready_i    (last_run_ready_i),
+      .store_single_o      (edge_single_o),
+      .store_double_o      (edge_double_o),
+      .store_double_tag_o  (edge_double_tag_o),
+      .seu_o               (edges_seu)
   );
 
   // Next control state
@@ -735,14 +772,16 @@ module hsl_clusterer
       ctrl_d.written_col = p2_q.x;
     end
     if (p2_q.last) ctrl_d.written_started = 1'b0;
-    // Mark the first column complete once per crossing, at its first later hit or at its end
-    if (!ctrl_q.column_passed && (p2_q.last || (hit && p2_q.x != '0))) begin
-      ctrl_d.column_done[ctrl_q.in_tag] = 1'b1;
+    // Edge rows are written in the record stage, one stage after the label stage, under its tag
+    ctrl_d.record_tag = ctrl_q.in_tag;
+    // Mark the first column complete once per crossing, once its last row is written
+    if (first_seal) begin
+      ctrl_d.column_done[ctrl_q.record_tag] = 1'b1;
       ctrl_d.column_passed = 1'b1;
     end
+    if (p3_q.last) ctrl_d.column_passed = 1'b0;
     if (p2_q.last) begin
       ctrl_d.ended[ctrl_q.in_tag] = 1'b1;
-      ctrl_d.column_passed = 1'b0;
       ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
     end
     case ({group_issue, flush_issue})
@@ -756,31 +795,14 @@ module hsl_clusterer
       ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
       ctrl_d.emit_tag = ctrl_q.emit_tag + 1'b1;
     end
-    if (scan_clear) begin
-      ctrl_d.column_done[ctrl_q.scan_tag] = 1'b0;
-      ctrl_d.scan_tag = ctrl_q.scan_tag + 1'b1;
-      ctrl_d.scan_ending = 1'b0;
-    end
-    if (scan_load) begin
-      ctrl_d.scan_loading = 1'b0;
-      ctrl_d.scan_started = 1'b1;
-    end
-    if (scan_advance) begin
-      ctrl_d.scan_ending  = !next_found;
-      ctrl_d.scan_started = next_found && found_final;
-      ctrl_d.scan_loading = next_found && !found_final;
-    end
+    if (scan_clear) ctrl_d.column_done[scan_clear_tag] = 1'b0;
     if (!HasFirst) begin
       ctrl_d.column_done = '0;
       ctrl_d.column_passed = 1'b0;
-      ctrl_d.scan_tag = '0;
-      ctrl_d.scan_started = 1'b0;
-      ctrl_d.scan_loading = 1'b0;
-      ctrl_d.scan_ending = 1'b0;
     end
   end
 
-  assign seu_o = ctrl_seu || edges_seu;
+  assign seu_o = ctrl_seu || edges_seu || number_seu;
 
   // A hit never touches a cluster that closes at its position
   logic [NumNeighbours-1:0] neighbour_closing;

@@ -204,6 +204,14 @@ package hsl_pkg;
     logic [RowWidth-1:0]    last_row_max;
   } cluster_raw_t;
 
+  // Fragment numbers of one crossing. A first-column number is issued only in the bus's first
+  // column, where no cluster closes, so the open table bounds it. A last-column number can be
+  // issued at every row.
+  localparam int unsigned FirstFragments = OpenClusterEntries;
+  localparam int unsigned FirstFragWidth = $clog2(FirstFragments);
+  localparam int unsigned LastFragments = NumRows;
+  localparam int unsigned LastFragWidth = RowWidth;
+
   // Run of one fragment in a boundary column, or the end of the column
   typedef struct packed {
     logic [RowWidth-1:0]  first;
@@ -322,7 +330,8 @@ package hsl_pkg;
     logic hit_cap_reached;
     logic fragment_double;
     logic queue_double;
-    logic [3:0] reserved;
+    logic edge_double;
+    logic [2:0] reserved;
   } frame_flags_t;
 
   // Per-layer hit accounting for one crossing
@@ -374,6 +383,7 @@ package hsl_pkg;
     logic [CountWidth-1:0] table_full_clusters;
     logic                  fragment_double;
     logic                  queue_double;
+    logic                  edge_double;
   } cluster_stats_t;
 
   typedef struct packed {
@@ -478,6 +488,8 @@ package hsl_pkg;
     logic [4:0]                     frag_double;
     logic [4:0]                     queue_single;
     logic [4:0]                     queue_double;
+    logic [4:0]                     edge_single;
+    logic [4:0]                     edge_double;
   } counter_events_t;
 
   // Intake reject causes
