@@ -25,9 +25,11 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 - ToT time-walk and column-group time correction.
 - Column-streaming clustering at one hit per cycle per bus. The line buffer is plain storage of label and time
   per row, and merges are recorded in an open-cluster table of 64 entries through which every stored label is
-  translated. A flagged one-pixel fallback applies when the table is full. Fragments are merged across the
-  seven bus boundaries of each layer through SECDED-protected fragment stores, and the clusters of each bus
-  wait in a SECDED body queue of 512 clusters in SRAM.
+  translated. A flagged one-pixel fallback applies when the table is full. The rows of both boundary columns
+  of a bus are written once into SECDED single-port SRAM by groups of four rows, with fragment numbers linked
+  on merges instead of rewritten. Fragments are merged across the seven bus boundaries of each layer through
+  SECDED-protected fragment stores, and the clusters of each bus wait in a SECDED body queue of 512 clusters
+  in SRAM.
 - Per-region cluster stores with SECDED, double-buffered by crossing, with head and tail bands marked for each
   crossing's own bend window and region offset.
 - Eight correlator lanes that search their own and the neighbouring regions through a window of four row bands
@@ -102,9 +104,9 @@ and the two-stream window fill (see Known issues).
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met in every test that checks it, at worst: 610 cycles with 504 stubs passed in regions 0 to 3, 574 cycles with 480 stubs at full rate, 509 cycles under full load, 613 cycles with the spy sampling every crossing, 678 cycles with 256 clusters in every region and 512 stubs at a row tolerance of 511, 610 cycles with a fully hot right-side column and late left-side hits. The specification's budget per stage holds for equal region offsets (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`) |
+| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Not met with full boundary columns: 994 cycles with a full column of fragments on both sides of every boundary and 512 stubs passed (see Known issues). Met in every other test that checks it, at worst: 610 cycles with 504 stubs passed in regions 0 to 3, 574 cycles with 480 stubs at full rate, 509 cycles under full load, 613 cycles with the spy sampling every crossing, 678 cycles with 256 clusters in every region and 512 stubs at a row tolerance of 511, 613 cycles with a fully hot right-side column and late left-side hits. The specification's budget per stage holds for equal region offsets (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`, `top/edge_columns_latency`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (on earlier RTL). In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
-| No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of all 127 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,146 flip pairs | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`), `make sram-flips-full` |
+| No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, edge-column store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of 155 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,216 flip pairs, 145 of them in edge-column stores | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/edge_store_errors`, `top/edge_double_reuse`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`, `unit/edge_store_errors`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Met after route for the six units laid out so far (table below). The whole design is timed only before placement with ideal clocks, on earlier RTL: worst setup slack +0.939 ns at the slow corner and +4.673 ns at the fast corner. The table, the cluster units, the correlation unit and the top have no routed figure (see Known issues) | `make pnr`, `make synth` |
 | Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
@@ -119,7 +121,7 @@ Other figures:
 | Auto-mask detection, `N` 16 and `T` 8 | A hot pixel on a quiet bus is masked from the ninth crossing, one on a bus with 200 other hits per crossing from crossing 59 | `make test` (`top/automask_hot_busy`) |
 | Correlator window | At most 28 tops of one band in a bottom's reach with 256 clusters in every region, so no drop below the capacity of 32 | `make test` (`top/even_regions`) |
 | Size before placement | 6,582,988 cells, 800,211 flops, 173 SRAM macros, 108.0 mm² (earlier RTL) | `make synth` |
-| One clusterer (bus 3, two crossing banks), slow corner | 313,595 cells and 31,310 flops, against the budget of 80,000 and 12,000; 328,931 cells and 31,596 flops before the plain line buffer | unit synthesis of `hsl_clusterer` with `Bus=3` and `NumBanks=2`, which `make synth-unit` cannot yet set |
+| One clusterer (buses 1 to 6, two crossing banks), slow corner | 175,054 cells, 22,248 flops and 3 SRAM macros, against the budget of 80,000 cells and 12,000 flops. The same run on the RTL before the edge rows moved to SRAM gave 320,916 cells and 31,261 flops. The synthesis estimate of the worst setup slack of the whole layer is -2.99 ns, against -2.52 ns before | `make synth-unit UNIT=hsl_cluster_layer` |
 | One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
@@ -145,8 +147,12 @@ with `IDLE_CLOSE` set to 8.
 
 | Item | Reason |
 |---|---|
-| Clusterer area | One clusterer (bus 3, two crossing banks) synthesizes to 313,595 cells and 31,310 flops, against the architecture's budget of 80,000 cells and 12,000 flops, and the design is far over its 2.5 million cells. The line buffer is now plain storage, but the edge-column rows (18,592 flops per clusterer) are still flops relabelled on every merge and scanned by trees. Moving them to row-group SRAM with fragment numbers and equivalence records, with the merge rule that this needs, is the next step. The rest of the clusterer holds about 12,600 flops, the cluster records (4,158) being the largest part. |
-| Flop arrays over 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) and its edge rows (2 x 256 x 18 bits per edge column, relabelled) in flops, above the architecture's 4,096-bit limit for flop arrays. The line buffer needs three reads and a write per cycle, which a single-port macro cannot serve. |
+| Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 175,054 cells and 22,248 flops (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Of its flops, the cluster records hold 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
+| Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
+| Clusterer timing before layout | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). The two worst paths run from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. Neither has been split, and the clusterer has not been laid out. |
+| Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 994 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`). With two full columns at every second boundary and 256 stubs it takes 673 cycles. |
+| Edge store mutants | M63 and M64 change the room check of an edge store's row queue so that it keeps more in reserve. They delay reads only while the queue is nearly full, survive every test, and are listed in `dv/tests/known_failures.txt`, since both waivers are taken. |
+| Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
 | Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, one front layer and one correlator lane close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. `hsl_table` does not route: with a 40 um macro halo, detailed routing still had 3,101 violations after 18 minutes, from congestion between its 16 long SRAM macros, whose pins sit on one edge. It stays in `PNR_UNITS`, so `make pnr` fails until it routes. The clusterer, the boundary merger, the cluster store, the correlation unit as a whole, front layer 1 and the top were not laid out, so the clusterer path that synthesis's own layout estimate puts 0.58 ns short is unmeasured after route. The gate-level runs were not repeated on routed netlists. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (on earlier RTL). The units laid out meet hold after the router's repair. |
 | Store error counts left open | The specification fixes the reads of a top store word only for lanes with a bottom that has it within the bend window, and leaves open whether another lane of its own or a neighbour region reads it. Where such a lane exists, the model gives `CNT_STORE_SINGLE`, `CNT_STORE_DOUBLE` and `store_double` as a range, so `top/sram_errors` accepts 1 to 3 reads of its top word (the design counts 1). |
