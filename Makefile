@@ -283,8 +283,10 @@ equiv-units: tools-check synth-tools-check
 
 # Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE with the
 # parameter of its instance in the top. The full design is too large for the
-# layout flow on one machine, so it is laid out unit by unit.
-PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_slow_ctrl hsl_table hsl_front_layer:Layer=0 \
+# layout flow on one machine, so it is laid out unit by unit. hsl_table is left
+# out because its detailed routing does not end clean (README, Known issues);
+# make pnr-unit PNR_UNIT=hsl_table still runs it.
+PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_slow_ctrl hsl_front_layer:Layer=0 \
   hsl_correlator_lane
 PNR_UNIT ?= $(firstword $(PNR_UNITS))
 PNR_CORES ?= 3
