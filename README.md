@@ -107,7 +107,7 @@ and the two-stream window fill (see Known issues).
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (on earlier RTL). In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of all 127 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,146 flip pairs. Not met for a double error in a top cluster's store word that only a neighbour lane reads (see Known issues) | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/sram_single_flips`, `top/sram_double_flips`, `unit/cluster_body_queue`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route for the nine units laid out so far (table below), three of them on earlier RTL. The whole design is timed only before placement with ideal clocks, on earlier RTL: worst setup slack +0.939 ns at the slow corner and +4.673 ns at the fast corner. The table, the clusterer, the correlation unit as a whole and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
+| Both corners close at 96 MHz | Met after route for the nine units laid out so far (table below). The whole design is timed only before placement with ideal clocks, on earlier RTL: worst setup slack +0.939 ns at the slow corner and +4.673 ns at the fast corner. The table, the clusterer, the correlation unit as a whole and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
 | Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,321 cycles, 90 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
@@ -128,18 +128,17 @@ Other figures:
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
 negative, each routed netlist proved equal to its RTL. `make pnr` runs the units of `PNR_UNITS` in turn, and
-`make pnr-unit PNR_UNIT=...` runs one. The first six rows were measured by `make pnr` in an earlier round and were
-not rerun. The framer, the slow control's counter bank and the correlator lane have changed since, so their
-rows are of earlier RTL.
+`make pnr-unit PNR_UNIT=...` runs one. Every row was measured on this RTL with `make pnr-unit`, one unit at a
+time with the settings that `make pnr` uses. A whole `make pnr` run was not repeated.
 
 | Unit | Cells | Flops | Macros | Die mm² | Setup slow | Setup fast | Hold slow | Hold fast | DRC, antenna | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `hsl_crossing_ctrl` | 12,839 | 2,391 | 0 | 0.44 | +1.237 / 0 | +4.677 / 0 | +0.244 / 0 | +0.155 / 0 | 0, 0 | `make pnr` |
-| `hsl_framer` | 16,444 | 2,569 | 0 | 0.51 | +2.096 / 0 | +3.031 / 0 | +0.259 / 0 | +0.202 / 0 | 0, 0 | `make pnr` |
-| `hsl_packer` | 13,473 | 1,615 | 3 | 0.91 | +0.533 / 0 | +2.368 / 0 | +0.318 / 0 | +0.157 / 0 | 0, 0 | `make pnr` |
-| `hsl_slow_ctrl` | 14,321 | 2,297 | 0 | 0.47 | +1.509 / 0 | +4.811 / 0 | +0.183 / 0 | +0.187 / 0 | 0, 0 | `make pnr` |
-| `hsl_front_layer` (layer 0) | 164,721 | 27,737 | 8 | 7.85 | +0.834 / 0 | +2.637 / 0 | +0.344 / 0 | +0.119 / 0 | 0, 0 | `make pnr` |
-| `hsl_correlator_lane` (region 0) | 110,721 | 14,727 | 0 | 3.29 | +1.301 / 0 | +2.691 / 0 | +0.380 / 0 | +0.166 / 0 | 0, 0 | `make pnr` |
+| `hsl_crossing_ctrl` | 12,839 | 2,391 | 0 | 0.44 | +1.237 / 0 | +4.677 / 0 | +0.244 / 0 | +0.155 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_crossing_ctrl` |
+| `hsl_framer` | 15,972 | 2,578 | 0 | 0.51 | +2.218 / 0 | +3.052 / 0 | +0.257 / 0 | +0.205 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_framer` |
+| `hsl_packer` | 13,473 | 1,615 | 3 | 0.91 | +0.533 / 0 | +2.368 / 0 | +0.318 / 0 | +0.157 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_packer` |
+| `hsl_slow_ctrl` | 14,777 | 2,339 | 0 | 0.48 | +1.526 / 0 | +4.848 / 0 | +0.297 / 0 | +0.166 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_slow_ctrl` |
+| `hsl_front_layer` (layer 0) | 164,721 | 27,737 | 8 | 7.85 | +0.834 / 0 | +2.637 / 0 | +0.344 / 0 | +0.119 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_front_layer:Layer=0` |
+| `hsl_correlator_lane` (region 0) | 114,894 | 14,912 | 0 | 3.41 | +1.057 / 0 | +2.583 / 0 | +0.396 / 0 | +0.105 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlator_lane` |
 | `hsl_front_layer` (layer 1) | 169,065 | 27,737 | 8 | 7.85 | +1.074 / 0 | +2.609 / 0 | +0.621 / 0 | +0.139 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_front_layer:Layer=1` |
 | `hsl_boundary_merger` (boundary 1, two crossing banks) | 25,428 | 3,626 | 4 | 1.64 | +0.176 / 0 | +2.363 / 0 | +0.225 / 0 | +0.180 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_boundary_merger:NumBanks=2` |
 | `hsl_cluster_store` (top layer) | 141,185 | 21,965 | 16 | 6.61 | +0.248 / 0 | +4.039 / 0 | +0.502 / 0 | +0.111 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=1` |
@@ -154,8 +153,8 @@ with `IDLE_CLOSE` set to 8.
 |---|---|
 | Clusterer area | One clusterer (bus 3, two crossing banks) synthesizes to 313,595 cells and 31,310 flops, against the architecture's budget of 80,000 cells and 12,000 flops, and the design is far over its 2.5 million cells. The line buffer is now plain storage, but the edge-column rows (18,592 flops per clusterer) are still flops relabelled on every merge and scanned by trees. Moving them to row-group SRAM with fragment numbers and equivalence records, with the merge rule that this needs, is the next step. The rest of the clusterer holds about 12,600 flops, the cluster records (4,158) being the largest part. |
 | Flop arrays over 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) and its edge rows (2 x 256 x 18 bits per edge column, relabelled) in flops, above the architecture's 4,096-bit limit for flop arrays. The line buffer needs three reads and a write per cycle, which a single-port macro cannot serve. |
-| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and the top-layer cluster store close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. The clusterer, the bottom-layer cluster store, the correlation unit as a whole and the top were not laid out, so the clusterer path that synthesis's own layout estimate puts 0.58 ns short is unmeasured after route. The gate-level runs were not repeated on routed netlists. |
-| Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and the top-layer cluster store close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The clusterer, the bottom-layer cluster store and the top were not laid out, so the clusterer path that synthesis's own layout estimate puts 0.58 ns short is unmeasured after route. The gate-level runs were not repeated on routed netlists. |
+| Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (on earlier RTL). The units laid out meet hold after the router's repair. |
 | Store double error read by a neighbour only | A double error in a top cluster's store word that only the neighbour lane reads drops the stub without `store_double` or `CNT_STORE_DOUBLE`, because the specification counts a top cluster's error only when its own region has a bottom to process. The requirement allows no silent corruption from a double flip. `top/store_double_uncounted` shows it and is listed in `dv/tests/known_failures.txt`. |
 | Latency with unequal region offsets | The latency budget in the specification is stated for equal region offsets. With offsets of 15 and -16 side by side, a lane's first comparison starts 122 cycles after the lanes start (`top/even_regions`, crossing 2), more than the budget's window fill. Every crossing of the test stays within 700 cycles. |
