@@ -74,6 +74,22 @@ done
 modules=$(find rtl -name 'hsl_*.sv' ! -name '*_pkg.sv' -printf '%f\n' | sed 's/\.sv$//' | tr '\n' ' ')
 [[ ${RANDOM_INIT:-1} == 1 ]] || modules=""
 
+# Take one of SIM_SLOTS lock files named from SIM_SLOT_LOCK before a test runs,
+# so that several runs on a shared machine keep to that many simulations in all.
+# The lock is held until the test's own subshell ends.
+take_slot() {
+  local index
+  [[ -n ${SIM_SLOT_LOCK:-} ]] || return 0
+  while :; do
+    for ((index = 0; index < ${SIM_SLOTS:-2}; index++)); do
+      exec {slot}>"$SIM_SLOT_LOCK.$index"
+      flock -n "$slot" && return 0
+      exec {slot}>&-
+    done
+    sleep 5
+  done
+}
+
 run_test() {
   local name=$1 bench=${test_bench[$1]} seed=${test_seed[$1]} start=$SECONDS status=0 reason="" verdict=PASS
   local log=$out/${1//\//_}.log binary=$build/verilator/${test_bench[$1]}/Vtb extra=()
@@ -85,11 +101,17 @@ run_test() {
   elif ((verilator)); then
     [[ ${COVERAGE:-0} == 1 ]] && mkdir -p "$build/coverage" && extra=(+verilator+coverage+file+"$build/coverage/${name//\//_}.dat")
     [[ -x $binary ]] || reason="testbench did not build"
-    [[ -n $reason ]] || timeout "${SIM_TIMEOUT:-600}" "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      "${extra[@]}" "${plusargs[@]}" >"$log" 2>&1 || status=$?
+    if [[ -z $reason ]]; then
+      take_slot
+      start=$SECONDS
+      timeout "${SIM_TIMEOUT:-600}" "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+        "${extra[@]}" "${plusargs[@]}" >"$log" 2>&1 || status=$?
+    fi
   elif [[ -f $out/$bench.args ]]; then
     local scope="" unit_modules=$modules
     [[ $bench == top_* && -n $modules ]] && scope=tb.u_dut unit_modules=""
+    take_slot
+    start=$SECONDS
     SIM_RANDOM_SCOPE=$scope SIM_RANDOM_MODULES=$unit_modules \
       "$SIM_RUN" tb "$seed" "$log" -- -f "$out/$bench.args" "${plusargs[@]}" || status=$?
   else
@@ -119,8 +141,10 @@ run_test() {
 verilate() {
   local extra=()
   [[ ${COVERAGE:-0} == 1 ]] && extra=(--coverage-line --coverage-user dv/coverage/testbench.vlt)
-  # Keep a bench that an earlier run built, when asked to
+  # Keep a bench that an earlier run built or verilated, when asked to. Verilator
+  # writes its list of output files last, and make finishes an interrupted compile.
   [[ ${VERILATOR_REUSE:-0} == 1 && -x $build/verilator/$1/Vtb ]] && return 0
+  [[ ${VERILATOR_REUSE:-0} == 1 && -f $build/verilator/$1/Vtb__verFiles.dat ]] && return 0
   rm -rf "$build/verilator/$1"
   mkdir -p "$build/verilator/$1"
   # Testbench code is not held to the RTL lint rules, which make lint checks
