@@ -796,6 +796,15 @@ planted in the next word to be read. Every cycle it checks the head, its double-
 error counters, and that the head is never empty at full rate while more than eight entries of the output
 crossing wait.
 
+The cluster layer testbench (``dv/unit/cluster_layer``) also plants two flipped bits in each cluster of every
+body queue word right after its write. It runs, twice, a dense boundary crossing with its hits at the end of
+the window, which is done about 207 cycles after its last hit, and a full-load crossing right after it, whose
+body clusters wait in the SRAM meanwhile. For each of these crossings the clusters seen must be the model's
+less some that are missing, with none changed or added, ``queue_double`` must be set exactly when a cluster is
+missing, and the cluster count must be the model's less the missing clusters. The case fails unless a double
+error was counted and a crossing flagged. With seed 3, 7 words were read with double errors and 14 clusters
+were dropped from the two full-load crossings.
+
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
 each of the three band boundaries of every region, with bottom clusters in both bands at exactly the row

@@ -59,6 +59,11 @@ module tb;
     input int slot,
     input string name
   );
+  import "DPI-C" function void tbc_counts(
+    input  int slot,
+    output int model_clusters,
+    output int dut_clusters
+  );
 
   localparam int unsigned ModelSlots = 8;
   localparam int unsigned MaxInFlight = 3;
@@ -122,6 +127,7 @@ module tb;
     int    table_full;
     int    open_max;
     int    lossy;
+    int    queue_lossy;
   } pending_t;
 
   logic           [              2:0] rst_tmr_n;
@@ -150,6 +156,8 @@ module tb;
   logic           [              3:0] table_full;
   logic           [              3:0] frag_single;
   logic           [              3:0] frag_double;
+  logic           [              3:0] queue_single;
+  logic           [              3:0] queue_double;
   logic                               seu;
 
   int                                 seed;
@@ -209,6 +217,8 @@ module tb;
       .table_full_o   (table_full),
       .frag_single_o  (frag_single),
       .frag_double_o  (frag_double),
+      .queue_single_o (queue_single),
+      .queue_double_o (queue_double),
       .seu_o          (seu)
   );
 
@@ -272,6 +282,49 @@ module tb;
       end
     end
   end
+
+`endif
+
+  // Plant double errors in both clusters of every body queue word just after its write, so that
+  // every cluster that passes through the SRAM is read with a double error
+  int     queue_error_bits = 0;
+  longint queue_single_seen = 0;
+  longint queue_double_seen = 0;
+  int     queue_flagged = 0;
+  int     queue_lost = 0;
+  logic   queue_stats_flag[$];
+  int     queue_stats_clusters[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      queue_single_seen += queue_single;
+      queue_double_seen += queue_double;
+    end
+  end
+
+`ifndef CLUSTER_STORAGE_CASES
+  for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_queue_plant
+    int         queue_width;
+    logic       queue_written = 1'b0;
+    logic [8:0] queue_address;
+
+    initial queue_width = $bits(dut.g_body[bus].u_body_fifo.u_ram.wdata_i);
+
+    always @(posedge clk) begin
+      queue_written <= (queue_error_bits != 0) && dut.g_body[bus].u_body_fifo.u_ram.req_i &&
+                       dut.g_body[bus].u_body_fifo.u_ram.we_i;
+      queue_address <= 9'(dut.g_body[bus].u_body_fifo.u_ram.addr_i);
+    end
+
+    // Flip two bits in each half of the word, one code word per cluster
+    always @(negedge clk) begin
+      if (queue_written) begin
+        dut.g_body[bus].u_body_fifo.u_ram.mem[queue_address] ^=
+            (128'(3) << (int'(queue_address) % (queue_width / 2 - 1))) |
+            (128'(3) << (queue_width / 2 + (bus + int'(queue_address)) % (queue_width / 2 - 1)));
+      end
+    end
+  end
 `endif
 
   // Collect clusters, stats and done pulses
@@ -321,6 +374,26 @@ module tb;
     end
     expected = stats_expected.pop_front();
     stats_seen++;
+    if (stats.queue_double && !expected.queue_lossy) begin
+      fail($sformatf("%s stats: queue_double set without body queue errors", expected.name));
+    end
+    if (expected.queue_lossy) begin
+      if (stats.slot != SlotWidth'(slot_of(expected.index)) ||
+          stats.fragments_merged != CountWidth'(expected.merged) ||
+          stats.table_full_clusters != CountWidth'(expected.table_full) || stats.fragment_double) begin
+        fail($sformatf(
+             "%s stats: expected slot %0d merged %0d table_full %0d, seen slot %0d merged %0d table_full %0d fragment_double %0d",
+             expected.name, slot_of(expected.index), expected.merged, expected.table_full, stats.slot,
+             stats.fragments_merged, stats.table_full_clusters, stats.fragment_double));
+      end
+      if (stats.wide_clusters > CountWidth'(expected.wide)) begin
+        fail($sformatf("%s stats: %0d wide clusters, more than the %0d without losses", expected.name,
+                       stats.wide_clusters, expected.wide));
+      end
+      queue_stats_flag.push_back(stats.queue_double);
+      queue_stats_clusters.push_back(int'(stats.clusters));
+      return;
+    end
     if (stats.fragment_double && !expected.lossy) begin
       fail($sformatf("%s stats: fragment_double set without double errors", expected.name));
     end
@@ -382,7 +455,9 @@ module tb;
       latency_max_name = current.name;
     end
     differences = tbc_compare(current.index % ModelSlots, current.name);
-    if (current.lossy) begin
+    if (current.queue_lossy) begin
+      check_queue_losses(current, differences);
+    end else if (current.lossy) begin
       $display("tb: %s lost fragments to double errors: %0d cluster differences", current.name,
                differences);
     end else if (differences != 0) begin
@@ -393,6 +468,41 @@ module tb;
         "tb: %s done: %0d hits, %0d clusters, %0d merged, %0d wide, %0d table full, done %0d cycles after last",
         current.name, current.hits, current.clusters, current.merged, current.wide,
         current.table_full, latency);
+  endfunction
+
+  // A cluster read from the body queue with a double error is dropped, flags its crossing and is in no
+  // count, so the clusters seen must be the model's less the ones dropped, with nothing changed
+  function automatic void check_queue_losses(pending_t current, int differences);
+    int model_clusters;
+    int dut_clusters;
+    int missing;
+    logic flagged;
+    int counted;
+    tbc_counts(current.index % ModelSlots, model_clusters, dut_clusters);
+    missing = model_clusters - dut_clusters;
+    if (queue_stats_flag.size() == 0) begin
+      fail($sformatf("%s done before its stats", current.name));
+      return;
+    end
+    flagged = queue_stats_flag.pop_front();
+    counted = queue_stats_clusters.pop_front();
+    if (missing < 0 || differences != missing) begin
+      fail($sformatf("%s: %0d differences for %0d clusters missing, so clusters were changed or added",
+                     current.name, differences, missing));
+      tbc_dump(current.index % ModelSlots, current.name);
+    end
+    if (flagged != (missing > 0)) begin
+      fail($sformatf("%s stats: queue_double %0d with %0d clusters dropped", current.name, flagged,
+                     missing));
+    end
+    if (counted != current.clusters - missing) begin
+      fail($sformatf("%s stats: %0d clusters counted, expected %0d less the %0d dropped", current.name,
+                     counted, current.clusters, missing));
+    end
+    if (flagged) queue_flagged++;
+    queue_lost += missing;
+    $display("tb: %s dropped %0d of %0d clusters read with double errors from the body queues",
+             current.name, missing, model_clusters);
   endfunction
 
   function automatic cfg_back_t random_cfg(int toa_window);
@@ -464,7 +574,8 @@ module tb;
         wide,
         table_full_count,
         open_max,
-        store_error_bits == 2
+        store_error_bits == 2,
+        queue_error_bits == 2
     };
     table_full_expected += table_full_count;
     if (job.kind == KindFullLoad && open_max > open_max_full_load) open_max_full_load = open_max;
@@ -766,6 +877,29 @@ module tb;
     $display("tb: figure: %0d fragment store reads with a double error, %0d crossings flagged",
              frag_double_seen, lossy_flagged);
     drive(make_job("store_clean_after_errors", KindShapes, 0, 4, 0, 0));
+    drain();
+
+    // Body queue double errors. A late dense boundary crossing is done about 200 cycles after its
+    // last hit, so the body clusters of the full-load crossing after it wait in the SRAM.
+    if (queue_single_seen != 0 || queue_double_seen != 0) begin
+      fail($sformatf("body queue errors before any were planted: %0d single, %0d double",
+                     queue_single_seen, queue_double_seen));
+    end
+    $display("tb: double errors in both clusters of every body queue word");
+    queue_error_bits = 2;
+    for (int index = 0; index < 2; index++) begin
+      drive(make_job($sformatf("queue_double_dense_late_%0d", index), KindBoundaryDense, 0, 4, 0, 0,
+                     LeadLate));
+      drive(make_job($sformatf("queue_double_full_load_%0d", index), KindFullLoad, 0, 4, 0, 0));
+    end
+    drain();
+    queue_error_bits = 0;
+    if (queue_double_seen == 0) fail("no body queue double error counted");
+    if (queue_single_seen != 0) fail($sformatf("%0d body queue single errors counted", queue_single_seen));
+    if (queue_flagged == 0) fail("no crossing flagged queue_double");
+    $display("tb: figure: %0d body queue reads with a double error, %0d clusters dropped, %0d crossings flagged",
+             queue_double_seen, queue_lost, queue_flagged);
+    drive(make_job("queue_clean_after_errors", KindShapes, 0, 4, 0, 0));
     drain();
     if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
 `endif

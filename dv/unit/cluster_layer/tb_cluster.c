@@ -637,6 +637,11 @@ void tbc_model_stats(int slot, int *clusters, int *merged, int *wide, int *table
 
 int tbc_model_closed_neighbours(int slot) { return crossings[slot % SLOTS].stats.closed_neighbours; }
 
+void tbc_counts(int slot, int *model_clusters, int *dut_clusters) {
+  *model_clusters = crossings[slot % SLOTS].nmodel;
+  *dut_clusters = crossings[slot % SLOTS].ndut;
+}
+
 void tbc_dut_add(int slot, int region, int col_half, int row_half, int width_class, int time_min, int tot_sum,
                  int wide, int overflow, int edge) {
   crossing_t *crossing = &crossings[slot % SLOTS];
