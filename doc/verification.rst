@@ -638,11 +638,13 @@ review.
      - Readback restart, ``STATUS``
    * - ``scrub_repair_dropped``
      - Both banks hold random words. In each of three rounds a single error is planted in every word of every
-       macro of the active bank, so the scrubber has a repair pending in every cycle, and a swap follows 644,
-       1,144 and 2,144 cycles later under traffic. Every frame is exact. The new active bank must then hold
+       macro of the active bank, so the scrubber has a repair pending in every cycle, and a swap follows about
+       644, 1,145 and 2,144 cycles later under traffic. Every frame is exact. The new active bank must then hold
        exactly the model's words in both copies, so no repair was written into it. The errors left in the old
        bank are counted, and ``CNT_SCRUB_SINGLE`` must have risen by the words repaired plus at most six
-       repairs dropped at the bank change. ``CNT_SCRUB_DOUBLE`` stays 0.
+       repairs dropped at the bank change. Scrub reads come every second cycle, and the delay before round 1
+       is odd, so the bank changes fall on both stages of the scrub pipeline. At least one round must drop a
+       repair that was already counted. ``CNT_SCRUB_DOUBLE`` stays 0.
      - Dropped scrub repair
    * - ``aborted_correlation``
      - Five crossings of an even grid of 256 clusters per region and layer, with a table that accepts every
@@ -861,9 +863,10 @@ Coverage below).
      - swaps 903 cycles (running) and 1,140 cycles (stopped) into a pass, ``readback_busy`` clear 4,329 and
        4,104 cycles after the start, the CRCs of the new shadow bank and ``readback_single`` alone
    * - Swap with a scrub repair pending (``scrub_repair_dropped``)
-     - 4,096 single errors in each of three rounds, 2,618, 2,002 and 914 of them left in the old bank, and
-       ``CNT_SCRUB_SINGLE`` two above the words repaired in every round. The new active bank held the model's
-       words exactly
+     - 4,096 single errors in each of three rounds, 2,614, 2,000 and 912 of them left in the old bank, and
+       ``CNT_SCRUB_SINGLE`` equal to the words repaired in round 0 and two above them in rounds 1 and 2. The new
+       active bank held the model's words exactly. With even delays in every round, all three bank changes
+       came one cycle after a scrub read, so no counted repair was dropped
    * - Correlation slower than the crossing period (``aborted_correlation``)
      - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
        1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
@@ -1120,16 +1123,20 @@ not hit. ``hsl_ram_sp_tile.sv``, which holds only a macro instance and has no po
 exclusion list with that reason. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and
 ``--report`` reports on what was collected so far.
 
-The target has not passed yet. It was run on the RTL of this round, while the clusterer and back-end RTL
-were still being changed, in parts on a shared machine whose load stayed between 40 and 60 on 8 cores.
-Of the 130 tests of the suite, 27 ran with coverage and passed: 26 of the 59 unit tests, on 12 of the 29 unit
-benches, and ``top/scrub_repair_dropped``, which took 1,167 s. The default top-level bench was verilated and
-compiled, ``top/readback_restart`` was stopped unfinished after 22 minutes, and the other 69 top-level tests did
-not run. The reduced build's bench was stopped during its verilation, which had had 2 CPU minutes in
-27 minutes of wall time, so it has still not been built. ``unit/cluster_layer:1`` and ``:3`` and the unit
-benches that were not built did not run either. The figures below are ``dv/coverage/run.sh --report`` over
-these 27 runs and are not a sign-off. The ``rtl/ctrl`` and ``rtl/front`` figures are low because the tests
-that reach the register bank, the crossing control and the histograms did not run.
+The target has not passed yet. On the RTL of this round it was run in parts on a shared 8-core machine whose
+load average stayed between 15 and 45. Each part was a ``dv/coverage/run.sh --resume`` call in a build folder
+of its own, all of them held to two simulations at once by ``SIM_SLOT_LOCK``, and the parts were merged with
+``--report``. Of the 146 tests of the suite, 68 ran with coverage and passed: all 64 unit tests on the 31 unit
+benches, ``rejects``, ``readback_restart`` and ``startup`` on the default build and ``hist_reduced`` on the
+reduced build. The other 78 top-level tests did not run. The figures below are over these 68 runs and are not a
+sign-off.
+
+The reduced build's top-level bench was built in Verilator for the first time. Its verilation took about
+11 minutes and 7.5 GB, and with its compile the build took 1,623 s of wall time. ``hist_reduced`` passed on it
+in 1,912 s (369 CPU s). ``startup_reduced`` was started twice and stopped unfinished both times, after 26 and
+14 minutes, to free its simulation slot. On the default bench ``rejects`` took 266 s, ``readback_restart``
+948 s and ``startup`` 1,700 s (1,638 CPU s). ``startup`` is slow because it reads registers over I2C at
+400 kHz.
 
 .. list-table::
    :header-rows: 1
@@ -1144,37 +1151,63 @@ that reach the register bank, the crossing control and the histograms did not ru
      - no branch
      - 0
    * - ``rtl/back``
-     - 93.9% (231 of 246)
-     - 90.6% (355 of 392)
-     - 19
+     - 98.1% (255 of 260)
+     - 98.3% (407 of 414)
+     - 26
    * - ``rtl/cluster``
-     - 100% (251 of 251)
-     - 99.3% (399 of 402)
+     - 100% (293 of 293)
+     - 99.1% (448 of 452)
      - 0
    * - ``rtl/common``
      - 100% (20 of 20)
      - 100% (38 of 38)
      - 22
    * - ``rtl/ctrl``
-     - 54.9% (79 of 144)
-     - 69.2% (72 of 104)
+     - 85.4% (123 of 144)
+     - 87.5% (91 of 104)
      - 0
    * - ``rtl/front``
-     - 87.5% (98 of 112)
-     - 82.9% (116 of 140)
+     - 98.2% (111 of 113)
+     - 98.6% (140 of 142)
      - 0
    * - Total
-     - 87.9% (680 of 774)
-     - 91.1% (980 of 1,076)
-     - 41
+     - 96.6% (803 of 831)
+     - 97.7% (1,124 of 1,150)
+     - 48
 
-Of the 19 cover properties, 11 were hit. ``hsl_table.RepairWritten`` was hit in 3,377 cycles of
-``scrub_repair_dropped``, but ``hsl_table.RepairDropped`` was not hit at all, although the test passed and
-``CNT_SCRUB_SINGLE`` rose by 2 more than the words repaired in each of its three rounds, as in the simulator.
-Either the two extra counts are not dropped repairs or the property does not see the drop, so the test does not
-yet show the event that it aims at. ``hsl_table.ReadbackRestart`` has no count, because ``readback_restart`` did
-not finish. ``AbortWaiting``, ``InsertWhileOpen``, ``LateStartSeen``, ``TruncatedByLimit``,
-``TruncatedBySpace`` and ``QueueFull`` were not hit, because the top-level tests that aim at them did not run.
+Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The 48 excluded points are the checkers
+inside ```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros, and
+``hsl_ram_sp_tile.sv``, which holds only a macro instance, has no point and is exempted by name.
+
+Most of the 54 points still missed are in ``hsl_regbank.sv`` (77.0% of lines, 82.4% of branches), whose spy,
+histogram and auto-mask registers only the top-level tests of those options write and read, and these did not
+run. The others fall into three groups:
+
+* Saturation and default arms that no legal input reaches: the saturating adds of the table, the hit
+  statistics and the cluster layer, the watchdog timer at its maximum, the default arms of the I2C target and
+  the spy sender state machines, and the two bounds of the fragment union in ``hsl_boundary_output.sv`` that
+  the left-to-right order of the fragments decides.
+* The spy arms of the framer and the spy page of the counter bank, which the spy top-level tests reach.
+* Three combinations that no test makes: a correlator lane that requests a bottom, loads its head and gets an
+  unusable store read in the same cycle (line 350 of ``hsl_correlator_lane.sv``, and the same for the top and
+  head-copy credits), and a conflict on the current buffer while the correlation is still in its set-up state
+  (line 421 of ``hsl_correlation.sv``). The first needs a store double error on a bottom read under full
+  flow.
+
+The double error at the head of a body queue (line 562 of ``hsl_cluster_layer.sv``) was such a gap, and the
+cluster layer testbench now reaches it (see the body queue case above).
+
+Of the 21 cover properties, 19 were hit. ``hsl_time_corr.QueueFull`` was not hit because ``time_corr_burst``,
+which aims at it, did not run. ``hsl_table.RepairDropped`` can never be hit. It asks for a scrub repair that is
+pending (``repair_valid_q``) for a bank that is no longer active. Every stage of the scrub pipeline is cleared
+when the active bank changes in its cycle, so a repair is pending only if the bank did not change since its
+word was read, and ``repair_fire`` then always equals ``repair_valid_q``. A repair is really dropped one stage
+earlier: when the bank changes in the cycle in which the decoded word is registered (``scrub_s2_valid_q``), the
+word is counted in ``CNT_SCRUB_SINGLE`` but ``repair_valid_q`` stays clear. When the bank changes one cycle
+after the read, the word is neither counted nor repaired. A monitor bound into ``hsl_table`` for a run of
+``scrub_repair_dropped`` in the simulator saw 3,381 repairs written and no cycle with the property's condition,
+although two of the three bank changes under test dropped a counted repair in both copies. The property has to
+move to that stage before ``make coverage`` can pass, which is a change of the RTL.
 
 Earlier figures
 ^^^^^^^^^^^^^^^

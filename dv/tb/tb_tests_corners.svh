@@ -255,9 +255,11 @@
   // Single errors in every word of the active bank keep the scrubber repairing in every slot, so a swap
   // under traffic lands between a scrub read and its repair write. The repair must be dropped: the new
   // active bank must hold exactly the model's words, and every planted error is either repaired and
-  // counted or still in the old bank.
+  // counted or still in the old bank. Scrub reads come every second cycle, so the odd delay of round 1
+  // moves the bank change to the other stage of the scrub pipeline, where the word is already counted.
   task automatic test_scrub_repair_dropped();
-    int delays[3] = '{0, 500, 1500};
+    int delays[3] = '{0, 501, 1500};
+    int dropped_counted = 0;
     logic [7:0] swap_command[$];
     int addrs[$];
     string names[$];
@@ -326,9 +328,11 @@
         fail($sformatf("round %0d: CNT_SCRUB_SINGLE rose by %0d for %0d repaired words", round, count_after - count_before,
                        planted - left));
       end
+      dropped_counted += extra;
       i2c.reg_check(RegStatus, status_value(1'b1, old_bank ^ 1, 1'b0, 1'b0, 1'b0), "STATUS after the round");
       check_counters(addrs, names);
     end
+    if (dropped_counted == 0) fail("no round dropped a repair that the scrubber had already counted");
     run_random(2);
     sb.drain();
     check_counters(addrs, names);
