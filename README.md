@@ -104,7 +104,7 @@ and the two-stream window fill (see Known issues).
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
 | Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Met in every test that checks it, at worst: 610 cycles with 504 stubs passed in regions 0 to 3, 574 cycles with 480 stubs at full rate, 509 cycles under full load, 613 cycles with the spy sampling every crossing, 678 cycles with 256 clusters in every region and 512 stubs at a row tolerance of 511, 610 cycles with a fully hot right-side column and late left-side hits. The specification's budget per stage holds for equal region offsets (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 276 frames, no difference from the model, `CNT_SEU` 39,997 (on earlier RTL). In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
-| No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of all 127 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,146 flip pairs. Not met for a double error in a top cluster's store word that only a neighbour lane reads (see Known issues) | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/sram_single_flips`, `top/sram_double_flips`, `unit/cluster_body_queue`), `make sram-flips-full` |
+| No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of all 127 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,146 flip pairs. Not met for a double error in a top cluster's store word that only a neighbour lane reads (see Known issues) | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/sram_single_flips`, `top/sram_double_flips`, `unit/cluster_body_queue`, `unit/cluster_layer`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Met after route for the six units laid out so far (table below). The whole design is timed only before placement with ideal clocks, on earlier RTL: worst setup slack +0.939 ns at the slow corner and +4.673 ns at the fast corner. The table, the cluster units, the correlation unit and the top have no routed figure (see Known issues) | `make pnr`, `make synth` |
 | Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
@@ -123,7 +123,7 @@ Other figures:
 | One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 896,025 cells, 150,799 flops, worst setup slack +3.196 ns at the slow corner before placement | unit synthesis of `hsl_correlation` before `make synth-unit` existed |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
-| Line and branch coverage | 87.9% of lines and 91.1% of branches of the RTL, 11 of the 19 cover properties, over the 27 of 146 tests that ran in Verilator on this round's RTL (not a sign-off figure). An earlier revision gave 96.3% and 97.7% over every unit test and 19 top-level tests | `make coverage` parts, merged with `dv/coverage/run.sh --report` (not a full `make coverage`) |
+| Line and branch coverage | 96.6% of lines (803 of 831) and 97.7% of branches (1,124 of 1,150) of the RTL, 19 of the 21 cover properties, over the 68 of 146 tests that ran in Verilator on this round's RTL: every unit test, `top/rejects`, `top/readback_restart`, `top/startup` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
 negative, each routed netlist proved equal to its RTL (`make pnr`, run unit by unit with `make pnr-unit`):
@@ -154,11 +154,11 @@ with `IDLE_CLOSE` set to 8.
 | Dense region edges | With every cluster of both layers at the edge of regions 3 and 4 (`top/dense_edge`), 768 and 794 tops are dropped as window overflow and flagged, and the trailers leave 1,247 cycles after the last hit. The plan review accepts this case (R12). |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
 | Correlation area and margin | The window fill from two streams grew the correlation unit from 794,935 to 896,025 cells (13,312 flops of head copies) and lowered its slack before placement from +4.024 to +3.196 ns. Synthesis's own wire estimate misses by 3.05 ns on the lane-settings path, against 1.52 ns before. |
-| Body queue depth | The body queue depth of 512 rests on a measured merge time of about 213 cycles, not a proof. The SRAM path of the queue is exercised by `unit/cluster_body_queue`. At the top level `top/body_queue_backlog` fills the queue only a few entries deep, and the inserted-crossing case of the review (Q2) has no top-level test. In `top/sram_double_flips` and `make sram-flips-full` no flip in a body-queue word was ever read, so the top-level handling of `queue_double` is untested. |
+| Body queue depth | The body queue depth of 512 rests on a measured merge time of about 213 cycles, not a proof. The SRAM path of the queue is exercised by `unit/cluster_body_queue`. At the top level `top/body_queue_backlog` fills the queue only a few entries deep, and the inserted-crossing case of the review (Q2) has no top-level test. In `top/sram_double_flips` and `make sram-flips-full` no flip in a body-queue word was ever read, so `queue_double` is checked only at the cluster layer (`unit/cluster_layer`), not in the trailer. |
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. `top/automask_clear_free` writes a clear 2 to 7 cycles before a crossing start, where the specification leaves its outcome free, and saw only one of the two allowed outcomes. |
-| Coverage | `make coverage` does not pass and is not in CI. On this round's RTL, while the machine was loaded, 27 of the 146 tests ran in Verilator: 87.9% of lines and 91.1% of branches over what ran, 11 of 19 cover properties hit (not a sign-off figure). The reduced build's top-level bench has not been built in Verilator, and a default top-level verilation takes about 11 CPU minutes and 6 GB. `top/scrub_repair_dropped` passed in Verilator but did not hit `RepairDropped`, although the scrub counter rose by two more than the words repaired in each round, so either the test's reading or the cover property is wrong. |
+| Coverage | `make coverage` does not pass and is not in CI. On this round's RTL, on a loaded machine, 68 of the 146 tests ran in Verilator: 96.6% of lines and 97.7% of branches over what ran, 19 of 21 cover properties hit (not a sign-off figure). The other 78 top-level tests did not run, because a top-level test takes 4 to 30 minutes in the coverage build. Both top-level benches now build in Verilator, the reduced one in 1,623 s. `hsl_table.RepairDropped` can never be hit: every stage of the scrub pipeline is cleared when the active bank changes, so a pending repair always belongs to the active bank. A repair is really dropped one stage earlier, after its word was counted in `CNT_SCRUB_SINGLE`, and the cover property must move there (an RTL change) before the target can pass. `QueueFull` was not hit because `top/time_corr_burst` did not run. |
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
