@@ -804,8 +804,8 @@ the window, which is done about 207 cycles after its last hit, and a full-load c
 body clusters wait in the SRAM meanwhile. For each of these crossings the clusters seen must be the model's
 less some that are missing, with none changed or added, ``queue_double`` must be set exactly when a cluster is
 missing, and the cluster count must be the model's less the missing clusters. The case fails unless a double
-error was counted and a crossing flagged. With seed 3, 7 words were read with double errors and 14 clusters
-were dropped from the two full-load crossings.
+error was counted and a crossing flagged. With seeds 1, 2 and 3, 6, 3 and 7 words were read with double
+errors, 12, 6 and 14 clusters were dropped, and 2, 1 and 2 full-load crossings were flagged.
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
@@ -828,9 +828,9 @@ Every test except those below passed, with every frame equal to the model's. The
 were also run from random initial values of the design and passed. The mutants M26, M28, M29, M37 and M40 are
 killed by ``mask_errors``, ``init_order``, ``cluster_last_column`` and ``cluster_table_full``. In Verilator,
 ``init_order``, ``cluster_table_full``, ``table_double`` and ``sram_errors`` passed with the same received-hit
-counts, trailers and counter values as in the simulator on an earlier revision, and ``scrub_repair_dropped``
-passed in Verilator in this round. The rest of the top-level suite has not been run in Verilator yet (see
-Coverage below).
+counts, trailers and counter values as in the simulator on an earlier revision. In this round ``rejects``,
+``readback_restart``, ``startup`` and ``hist_reduced`` passed in Verilator, the last on the reduced build. The
+rest of the top-level suite has not been run in Verilator on this RTL (see Coverage below).
 
 .. list-table::
    :header-rows: 1
