@@ -1126,16 +1126,17 @@ exclusion list with that reason. ``dv/coverage/run.sh --resume`` adds tests to a
 The target has not passed yet. On the RTL of this round it was run in parts on a shared 8-core machine whose
 load average stayed between 15 and 45. Each part was a ``dv/coverage/run.sh --resume`` call in a build folder
 of its own, all of them held to two simulations at once by ``SIM_SLOT_LOCK``, and the parts were merged with
-``--report``. Of the 146 tests of the suite, 68 ran with coverage and passed: all 64 unit tests on the 31 unit
-benches, ``rejects``, ``readback_restart`` and ``startup`` on the default build and ``hist_reduced`` on the
-reduced build. The other 78 top-level tests did not run. The figures below are over these 68 runs and are not a
-sign-off.
+``--report``. Of the 146 tests of the suite, 69 ran with coverage and passed: all 64 unit tests on the 31 unit
+benches, ``rejects``, ``readback_restart``, ``startup`` and ``time_corr_burst`` on the default build and
+``hist_reduced`` on the reduced build. The other 77 top-level tests did not run. ``unit/cluster_layer:3`` was
+run again on a bench rebuilt with the body queue case below, and its data replaced that of its first run. The
+figures below are over these 69 runs and are not a sign-off.
 
 The reduced build's top-level bench was built in Verilator for the first time. Its verilation took about
 11 minutes and 7.5 GB, and with its compile the build took 1,623 s of wall time. ``hist_reduced`` passed on it
 in 1,912 s (369 CPU s). ``startup_reduced`` was started twice and stopped unfinished both times, after 26 and
 14 minutes, to free its simulation slot. On the default bench ``rejects`` took 266 s, ``readback_restart``
-948 s and ``startup`` 1,700 s (1,638 CPU s). ``startup`` is slow because it reads registers over I2C at
+948 s, ``startup`` 1,700 s (1,638 CPU s) and ``time_corr_burst`` 629 s. ``startup`` is slow because it reads registers over I2C at
 400 kHz.
 
 .. list-table::
@@ -1156,7 +1157,7 @@ in 1,912 s (369 CPU s). ``startup_reduced`` was started twice and stopped unfini
      - 26
    * - ``rtl/cluster``
      - 100% (293 of 293)
-     - 99.1% (448 of 452)
+     - 99.3% (449 of 452)
      - 0
    * - ``rtl/common``
      - 100% (20 of 20)
@@ -1172,14 +1173,14 @@ in 1,912 s (369 CPU s). ``startup_reduced`` was started twice and stopped unfini
      - 0
    * - Total
      - 96.6% (803 of 831)
-     - 97.7% (1,124 of 1,150)
+     - 97.8% (1,125 of 1,150)
      - 48
 
 Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The 48 excluded points are the checkers
 inside ```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros, and
 ``hsl_ram_sp_tile.sv``, which holds only a macro instance, has no point and is exempted by name.
 
-Most of the 54 points still missed are in ``hsl_regbank.sv`` (77.0% of lines, 82.4% of branches), whose spy,
+Most of the 53 points still missed are in ``hsl_regbank.sv`` (77.0% of lines, 82.4% of branches), whose spy,
 histogram and auto-mask registers only the top-level tests of those options write and read, and these did not
 run. The others fall into three groups:
 
@@ -1194,11 +1195,11 @@ run. The others fall into three groups:
   (line 421 of ``hsl_correlation.sv``). The first needs a store double error on a bottom read under full
   flow.
 
-The double error at the head of a body queue (line 562 of ``hsl_cluster_layer.sv``) was such a gap, and the
-cluster layer testbench now reaches it (see the body queue case above).
+The double error at the head of a body queue (line 562 of ``hsl_cluster_layer.sv``) was such a gap. The
+cluster layer testbench now reaches it (see the body queue case above), and its branch is counted.
 
-Of the 21 cover properties, 19 were hit. ``hsl_time_corr.QueueFull`` was not hit because ``time_corr_burst``,
-which aims at it, did not run. ``hsl_table.RepairDropped`` can never be hit. It asks for a scrub repair that is
+Of the 21 cover properties, 20 were hit, ``hsl_time_corr.QueueFull`` by ``time_corr_burst`` and
+``hsl_table.ReadbackRestart`` by ``readback_restart``. ``hsl_table.RepairDropped`` can never be hit. It asks for a scrub repair that is
 pending (``repair_valid_q``) for a bank that is no longer active. Every stage of the scrub pipeline is cleared
 when the active bank changes in its cycle, so a repair is pending only if the bank did not change since its
 word was read, and ``repair_fire`` then always equals ``repair_valid_q``. A repair is really dropped one stage

@@ -123,7 +123,7 @@ Other figures:
 | One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 896,025 cells, 150,799 flops, worst setup slack +3.196 ns at the slow corner before placement | unit synthesis of `hsl_correlation` before `make synth-unit` existed |
 | Equivalence of unit netlists | The framer, packer, crossing control, slow control, table and both front layers are proved equal to their RTL | `make equiv-units` |
-| Line and branch coverage | 96.6% of lines (803 of 831) and 97.7% of branches (1,124 of 1,150) of the RTL, 19 of the 21 cover properties, over the 68 of 146 tests that ran in Verilator on this round's RTL: every unit test, `top/rejects`, `top/readback_restart`, `top/startup` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
+| Line and branch coverage | 96.6% of lines (803 of 831) and 97.8% of branches (1,125 of 1,150) of the RTL, 20 of the 21 cover properties, over the 69 of 146 tests that ran in Verilator on this round's RTL: every unit test, `top/rejects`, `top/readback_restart`, `top/startup`, `top/time_corr_burst` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
 negative, each routed netlist proved equal to its RTL (`make pnr`, run unit by unit with `make pnr-unit`):
@@ -158,7 +158,7 @@ with `IDLE_CLOSE` set to 8.
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. `top/automask_clear_free` writes a clear 2 to 7 cycles before a crossing start, where the specification leaves its outcome free, and saw only one of the two allowed outcomes. |
-| Coverage | `make coverage` does not pass and is not in CI. On this round's RTL, on a loaded machine, 68 of the 146 tests ran in Verilator: 96.6% of lines and 97.7% of branches over what ran, 19 of 21 cover properties hit (not a sign-off figure). The other 78 top-level tests did not run, because a top-level test takes 4 to 30 minutes in the coverage build. Both top-level benches now build in Verilator, the reduced one in 1,623 s. `hsl_table.RepairDropped` can never be hit: every stage of the scrub pipeline is cleared when the active bank changes, so a pending repair always belongs to the active bank. A repair is really dropped one stage earlier, after its word was counted in `CNT_SCRUB_SINGLE`, and the cover property must move there (an RTL change) before the target can pass. `QueueFull` was not hit because `top/time_corr_burst` did not run. |
+| Coverage | `make coverage` does not pass and is not in CI. On this round's RTL, on a loaded machine, 69 of the 146 tests ran in Verilator: 96.6% of lines and 97.8% of branches over what ran, 20 of 21 cover properties hit (not a sign-off figure). The other 77 top-level tests did not run, because a top-level test takes 4 to 30 minutes in the coverage build. Both top-level benches now build in Verilator, the reduced one in 1,623 s. `hsl_table.RepairDropped` can never be hit: every stage of the scrub pipeline is cleared when the active bank changes, so a pending repair always belongs to the active bank. A repair is really dropped one stage earlier, after its word was counted in `CNT_SCRUB_SINGLE`, and the cover property must move there (an RTL change) before the target can pass. |
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
