@@ -1349,16 +1349,14 @@ The double error at the head of a body queue (line 562 of ``hsl_cluster_layer.sv
 cluster layer testbench now reaches it (see the body queue case above), and its branch is counted.
 
 Of the 21 cover properties, 20 were hit, ``hsl_time_corr.QueueFull`` by ``time_corr_burst`` and
-``hsl_table.ReadbackRestart`` by ``readback_restart``. ``hsl_table.RepairDropped`` can never be hit. It asks for a scrub repair that is
-pending (``repair_valid_q``) for a bank that is no longer active. Every stage of the scrub pipeline is cleared
-when the active bank changes in its cycle, so a repair is pending only if the bank did not change since its
-word was read, and ``repair_fire`` then always equals ``repair_valid_q``. A repair is really dropped one stage
-earlier: when the bank changes in the cycle in which the decoded word is registered (``scrub_s2_valid_q``), the
-word is counted in ``CNT_SCRUB_SINGLE`` but ``repair_valid_q`` stays clear. When the bank changes one cycle
-after the read, the word is neither counted nor repaired. A monitor bound into ``hsl_table`` for a run of
-``scrub_repair_dropped`` in the simulator saw 3,381 repairs written and no cycle with the property's condition,
-although two of the three bank changes under test dropped a counted repair in both copies. The property has to
-move to that stage before ``make coverage`` can pass, which is a change of the RTL.
+``hsl_table.ReadbackRestart`` by ``readback_restart``. ``hsl_table.RepairDropped`` was missed, because it
+asked for a scrub repair pending (``repair_valid_q``) for a bank that is no longer active, which cannot occur:
+every stage of the scrub pipeline is cleared when the active bank changes in its cycle. A repair is really
+dropped one stage earlier, when the bank changes in the cycle in which the decoded word is registered
+(``scrub_s2_valid_q``): the word is counted in ``CNT_SCRUB_SINGLE`` but never written back. A monitor bound
+into ``hsl_table`` for a run of ``scrub_repair_dropped`` in the simulator saw two of the three bank changes
+under test drop a counted repair in both copies. The property now names that stage. The coverage run was not
+repeated after the change, so it has not yet been seen hit in Verilator.
 
 Earlier figures
 ^^^^^^^^^^^^^^^

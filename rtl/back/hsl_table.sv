@@ -655,7 +655,7 @@ module hsl_table
   `HSL_ASSERT_KNOWN(EndValidKnown, end_valid_o, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(ReadyKnown, {cand_ready_o, end_ready_o}, clk_i, rst_ni)
   `HSL_COVER(RepairWritten, |repair_fire, clk_i, rst_ni)
-  `HSL_COVER(RepairDropped, (|repair_valid_q) && !(|repair_fire), clk_i, rst_ni)
+  `HSL_COVER(RepairDropped, scrub_s2_valid_q && bank_change && (|scrub_single), clk_i, rst_ni)
   `HSL_COVER(ReadbackRestart, readback_restart, clk_i, rst_ni)
 
 endmodule

@@ -171,7 +171,7 @@ with `IDLE_CLOSE` set to 8.
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. `top/automask_clear_free` writes a clear 2 to 7 cycles before a crossing start, where the specification leaves its outcome free, and saw only one of the two allowed outcomes. |
-| Coverage | `make coverage` does not pass and is not in CI. On the RTL before the edge-column rows moved to SRAM, on a loaded machine, 69 of the 146 tests ran in Verilator: 96.6% of lines and 97.8% of branches over what ran, 20 of 21 cover properties hit (not a sign-off figure). The other 77 top-level tests did not run, because a top-level test took 4 to 32 minutes in the coverage build. Both top-level benches now build in Verilator, the reduced one in 1,623 s. `hsl_table.RepairDropped` can never be hit: every stage of the scrub pipeline is cleared when the active bank changes, so a pending repair always belongs to the active bank. A repair is really dropped one stage earlier, after its word was counted in `CNT_SCRUB_SINGLE`, and the cover property must move there (an RTL change) before the target can pass. |
+| Coverage | `make coverage` does not pass and is not in CI. On the RTL before the edge-column rows moved to SRAM, on a loaded machine, 69 of the 146 tests ran in Verilator: 96.6% of lines and 97.8% of branches over what ran, 20 of 21 cover properties hit (not a sign-off figure). The other 77 top-level tests did not run, because a top-level test took 4 to 32 minutes in the coverage build. Both top-level benches now build in Verilator, the reduced one in 1,623 s. `hsl_table.RepairDropped` was never hit, because it named a pending repair for an inactive bank, which the scrub pipeline's clear on a bank change rules out. A repair is really dropped one stage earlier, after its word was counted in `CNT_SCRUB_SINGLE`, and the cover property now names that stage; the coverage run was not repeated after the change, so it has not been seen hit in Verilator. |
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
