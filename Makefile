@@ -273,7 +273,7 @@ equiv-units: tools-check synth-tools-check
 	  EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
 	    EQ_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
 	    EQ_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF)" EQ_DONT_USE="$(SYNTH_DONT_USE)" \
-	    $(EQ_UNIT) $$unit $(BUILD)/equiv/$$unit$${param:+-$$param} $${param:+-G$$param} \
+	    $(EQ_UNIT) $$unit $(BUILD)/equiv/$$unit$${param:+-$${param//,/-}} $${param:+-G$${param//,/ -G}} \
 	    || failed="$$failed $$entry"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "equiv: FAILED:$$failed"; exit 1; fi; \
