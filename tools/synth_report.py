@@ -146,16 +146,30 @@ def base_name(module):
 
 def unit_table(modules, top, keep_modules, totals):
     """Cells, flops and macros of each kept unit, summed over its copies, and of the rest of the top."""
+    # Copies of a module in the whole design: its count in each parent times the parent's copies
     copies = {}
-    for module in modules.values():
-        for name, count in module["submodules"].items():
-            copies[name] = copies.get(name, 0) + count
+
+    def copies_of(name, seen=()):
+        if name in copies:
+            return copies[name]
+        if base_name(name) == top:
+            return 1
+        if name in seen:
+            raise ReportError(f"module {name} contains itself")
+        total = 0
+        for parent_name, parent in modules.items():
+            count = parent["submodules"].get(name, 0)
+            if count:
+                total += count * copies_of(parent_name, seen + (name,))
+        copies[name] = total
+        return total
+
     units = {}
     for name, module in modules.items():
         unit = base_name(name)
         if unit not in keep_modules and unit != top:
             raise ReportError(f"module {name} was kept but is neither the top nor a kept unit")
-        count = 1 if unit == top else copies.get(name, 0)
+        count = copies_of(name)
         if count == 0:
             raise ReportError(f"module {name} is placed nowhere")
         entry = units.setdefault(unit, {"copies": 0, "cells": 0, "flops": 0, "macros": 0})
