@@ -926,6 +926,33 @@ the first right word drops the fragments of that side from the word down, lets t
 leaves uncounted the later words of that side. One case keeps a fragment that merges through its run above the
 bad word, and a clean crossing follows the errors.
 
+The edge store stream testbench (``dv/unit/edge_store_stream``) drives two ``hsl_cluster_edge_store``
+instances through their ports, one with first-column and one with last-column numbers, with two crossing banks.
+It writes columns one row per cycle and checks every row delivered, its time and number, the error counts and
+that the store writes one word per present group. The rule that a read needs room for four rows for each word
+in flight and for the new one gives the figures it checks:
+
+* With one present row in every group, in every other group or in every fourth group, and the consumer taking
+  every row at once, each row after the first follows the one before it in the next cycle, and the delay from
+  the seal (or the stream start) to done, less one cycle per word, is the same for every such column and bank.
+* With two, three or four rows in every group, rows leave one per cycle.
+* With the consumer stalled, the read side at rest has read every word up to the first one that would find
+  more than 12 rows in the queue, counting one row less for each row taken. So 13 one-row groups or four full
+  groups are done without a pop, 14 one-row groups need one pop and five full groups four. At rest ``bound_o``
+  is the first row of the next group to read, or 256 once done. After the stall every row follows the one
+  before it in the next cycle.
+* While the other bank is written with full groups, one row per cycle, each write takes one cycle of the
+  port, so the 64 one-row words of the streamed bank leave over 84 cycles.
+* In every cycle, a row below ``bound_o`` that has not been delivered must be at the head.
+
+The error cases plant one or two flipped bits in chosen words half a cycle after their write. A single error
+is corrected and counted once per word. From the first double error on, no row is delivered and no later
+error is counted, including those of the words in flight behind it, the double error is counted once, and
+the column is reported done with ``bound_o`` at 256, also with the consumer stalled and when the error is
+read while the column is still written. Clean columns in both banks follow. A reset in the middle of a
+stream must leave the head empty and done clear, and a column written from the first cycle after it, in the
+other bank, streams alone.
+
 The cluster layer testbench (``dv/unit/cluster_layer``) also plants two flipped bits in each cluster of every
 body queue word right after its write. It runs, twice, a dense boundary crossing with its hits at the end of
 the window, which is done about 207 cycles after its last hit, and a full-load crossing right after it, whose
@@ -1044,6 +1071,11 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        the last three, as worked out by hand. The single error below the double error of the third step was
        planted and not counted. Before the edge links dropped the late events of a closed crossing, the
        assertion ``LeaveTwice`` fired in the fifth crossing, which takes the slot half of the third again
+   * - Edge store read side (``unit/edge_store_stream``)
+     - Passes with seeds 1 and 2. Done came 3 cycles after the seal and 2 cycles after the start of a sealed
+       column, past one cycle per word, and the first row 3 cycles after the start. A stalled consumer left 13
+       one-row or four full groups read, and 64 one-row words beside the other bank's writes left over
+       84 cycles
    * - Clean crossings after edge-column double errors (``edge_double_reuse``)
      - Passes. Every frame was exact, only the first carried ``edge_double``, and ``CNT_EDGE_DOUBLE`` read 2.
        Before the same fix ``LeaveTwice`` fired in the third crossing, the first to take the slot half of the

@@ -214,13 +214,13 @@ module tb;
   endtask
 
   // Write the rows one per cycle, then seal the column in the next cycle
-  task automatic write_column(int bank, row_list_t rows, output int seal_at);
+  task automatic write_column(int bank, row_list_t rows, output int seal_at, input bit first_now = 1'b0);
     int groups[$];
     int counts[$];
     groups_of(rows, groups, counts);
     foreach (write_count[s]) write_count[s] = 0;
     foreach (rows[k]) begin
-      @(negedge clk);
+      if (k > 0 || !first_now) @(negedge clk);
       write = 1'b1;
       write_bank = BankWidth'(bank);
       write_row = RowWidth'(rows[k]);
@@ -612,6 +612,51 @@ module tb;
     end_stream(bank);
   endtask
 
+  // A reset under traffic leaves the store idle, and a column written from the first cycle after it
+  // streams alone
+  task automatic reset_mid_stream(string name, int salt);
+    int seal_at;
+    int start_at;
+    row_list_t rows;
+    row_list_t new_rows;
+    rows = one_row_groups(NumGroups, 1);
+    new_rows = rows_per_group(NumGroups / 2, 2);
+    prepare(name, 0, rows, rows, salt);
+    ready = 1'b1;
+    write_column(0, rows, seal_at);
+    start_stream(0, 1'b1, start_at);
+    while (pop_cycles[0].size() < 20) @(negedge clk);
+    watching = 1'b0;
+    rst_n = 1'b0;
+    stream_start = 1'b0;
+    stream_sealed = 1'b0;
+    streaming = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      if (head_valid != '0 || done != '0) fail($sformatf("%s: head valid %b and done %b in reset", name,
+                                                         head_valid, done));
+    end
+    prepare({name, "_after"}, 1, new_rows, new_rows, salt);
+
+    // Release the reset with the first row on the pins
+    @(negedge clk);
+    rst_n = 1'b1;
+    watching = 1'b1;
+    fork
+      write_column(1, new_rows, seal_at, 1'b1);
+      end_stream(0);
+    join
+    start_stream(1, 1'b1, start_at);
+    wait_done();
+    wait_drained();
+    $display("tb: %s: reset after 20 rows of bank 0, then %0d rows of bank 1 from the first cycle after it", name,
+             new_rows.size());
+    check_intervals(0);
+    check_counts(0, 0);
+    check_bound_at_done();
+    end_stream(1);
+  endtask
+
   initial begin
     int plan[int];
     row_list_t rows;
@@ -722,6 +767,10 @@ module tb;
     plan[3] = 2;
     plan[8] = 1;
     stream_errors("double_while_written", 1, full_groups(NumGroups), 47, plan, 1'b0, 1'b1);
+
+    // Reset in the middle of a stream
+    reset_mid_stream("reset_mid_stream", 51);
+    stream_after_seal("one_row_after_reset", 0, one_row_groups(NumGroups, 1), 52, 1'b1);
 
     // Clean columns in both banks after the errors
     stream_after_seal("one_row_after_errors", 0, one_row_groups(NumGroups, 1), 48, 1'b1);

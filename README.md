@@ -156,7 +156,6 @@ with `IDLE_CLOSE` set to 8.
 | Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
 | Clusterer timing before layout | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). The two worst paths run from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. Neither has been split, and the clusterer has not been laid out. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 994 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`). With two full columns at every second boundary and 256 stubs it takes 673 cycles. |
-| Edge store mutants | M63 and M64 change the room check of an edge store's row queue so that it keeps more in reserve. They delay reads only while the queue is nearly full, survive every test, and are listed in `dv/tests/known_failures.txt`, since both waivers are taken. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
 | Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and the top-layer cluster store close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The clusterer, the cluster layer, the bottom-layer cluster store and the top were not laid out, so the clusterer has no timing after route (see Clusterer timing before layout). The gate-level runs were not repeated on routed netlists. |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
