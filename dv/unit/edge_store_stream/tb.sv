@@ -605,8 +605,8 @@ module tb;
       if (planted[s] != plan.size()) fail($sformatf("%s: %0d of %0d errors planted in store %0d", name,
                                                     planted[s], plan.size(), s));
     end
-    $display("tb: %s: %0d of %0d rows delivered from bank %0d, %0d corrected and %0d double counted", name,
-             delivered.size(), rows.size(), bank, singles[0], doubles[0]);
+    $display("tb: %s: %0d of %0d rows delivered from bank %0d, %0d corrected and %0d double counted, done %0d cycles after the seal",
+             name, delivered.size(), rows.size(), bank, singles[0], doubles[0], done_cycle[0] - seal_at);
     check_counts(expected_single, expected_double);
     check_bound_at_done();
     end_stream(bank);
