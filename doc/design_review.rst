@@ -623,8 +623,11 @@ by a directed run or worked through the code.
        stores' keep bounds and band marks, were plain flops. They are rewritten every cycle, but an upset changed
        the bend window, row tolerance, time range or band bound for one to three cycles, so stubs could change.
      - Medium
-     - These copies are triplicated registers. They follow their sets every cycle and take no reset, as before,
-       so a crossing in the first cycle after a reset still sees them.
+     - These copies are triplicated registers without reset (``hsl_tmr_reg`` with ``HasReset`` cleared), whose
+       flops have no reset branch. They follow their sets every cycle, as before, so a crossing in the first
+       cycle after a reset still sees them. A reset value would be one cycle of wrong settings, which broke
+       ``corr_smoke``. Their known-value assertion checks the vote from the cycle after the first load with
+       known data, because before reset the copies hold whatever they powered up with.
      - ``seu`` (the copies are among its upset targets), ``corr_smoke``, ``correlation``, ``latency``
    * - D8
      - The scan positions of the two boundary-column run scans (current row, next row, first row of the run)

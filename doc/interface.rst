@@ -1453,7 +1453,10 @@ another crossing. The pointers and counts of every queue and the correlator lane
 triplicated as well. Where a lane reserves queue room for reads in flight without a credit counter, the room is
 worked out from the voted count and the valid bits in flight, so an upset in a valid bit changes at most the
 words in flight. Copies that a unit derives from a configuration set to meet timing, such as the correlator
-lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. Each cycle in which a
+lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. These derived copies
+have no reset. They load from their set in every cycle, reset included, so they hold the reset values of their set
+within three clock edges after reset is asserted, and a crossing in the first cycle after reset sees them.
+Each cycle in which a
 voter sees a mismatch increments ``CNT_SEU``. A front layer registers its mismatch flag before it leaves the
 layer, to meet timing after layout, so its mismatches are counted one cycle late, and a front-layer mismatch and
 another unit's mismatch one cycle later fall into one counted cycle. The reset synchronizer is triplicated too, so one upset in it

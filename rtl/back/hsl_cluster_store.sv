@@ -103,8 +103,6 @@ module hsl_cluster_store
   // Time range that can still form a stub, per crossing slot. The bounds are triplicated like the
   // sets they come from, so an upset cannot change which clusters are kept. They follow the sets
   // every cycle and take no reset, so a crossing right after a reset already sees them.
-  localparam logic [2:0] CopyNoReset = '1;
-
   typedef struct packed {
     logic signed [TimeBoundWidth-1:0] keep_low;
     logic signed [TimeBoundWidth-1:0] keep_high;
@@ -137,10 +135,11 @@ module hsl_cluster_store
     assign keep_d[slot].keep_high = keep_q[slot].high_base + keep_q[slot].high_span;
 
     hsl_tmr_reg #(
-        .Width($bits(keep_bounds_t))
+        .Width($bits(keep_bounds_t)),
+        .HasReset(1'b0)
     ) u_keep (
         .clk_i     (clk_i),
-        .rst_ni    (CopyNoReset),
+        .rst_ni    ('1),
         .en_i      (1'b1),
         .d_i       (keep_d[slot]),
         .q_o       (keep_q[slot]),
@@ -174,10 +173,11 @@ module hsl_cluster_store
         assign head_d.limit = head_q.reach + threshold_t'(OrderSlack - 1);
 
         hsl_tmr_reg #(
-            .Width($bits(band_mark_t))
+            .Width($bits(band_mark_t)),
+            .HasReset(1'b0)
         ) u_head (
             .clk_i     (clk_i),
-            .rst_ni    (CopyNoReset),
+            .rst_ni    ('1),
             .en_i      (1'b1),
             .d_i       (head_d),
             .q_o       (head_q),
@@ -200,10 +200,11 @@ module hsl_cluster_store
         assign tail_d.limit = tail_q.reach + threshold_t'(RegionCols - OrderSlack);
 
         hsl_tmr_reg #(
-            .Width($bits(band_mark_t))
+            .Width($bits(band_mark_t)),
+            .HasReset(1'b0)
         ) u_tail (
             .clk_i     (clk_i),
-            .rst_ni    (CopyNoReset),
+            .rst_ni    ('1),
             .en_i      (1'b1),
             .d_i       (tail_d),
             .q_o       (tail_q),

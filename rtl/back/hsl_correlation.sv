@@ -99,8 +99,6 @@ module hsl_correlation
   // Per-crossing lane settings. They are triplicated like the sets they come from, because an upset
   // in a plain copy would change the decisions of the cycles until it is rewritten. They follow the
   // sets every cycle and take no reset, so a crossing in the first cycle after a reset sees them.
-  localparam logic [2:0] CopyNoReset = '1;
-
   typedef struct packed {
     logic                    scan;
     logic [RowHalfWidth-1:0] entry_tolerance;
@@ -114,10 +112,11 @@ module hsl_correlation
   logic      [NumRegions+1:0] cfg_mismatch;
 
   hsl_tmr_reg #(
-      .Width($bits(cfg_back_t))
+      .Width($bits(cfg_back_t)),
+      .HasReset(1'b0)
   ) u_cfg (
       .clk_i     (clk_i),
-      .rst_ni    (CopyNoReset),
+      .rst_ni    ('1),
       .en_i      (1'b1),
       .d_i       (cfg_back_i[seq_q.slot]),
       .q_o       (cfg_q),
@@ -130,10 +129,11 @@ module hsl_correlation
   assign band_cfg_d.entry_tolerance = band_cfg_d.scan ? '0 : cfg_q.row_tolerance;
 
   hsl_tmr_reg #(
-      .Width($bits(band_cfg_t))
+      .Width($bits(band_cfg_t)),
+      .HasReset(1'b0)
   ) u_band_cfg (
       .clk_i     (clk_i),
-      .rst_ni    (CopyNoReset),
+      .rst_ni    ('1),
       .en_i      (1'b1),
       .d_i       (band_cfg_d),
       .q_o       (band_cfg_q),
@@ -162,10 +162,11 @@ module hsl_correlation
     end
 
     hsl_tmr_reg #(
-        .Width($bits(lane_cfg_t))
+        .Width($bits(lane_cfg_t)),
+        .HasReset(1'b0)
     ) u_lane_cfg (
         .clk_i     (clk_i),
-        .rst_ni    (CopyNoReset),
+        .rst_ni    ('1),
         .en_i      (1'b1),
         .d_i       (lane_cfg_d[region]),
         .q_o       (lane_cfg_q[region]),
