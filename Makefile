@@ -249,18 +249,25 @@ synth-unit: tools-check synth-tools-check
 
 .PHONY: gate-tmr gate-seu gate-reset
 
+# Units whose routed netlists of make pnr-unit replace their RTL in the gate
+# runs, each as UNIT or UNIT:NAME=VALUE (GATE_UNITS="hsl_framer hsl_packer").
+# Empty, the gate runs take the synthesized netlist of the whole design.
+GATE_UNITS ?=
+GATE_UNIT_NETLISTS = $(foreach unit,$(GATE_UNITS),$(unit)@$(call pnr_final,$(unit)))
+GATE_ENV = NETLIST=$(SYNTH_NETLIST) GATE_UNIT_NETLISTS="$(GATE_UNIT_NETLISTS)"
+
 # Every copy bit of the triplicated registers against its flop in the netlist
 gate-tmr: tools-check synth-tools-check
-	@NETLIST=$(SYNTH_NETLIST) dv/gate/run.sh tmr
+	@$(GATE_ENV) dv/gate/run.sh tmr
 
 # Replay of one recorded top-level case on the synthesized netlist with upsets
 # in triplicated flops, outside the per-landing CI
 gate-seu: tools-check synth-tools-check
-	@NETLIST=$(SYNTH_NETLIST) dv/gate/run.sh seu
+	@$(GATE_ENV) dv/gate/run.sh seu
 
 # The synthesized netlist started from unknown state through reset
 gate-reset: tools-check synth-tools-check
-	@NETLIST=$(SYNTH_NETLIST) dv/gate/run.sh reset
+	@$(GATE_ENV) dv/gate/run.sh reset
 
 .PHONY: equiv-units
 
@@ -296,6 +303,7 @@ PNR_SETTINGS := syn/pnr/config.mk
 pnr_top = $(firstword $(subst :, ,$(1)))
 pnr_param = $(word 2,$(subst :, ,$(1)))
 pnr_name = $(call pnr_top,$(1))$(if $(call pnr_param,$(1)),-$(subst =,,$(call pnr_param,$(1))))
+pnr_final = $(BUILD)/pnr/$(call pnr_name,$(1))/flow/results/ihp-sg13g2/$(call pnr_top,$(1))/base/6_final.v
 
 PNR_TOP := $(call pnr_top,$(PNR_UNIT))
 PNR_PARAM := $(call pnr_param,$(PNR_UNIT))

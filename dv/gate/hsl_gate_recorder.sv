@@ -54,6 +54,17 @@ module hsl_gate_tmr_list #(
 
 endmodule
 
+// Name the instance of a unit whose routed netlist is to replace it
+module hsl_gate_unit_list #(
+  parameter string Module = ""
+) ();
+
+  initial begin
+    if ($test$plusargs("gate_dump")) $display("gate-unit %s %m", Module);
+  end
+
+endmodule
+
 bind hsl_top hsl_gate_recorder u_gate_recorder (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),

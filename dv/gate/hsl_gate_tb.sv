@@ -73,11 +73,18 @@ module hsl_gate_tb;
     if (!$value$plusargs("last_cycle=%d", last_cycle)) last_cycle = 32'h7fffffff;
     if ($test$plusargs("reset_only")) reset_only = 1;
     $display("gate: replaying %0s", path);
+
+    // Drive the first line before the first rising edge, so that no edge samples undriven inputs
+    replay_step();
+  end
+
+  always @(negedge clk) begin
+    replay_step();
   end
 
   // Read the next line, compare the outputs of the last edge with it, then drive its inputs.
   // A line holds the outputs that the edge before it produced from the previous line's inputs.
-  always @(negedge clk) begin
+  task replay_step;
     if (running) begin
       status = $fscanf(stimulus, "%b %h %h %h %b %b %h %b %b\n", next_rst_n, next_valid, next_data,
                        next_cmd, next_scl, next_sda, expected_data, expected_ctrl, expected_oe);
@@ -99,7 +106,7 @@ module hsl_gate_tb;
         end
       end
     end
-  end
+  endtask
 
   // Every control output must be known once reset is released, and equal the recording
   task check_outputs;

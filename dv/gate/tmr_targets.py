@@ -8,7 +8,7 @@ import sys
 
 COPY_PATTERN = re.compile(r"^(?P<path>.*)\.copy(?P<copy>[012])_q(?:\[(?P<bit>\d+)\])?(?P<tail>.*)$")
 INSTANCE_PATTERN = re.compile(r"^\s*(?P<cell>sg13g2_\w+)\s+(?P<name>\\\S+|\w+)\s*\(")
-FLOP_CELL = re.compile(r"^sg13g2_(s?df|dl)")
+FLOP_CELL = re.compile(r"^sg13g2_(s?df|dl[hl])")
 PIN_PATTERN = re.compile(r"\.(?P<pin>\w+)\s*\(\s*(?P<net>\\\S+\s|[^()\s]+)\s*\)")
 
 
@@ -52,7 +52,7 @@ def read_netlist_flops(netlist_path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--netlist")
     parser.add_argument("--rtl-log", required=True)
     parser.add_argument("--prefix", default="tb.u_dut.")
     parser.add_argument("--upsets", type=int, default=0)
@@ -60,16 +60,39 @@ def main():
     parser.add_argument("--first", type=int, default=0)
     parser.add_argument("--last", type=int, default=0)
     parser.add_argument("--dut", default="u_dut")
+    parser.add_argument("--unit", action="append", default=[],
+                        help="PATH=NETLIST: the netlist of one instance, the rest being RTL")
     parser.add_argument("--out")
     args = parser.parse_args()
+    if bool(args.netlist) == bool(args.unit):
+        sys.exit("tmr: give either --netlist or --unit")
 
     registers = read_rtl_registers(args.rtl_log, args.prefix)
-    flops = read_netlist_flops(args.netlist)
+
+    # Read the whole netlist, or each unit's netlist with the scope of its instance
+    flops = {}
+    if args.netlist:
+        for name, (cell, q_net) in read_netlist_flops(args.netlist).items():
+            flops[name] = (cell, q_net, "")
+    else:
+        scopes = []
+        for entry in args.unit:
+            path, netlist = entry.split("=", 1)
+            scopes.append(path + ".")
+            unit_flops = read_netlist_flops(netlist)
+            unit_registers = [name for name in registers if name.startswith(path + ".")]
+            print(f"tmr: {path}: {len(unit_registers)} triplicated registers, {len(unit_flops)} flops in {netlist}")
+            if not unit_registers:
+                sys.exit(f"tmr: the RTL lists no triplicated register in {path}")
+            for name, (cell, q_net) in unit_flops.items():
+                flops[f"{path}.{name}"] = (cell, q_net, path + ".")
+        registers = {name: width for name, width in registers.items()
+                     if any(name.startswith(scope) for scope in scopes)}
     print(f"tmr: {len(registers)} triplicated registers in the RTL, {len(flops)} flops in the netlist")
 
     # Pair every copy bit of the RTL with its netlist flop
     found = {}
-    for name, (cell, q_net) in flops.items():
+    for name, (cell, q_net, scope) in flops.items():
         # Units that synthesis built apart are joined to their path by a slash
         match = COPY_PATTERN.match(name.replace("/", "."))
         if not match:
@@ -78,12 +101,12 @@ def main():
         if path not in registers:
             continue
         bit = int(match.group("bit") or 0)
-        found[(path, int(match.group("copy")), bit)] = (name, q_net)
+        found[(path, int(match.group("copy")), bit)] = (name, q_net, scope)
 
     expected = 3 * sum(registers.values())
     missing = [(path, copy, bit) for path, width in sorted(registers.items())
                for copy in range(3) for bit in range(width) if (path, copy, bit) not in found]
-    unconnected = [key for key, (_, q_net) in found.items() if q_net is None]
+    unconnected = [key for key, (_, q_net, _) in found.items() if q_net is None]
     print(f"tmr: {expected} copy bits in the RTL, {len(found)} copy flops in the netlist")
     for path, copy, bit in missing[:20]:
         print(f"tmr: MISSING {path}.copy{copy}_q[{bit}]")
@@ -106,10 +129,10 @@ def main():
             out.write("reg upset_value;\n\ninitial begin\n")
             for index, cycle in enumerate(cycles):
                 path, copy, bit = draw.choice(keys)
-                net = found[(path, copy, bit)][1]
+                _, net, scope = found[(path, copy, bit)]
                 if net.startswith("\\"):
                     net = net + " "
-                target = f"{args.dut}.{net}"
+                target = f"{args.dut}.{scope}{net}"
                 out.write(f"  // {path}.copy{copy}_q[{bit}]\n")
                 out.write(f"  wait_cycle({cycle});\n")
                 out.write(f"  upset_value = ~{target};\n")
