@@ -1434,38 +1434,73 @@ Gate-level runs
 Three targets check the netlist of ``make synth`` and run outside CI. ``make gate-tmr`` takes the triplicated
 registers that the RTL simulation lists, with their widths, and requires a flop of its own in the netlist for
 every bit of every copy. ``make gate-seu`` records the pins and output words of one top-level case (``random``,
-seed 21, three crossings, a table of bend 0), whose frames the model checks in that run. It then replays the
-recording on the netlist with the kit's cell models and the functional models of the SRAM macros, forces 200
-single flips into triplicated flops named from the netlist, and requires every output word and
-``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the same recording from
-unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known from the release of
-reset on, and equal to the recording for 200 cycles.
+seed 21, three crossings, a table of bend 0), whose frames the model checks in that run. The recording starts
+the design from X. It then replays the recording on the netlist with the kit's cell models and the functional
+models of the SRAM macros, forces 200 single flips into triplicated flops named from the netlist, and requires
+every output word and ``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the
+same recording from unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known
+from the release of reset on, and equal to the recording for 200 cycles. The replay drives the first recorded
+line before the first rising clock edge, so no edge samples undriven inputs. ``make gate-seu`` and
+``make gate-reset`` run the check of ``make gate-tmr`` before the replay and stop if it fails.
+
+The upsets are drawn between the first crossing start and the last trailer word of the recording, and each one
+inverts the Q net of one copy flop for one cycle. The recorded case loads the table over I2C (``+table_i2c``),
+because the replay drives only pins and cannot repeat the RAM-probe preload of the other tests.
 
 The replay runs in the project simulator. It compiles the netlist with the kit's cell models, with specify
-paths off, in about 2 minutes, and the 48,321 cycles of the recording take about 5 minutes more, in up to
-15 GB. ``GATE_SIMULATOR=icarus`` runs the same replay in Icarus Verilog, which can hold a smaller netlist
-only: on a netlist of 5.8 million cells (2 GB of Verilog, the current one has 6.6 million) and under a 12 GB
-memory limit, its compiler stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file.
+paths off, and the whole run of ``make gate-seu`` on the full netlist (4.2 million cells, 1.4 GB of Verilog)
+took about 5 minutes, in up to 8.4 GB. ``GATE_SIMULATOR=icarus`` runs the same replay in Icarus Verilog, which
+can hold a smaller netlist only: on a netlist of 5.8 million cells and under a 12 GB memory limit, its compiler
+stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file.
+
+Routed units in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``GATE_UNITS`` names units laid out by ``make pnr-unit``, in the form of ``PNR_UNIT``, whose routed netlists
+(``6_final.v``) then replace their RTL in the three targets, while the rest of the design stays RTL with its
+assertions on. For example, ``make gate-seu GATE_UNITS="hsl_framer hsl_packer"`` replays the recording with both
+routed netlists and draws the 200 upsets from their triplicated flops only. ``make gate-tmr`` then checks the
+copy bits of those units only, and ``make gate-reset`` starts the netlists and the RTL from X.
+
+A unit must have exactly one instance in the top, which the recording reports, so a parameterized unit with
+several instances, such as a front layer or a boundary merger, is refused. The replay declares the parameters
+of the RTL module in its copy of the netlist and stops at elaboration if the instance sets a value other than
+the one the netlist was synthesized with (the default, or the value given with the unit).
+
+Results
+~~~~~~~
+
+Every run below uses the same recording of 48,757 cycles. The upsets fall between cycles 29,430 and 31,924, and
+each seu run compares 106 frame words and 3 trailers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 30 70
 
-   * - Target
+   * - Run
      - Result
    * - ``make gate-tmr``
-     - 446 triplicated registers, 43,527 copy bits in the RTL and 43,527 copy flops in the netlist
+     - 688 triplicated registers, 65,607 copy bits in the RTL and 65,607 copy flops in the netlist
    * - ``make gate-seu``
-     - Passes in the project simulator (Icarus cannot compile the netlist): 200 upsets between cycles 29,430 and
-       31,510, 48,321 cycles, 90 frame words and 3 trailers compared, no difference. A first run showed
-       ``i2c_sda_oe_o`` one cycle ahead of the recording at every I2C acknowledge. The same replay of the RTL
-       showed the same lead, so the replay compared each edge's outputs with the line before the one they belong
-       to. The replay now reads a line before it compares. The recorded case loads the table over I2C
-       (``+table_i2c``), because the replay drives only pins and cannot repeat the RAM-probe preload of the
-       other tests.
+     - Passes: 200 upsets, no output difference
    * - ``make gate-reset``
-     - Passes in the project simulator. The netlist starts from X, and from the release of reset on every control
-       output is known and equal to the recording for the 200 cycles checked (219 cycles in all).
+     - Passes. The netlist starts from X, and from the release of reset on every control output is known and
+       equal to the recording for the 200 cycles checked (219 cycles in all)
+   * - ``GATE_UNITS=hsl_crossing_ctrl``
+     - 11 triplicated registers, 2,391 of 2,391 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_framer``
+     - 2 triplicated registers, 99 of 99 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_packer``
+     - 5 triplicated registers, 447 of 447 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_slow_ctrl``
+     - 7 triplicated registers, 1,377 of 1,377 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - All four units together
+     - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
+       upsets spread over the four netlists and no output difference, and the reset run passes
 
 Equivalence of unit netlists
 ----------------------------

@@ -92,14 +92,16 @@ These targets run on their own, outside the per-landing CI:
 | `make pnr-unit PNR_UNIT=UNIT[:NAME=VALUE]` | The same for one unit, with one parameter of its instance in the top |
 | `make gate-tmr` | Every copy bit of every triplicated register has a flop of its own in the netlist |
 | `make gate-seu`, `make gate-reset` | One recorded top-level case replayed on the netlist with 200 upsets, and from unknown state |
+| `make gate-seu GATE_UNITS="UNIT..."` | The same with the routed netlists of the named units of `make pnr-unit` in place of their RTL |
 | `make equiv-units` | Equivalence of the netlists of the smaller units with their RTL |
 
 ## Measured results
 
 Each figure names the make target that measured it. Figures that are missing were not measured. `make synth`,
-`make seu-full` and the equivalence proofs of the clusterer and the boundary merger were run on this RTL, with
-the edge-column rows in SRAM. The figures of `make gate-tmr`, `make gate-seu`, `make gate-reset` and of the
-other units' equivalence are from earlier RTL (see Known issues).
+`make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the equivalence proofs of the
+clusterer and the boundary merger were run on this RTL, with the edge-column rows in SRAM, and so were the
+layouts and proofs of the crossing control, framer, packer and slow control. The equivalence figures of the
+table and the front layers are from earlier RTL.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
@@ -109,9 +111,10 @@ other units' equivalence are from earlier RTL (see Known issues).
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, edge-column store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of 155 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,216 flip pairs, 145 of them in edge-column stores | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/edge_store_errors`, `top/edge_double_reuse`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`, `unit/cluster_layer`, `unit/edge_store_errors`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Met after route for the nine units laid out so far (table below). The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The table, the clusterer, the correlation unit as a whole and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
-| Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
-| Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,321 cycles, 90 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
+| Triplication survives synthesis | 688 triplicated registers, 65,607 of 65,607 copy bits with a flop of their own | `make gate-tmr` |
+| Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,757 cycles, 106 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
+| Routed units in the RTL | The routed netlists of the crossing control, framer, packer and slow control, each alone and all four together, with the rest in RTL: every copy bit has a flop of its own, 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
 
 Other figures:
 
@@ -124,7 +127,7 @@ Other figures:
 | One clusterer (buses 1 to 6, two crossing banks), slow corner | 175,054 cells, 22,248 flops and 3 SRAM macros, against the budget of 80,000 cells and 12,000 flops. The same run on the RTL before the edge rows moved to SRAM gave 320,916 cells and 31,261 flops. The synthesis estimate of the worst setup slack of the whole layer is -2.99 ns, against -2.52 ns before | `make synth-unit UNIT=hsl_cluster_layer` |
 | One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
-| Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The framer, packer, crossing control, slow control, table and both front layers were proved on earlier RTL | `make equiv-units` |
+| Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The routed netlists of the framer, packer, crossing control and slow control are proved equal to this RTL. The table and both front layers were proved on earlier RTL | `make equiv-units`, `make pnr-unit` |
 | Line and branch coverage | 96.6% of lines (803 of 831) and 97.8% of branches (1,125 of 1,150) of the RTL, 20 of the 21 cover properties, over the 69 of 146 tests that ran in Verilator on the RTL before the edge-column rows moved to SRAM: every unit test, `top/rejects`, `top/readback_restart`, `top/startup`, `top/time_corr_burst` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
@@ -135,9 +138,9 @@ time with the settings that `make pnr` uses. A whole `make pnr` run was not repe
 | Unit | Cells | Flops | Macros | Die mm² | Setup slow | Setup fast | Hold slow | Hold fast | DRC, antenna | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `hsl_crossing_ctrl` | 12,839 | 2,391 | 0 | 0.44 | +1.237 / 0 | +4.677 / 0 | +0.244 / 0 | +0.155 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_crossing_ctrl` |
-| `hsl_framer` | 15,972 | 2,578 | 0 | 0.51 | +2.218 / 0 | +3.052 / 0 | +0.257 / 0 | +0.205 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_framer` |
+| `hsl_framer` | 16,151 | 2,587 | 0 | 0.51 | +2.103 / 0 | +3.029 / 0 | +0.299 / 0 | +0.191 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_framer` |
 | `hsl_packer` | 13,473 | 1,615 | 3 | 0.91 | +0.533 / 0 | +2.368 / 0 | +0.318 / 0 | +0.157 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_packer` |
-| `hsl_slow_ctrl` | 14,777 | 2,339 | 0 | 0.48 | +1.526 / 0 | +4.848 / 0 | +0.297 / 0 | +0.166 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_slow_ctrl` |
+| `hsl_slow_ctrl` | 14,956 | 2,381 | 0 | 0.49 | +1.319 / 0 | +4.740 / 0 | +0.290 / 0 | +0.172 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_slow_ctrl` |
 | `hsl_front_layer` (layer 0) | 164,721 | 27,737 | 8 | 7.85 | +0.834 / 0 | +2.637 / 0 | +0.344 / 0 | +0.119 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_front_layer:Layer=0` |
 | `hsl_correlator_lane` (region 0) | 114,894 | 14,912 | 0 | 3.41 | +1.057 / 0 | +2.583 / 0 | +0.396 / 0 | +0.105 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlator_lane` |
 | `hsl_front_layer` (layer 1) | 169,065 | 27,737 | 8 | 7.85 | +1.074 / 0 | +2.609 / 0 | +0.621 / 0 | +0.139 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_front_layer:Layer=1` |
@@ -158,7 +161,7 @@ with `IDLE_CLOSE` set to 8.
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 994 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`). With two full columns at every second boundary and 256 stubs it takes 673 cycles. |
 | Edge store mutants | M63 and M64 change the room check of an edge store's row queue so that it keeps more in reserve. They delay reads only while the queue is nearly full, survive every test, and are listed in `dv/tests/known_failures.txt`, since both waivers are taken. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
-| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and the top-layer cluster store close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The clusterer, the cluster layer, the bottom-layer cluster store and the top were not laid out, so the clusterer has no timing after route (see Clusterer timing before layout). The gate-level runs were not repeated on routed netlists. |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and the top-layer cluster store close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The clusterer, the cluster layer, the bottom-layer cluster store and the top were not laid out, so the clusterer has no timing after route (see Clusterer timing before layout). The gate-level runs take the routed netlists of the crossing control, framer, packer and slow control (see Gate-level runs). The other laid-out units have several instances in the top, so their netlists cannot replace one instance. |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (worst -0.998 ns at the slow corner). The units laid out meet hold after the router's repair. |
 | Store error counts left open | The specification fixes the reads of a top store word only for lanes with a bottom that has it within the bend window, and leaves open whether another lane of its own or a neighbour region reads it. Where such a lane exists, the model gives `CNT_STORE_SINGLE`, `CNT_STORE_DOUBLE` and `store_double` as a range, so `top/sram_errors` accepts 1 to 3 reads of its top word (the design counts 1). |
@@ -174,7 +177,7 @@ with `IDLE_CLOSE` set to 8.
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
-| Gate-level runs of earlier RTL | `make gate-tmr`, `make gate-seu` and `make gate-reset` fail on this RTL before they reach the netlist: their recording of a top-level case from unknown values ends with the assertion `VoteKnown` at the first clock edges in the triplicated lane settings of the correlation unit and the keep bounds and band marks of the cluster stores, which take no reset and load from their sets every cycle. Resetting them broke `unit/corr_smoke`, which starts a crossing in the first cycle after reset, so it was not kept. Their figures are from a revision before those copies were triplicated, before the plain line buffer, the SRAM body queues, the edge stores and the two-stream window fill. The equivalence of the framer, packer, crossing control, slow control, table and front layers was not rerun on this RTL. Icarus 13 could not compile the 5.8-million-cell netlist within 12 GB, so the gate-level runs use the project simulator. |
+| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. Routed netlists replace units with one instance only: the front layers, correlator lanes, boundary mergers and cluster stores have several, and the table is not routed clean. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 
 ## Layout
