@@ -281,21 +281,22 @@ equiv-units: tools-check synth-tools-check
 
 .PHONY: pnr pnr-unit pnr-tools-check
 
-# Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE with the
-# parameter of its instance in the top. The full design is too large for the
+# Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE[,NAME=VALUE]
+# with the parameters of its instance in the top. The full design is too large for the
 # layout flow on one machine, so it is laid out unit by unit. hsl_table is left
 # out because its detailed routing does not end clean (README, Known issues);
 # make pnr-unit PNR_UNIT=hsl_table still runs it.
 PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_slow_ctrl hsl_front_layer:Layer=0 \
   hsl_front_layer:Layer=1 hsl_correlator_lane hsl_boundary_merger:NumBanks=2 \
-  hsl_cluster_store:Layer=1
+  hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1
 PNR_UNIT ?= $(firstword $(PNR_UNITS))
 PNR_CORES ?= 3
 PNR_SETTINGS := syn/pnr/config.mk
 
+pnr_comma := ,
 pnr_top = $(firstword $(subst :, ,$(1)))
-pnr_param = $(word 2,$(subst :, ,$(1)))
-pnr_name = $(call pnr_top,$(1))$(if $(call pnr_param,$(1)),-$(subst =,,$(call pnr_param,$(1))))
+pnr_param = $(subst $(pnr_comma), ,$(word 2,$(subst :, ,$(1))))
+pnr_name = $(call pnr_top,$(1))$(subst =,,$(subst $(pnr_comma),-,$(if $(word 2,$(subst :, ,$(1))),-$(word 2,$(subst :, ,$(1))))))
 
 PNR_TOP := $(call pnr_top,$(PNR_UNIT))
 PNR_PARAM := $(call pnr_param,$(PNR_UNIT))
@@ -313,19 +314,19 @@ pnr: tools-check synth-tools-check pnr-tools-check
 	done; \
 	echo "pnr: unit cells flops macros die_mm2 util_pct setup_slow setup_fast hold_slow hold_fast drc antenna equal seconds"; \
 	for entry in $(PNR_UNITS); do \
-	  name=$${entry/:/-}; name=$${name/=/}; \
+	  name=$${entry/:/-}; name=$${name//=/}; name=$${name//,/-}; \
 	  cat $(BUILD)/pnr/$$name/row.txt 2>/dev/null || echo "pnr: $$entry no result"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
 	echo "pnr: every unit closed at both corners and proved equal"
 
-# One unit (PNR_UNIT=UNIT or UNIT:NAME=VALUE)
+# One unit (PNR_UNIT=UNIT or UNIT:NAME=VALUE[,NAME=VALUE])
 pnr-unit: pnr-tools-check
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
 	@start=$$SECONDS; \
 	echo "pnr: $(PNR_UNIT): synthesis"; \
-	{ $(if $(PNR_PARAM),echo "-G$(PNR_PARAM)";) echo "-f $(EQUIV_FILELIST)"; } >$(PNR_DIR)/files.f; \
+	{ $(foreach param,$(PNR_PARAM),echo "-G$(param)";) echo "-f $(EQUIV_FILELIST)"; } >$(PNR_DIR)/files.f; \
 	SYNTH_TOP=$(PNR_TOP) SYNTH_FILELIST=$(PNR_DIR)/files.f SYNTH_DEFINES="$(SYNTH_DEFINES)" \
 	  SYNTH_SDC=syn/pnr/hsl_unit.sdc SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_THREADS=$(PNR_CORES) \
 	  SYNTH_EFFORT=medium SYNTH_STAGES=1 SYNTH_KEEP_MODULES= \
@@ -345,7 +346,7 @@ pnr-unit: pnr-tools-check
 	EQ_NETLIST=$(abspath $(PNR_RESULTS))/6_final.v EQ_STAGES=$(abspath $(PNR_DIR))/synth/stages \
 	  EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
 	  EQ_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
-	  $(EQ_UNIT) $(PNR_TOP) $(PNR_DIR)/equiv $(if $(PNR_PARAM),-G$(PNR_PARAM)) && equal=yes; \
+	  $(EQ_UNIT) $(PNR_TOP) $(PNR_DIR)/equiv $(addprefix -G,$(PNR_PARAM)) && equal=yes; \
 	awk -v name=$(PNR_UNIT) -v equal=$$equal -v seconds=$$((SECONDS - start)) ' \
 	  { value[$$1] = $$2; second[$$1] = $$3 } \
 	  END { \
