@@ -43,6 +43,15 @@ export MACRO_PLACE_HALO = 6 6
 # nets between the lane bands had only the corridor to cross. TopMetal1 gives
 # them vertical tracks over the macros.
 export MAX_ROUTING_LAYER = TopMetal1
+else ifeq ($(PNR_TOP),hsl_correlation)
+# The 32 store macros are placed by hand in region bands at the side edges,
+# because the automatic macro placement of the flat unit had not ended after
+# 12 minutes. The halo is narrow so that cells can use the channel between
+# the two banks of a region.
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/correlation_macros.tcl
+export MACRO_PLACE_HALO = 10 10
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
