@@ -288,7 +288,7 @@ equiv-units: tools-check synth-tools-check
 # make pnr-unit PNR_UNIT=hsl_table still runs it.
 PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_slow_ctrl hsl_front_layer:Layer=0 \
   hsl_front_layer:Layer=1 hsl_correlator_lane hsl_boundary_merger:NumBanks=2 \
-  hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1
+  hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1 hsl_clusterer:Bus=3,NumBanks=2
 PNR_UNIT ?= $(firstword $(PNR_UNITS))
 PNR_CORES ?= 3
 PNR_SETTINGS := syn/pnr/config.mk
