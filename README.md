@@ -108,7 +108,7 @@ other units' equivalence are from earlier RTL (see Known issues).
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 277 frames, no difference from the model, `CNT_SEU` 39,994. In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, edge-column store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of 155 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,216 flip pairs, 145 of them in edge-column stores | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/edge_store_errors`, `top/edge_double_reuse`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`, `unit/cluster_layer`, `unit/edge_store_errors`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route for the nine units laid out so far (table below). The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The table, the clusterer, the correlation unit as a whole and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
+| Both corners close at 96 MHz | Met after route for the eleven units laid out so far (table below). The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The table, the cluster layer, the correlation unit as a whole and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
 | Triplication survives synthesis | 446 triplicated registers, 43,527 of 43,527 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,321 cycles, 90 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
@@ -130,7 +130,8 @@ Other figures:
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
 negative, each routed netlist proved equal to its RTL. `make pnr` runs the units of `PNR_UNITS` in turn, and
 `make pnr-unit PNR_UNIT=...` runs one. Every row was measured on this RTL with `make pnr-unit`, one unit at a
-time with the settings that `make pnr` uses. A whole `make pnr` run was not repeated.
+time with the settings that `make pnr` uses, the bottom-layer cluster store and the clusterer with four threads
+(`PNR_CORES=4`). A whole `make pnr` run was not repeated.
 
 | Unit | Cells | Flops | Macros | Die mm² | Setup slow | Setup fast | Hold slow | Hold fast | DRC, antenna | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -143,6 +144,8 @@ time with the settings that `make pnr` uses. A whole `make pnr` run was not repe
 | `hsl_front_layer` (layer 1) | 169,065 | 27,737 | 8 | 7.85 | +1.074 / 0 | +2.609 / 0 | +0.621 / 0 | +0.139 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_front_layer:Layer=1` |
 | `hsl_boundary_merger` (boundary 1, two crossing banks) | 25,428 | 3,626 | 4 | 1.64 | +0.176 / 0 | +2.363 / 0 | +0.225 / 0 | +0.180 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_boundary_merger:NumBanks=2` |
 | `hsl_cluster_store` (top layer) | 141,185 | 21,965 | 16 | 6.61 | +0.248 / 0 | +4.039 / 0 | +0.502 / 0 | +0.111 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=1` |
+| `hsl_cluster_store` (bottom layer) | 33,456 | 4,917 | 16 | 3.51 | +1.478 / 0 | +4.805 / 0 | +0.219 / 0 | +0.103 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=0` |
+| `hsl_clusterer` (bus 3, two crossing banks) | 211,525 | 22,297 | 3 | 6.11 | +0.010 / 0 | +4.284 / 0 | +0.525 / 0 | +0.141 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2` |
 | `hsl_table` | 41,413 cells and 64 macros before layout, on 8.05 mm². Not routed clean: 97 router DRC violations when stopped, 24 at best (see Known issues) | | | | | | | | | `make pnr-unit PNR_UNIT=hsl_table` |
 
 Latency is counted from the cycle in which the last hit of the crossing is on the pins to the last trailer word,
@@ -154,7 +157,7 @@ with `IDLE_CLOSE` set to 8.
 |---|---|
 | Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 175,054 cells and 22,248 flops (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Of its flops, the cluster records hold 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
 | Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
-| Clusterer timing before layout | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). The two worst paths run from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. Neither has been split, and the clusterer has not been laid out. |
+| Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). The two worst paths run from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. Neither has been split. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,111 cells and 22,297 flops, and synthesis's own estimate misses the clock by 0.10 ns. After route it meets setup by only +0.010 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.284 ns), and the worst hold slack is +0.525 ns at the slow corner and +0.141 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). Any added delay on the link array path will miss, and the cluster layer around the clusterers has not been laid out. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 994 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`). With two full columns at every second boundary and 256 stubs it takes 673 cycles. |
 | Edge store mutants | M63 and M64 change the room check of an edge store's row queue so that it keeps more in reserve. They delay reads only while the queue is nearly full, survive every test, and are listed in `dv/tests/known_failures.txt`, since both waivers are taken. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
