@@ -652,6 +652,17 @@ by a directed run or worked through the code.
      - Low
      - The specification states the rule for a crossing without clusters. No change to the logic.
      - ``empty_crossing_abort``
+   * - D11
+     - The spy read the crossing number for its sampling decision from the slot's tag when the window's first
+       slot reached it, three cycles after the start. A late real start one or two cycles after an inserted
+       start had changed the number by then. With ``SPY_RATIO`` 1, an inserted crossing numbered 40 whose late
+       start made it 41 was not captured, and one numbered 41 that became 40 was captured, where the
+       specification bases the decision on the number at the start.
+     - Low
+     - The spy works out the decision of every slot each cycle in a triplicated register and holds it once
+       the slot's tag is marked late. The segments still carry the final number.
+     - ``spy_readout`` (late starts in the first and second cycle of a window), ``spy_truncate``,
+       ``spy_ratio``
 
 Body queues
 -----------

@@ -155,8 +155,13 @@ Spy readout
 
 ``hsl_spy`` takes the raw words and received flags of all 16 buses one cycle after the intake decision, and a
 copy of the front slot delayed to match. At the first slot of a crossing it takes the sampling decision and
-latches the spied layer and bus, so a change of ``SPY_SELECT`` inside a window has no effect. The crossing
-number comes from the crossing tag of the slot, which crossing control has written by then.
+latches the spied layer and bus, so a change of ``SPY_SELECT`` inside a window has no effect.
+
+The sampling decision of each crossing slot is worked out every cycle from the number in the slot's crossing
+tag and held in a register, until the tag is marked late. A late real start can change the number one cycle
+after the inserted start, before the first slot of the window reaches the spy, and the frozen decision keeps
+the one that the number at the start gave. The capture record takes the number from the tag when the window
+closes, so the segments carry the final number.
 
 The buffer is two single-port RAMs of 512 words of 32 data and 7 check bits, one per capture, reached through
 ``hsl_ram_sp``. A capture only writes its own half and the sender only reads a half whose capture has closed, so
@@ -194,10 +199,12 @@ Triplicated state
    * - Framer
      - frame state, slot and body word index, record-arrived bits of every slot
    * - Spy
-     - front slot copy, half states, next half, capture flag, half, bus, word and dropped counts, capture
-       records, sender state, half, segment, word index and segment counts
+     - front slot copy, sampling decision of each slot, half states, next half, capture flag, half, layer,
+       bus, word and dropped counts, capture records, sender state, half, segment, word index and segment
+       counts
 
-The stub and end-record queues inside the lanes and the packer (``hsl_fifo``) are not triplicated.
+The stub and end-record queues inside the lanes and the packer (``hsl_fifo``) keep their pointers and count in
+a triplicated register, and their entries are plain flops.
 
 Tests
 -----
@@ -222,5 +229,6 @@ Tests
    * - ``unit/spy_readout``
      - Segments of every capture against a reference written from the specification, with sampling ratios 0 to
        3, a disabled spy, one-cycle and empty windows, full load with a select change inside the window,
-       eight back-to-back full crossings with a busy output (skips counted), truncation at 512 words, a
+       eight back-to-back full crossings with a busy output (skips counted), late starts that change the
+       crossing number in the first two cycles of a window, truncation at 512 words, a
        single and a double error forced into the buffer, a reset in mid-segment, and the CRC

@@ -34,6 +34,7 @@ module hsl_spy
 
   typedef struct packed {
     front_slot_t                         slot;
+    logic [NumSlots-1:0]                 sample;
     half_state_e [NumHalves-1:0]         half;
     logic                                next_half;
     logic                                capturing;
@@ -75,7 +76,7 @@ module hsl_spy
   assign tag = tags_i[cap_q.slot.index];
   assign ratio_mask = ~({CrossingNumWidth{1'b1}} << cfg_i.ratio);
   assign start = cap_q.slot.open && cap_q.slot.first;
-  assign sampled = start && cfg_i.enable && ((tag.number & ratio_mask) == '0);
+  assign sampled = start && cap_q.sample[cap_q.slot.index];
   assign take = sampled && (cap_q.half[cap_q.next_half] == HalfFree);
   assign active = start ? take : cap_q.capturing;
   assign sel_layer = start ? cfg_i.layer : cap_q.layer;
@@ -87,6 +88,15 @@ module hsl_spy
   always_comb begin
     cap_d = cap_q;
     cap_d.slot = slot_i;
+
+    // Decide sampling from the number a crossing takes at its start. A late start can change
+    // the number before the spy sees the window open, so the decision is frozen once the tag
+    // is marked late.
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (!tags_i[slot].late) begin
+        cap_d.sample[slot] = cfg_i.enable && ((tags_i[slot].number & ratio_mask) == '0);
+      end
+    end
 
     // Open a capture in the half the next one takes
     if (start) begin
@@ -224,10 +234,16 @@ module hsl_spy
 
   assign seu_o = |mismatch;
 
-  // Only the number of a crossing tag matters here
+  // Only the number and late mark of a crossing tag matter here
   logic unused_tag;
-  assign unused_tag = ^{tag.bank_select, tag.calibration, tag.resync, tag.inserted, tag.late,
-                        tag.id_mismatch};
+  always_comb begin
+    unused_tag = ^{tag.bank_select, tag.calibration, tag.resync, tag.inserted, tag.late,
+                   tag.id_mismatch};
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      unused_tag ^= ^{tags_i[slot].bank_select, tags_i[slot].calibration, tags_i[slot].resync,
+                      tags_i[slot].inserted, tags_i[slot].id_mismatch};
+    end
+  end
 
   // Status and events
   always_comb begin

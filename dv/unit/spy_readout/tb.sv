@@ -274,6 +274,7 @@ module tb;
     bit       is_sampled;
 
     tags[slot_index].number = 16'(crossing_number);
+    tags[slot_index].late = 1'b0;
     capture.number = crossing_number;
     capture.layer = cfg.layer;
     capture.bus = cfg.bus;
@@ -320,6 +321,58 @@ module tb;
         valid_now[lane/BusesPerLayer][lane%BusesPerLayer] = (random_range(StreamMain, 99) < percent);
         word_now[lane/BusesPerLayer][lane%BusesPerLayer] = random_word(StreamMain);
       end
+    end
+
+    crossing_number++;
+    slot_index = (slot_index + 1) % NumSlots;
+  endtask
+
+  // An inserted crossing whose late real start changes the low bits of its number. The
+  // decision follows the number at the start and the segments carry the final number.
+  task automatic run_late_crossing(int unsigned length, int unsigned late_cycle,
+                                   int unsigned final_number);
+    capture_t capture;
+    bit       is_sampled;
+
+    tags[slot_index].number = 16'(crossing_number);
+    tags[slot_index].late = 1'b0;
+    capture.number = final_number;
+    capture.layer = cfg.layer;
+    capture.bus = cfg.bus;
+    is_sampled = cfg.enable && ((crossing_number % (1 << cfg.ratio)) == 0);
+
+    for (int cycle = 0; cycle < length; cycle++) begin
+      @(negedge clk);
+      slot = '{open: 1'b1, first: cycle == 0, last: cycle == length - 1, index: 2'(slot_index)};
+      if (cycle == late_cycle) begin
+        tags[slot_index].number = 16'(final_number);
+        tags[slot_index].late = 1'b1;
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        bit spied;
+        spied = (lane / BusesPerLayer == capture.layer) && (lane % BusesPerLayer == capture.bus);
+        valid_now[lane/BusesPerLayer][lane%BusesPerLayer] = spied || (random_range(StreamMain, 99) < 30);
+        word_now[lane/BusesPerLayer][lane%BusesPerLayer] = random_word(StreamMain);
+        if (spied) begin
+          capture.words.push_back(word_now[lane/BusesPerLayer][lane%BusesPerLayer]);
+        end
+      end
+      if (cycle == 0) begin
+        capture.nothing_held = all_sent();
+        if (is_sampled) begin
+          captures[final_number] = capture;
+          pending_decision.push_back(final_number);
+        end
+      end
+    end
+    if (is_sampled) begin
+      captures[final_number].words = capture.words;
+    end
+
+    for (int cycle = 0; cycle < 60; cycle++) begin
+      @(negedge clk);
+      slot = '{open: 1'b0, first: 1'b0, last: 1'b0, index: 2'(slot_index)};
+      valid_now = '0;
     end
 
     crossing_number++;
@@ -425,6 +478,17 @@ module tb;
     run_crossing(20, 60, 50, 0, 1'b0);
     drain(1000);
     check_counts("short windows");
+
+    // Late starts in the first two cycles that the spy sees of a window flip the number's low
+    // bit, which must not change the sampling decision
+    cfg = '{enable: 1'b1, layer: 1'b0, bus: 3'd5, ratio: 4'd1};
+    for (int late_cycle = 0; late_cycle < 2; late_cycle++) begin
+      if (crossing_number % 2 != 0) run_crossing(10, 60, 20, 50, 1'b0);
+      run_late_crossing(30, late_cycle, crossing_number ^ 1);
+      run_late_crossing(30, late_cycle, crossing_number ^ 1);
+    end
+    drain(2000);
+    check_counts("late starts");
 
     // Full load on the spied bus, and a select change inside the window
     cfg = '{enable: 1'b1, layer: 1'b0, bus: 3'd2, ratio: 4'd0};
