@@ -663,6 +663,15 @@ by a directed run or worked through the code.
        the slot's tag is marked late. The segments still carry the final number.
      - ``spy_readout`` (late starts in the first and second cycle of a window), ``spy_truncate``,
        ``spy_ratio``
+   * - D12
+     - Text that misleads. The table's comment on lane enables sat above the lookup bank and lane activity,
+       and the note on the back end said that the queues of the table lanes and the packer are not
+       triplicated, although their pointers and counts are. The correlator lane's assertion on held
+       candidates checked the candidates and not their valid bits.
+     - Low
+     - The comment sits above the lane enables, the note names every triplicated register of the table and
+       packer, and the lane's assertion also holds ``cand_valid_o`` stable until ``cand_ready_i``.
+     - ``table_lookup``, ``correlation``, ``corr_smoke``
 
 Body queues
 -----------

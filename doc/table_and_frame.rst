@@ -191,11 +191,12 @@ Triplicated state
    * - Unit
      - Triplicated registers
    * - Table
-     - active bank, seen bank select, pending bank changes, open crossing and its slot, start-up writer, scrub
-       phase and cursor, readback busy and cursor, end record held
+     - active bank, seen bank select and run state, pending bank changes, open crossing and its slot, start-up
+       writer, scrub phase and cursor, readback busy and cursor, end record held
    * - Packer
-     - write phase, staging base and count, committed, fetch and emit pointers, free space, fetch in flight,
-       crossing slot, passed, admitted, admitted plus one, truncated and dropped counts
+     - write phase, staging base and count, fill of the word in the RAM, committed, fetch and emit pointers,
+       free space, fetch in flight and the last stub of the word it fetches, crossing slot, passed, admitted,
+       admitted plus one, truncated and dropped counts
    * - Framer
      - frame state, slot and body word index, record-arrived bits of every slot
    * - Spy

@@ -763,8 +763,9 @@ module hsl_correlator_lane
   `HSL_ASSERT_NEVER(OutQueueOverflow, out_push && out_full, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(RemainingUnderflow, (32'(consumed) > 32'(ctrl_q.remaining)) && ctrl_q.run,
                     clk_i, rst_ni)
-  `HSL_ASSERT(CandidatesHeld, (|cand_valid_o && !cand_ready_i) |=> (cand_o == $past(cand_o)),
-              clk_i, rst_ni)
+  `HSL_ASSERT(CandidatesHeld,
+              (|cand_valid_o && !cand_ready_i) |=>
+              (cand_valid_o == $past(cand_valid_o)) && (cand_o == $past(cand_o)), clk_i, rst_ni)
   `HSL_ASSERT(BottomCreditKept,
               active |-> (32'(bottom_credit_q) + 32'(bottom_queue_count) + 32'($countones
               (bottom_inflight_q)

@@ -267,7 +267,7 @@ module hsl_table
     end
   end
 
-  // Lanes take lookups when no end record waits and no maintenance slot is theirs
+  // Track lookups in flight
   assign lookup_bank = tags_i[cand_slot_i].bank_select;
   assign any_fire = |lane_fire;
   assign lanes_idle = !(|lane_busy) && (lookup_double_q == '0);
@@ -537,6 +537,8 @@ module hsl_table
           end
         end
       end
+
+      // Lanes take lookups when no end record waits and no maintenance slot is theirs
       lane_enable[region] = init_q.done && !end_valid_i && !end_held_q
           && !(scrub_read && scrub_region == region[RegionWidth-1:0])
           && !((|repair_valid_q) && repair_region_q == region[RegionWidth-1:0]);
