@@ -88,7 +88,8 @@ lower 32 bits, from the initial value 0xFFFF. The result is in ``table_status_o.
 ``readback_busy`` clears, with ``readback_single`` and ``readback_double`` set if any word of either copy had
 that error. The readback restarts from word 0 whenever a shadow write or a bank change could touch the shadow
 bank (the same conditions that refuse a write), and ``readback_busy`` stays set until one pass completes
-without interruption. A start while a readback runs is ignored.
+without interruption. A start while a readback runs is ignored, and so is a start before the start-up writes
+have finished, which leaves ``readback_busy`` clear.
 
 End records
 ~~~~~~~~~~~

@@ -439,6 +439,18 @@ module tb;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     shadow_write(5, 64'h1234, 1);
+
+    // A readback start during the start-up writes is ignored
+    @(posedge clk);
+    access.readback_start <= 1'b1;
+    @(posedge clk);
+    access.readback_start <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (status.init_done || status.readback_busy) begin
+      errors++;
+      $error("readback start during start-up: init_done %0b, readback_busy %0b", status.init_done,
+             status.readback_busy);
+    end
     while (!status.init_done) @(posedge clk);
     $display("tb: start-up done");
 
