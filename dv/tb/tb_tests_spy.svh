@@ -388,6 +388,42 @@
     i2c.reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
   endtask
 
+  // Late real starts one and two cycles after an inserted start change the number's low bit before the
+  // spy sees the window open, which must not change the sampling decision
+  task automatic test_spy_late_number();
+    int handle;
+    int period;
+    xing_opts_t opts;
+
+    period = 960 + 16;
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 6, 1);
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    for (int late_at = 1; late_at <= 2; late_at++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        if (hm_counter() % 2 == parity) run_random(1, 960);
+        run_random(1, period + 1);
+        if (hm_counter() % 2 != parity) fail("the inserted crossing has the wrong parity");
+        $display("tb: inserted crossing %0d, real start at offset %0d renumbers it to %0d",
+                 hm_counter(), late_at, (hm_counter() & 16'hFFF0) | ((hm_counter() + 1) & 15));
+        handle = spy_full_bus_crossing(0, 6, 120, 20, 40);
+        opts = xing_defaults(960);
+        opts.send_start = 1'b0;
+        opts.inserted = 1'b1;
+        opts.late_at = late_at;
+        opts.late_payload = (hm_counter() + 1) & 15;
+        hits.run_crossing(handle, opts);
+      end
+    end
+    random_with_write(3, 960, RegControl, 1);
+    spy_drain();
+    spy_check_registers();
+    i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
+    i2c.reg_check_model(RegCntIdMismatch, "CNT_ID_MISMATCH");
+  endtask
+
   // Single and double errors planted in spy buffer words between their capture write and their read
   task automatic test_spy_secded();
     int handle;
@@ -640,6 +676,7 @@
       "spy_resync": test_spy_resync();
       "spy_reset": test_spy_reset();
       "spy_truncate": test_spy_truncate();
+      "spy_late_number": test_spy_late_number();
       "spy_secded": test_spy_secded();
       "spy_reduced": test_spy_reduced();
       "hist_bins": test_hist_bins();
