@@ -664,8 +664,8 @@ by a directed run or worked through the code.
      - Low
      - The spy works out the decision of every slot each cycle in a triplicated register and holds it once
        the slot's tag is marked late. The segments still carry the final number.
-     - ``spy_readout`` (late starts in the first and second cycle of a window), ``spy_truncate``,
-       ``spy_ratio``
+     - ``spy_readout`` (late starts in the first and second cycle of a window), ``spy_late_number``,
+       ``spy_truncate``, ``spy_ratio``
    * - D12
      - Text that misleads. The table's comment on lane enables sat above the lookup bank and lane activity,
        and the note on the back end said that the queues of the table lanes and the packer are not

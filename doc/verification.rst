@@ -565,6 +565,12 @@ review.
        sent, ``dropped`` is 30 and ``truncated`` is set in every segment, and the segments carry the number
        that the late start gave, although sampling used the inserted number.
      - Spy truncation
+   * - ``spy_late_number``
+     - With ``SPY_RATIO`` 1, real starts one and two cycles after an inserted start change the low bit of the
+       crossing number, once from even to odd and once from odd to even at each distance. An inserted crossing
+       with an even number is captured and its segments carry the odd final number, and one with an odd number
+       is not captured although its final number is even.
+     - Spy sampling with late starts
    * - ``spy_secded``
      - 100 words on the spied bus, four cycles apart. Each word gets its error in the cycle after the buffer
        write of its address: a double error in words 0 and 50 and a single error in the other 98. The segments
