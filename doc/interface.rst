@@ -1432,9 +1432,11 @@ been synchronized, no port accepts anything: hit words and fast commands are ign
 acknowledge and the output sends idle words.
 
 From the release of reset the I2C target works. At the same time the block writes every mask word and every word
-of both table banks, which takes about 2,100 cycles, and then sets ``STATUS.init_done``. The block runs when
-``STATUS.init_done`` and ``CONTROL.run_enable`` are both set, and ``STATUS.running`` shows it. Hit words and fast
-commands are ignored while the block is not running, except that hit words are counted in ``CNT_REJ_WINDOW``.
+of both table banks, which takes about 1,030 cycles, and then sets ``STATUS.init_done``. No register write can
+complete before then, because the last data bit of a write comes 44 SCL periods after its START, which is over
+1,050 cycles at the shortest half period of 12 cycles. The block runs when ``STATUS.init_done`` and
+``CONTROL.run_enable`` are both set, and ``STATUS.running`` shows it. Hit words and fast commands are ignored
+while the block is not running, except that hit words are counted in ``CNT_REJ_WINDOW``.
 Software loads the mask and the shadow table bank, swaps the table in and then sets ``run_enable``.
 A swap that is pending when the block stops stays pending until the next crossing start after the block runs
 again.
