@@ -88,7 +88,8 @@ lower 32 bits, from the initial value 0xFFFF. The result is in ``table_status_o.
 ``readback_busy`` clears, with ``readback_single`` and ``readback_double`` set if any word of either copy had
 that error. The readback restarts from word 0 whenever a shadow write or a bank change could touch the shadow
 bank (the same conditions that refuse a write), and ``readback_busy`` stays set until one pass completes
-without interruption. A start while a readback runs is ignored.
+without interruption. A start while a readback runs is ignored, and so is a start before the start-up writes
+have finished, which leaves ``readback_busy`` clear.
 
 End records
 ~~~~~~~~~~~
@@ -155,8 +156,13 @@ Spy readout
 
 ``hsl_spy`` takes the raw words and received flags of all 16 buses one cycle after the intake decision, and a
 copy of the front slot delayed to match. At the first slot of a crossing it takes the sampling decision and
-latches the spied layer and bus, so a change of ``SPY_SELECT`` inside a window has no effect. The crossing
-number comes from the crossing tag of the slot, which crossing control has written by then.
+latches the spied layer and bus, so a change of ``SPY_SELECT`` inside a window has no effect.
+
+The sampling decision of each crossing slot is worked out every cycle from the number in the slot's crossing
+tag and held in a register, until the tag is marked late. A late real start can change the number one cycle
+after the inserted start, before the first slot of the window reaches the spy, and the frozen decision keeps
+the one that the number at the start gave. The capture record takes the number from the tag when the window
+closes, so the segments carry the final number.
 
 The buffer is two single-port RAMs of 512 words of 32 data and 7 check bits, one per capture, reached through
 ``hsl_ram_sp``. A capture only writes its own half and the sender only reads a half whose capture has closed, so
@@ -186,18 +192,21 @@ Triplicated state
    * - Unit
      - Triplicated registers
    * - Table
-     - active bank, seen bank select, pending bank changes, open crossing and its slot, start-up writer, scrub
-       phase and cursor, readback busy and cursor, end record held
+     - active bank, seen bank select and run state, pending bank changes, open crossing and its slot, start-up
+       writer, scrub phase and cursor, readback busy and cursor, end record held
    * - Packer
-     - write phase, staging base and count, committed, fetch and emit pointers, free space, fetch in flight,
-       crossing slot, passed, admitted, admitted plus one, truncated and dropped counts
+     - write phase, staging base and count, fill of the word in the RAM, committed, fetch and emit pointers,
+       free space, fetch in flight and the last stub of the word it fetches, crossing slot, passed, admitted,
+       admitted plus one, truncated and dropped counts
    * - Framer
      - frame state, slot and body word index, record-arrived bits of every slot
    * - Spy
-     - front slot copy, half states, next half, capture flag, half, bus, word and dropped counts, capture
-       records, sender state, half, segment, word index and segment counts
+     - front slot copy, sampling decision of each slot, half states, next half, capture flag, half, layer,
+       bus, word and dropped counts, capture records, sender state, half, segment, word index and segment
+       counts
 
-The stub and end-record queues inside the lanes and the packer (``hsl_fifo``) are not triplicated.
+The stub and end-record queues inside the lanes and the packer (``hsl_fifo``) keep their pointers and count in
+a triplicated register, and their entries are plain flops.
 
 Tests
 -----
@@ -222,5 +231,6 @@ Tests
    * - ``unit/spy_readout``
      - Segments of every capture against a reference written from the specification, with sampling ratios 0 to
        3, a disabled spy, one-cycle and empty windows, full load with a select change inside the window,
-       eight back-to-back full crossings with a busy output (skips counted), truncation at 512 words, a
+       eight back-to-back full crossings with a busy output (skips counted), late starts that change the
+       crossing number in the first two cycles of a window, truncation at 512 words, a
        single and a double error forced into the buffer, a reset in mid-segment, and the CRC
