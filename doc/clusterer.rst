@@ -82,14 +82,14 @@ sequencing.
      - Both edge columns of the bus, each with its store, its links and its run scan.
    * - ``hsl_cluster_edge_store``
      - Rows of one edge column in single-port SRAM by groups of four, with SECDED, the write buffer of the
-       open group, the present mask, and the read side that passes the present rows of the scanned bank in
-       row order through a 16-entry queue. Its write and read pointers are a triplicated register.
+       open group, the present and pending masks, and the read side that passes the segments of the scanned
+       bank in row order through a 32-entry queue. Its write and read pointers are a triplicated register.
    * - ``hsl_cluster_edge_links``
-     - Link array, linked and leave masks of one edge column and the root look-up of the row at the head of
-       the queue.
+     - Link array, linked and leave masks of one edge column and the two steps of the root look-up.
    * - ``hsl_cluster_edge_scan``
-     - Run scan of one edge column, placed for the first and the last column. Its crossing tag, run position
-       and run valid flag are a triplicated register. It writes back the root of every row it enters.
+     - Run scan of one edge column, placed for the first and the last column, with its look-up stage. Its
+       crossing tag, look-up valid flag, run position and run valid flag are a triplicated register. It
+       writes back the root of every segment whose fragment has left.
 
 Line buffer
 ~~~~~~~~~~~
@@ -216,10 +216,10 @@ they are not triplicated. The planes are cleared at every column start and cross
 
 The fragment number issue counts are a triplicated register, and the tag of the record stage, which selects
 the bank of the edge-row writes and tells the last-column scan that its crossing has left, is part of the
-clusterer's triplicated control state. Each edge store keeps its open group, seal request, read position,
-words in flight, stop flag and queue pointers in a triplicated register, and each edge scan its crossing tag,
-run position and run valid flag. The SRAM words, the write buffer, the queue entries, the present masks, the
-link arrays and the leave masks are data.
+clusterer's triplicated control state. Each edge store keeps its open group, seal request, next pick, words in
+flight, stop flag and queue pointers in a triplicated register, and each edge scan its crossing tag, look-up
+valid flag, run position and run valid flag. The SRAM words, the write register and buffer, the queue entries,
+the present and pending masks, the link arrays and the leave masks are data.
 
 Boundary merge
 --------------
@@ -267,6 +267,15 @@ row's number is never linked: a link to a smaller number would name a row that t
 fragment would have left already. The assertion ``CompressOpen`` checks that every root the scan writes back
 has left, and ``LinksDown`` that every link points to a smaller number.
 
+The look-up is split over two cycles. When a segment enters the scan's look-up stage, the first step of its
+number is read and registered with it, and the second step and the leave mask are read in the next cycle.
+While the segment waits there, its first step is read again every cycle, because a merge can still link its
+number. A first step that is one cycle old can only name a number of the same cluster, and such a number is
+in the leave mask only if it is the root, so an old step never makes a row look final with a wrong root. The
+scan writes the root back as soon as the held segment's fragment has left, whether or not the segment is taken
+in that cycle. The segment behind it reads its first step in that same cycle and misses the write, but its
+second step comes a cycle later and sees it, which is all that the argument above needs.
+
 The link, linked and leave arrays are cleared with the present mask when the scan of their bank ends.
 
 Edge-column stores
@@ -275,25 +284,34 @@ Edge-column stores
 Each edge column of a bus has one single-port SRAM of 128 words through the RAM wrapper, 64 groups of four
 rows per crossing bank. A word holds ``{time, number}`` for its four rows (56 data bits and 7 check bits in the
 first column, 64 and 8 in the last), and the present mask of 256 bits per bank, in flops, says which rows hold
-a hit. Rows arrive in row order, so the rows of one group gather in a write buffer of four entries, and the
-buffer is written as one word, once, when a row of another group or bank arrives or one cycle after the
-column is sealed. The first column is sealed when the record stage passes it, the last column at the
-crossing end.
+a hit. Rows arrive in row order and are registered once before they enter a write buffer of four entries,
+in which the rows of one group gather. The buffer is written as one word, once, when a row of another group
+or bank arrives or two cycles after the column is sealed. The first column is sealed when the record stage
+passes it, the last column at the crossing end.
 
-The read side serves the bank of its scan. It picks the next group at or after its position that has a
-present row and is complete, reads its word, registers it, decodes it, and pushes its present rows into a
-16-entry queue in the next cycle. A read is issued only when the queue has room for four rows for each word
-in flight and for the new one, so up to three words are in flight and a dense column streams at one word per
-cycle. A group is complete when the write buffer has moved past it, or the column is sealed and the buffer has
-been written. Writes take the port first, so a read waits while a write is due.
+Rows of one word that follow each other and carry the same number form a segment. They belong to one
+fragment, so the scan can take a whole segment with one root look-up. A row written right below a row of its
+segment stores the earlier of its own time and the time stored above it, so the last row of a segment holds
+the earliest time of the segment. The compare is made on the registered row, beside the number compare.
 
-The scan takes the row at the head of the queue. It extends its run when that row is the next row, has left
-and has the run's root, and it ends the run when the head row does not fit or when the read side has passed
-the row below the run without finding it. In the same cycle it can start the next run with the head row, so
-the scan still takes one row per cycle. The read side reports as passed every row below the oldest group it
-has in flight or its next group, and reports the column done once it is sealed, every group is passed and no
-word is in flight. The run scan then closes the column with its end-of-column marker and clears the present,
-linked and leave masks of the bank.
+The read side serves the bank of its scan from the first row written on, in both columns. A pending mask of
+64 bits per bank marks the groups whose word is written and not yet read. It is set when the buffer is
+written and cleared when the word is read, so a pending group is always complete. The next group to read is
+the lowest pending one, and it is kept in a register. Both candidates for the following pick, the lowest
+pending group and the lowest one besides the group read now, come from flops, and the read only selects
+between them. The word read is registered, decoded, registered with its present rows again, and split into
+segments, which enter a 32-entry queue. A read is issued only when the queue has room for four segments for
+each word in flight and for the new one, so a dense column streams at one word per cycle. Writes take the
+port first, so a read waits while a write is due.
+
+The scan takes the segment at the head of the queue into its look-up stage. It extends its run when that
+segment starts at the next row, has left and has the run's root, and it ends the run when the segment does
+not fit or when the read side has passed the row below the run without finding it. In the same cycle it can
+start the next run with the segment, so the scan takes one segment, up to a word of rows, per cycle. The read
+side reports as passed every row below the oldest group it has in flight, its lowest pending group, or the
+open group, one cycle late. It reports the column done once it is sealed, its last row is written, no group
+is pending and no word is in flight. The run scan then closes the column with its end-of-column marker and
+clears the present, pending, linked and leave masks of the bank.
 
 A single error in a word read is corrected and counted. The first word read with a double error stops the read
 side for that crossing: it is counted, its rows and every later row are dropped, the words still in flight are
@@ -308,16 +326,17 @@ Run scans
 
 The runs are walked while the crossing streams, in the order the specification gives:
 
-* The first-column scan of a crossing starts once the record stage has a hit past the bus's first column, or
-  at the crossing end. It takes the present rows one per cycle and waits at a row until its fragment has
+* The first-column scan of a crossing reads the rows while they are written, so its queue is full when the
+  fragments start to leave. It takes one segment per cycle and waits at a segment until its fragment has
   left. A run ends at the first row below that is empty, has another root or has not yet left. A row whose
   fragment is still open can never join a fragment that has already left, so the last case is a real run end.
   The run carries the root as its fragment number.
-* The last-column scan works the same way but runs while the bus still streams its last column. Rows are
-  written in hit order, so every row of a complete group has been swept. It closes the column only after the
-  crossing has left the record stage.
-* Each scan looks up one number per cycle, the row at the head of its queue, in two reads of the link array
-  and one of the leave mask.
+* The last-column scan works the same way. Its fragments leave while the bus still streams its last column.
+  Rows are written in hit order, so every row of a complete group has been swept. Each scan closes its column
+  only once it is sealed: the first column when the record stage passes it, the last column when the crossing
+  has left the record stage.
+* Each scan looks up one number per cycle, in two reads of the link array over two cycles and one read of the
+  leave mask.
 * Runs of either side take the record of their fragment from the store of that side, or from a four-entry
   buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
   Store words carry SECDED. The word read is registered before it is decoded, so a run enters its walk
@@ -384,8 +403,9 @@ of each edge column. Only the body queues hold more than 4,096 bits, and they ar
      - 328 or 324 bits of flops
    * - Edge rows, one per edge column of a bus
      - ``hsl_cluster_edge_store``
-     - 16 rows of 22 bits (first column) or 24 bits (last column)
-     - 352 or 384 bits of flops, and a write buffer of four rows
+     - 32 segments of 24 bits (first column) or 26 bits (last column)
+     - 768 or 832 bits of flops, a write register, a write buffer of four rows and a split register of one
+       word
 
 Body queue depth
 ~~~~~~~~~~~~~~~~
@@ -464,6 +484,13 @@ The dense case keeps its delay for two reasons. The last bus has hits in its fir
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
+With a full column of four-row fragments on both sides of every boundary (``top/edge_columns_latency``,
+crossing 3), the layers finish 85 cycles after the last hit, against 334 when each scan took one row per
+cycle and the first-column reads waited for the column to be sealed. The last bus again holds its 64
+first-column fragments until the crossing ends, and they leave at one per cycle, so its emission alone ends
+73 cycles after the last hit. Each scan now follows that emission a segment per cycle, close enough that the
+merger finds most fragments in its buffer of recent writes.
+
 ``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
 apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, with the relabelled rows of
 the previous design beside the rows written once. The slack is the synthesis estimate for the whole layer at
@@ -513,8 +540,8 @@ The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both ba
 specification's limit for a flop array. It takes up to four link writes and one write-back per cycle, which a
 single-port SRAM cannot serve.
 
-The root look-up is two reads of the link array and a read of the leave mask after the queue head, in one
-cycle.
+The look-up stage reads the link array three times per cycle: the first step of the queue head and of the
+held segment, and the second step of the held segment.
 
 A row of the open group waits in the write buffer until a later group starts or the column is sealed, so the
 last-column scan can end a run only once the column has moved one group past it. The delays from ``last_i`` to

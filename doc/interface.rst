@@ -1491,7 +1491,8 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
        of bus ``b`` and ``g_last.u_rows.u_ram`` the last-column rows, 128 words each. Rows ``4g`` to ``4g + 3``
        of crossing slot ``s`` are at address ``{s[0], g[5:0]}``, each row as ``{time[7:0], number}`` at bits
        ``14k`` (first column, 6-bit number) or ``16k`` (last column, 8-bit number) for row ``4g + k``. The
-       fields of a row that has no hit are unused. Only the words of groups with a hit are written and read,
+       time of a row is the earliest time of the rows from it upward in the same word that have a hit and
+       the same number without a gap. The fields of a row that has no hit are unused. Only the words of groups with a hit are written and read,
        each once per crossing, the read after the write and before the crossing's trailer is sent.
    * - Body queues
      - ``{check1[6:0], data1[39:0], check0[6:0], data0[39:0]}``
