@@ -9,27 +9,32 @@ module hsl_cluster_edge_links
     localparam int unsigned BankWidth   = $clog2(NumBanks),
     localparam int unsigned NumberWidth = $clog2(NumNumbers)
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     // Numbers joined by a merge
-    input  logic [  NumLinks-1:0]                 link_i,
-    input  logic [ BankWidth-1:0]                 link_bank_i,
-    input  logic [  NumLinks-1:0][NumberWidth-1:0] link_from_i,
-    input  logic [NumberWidth-1:0]                link_to_i,
+    input  logic [   NumLinks-1:0]                 link_i,
+    input  logic [  BankWidth-1:0]                 link_bank_i,
+    input  logic [   NumLinks-1:0][NumberWidth-1:0] link_from_i,
+    input  logic [NumberWidth-1:0]                 link_to_i,
     // Number of a fragment that leaves
-    input  logic                                  leave_i,
-    input  logic [ BankWidth-1:0]                 leave_bank_i,
-    input  logic [NumberWidth-1:0]                leave_number_i,
+    input  logic                                   leave_i,
+    input  logic [  BankWidth-1:0]                 leave_bank_i,
+    input  logic [NumberWidth-1:0]                 leave_number_i,
     // Root found by the scan
-    input  logic                                  compress_i,
-    input  logic [NumberWidth-1:0]                compress_number_i,
-    input  logic [NumberWidth-1:0]                compress_root_i,
-    input  logic                                  clear_i,
-    // Root and leave flag of a stored number in the scanned bank
-    input  logic [ BankWidth-1:0]                 query_bank_i,
-    input  logic [NumberWidth-1:0]                query_number_i,
-    output logic [NumberWidth-1:0]                query_root_o,
-    output logic                                  query_final_o
+    input  logic                                   compress_i,
+    input  logic [NumberWidth-1:0]                 compress_number_i,
+    input  logic [NumberWidth-1:0]                 compress_root_i,
+    input  logic                                   clear_i,
+    // First step of the numbers at the queue head and in the look-up stage of the scanned bank
+    input  logic [  BankWidth-1:0]                 query_bank_i,
+    input  logic [NumberWidth-1:0]                 head_number_i,
+    output logic [NumberWidth-1:0]                 head_step_o,
+    input  logic [NumberWidth-1:0]                 hold_number_i,
+    output logic [NumberWidth-1:0]                 hold_step_o,
+    // Second step, the root, and whether it has left
+    input  logic [NumberWidth-1:0]                 step_i,
+    output logic [NumberWidth-1:0]                 root_o,
+    output logic                                   final_o
 );
 
   `include "hsl_assert.svh"
@@ -68,14 +73,26 @@ module hsl_cluster_edge_links
     end
   end
 
-  // Two steps of links reach the root. The scan has written the root into the link of every number
-  // whose first row it passed, and a link always points to a smaller number, whose first row lies above.
-  function automatic number_t step(input number_t number);
-    return linked_q[query_bank_i][number] ? parent_q[query_bank_i][number] : number;
+  // One step follows the link of a linked number
+  function automatic number_t step(input number_t [NumNumbers-1:0] parent,
+                                   input logic [NumNumbers-1:0] linked, input number_t number);
+    return linked[number] ? parent[number] : number;
   endfunction
 
-  assign query_root_o  = step(step(query_number_i));
-  assign query_final_o = left_q[query_bank_i][query_root_o];
+  number_t [NumNumbers-1:0] bank_parent;
+  logic    [NumNumbers-1:0] bank_linked;
+  logic    [NumNumbers-1:0] bank_left;
+
+  assign bank_parent = parent_q[query_bank_i];
+  assign bank_linked = linked_q[query_bank_i];
+  assign bank_left   = left_q[query_bank_i];
+
+  // Two steps of links reach the root. The scan has written the root into the link of every number
+  // whose first row it passed, and a link always points to a smaller number, whose first row lies above.
+  assign head_step_o = step(bank_parent, bank_linked, head_number_i);
+  assign hold_step_o = step(bank_parent, bank_linked, hold_number_i);
+  assign root_o      = step(bank_parent, bank_linked, step_i);
+  assign final_o     = bank_left[root_o];
 
   logic links_down;
 

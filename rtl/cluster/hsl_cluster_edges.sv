@@ -64,24 +64,27 @@ module hsl_cluster_edges
   // First column: rows written once the record stage labels them, streamed once the column is complete
   if (HasFirst) begin : g_first
     logic [BankWidth-1:0]      stream_bank;
-    logic                      stream_start;
     logic                      stream_sealed;
     logic                      stream_clear;
     logic                      head_valid;
     logic [RowWidth-1:0]       head_row;
+    logic [RowWidth-1:0]       head_last;
     logic [TimeWidth-1:0]      head_time;
     logic [FirstFragWidth-1:0] head_number;
     logic                      pop;
     logic [RowWidth:0]         bound;
     logic                      done;
-    logic [FirstFragWidth-1:0] query_root;
-    logic                      query_final;
+    logic [FirstFragWidth-1:0] head_step;
+    logic [FirstFragWidth-1:0] hold_number;
+    logic [FirstFragWidth-1:0] hold_step;
+    logic [FirstFragWidth-1:0] step;
+    logic [FirstFragWidth-1:0] root;
+    logic                      root_final;
     logic                      compress;
     logic [FirstFragWidth-1:0] compress_number;
     logic [FirstFragWidth-1:0] compress_root;
     logic                      scan_seu;
     logic                      store_seu;
-    logic [FirstFragWidth-1:0] query_number;
     logic                      link_current;
     logic                      leave_current;
 
@@ -105,11 +108,11 @@ module hsl_cluster_edges
         .write_number_i (first_number_i),
         .seal_i         (first_seal_i),
         .stream_bank_i  (stream_bank),
-        .stream_start_i (stream_start),
         .stream_sealed_i(stream_sealed),
         .stream_clear_i (stream_clear),
         .head_valid_o   (head_valid),
         .head_row_o     (head_row),
+        .head_last_o    (head_last),
         .head_time_o    (head_time),
         .head_number_o  (head_number),
         .pop_i          (pop),
@@ -139,9 +142,13 @@ module hsl_cluster_edges
         .compress_root_i  (compress_root),
         .clear_i          (stream_clear),
         .query_bank_i     (stream_bank),
-        .query_number_i   (query_number),
-        .query_root_o     (query_root),
-        .query_final_o    (query_final)
+        .head_number_i    (head_number),
+        .head_step_o      (head_step),
+        .hold_number_i    (hold_number),
+        .hold_step_o      (hold_step),
+        .step_i           (step),
+        .root_o           (root),
+        .final_o          (root_final)
     );
 
     hsl_cluster_edge_scan #(
@@ -155,19 +162,22 @@ module hsl_cluster_edges
         .column_done_i    (column_done_i),
         .in_tag_i         (in_tag_i),
         .stream_bank_o    (stream_bank),
-        .stream_start_o   (stream_start),
         .stream_sealed_o  (stream_sealed),
         .stream_clear_o   (stream_clear),
         .head_valid_i     (head_valid),
         .head_row_i       (head_row),
+        .head_last_i      (head_last),
         .head_time_i      (head_time),
         .head_number_i    (head_number),
         .pop_o            (pop),
         .bound_i          (bound),
         .done_i           (done),
-        .query_number_o   (query_number),
-        .query_root_i     (query_root),
-        .query_final_i    (query_final),
+        .head_step_i      (head_step),
+        .hold_number_o    (hold_number),
+        .hold_step_i      (hold_step),
+        .step_o           (step),
+        .root_i           (root),
+        .final_i          (root_final),
         .compress_o       (compress),
         .compress_number_o(compress_number),
         .compress_root_o  (compress_root),
@@ -205,24 +215,27 @@ module hsl_cluster_edges
   // Last column: streamed while the bus sweeps it, rows in hit order
   if (HasLast) begin : g_last
     logic [BankWidth-1:0]     stream_bank;
-    logic                     stream_start;
     logic                     stream_sealed;
     logic                     stream_clear;
     logic                     head_valid;
     logic [RowWidth-1:0]      head_row;
+    logic [RowWidth-1:0]      head_last;
     logic [TimeWidth-1:0]     head_time;
     logic [LastFragWidth-1:0] head_number;
     logic                     pop;
     logic [RowWidth:0]        bound;
     logic                     done;
-    logic [LastFragWidth-1:0] query_root;
-    logic                     query_final;
+    logic [LastFragWidth-1:0] head_step;
+    logic [LastFragWidth-1:0] hold_number;
+    logic [LastFragWidth-1:0] hold_step;
+    logic [LastFragWidth-1:0] step;
+    logic [LastFragWidth-1:0] root;
+    logic                     root_final;
     logic                     compress;
     logic [LastFragWidth-1:0] compress_number;
     logic [LastFragWidth-1:0] compress_root;
     logic                     scan_seu;
     logic                     store_seu;
-    logic [LastFragWidth-1:0] query_number;
     logic                     last_close;
     logic [SlotWidth-1:0]     last_close_tag;
     logic                     link_current;
@@ -246,11 +259,11 @@ module hsl_cluster_edges
         .write_number_i (last_number_i),
         .seal_i         (last_seal_i),
         .stream_bank_i  (stream_bank),
-        .stream_start_i (stream_start),
         .stream_sealed_i(stream_sealed),
         .stream_clear_i (stream_clear),
         .head_valid_o   (head_valid),
         .head_row_o     (head_row),
+        .head_last_o    (head_last),
         .head_time_o    (head_time),
         .head_number_o  (head_number),
         .pop_i          (pop),
@@ -280,9 +293,13 @@ module hsl_cluster_edges
         .compress_root_i  (compress_root),
         .clear_i          (stream_clear),
         .query_bank_i     (stream_bank),
-        .query_number_i   (query_number),
-        .query_root_o     (query_root),
-        .query_final_o    (query_final)
+        .head_number_i    (head_number),
+        .head_step_o      (head_step),
+        .hold_number_i    (hold_number),
+        .hold_step_o      (hold_step),
+        .step_i           (step),
+        .root_o           (root),
+        .final_o          (root_final)
     );
 
     hsl_cluster_edge_scan #(
@@ -296,19 +313,22 @@ module hsl_cluster_edges
         .column_done_i    (column_done_i),
         .in_tag_i         (in_tag_i),
         .stream_bank_o    (stream_bank),
-        .stream_start_o   (stream_start),
         .stream_sealed_o  (stream_sealed),
         .stream_clear_o   (stream_clear),
         .head_valid_i     (head_valid),
         .head_row_i       (head_row),
+        .head_last_i      (head_last),
         .head_time_i      (head_time),
         .head_number_i    (head_number),
         .pop_o            (pop),
         .bound_i          (bound),
         .done_i           (done),
-        .query_number_o   (query_number),
-        .query_root_i     (query_root),
-        .query_final_i    (query_final),
+        .head_step_i      (head_step),
+        .hold_number_o    (hold_number),
+        .hold_step_i      (hold_step),
+        .step_o           (step),
+        .root_i           (root),
+        .final_i          (root_final),
         .compress_o       (compress),
         .compress_number_o(compress_number),
         .compress_root_o  (compress_root),
