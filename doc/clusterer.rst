@@ -79,13 +79,17 @@ sequencing.
      - First-column and last-column fragment numbers of every entry, their fold in the record stage, the links
        of merged numbers, the triplicated issue counts and the read port of the emission.
    * - ``hsl_cluster_edges``
-     - Both edge columns of the bus, each with its store, its links and its run scan.
+     - Both edge columns of the bus, each an ``hsl_cluster_edge_column``.
+   * - ``hsl_cluster_edge_column``
+     - Store, links and run scan of one edge column, with the filters that keep late links and leaves of a
+       closed crossing out of its bank.
    * - ``hsl_cluster_edge_store``
      - Rows of one edge column in single-port SRAM by groups of four, with SECDED, the write buffer of the
        open group, the present and pending masks, and the read side that passes the segments of the scanned
        bank in row order through a 32-entry queue. Its write and read pointers are a triplicated register.
    * - ``hsl_cluster_edge_links``
-     - Link array, linked and leave masks of one edge column and the two steps of the root look-up.
+     - Link register, link array, linked and leave masks of one edge column and the two steps of the root
+       look-up.
    * - ``hsl_cluster_edge_scan``
      - Run scan of one edge column, placed for the first and the last column, with its look-up stage. Its
        crossing tag, look-up valid flag, run position and run valid flag are a triplicated register. It
@@ -219,7 +223,7 @@ the bank of the edge-row writes and tells the last-column scan that its crossing
 clusterer's triplicated control state. Each edge store keeps its open group, seal request, next pick, words in
 flight, stop flag and queue pointers in a triplicated register, and each edge scan its crossing tag, look-up
 valid flag, run position and run valid flag. The SRAM words, the write register and buffer, the queue entries,
-the present and pending masks, the link arrays and the leave masks are data.
+the present and pending masks, the link registers and arrays and the leave masks are data.
 
 Boundary merge
 --------------
@@ -250,6 +254,12 @@ When clusters that hold numbers of one side merge, every number other than the s
 Links are written into a small array per side and crossing bank (64 or 256 numbers), through up to four
 write ports, together with a linked mask. A link always points to a smaller number. Nothing is rewritten
 per row, and the only per-entry logic is the fold over the 66 table entries.
+
+The links of a merge are registered once before they are written, so that the write decode of the link
+array starts from flops, and a link lands in the cycle after the record stage makes it. Until then its number
+looks like a root of its own. That number belongs to an open cluster and is not its smallest, so it never
+leaves, and the scan only waits one cycle longer at a row that carries it. A link that arrives in the cycle
+in which the scan clears its bank is dropped, as it would have been cleared had it been written at once.
 
 Finding the root of a row
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -320,6 +330,90 @@ scan has entered before then lies above the bad word, so the two-read root look-
 whose link points past a dropped row is never looked at. Each clusterer reports the corrected and the double
 errors of each column, with the crossing tag of the double error, and the layer sums them for
 ``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` and sets ``edge_double`` in the crossing's trailer.
+
+Edge store ports
+~~~~~~~~~~~~~~~~
+
+``hsl_cluster_edge_store`` has the parameters ``NumBanks`` (crossing banks, 2 by default in the layer) and
+``NumberWidth`` (6 bits in the first column, 8 in the last). Cycles below are counted from the cycle in which
+an input is first seen high at a rising edge. ``bound_o``, ``single_o`` and ``double_o`` are registered, and
+the other outputs are decoded from registers in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``rst_tmr_ni``, ``rst_ni``
+     - in
+     - Active-low asynchronous resets, three copies for the triplicated pointers and one for the rest. After
+       a reset every bank is empty, nothing is in flight and the queue is empty.
+   * - ``write_i``, ``write_bank_i``, ``write_row_i``, ``write_time_i``, ``write_number_i``
+     - in
+     - One row per cycle. The rows of a bank arrive in increasing row order, each row once.
+   * - ``seal_i``
+     - in
+     - One-cycle pulse in a cycle after the last row of the column. No row of the last group may follow it.
+   * - ``stream_bank_i``
+     - in
+     - Bank that is read. It may change only while ``stream_start_i`` is low or in the cycle after
+       ``stream_clear_i``.
+   * - ``stream_start_i``
+     - in
+     - Level, held high for the whole scan. Groups are read only while it is high.
+       ``hsl_cluster_edge_column`` ties it high, so both columns are read from the first row written.
+   * - ``stream_sealed_i``
+     - in
+     - Level, high from the cycle of ``seal_i`` or later until the clear. It lets the column be done.
+   * - ``stream_clear_i``
+     - in
+     - One-cycle pulse that ends the scan of ``stream_bank_i``. It clears the bank's present and pending
+       masks, the queue, the stop flag and ``bound_o``. The scan gives it once ``done_o`` is high and the
+       queue is empty.
+   * - ``head_valid_o``
+     - out
+     - The queue holds a segment.
+   * - ``head_row_o``, ``head_last_o``
+     - out
+     - First and last row of the segment at the head, both in the same group.
+   * - ``head_time_o``, ``head_number_o``
+     - out
+     - Earliest time of the segment's rows and their common number.
+   * - ``pop_i``
+     - in
+     - Takes the head segment in this cycle. Allowed only while ``head_valid_o`` is high.
+   * - ``bound_o``
+     - out
+     - Every present row below it has entered the queue. It is the first row of the oldest group in
+       flight, or else of the next group that has rows (the lowest pending group), or else of the bank's
+       group in the write buffer or write register. With none of these it is 256 once the column is
+       sealed and 0 before. It is 256 once the read side has stopped. It is registered, so it shows the
+       state of the cycle before.
+   * - ``done_o``
+     - out
+     - The column is sealed, no row of the bank waits in the write register or buffer, no group is pending
+       (or the read side has stopped) and no word is in flight. Segments can still be in the queue.
+   * - ``single_o``, ``double_o``
+     - out
+     - One-cycle pulse for each word read with a corrected or a double error while the read side runs,
+       three cycles after its read.
+   * - ``seu_o``
+     - out
+     - The copies of the triplicated pointers differ.
+
+The read side keeps these delays:
+
+* A row is registered in the cycle after it is on the pins. A group's word is written in that cycle when the
+  row opens another group, and the last word of a column two cycles after ``seal_i``. A word becomes
+  pending when it is written.
+* The first read is issued in the cycle after ``stream_start_i`` is first high, when a group is pending and
+  no write is due. The segments of a word read in cycle ``r`` are at the head from cycle ``r + 4``.
+* A read is issued when the queue holds at most ``28 - 4k`` segments with ``k`` words in flight, so
+  a consumer that pops every cycle gets one word per cycle, and a stalled consumer leaves the read side at
+  rest with up to 32 segments in the queue.
+* ``done_o`` rises in the cycle in which the segments of the last word reach the queue, ``r + 4`` for a last
+  read in cycle ``r``.
 
 Run scans
 ~~~~~~~~~
@@ -541,7 +635,8 @@ specification's limit for a flop array. It takes up to four link writes and one 
 single-port SRAM cannot serve.
 
 The look-up stage reads the link array three times per cycle: the first step of the queue head and of the
-held segment, and the second step of the held segment.
+held segment, and the second step of the held segment. The writes of the array come from the link register
+and the scan's own write-back, so no path runs from the record stage into the array.
 
 A row of the open group waits in the write buffer until a later group starts or the column is sealed, so the
 last-column scan can end a run only once the column has moved one group past it. The delays from ``last_i`` to
@@ -567,7 +662,7 @@ of ``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingB
 
 Two banks are enough when crossing starts keep the 640-cycle spacing of the specification, because a
 crossing's window is at most 512 cycles and its merge ends about 210 cycles after its end. Each clusterer
-asserts ``FirstColumnBankBusy`` or ``LastColumnBankBusy`` when a crossing writes a boundary-column row before
+asserts ``ColumnBankBusy`` in the column concerned when a crossing writes a boundary-column row before
 the scan of the crossing two banks earlier has ended, and each merger asserts ``LeftStoreBusy`` and
 ``RightStoreBusy`` when a fragment is written before the walk of that crossing has ended. Four banks are
 kept as an option for traffic that breaks the spacing, and you select them by changing the local parameter,

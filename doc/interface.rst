@@ -1490,13 +1490,14 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
        crossing's trailer is sent.
    * - Edge-column stores
      - ``{check[6:0], data[55:0]}`` (first column), ``{check[7:0], data[63:0]}`` (last column)
-     - ``g_layer[l].u_cluster.g_bus[b].u_clusterer.u_edges.g_first.u_rows.u_ram`` holds the first-column rows
-       of bus ``b`` and ``g_last.u_rows.u_ram`` the last-column rows, 128 words each. Rows ``4g`` to ``4g + 3``
-       of crossing slot ``s`` are at address ``{s[0], g[5:0]}``, each row as ``{time[7:0], number}`` at bits
-       ``14k`` (first column, 6-bit number) or ``16k`` (last column, 8-bit number) for row ``4g + k``. The
-       time of a row is the earliest time of the rows from it upward in the same word that have a hit and
-       the same number without a gap. The fields of a row that has no hit are unused. Only the words of groups with a hit are written and read,
-       each once per crossing, the read after the write and before the crossing's trailer is sent.
+     - ``g_layer[l].u_cluster.g_bus[b].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram`` holds the
+       first-column rows of bus ``b`` and ``g_last.u_column.u_rows.u_ram`` the last-column rows, 128 words
+       each. Rows ``4g`` to ``4g + 3`` of crossing slot ``s`` are at address ``{s[0], g[5:0]}``, each row as
+       ``{time[7:0], number}`` at bits ``14k`` (first column, 6-bit number) or ``16k`` (last column, 8-bit
+       number) for row ``4g + k``. The time of a row is the earliest time of the rows from it upward in the
+       same word that have a hit and the same number without a gap. The fields of a row that has no hit are
+       unused. Only the words of groups with a hit are written and read, each once per crossing, the read
+       after the write and before the crossing's trailer is sent.
    * - Body queues
      - ``{check1[6:0], data1[39:0], check0[6:0], data0[39:0]}``
      - ``g_layer[l].u_cluster.g_body[b].u_body_fifo.u_ram`` holds the body clusters of bus ``b``, 256 words.
