@@ -9,32 +9,32 @@ module hsl_cluster_edge_links
     localparam int unsigned BankWidth   = $clog2(NumBanks),
     localparam int unsigned NumberWidth = $clog2(NumNumbers)
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // Numbers joined by a merge
-    input  logic [   NumLinks-1:0]                 link_i,
-    input  logic [  BankWidth-1:0]                 link_bank_i,
+    input  logic [   NumLinks-1:0]                  link_i,
+    input  logic [  BankWidth-1:0]                  link_bank_i,
     input  logic [   NumLinks-1:0][NumberWidth-1:0] link_from_i,
-    input  logic [NumberWidth-1:0]                 link_to_i,
+    input  logic [NumberWidth-1:0]                  link_to_i,
     // Number of a fragment that leaves
-    input  logic                                   leave_i,
-    input  logic [  BankWidth-1:0]                 leave_bank_i,
-    input  logic [NumberWidth-1:0]                 leave_number_i,
+    input  logic                                    leave_i,
+    input  logic [  BankWidth-1:0]                  leave_bank_i,
+    input  logic [NumberWidth-1:0]                  leave_number_i,
     // Root found by the scan
-    input  logic                                   compress_i,
-    input  logic [NumberWidth-1:0]                 compress_number_i,
-    input  logic [NumberWidth-1:0]                 compress_root_i,
-    input  logic                                   clear_i,
+    input  logic                                    compress_i,
+    input  logic [NumberWidth-1:0]                  compress_number_i,
+    input  logic [NumberWidth-1:0]                  compress_root_i,
+    input  logic                                    clear_i,
     // First step of the numbers at the queue head and in the look-up stage of the scanned bank
-    input  logic [  BankWidth-1:0]                 query_bank_i,
-    input  logic [NumberWidth-1:0]                 head_number_i,
-    output logic [NumberWidth-1:0]                 head_step_o,
-    input  logic [NumberWidth-1:0]                 hold_number_i,
-    output logic [NumberWidth-1:0]                 hold_step_o,
+    input  logic [  BankWidth-1:0]                  query_bank_i,
+    input  logic [NumberWidth-1:0]                  head_number_i,
+    output logic [NumberWidth-1:0]                  head_step_o,
+    input  logic [NumberWidth-1:0]                  hold_number_i,
+    output logic [NumberWidth-1:0]                  hold_step_o,
     // Second step, the root, and whether it has left
-    input  logic [NumberWidth-1:0]                 step_i,
-    output logic [NumberWidth-1:0]                 root_o,
-    output logic                                   final_o
+    input  logic [NumberWidth-1:0]                  step_i,
+    output logic [NumberWidth-1:0]                  root_o,
+    output logic                                    final_o
 );
 
   `include "hsl_assert.svh"
@@ -45,10 +45,35 @@ module hsl_cluster_edge_links
   logic    [NumBanks-1:0][NumNumbers-1:0] linked_q;
   logic    [NumBanks-1:0][NumNumbers-1:0] left_q;
 
+  // Register the links of a merge, so that the write decode starts from flops. A link that lands a
+  // cycle late can only hide a number that has not left, which the look-up already waits on.
+  typedef struct packed {
+    logic [NumLinks-1:0]                  valid;
+    logic [BankWidth-1:0]                 bank;
+    logic [NumLinks-1:0][NumberWidth-1:0] source;
+    number_t                              target;
+  } link_t;
+
+  link_t link_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q <= '0;
+    end else begin
+      // Drop a link that meets the clear of its bank, as if it had been written before the clear
+      link_q <= '{
+          valid: link_i & ~{NumLinks{clear_i && link_bank_i == query_bank_i}},
+          bank: link_bank_i,
+          source: link_from_i,
+          target: link_to_i
+      };
+    end
+  end
+
   // Links hold no state of their own: the linked mask says which are valid
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumLinks; k++) begin
-      if (link_i[k]) parent_q[link_bank_i][link_from_i[k]] <= link_to_i;
+      if (link_q.valid[k]) parent_q[link_q.bank][link_q.source[k]] <= link_q.target;
     end
     if (compress_i) parent_q[query_bank_i][compress_number_i] <= compress_root_i;
   end
@@ -60,7 +85,7 @@ module hsl_cluster_edge_links
       left_q   <= '0;
     end else begin
       for (int k = 0; k < NumLinks; k++) begin
-        if (link_i[k]) linked_q[link_bank_i][link_from_i[k]] <= 1'b1;
+        if (link_q.valid[k]) linked_q[link_q.bank][link_q.source[k]] <= 1'b1;
       end
       if (compress_i) linked_q[query_bank_i][compress_number_i] <= 1'b1;
       if (leave_i) left_q[leave_bank_i][leave_number_i] <= 1'b1;

@@ -19,6 +19,7 @@ module hsl_cluster_edge_store
     input  logic                   seal_i,
     // Segments of present rows of one bank, in row order
     input  logic [  BankWidth-1:0] stream_bank_i,
+    input  logic                   stream_start_i,
     input  logic                   stream_sealed_i,
     input  logic                   stream_clear_i,
     output logic                   head_valid_o,
@@ -61,7 +62,7 @@ module hsl_cluster_edge_store
   // A segment is a run of present rows of one word that carry the same number
   typedef struct packed {
     logic [RowWidth-1:0]  row;
-    row_slot_t                last_slot;
+    row_slot_t            last_slot;
     logic [TimeWidth-1:0] time_rel;
     number_t              number;
   } item_t;
@@ -104,7 +105,7 @@ module hsl_cluster_edge_store
   item_t       [  FifoDepth-1:0]                fifo_q;
   logic        [  CodeWidth-1:0]                read_code;
   logic        [  CodeWidth-1:0]                word_q;
-  logic        [RowWidth:0]                     bound_q;
+  logic        [     RowWidth:0]                bound_q;
 
   hsl_tmr_reg #(
       .Width($bits(store_ctrl_t))
@@ -134,10 +135,10 @@ module hsl_cluster_edge_store
 
   // Write side: rows of one group gather in flops, and the group's word is written once, when a row of
   // another group arrives or the column is sealed
-  logic   write_same;
-  logic   flush;
+  logic write_same;
+  logic flush;
   group_t write_group;
-  row_slot_t  write_slot;
+  row_slot_t write_slot;
 
   assign write_group = write_q.row[RowWidth-1:RowSlotWidth];
   assign write_slot = write_q.row[RowSlotWidth-1:0];
@@ -147,9 +148,9 @@ module hsl_cluster_edge_store
 
   // A row that continues the segment above it keeps the earlier of the two times, so the last row of
   // a segment holds the segment's earliest time
-  logic                 write_continues;
-  entry_t               above_entry;
-  logic [TimeWidth-1:0] write_time;
+  logic                   write_continues;
+  entry_t                 above_entry;
+  logic   [TimeWidth-1:0] write_time;
 
   assign above_entry = open_entries_q[write_slot-1'b1];
   assign write_continues = write_same && write_slot != '0 && open_rows_q[write_slot-1'b1] &&
@@ -157,7 +158,7 @@ module hsl_cluster_edge_store
   assign write_time = (write_continues && above_entry.time_rel < write_q.time_rel) ?
       above_entry.time_rel : write_q.time_rel;
 
-  logic [DataWidth-1:0]  open_data;
+  logic [ DataWidth-1:0] open_data;
   logic [CheckWidth-1:0] open_check;
 
   assign open_data = open_entries_q;
@@ -232,8 +233,8 @@ module hsl_cluster_edge_store
   // The pick of the next group is registered. Both candidates, with and without the group that is read
   // now, come from flops, and the read only selects between them.
   logic [NumGroups-1:0] stream_pending;
-  logic [GroupWidth:0]  pick_all;
-  logic [GroupWidth:0]  pick_after;
+  logic [ GroupWidth:0] pick_all;
+  logic [ GroupWidth:0] pick_after;
   logic                 room;
 
   assign stream_pending = pending_q[stream_bank_i];
@@ -256,9 +257,9 @@ module hsl_cluster_edge_store
       .Depth(Depth),
       .Width(CodeWidth)
   ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (flush || issue),
-      .we_i   (flush),
+      .clk_i(clk_i),
+      .req_i(flush || issue),
+      .we_i(flush),
       .addr_i (flush ? AddrWidth'({ctrl_q.open_bank, ctrl_q.open_group}) :
                        AddrWidth'({stream_bank_i, ctrl_q.pick_group})),
       .wdata_i({open_check, open_data}),
@@ -303,38 +304,54 @@ module hsl_cluster_edge_store
   end
 
   // Split the word into segments
-  logic  [RowsPerWord-1:0] joins_above;
-  logic  [RowsPerWord-1:0] segment_end;
+  logic [RowsPerWord-1:0] joins_above;
+  logic [RowsPerWord-1:0] segment_end;
   row_slot_t [RowsPerWord-1:0] segment_start;
-  logic  [  FifoWidth:0]   pushed;
+  logic [FifoWidth:0] pushed;
 
   always_comb begin
-    for (int slot = 0; slot < RowsPerWord; slot++) begin
-      joins_above[slot] = slot != 0 && split_present_q[slot] && split_present_q[(slot+RowsPerWord-1)%RowsPerWord] &&
-                          split_entries_q[slot].number == split_entries_q[(slot+RowsPerWord-1)%RowsPerWord].number;
+    joins_above = '0;
+    for (int slot = 1; slot < RowsPerWord; slot++) begin
+      joins_above[slot] = split_present_q[slot] && split_present_q[slot-1] &&
+                          split_entries_q[slot].number == split_entries_q[slot-1].number;
     end
     for (int slot = 0; slot < RowsPerWord; slot++) begin
-      segment_end[slot] = ctrl_q.split_valid && split_present_q[slot] &&
-                          !(slot < RowsPerWord - 1 && joins_above[(slot+1)%RowsPerWord]);
+      segment_end[slot]   = ctrl_q.split_valid && split_present_q[slot];
       segment_start[slot] = row_slot_t'(slot);
-      if (slot != 0 && joins_above[slot]) segment_start[slot] = segment_start[(slot+RowsPerWord-1)%RowsPerWord];
+    end
+    for (int slot = 0; slot < RowsPerWord - 1; slot++) begin
+      if (joins_above[slot+1]) segment_end[slot] = 1'b0;
+    end
+    for (int slot = 1; slot < RowsPerWord; slot++) begin
+      if (joins_above[slot]) segment_start[slot] = segment_start[slot-1];
     end
     pushed = '0;
-    for (int slot = 0; slot < RowsPerWord; slot++) pushed = pushed + (FifoWidth + 1)'(segment_end[slot]);
+    for (int slot = 0; slot < RowsPerWord; slot++) begin
+      pushed = pushed + (FifoWidth + 1)'(segment_end[slot]);
+    end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Place each segment after the segments of the word above it
+  logic [RowsPerWord-1:0][FifoWidth-1:0] segment_at;
+
+  always_comb begin
     logic [FifoWidth-1:0] tail;
     tail = ctrl_q.head + FifoWidth'(ctrl_q.count);
     for (int slot = 0; slot < RowsPerWord; slot++) begin
+      segment_at[slot] = tail;
+      if (segment_end[slot]) tail = tail + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < RowsPerWord; slot++) begin
       if (segment_end[slot]) begin
-        fifo_q[tail] <= '{
+        fifo_q[segment_at[slot]] <= '{
             row: {ctrl_q.split_group, segment_start[slot]},
             last_slot: row_slot_t'(slot),
             time_rel: split_entries_q[slot].time_rel,
             number: split_entries_q[slot].number
         };
-        tail = tail + 1'b1;
       end
     end
   end
@@ -362,12 +379,13 @@ module hsl_cluster_edge_store
       ctrl_d.open = 1'b0;
     end
 
-    ctrl_d.pick_valid = issue ? pick_after[GroupWidth] : pick_all[GroupWidth];
-    ctrl_d.pick_group = issue ? pick_after[GroupWidth-1:0] : pick_all[GroupWidth-1:0];
-    ctrl_d.read_valid = issue;
-    ctrl_d.read_group = ctrl_q.pick_group;
-    ctrl_d.word_valid = ctrl_q.read_valid;
-    ctrl_d.word_group = ctrl_q.read_group;
+    // A pick is made only while the stream runs, so the bank can change while it is stopped
+    ctrl_d.pick_valid  = stream_start_i && (issue ? pick_after[GroupWidth] : pick_all[GroupWidth]);
+    ctrl_d.pick_group  = issue ? pick_after[GroupWidth-1:0] : pick_all[GroupWidth-1:0];
+    ctrl_d.read_valid  = issue;
+    ctrl_d.read_group  = ctrl_q.pick_group;
+    ctrl_d.word_valid  = ctrl_q.read_valid;
+    ctrl_d.word_group  = ctrl_q.read_group;
     ctrl_d.split_valid = word_good;
     ctrl_d.split_group = ctrl_q.word_group;
     if (word_used && word_double) ctrl_d.stopped = 1'b1;
@@ -389,7 +407,7 @@ module hsl_cluster_edge_store
   logic open_busy;
 
   assign write_busy = write_q.valid && write_q.bank == stream_bank_i;
-  assign open_busy = ctrl_q.open && ctrl_q.open_bank == stream_bank_i;
+  assign open_busy  = ctrl_q.open && ctrl_q.open_bank == stream_bank_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,11 +458,14 @@ module hsl_cluster_edge_store
   `HSL_ASSERT_NEVER(PopWhenEmpty, pop_i && ctrl_q.count == '0, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(QueueOverflow, 32'(ctrl_q.count) + 32'(pushed) > FifoDepth, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(SealIntoOpenGroup, write_q.valid && write_same && ctrl_q.seal, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(RowsOutOfOrder,
-                    write_q.valid && ctrl_q.open && ctrl_q.open_bank == write_q.bank &&
-                    write_group < ctrl_q.open_group, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(PickNotPending, ctrl_q.pick_valid && !stream_pending[ctrl_q.pick_group] &&
-                    !stream_clear_i, clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(StoreKnown, {write_i, seal_i, pop_i, stream_clear_i}, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(
+      RowsOutOfOrder,
+      write_q.valid && ctrl_q.open && ctrl_q.open_bank == write_q.bank && write_group < ctrl_q.open_group,
+      clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(PickNotPending,
+                    ctrl_q.pick_valid && !stream_pending[ctrl_q.pick_group] && !stream_clear_i,
+                    clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(StoreKnown, {write_i, seal_i, pop_i, stream_start_i, stream_clear_i}, clk_i,
+                    rst_ni)
 
 endmodule
