@@ -929,16 +929,17 @@ bad word, and a clean crossing follows the errors.
 The edge store stream testbench (``dv/unit/edge_store_stream``) drives two ``hsl_cluster_edge_store``
 instances through their ports, one with first-column and one with last-column numbers, with two crossing banks.
 It writes columns one row per cycle and checks every row delivered, its time and number, the error counts and
-that the store writes one word per present group. The rule that a read needs room for four rows for each word
-in flight and for the new one gives the figures it checks:
+that the store writes one word per present group. Adjacent rows carry different numbers, so every segment is
+one row, and its first and last rows must be equal. The rule that a read needs room for four segments for each
+word in flight and for the new one gives the figures it checks:
 
 * With one present row in every group, in every other group or in every fourth group, and the consumer taking
   every row at once, each row after the first follows the one before it in the next cycle, and the delay from
   the seal (or the stream start) to done, less one cycle per word, is the same for every such column and bank.
 * With two, three or four rows in every group, rows leave one per cycle.
 * With the consumer stalled, the read side at rest has read every word up to the first one that would find
-  more than 12 rows in the queue, counting one row less for each row taken. So 13 one-row groups or four full
-  groups are done without a pop, 14 one-row groups need one pop and five full groups four. At rest ``bound_o``
+  more than 28 rows in the queue, counting one row less for each row taken. So 29 one-row groups or eight full
+  groups are done without a pop, 30 one-row groups need one pop and nine full groups four. At rest ``bound_o``
   is the first row of the next group to read, or 256 once done. After the stall every row follows the one
   before it in the next cycle.
 * While the other bank is written with full groups, one row per cycle, each write takes one cycle of the
@@ -1072,9 +1073,9 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        planted and not counted. Before the edge links dropped the late events of a closed crossing, the
        assertion ``LeaveTwice`` fired in the fifth crossing, which takes the slot half of the third again
    * - Edge store read side (``unit/edge_store_stream``)
-     - Passes with seeds 1 and 2. Done came 3 cycles after the seal and 2 cycles after the start of a sealed
-       column, past one cycle per word, and the first row 3 cycles after the start. A stalled consumer left 13
-       one-row or four full groups read, and 64 one-row words beside the other bank's writes left over
+     - Passes with seeds 1 and 2. Done came 5 cycles after the seal and 4 cycles after the start of a sealed
+       column, past one cycle per word, and the first row 5 cycles after the start. A stalled consumer left 29
+       one-row or eight full groups read, and 64 one-row words beside the other bank's writes left over
        84 cycles
    * - Clean crossings after edge-column double errors (``edge_double_reuse``)
      - Passes. Every frame was exact, only the first carried ``edge_double``, and ``CNT_EDGE_DOUBLE`` read 2.

@@ -54,7 +54,7 @@
     int bus;
 
     bus = error.last ? EdgeBoundary - 1 : EdgeBoundary;
-    path = $sformatf("g_layer[%0d].,g_bus[%0d].,u_edges.,%s.u_rows.", error.layer, bus,
+    path = $sformatf("g_layer[%0d].,g_bus[%0d].,u_edges.,%s.u_column.u_rows.", error.layer, bus,
                      error.last ? "g_last" : "g_first");
     mask = error.kind == 1 ? 512'(1) << (5 + error.group) : (512'(1) << 3) | (512'(1) << (20 + error.group));
     planted = 1'b0;

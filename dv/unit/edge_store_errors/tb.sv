@@ -88,8 +88,8 @@ module tb;
   int left_width;
 
   initial begin
-    right_width = $bits(dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_rows.u_ram.wdata_i);
-    left_width = $bits(dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_rows.u_ram.wdata_i);
+    right_width = $bits(dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.wdata_i);
+    left_width = $bits(dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.wdata_i);
   end
 
   function automatic logic [127:0] error_mask(int bits, int group, int width);
@@ -105,23 +105,23 @@ module tb;
   logic [6:0] left_address;
 
   always @(posedge clk) begin
-    right_written <= dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_rows.u_ram.req_i &&
-                     dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_rows.u_ram.we_i;
-    right_address <= 7'(dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_rows.u_ram.addr_i);
-    left_written <= dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_rows.u_ram.req_i &&
-                    dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_rows.u_ram.we_i;
-    left_address <= 7'(dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_rows.u_ram.addr_i);
+    right_written <= dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.req_i &&
+                     dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.we_i;
+    right_address <= 7'(dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.addr_i);
+    left_written <= dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.req_i &&
+                    dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.we_i;
+    left_address <= 7'(dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.addr_i);
   end
 
   always @(negedge clk) begin
     if (right_written && right_plan[right_address[5:0]] != 0) begin
-      dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_rows.u_ram.mem[right_address] ^=
+      dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.mem[right_address] ^=
           error_mask(int'(right_plan[right_address[5:0]]), int'(right_address[5:0]), right_width);
       right_plan[right_address[5:0]] = '0;
       planted++;
     end
     if (left_written && left_plan[left_address[5:0]] != 0) begin
-      dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_rows.u_ram.mem[left_address] ^=
+      dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.mem[left_address] ^=
           error_mask(int'(left_plan[left_address[5:0]]), int'(left_address[5:0]), left_width);
       left_plan[left_address[5:0]] = '0;
       planted++;

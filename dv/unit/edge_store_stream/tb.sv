@@ -13,10 +13,11 @@ module tb;
   localparam int BankWidth = $clog2(NumBanks);
   localparam int RowsPerGroup = 4;
   localparam int NumGroups = NumRows / RowsPerGroup;
-  localparam int QueueDepth = 16;
-  // A read side with no word in flight reads on while its queue holds at most this many rows
+  localparam int QueueDepth = 32;
+  // A read side with no word in flight reads on while its queue holds at most this many segments. Adjacent
+  // rows of a column here never share a number, so every segment is one row.
   localparam int RestLimit = QueueDepth - RowsPerGroup;
-  localparam int SettleCycles = 40;
+  localparam int SettleCycles = 80;
   localparam int CaseTimeout = 3000;
   localparam int NumberRange = 64;
 
@@ -35,6 +36,7 @@ module tb;
 
   logic [        NumStores-1:0] head_valid;
   logic [         RowWidth-1:0] head_row     [NumStores];
+  logic [         RowWidth-1:0] head_last    [NumStores];
   logic [        TimeWidth-1:0] head_time    [NumStores];
   logic [    LastFragWidth-1:0] head_number  [NumStores];
   logic [        NumStores-1:0] pop;
@@ -72,6 +74,7 @@ module tb;
         .stream_clear_i (stream_clear),
         .head_valid_o   (head_valid[s]),
         .head_row_o     (head_row[s]),
+        .head_last_o    (head_last[s]),
         .head_time_o    (head_time[s]),
         .head_number_o  (number),
         .pop_i          (pop[s]),
@@ -127,6 +130,10 @@ module tb;
           found = -1;
           for (int k = 0; k < expected_rows[s].size(); k++) begin
             if (found < 0 && expected_rows[s][k] == int'(head_row[s])) found = k;
+          end
+          if (head_last[s] != head_row[s]) begin
+            fail($sformatf("%s: store %0d delivers rows %0d to %0d as one segment in cycle %0d, their numbers differ",
+                           case_name, s, head_row[s], head_last[s], cycle));
           end
           if (found < 0) begin
             fail($sformatf("%s: store %0d delivers row %0d in cycle %0d, not expected", case_name, s,
@@ -213,7 +220,8 @@ module tb;
     end
   endtask
 
-  // Write the rows one per cycle, then seal the column in the next cycle
+  // Write the rows one per cycle, then seal the column in the next cycle. The last word is written two
+  // cycles after the seal.
   task automatic write_column(int bank, row_list_t rows, output int seal_at, input bit first_now = 1'b0);
     int groups[$];
     int counts[$];
@@ -233,8 +241,7 @@ module tb;
     seal_at = cycle + 1;
     @(negedge clk);
     seal = 1'b0;
-    @(negedge clk);
-    @(negedge clk);
+    repeat (3) @(negedge clk);
     foreach (write_count[s]) begin
       if (write_count[s] != groups.size()) begin
         fail($sformatf("%s: store %0d wrote %0d words for %0d present groups", case_name, s,
@@ -696,10 +703,10 @@ module tb;
     stream_stalled("one_row_stalled_bank1", 1, one_row_groups(NumGroups, 1), 17, 6);
     stream_stalled("full_groups_stalled", 1, full_groups(NumGroups), 18, 10);
     stream_stalled("full_groups_stalled_bank0", 0, full_groups(NumGroups), 19, 10);
-    stream_stalled("thirteen_one_row_groups_stalled", 0, one_row_groups(RestLimit + 1, 1), 20, 4);
-    stream_stalled("fourteen_one_row_groups_stalled", 1, one_row_groups(RestLimit + 2, 1), 21, 4);
-    stream_stalled("four_full_groups_stalled", 1, full_groups(4), 22, 8);
-    stream_stalled("five_full_groups_stalled", 0, full_groups(5), 23, 8);
+    stream_stalled("twenty_nine_one_row_groups_stalled", 0, one_row_groups(RestLimit + 1, 1), 20, 4);
+    stream_stalled("thirty_one_row_groups_stalled", 1, one_row_groups(RestLimit + 2, 1), 21, 4);
+    stream_stalled("eight_full_groups_stalled", 1, full_groups(RestLimit / RowsPerGroup + 1), 22, 8);
+    stream_stalled("nine_full_groups_stalled", 0, full_groups(RestLimit / RowsPerGroup + 2), 23, 8);
     stream_stalled("two_rows_stalled", 1, rows_per_group(NumGroups, 2), 24, 8);
     stream_stalled("random_rows_stalled", 0, random_rows(), 25, 12);
 
