@@ -579,7 +579,7 @@ fragments stay open until the crossing ends and are walked after it. The walk al
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
 With a full column of four-row fragments on both sides of every boundary (``top/edge_columns_latency``,
-crossing 3), the layers finish 85 cycles after the last hit, against 334 when each scan took one row per
+crossing 3), the layers report done 85 cycles after ``last_i``, against 334 when each scan took one row per
 cycle and the first-column reads waited for the column to be sealed. The last bus again holds its 64
 first-column fragments until the crossing ends, and they leave at one per cycle, so its emission alone ends
 73 cycles after the last hit. Each scan now follows that emission a segment per cycle, close enough that the

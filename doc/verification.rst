@@ -488,7 +488,7 @@ review.
        with one time for every hit. Last, one full column a side at every boundary and 64 pairs in column 20,
        which pass 512 stubs. Two crossings of each, 640 cycles apart. Every frame must be exact, and the
        latency from the last hit to the last trailer word must not exceed 700 cycles. The 512-stub crossings
-       take 990 cycles, so the test is listed as a known failure.
+       take 745 cycles, so the test is listed as a known failure.
      - Latency target, boundary merge
    * - ``stale_rows_crossings``
      - On every bus of both layers, columns of hits one to five columns apart whose rows alternate between two

@@ -99,14 +99,16 @@ These targets run on their own, outside the per-landing CI:
 
 Each figure names the make target that measured it. Figures that are missing were not measured. `make synth`,
 `make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the equivalence proofs of the
-clusterer and the boundary merger were run on this RTL, with the edge-column rows in SRAM, and so were the
-layouts and proofs of the crossing control, framer, packer and slow control. The equivalence figures of the
-table and the front layers are from earlier RTL.
+clusterer and the boundary merger were run on the RTL before the last rework of the clusterer's edge columns
+(segments of rows, a registered group pick, a root look-up over two cycles and registered links), with the
+edge-column rows in SRAM, and so were the layouts and proofs of the crossing control, framer, packer and slow
+control. The rework changes the clusterer alone. The latency row below was measured again on this RTL. The
+equivalence figures of the table and the front layers are from earlier RTL.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: at 640-cycle spacing every hit is accounted for in the trailer, both with random pixels and with clusters of two to four pixels, whose frames all match the model exactly | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Not met with full boundary columns: 994 cycles with a full column of fragments on both sides of every boundary and 512 stubs passed (see Known issues). Met in every other test that checks it, at worst: 610 cycles with 504 stubs passed in regions 0 to 3, 574 cycles with 480 stubs at full rate, 509 cycles under full load, 613 cycles with the spy sampling every crossing, 678 cycles with 256 clusters in every region and 512 stubs at a row tolerance of 511, 613 cycles with a fully hot right-side column and late left-side hits. The specification's budget per stage holds for equal region offsets (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`, `top/edge_columns_latency`) |
+| Trailer within 700 cycles of the crossing's last hit with at most 512 stubs passed | Not met with full boundary columns: 745 cycles with a full column of fragments on both sides of every boundary and 512 stubs passed (see Known issues). Met in every other test that checks it, at worst: 616 cycles with 504 stubs passed in regions 0 to 3, 574 cycles with 480 stubs at full rate, 510 cycles under full load, 638 cycles with the spy sampling every crossing, 682 cycles with 256 clusters in every region and 512 stubs at a row tolerance of 511, 422 cycles with a fully hot right-side column and late left-side hits. The specification's budget per stage holds for equal region offsets (see Known issues) | `make test` (`top/latency`, `top/cluster_rate`, `top/full_load`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`, `top/edge_columns_latency`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 277 frames, no difference from the model, `CNT_SEU` 39,994. In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, edge-column store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of 155 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,216 flip pairs, 145 of them in edge-column stores | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/edge_store_errors`, `top/edge_double_reuse`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`, `unit/cluster_layer`, `unit/edge_store_errors`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
@@ -160,8 +162,8 @@ with `IDLE_CLOSE` set to 8.
 |---|---|
 | Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 175,054 cells and 22,248 flops (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Of its flops, the cluster records hold 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
 | Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
-| Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). The two worst paths run from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. Neither has been split. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,111 cells and 22,297 flops, and synthesis's own estimate misses the clock by 0.10 ns. After route it meets setup by only +0.010 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.284 ns), and the worst hold slack is +0.525 ns at the slow corner and +0.141 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). Any added delay on the link array path will miss, and the cluster layer around the clusterers has not been laid out. |
-| Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 994 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`). With two full columns at every second boundary and 256 stubs it takes 673 cycles. |
+| Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). In that run the two worst paths ran from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. This RTL registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge before they are written into the link array, but neither the synthesis of the layer nor the layout below has been repeated on it, so every figure in this line is from the RTL before those changes. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,111 cells and 22,297 flops, and synthesis's own estimate misses the clock by 0.10 ns. After route it meets setup by only +0.010 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.284 ns), and the worst hold slack is +0.525 ns at the slow corner and +0.141 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). In that layout any added delay on the link array path would have missed, and the cluster layer around the clusterers has not been laid out. |
+| Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 745 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`), on the RTL with edge columns scanned a segment per cycle. The cluster layers report done 85 cycles after the crossing ends, because the last bus holds its 64 first-column fragments until then and emits them one per cycle, and sending the 512 stubs takes the rest. With two full columns at every second boundary and 256 stubs it takes 457 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
 | Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs take the routed netlists of the crossing control, framer, packer and slow control (see Gate-level runs). The other laid-out units have several instances in the top, so their netlists cannot replace one instance. |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
