@@ -102,7 +102,8 @@ Each figure names the make target that measured it. Figures that are missing wer
 clusterer and the boundary merger were run on the RTL before the last rework of the clusterer's edge columns
 (segments of rows, a registered group pick, a root look-up over two cycles and registered links), with the
 edge-column rows in SRAM, and so were the layouts and proofs of the crossing control, framer, packer and slow
-control. The rework changes the clusterer alone. The latency row below was measured again on this RTL. The
+control. The rework changes the clusterer alone. The latency row and the figures of `make synth-unit UNIT=hsl_cluster_layer`
+below were measured again on this RTL. The
 equivalence figures of the table and the front layers are from earlier RTL.
 
 | Target from the requirements | Figure | Measured by |
@@ -126,8 +127,8 @@ Other figures:
 | Auto-mask detection, `N` 16 and `T` 8 | A hot pixel on a quiet bus is masked from the ninth crossing, one on a bus with 200 other hits per crossing from crossing 59 | `make test` (`top/automask_hot_busy`) |
 | Correlator window | At most 28 tops of one band in a bottom's reach with 256 clusters in every region, so no drop below the capacity of 32 | `make test` (`top/even_regions`) |
 | Size before placement | 4,225,222 cells, 627,653 flops, 247 SRAM macros, 83.7 mm², against the architecture's 2.5 million cells; 6,582,988 cells and 800,211 flops before the plain line buffer, the SRAM body queues and the edge stores. By unit (copies, cells of all copies, flops): clusterers 16, 2,640,814, 338,270; correlation 1, 774,681, 123,917; front layers 2, 260,370, 55,474; boundary mergers 14, 242,380, 50,764; cluster stores 2, 117,279, 26,882; cluster layers' own logic 2, 103,006, 17,306; the rest 86,692 cells | `make synth` |
-| One clusterer (buses 1 to 6, two crossing banks), slow corner | 175,054 cells, 22,248 flops and 3 SRAM macros, against the budget of 80,000 cells and 12,000 flops. The same run on the RTL before the edge rows moved to SRAM gave 320,916 cells and 31,261 flops. The synthesis estimate of the worst setup slack of the whole layer is -2.99 ns, against -2.52 ns before | `make synth-unit UNIT=hsl_cluster_layer` |
-| One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
+| One clusterer (buses 1 to 6, two crossing banks), slow corner | 178,132 to 178,626 cells, 23,745 flops and 3 SRAM macros on this RTL, against the budget of 80,000 cells and 12,000 flops. The same run gave 175,054 cells and 22,248 flops before the last edge-column rework, and 320,916 cells and 31,261 flops before the edge rows moved to SRAM. The synthesis estimate of the worst setup slack of the whole layer is -1.80 ns, from a left walk queue pointer of a boundary merger into its output stage, and the worst path of a clusterer is at -1.34 ns, from the split register of a first-column edge store into its segment queue. Before the rework the layer's estimate was -2.99 ns, and -2.52 ns before the SRAM move | `make synth-unit UNIT=hsl_cluster_layer` |
+| One cluster layer | 1,527,049 cells, 213,262 flops, 65 macros on this RTL; the layer's own logic 51,138 cells and 8,642 flops with the body queues in SRAM, against 195,595 cells and 44,332 flops with them in flops on earlier RTL | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
 | Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The routed netlists of the framer, packer, crossing control and slow control are proved equal to this RTL. The table and both front layers were proved on earlier RTL | `make equiv-units`, `make pnr-unit` |
 | Line and branch coverage | 96.6% of lines (803 of 831) and 97.8% of branches (1,125 of 1,150) of the RTL, 20 of the 21 cover properties, over the 69 of 146 tests that ran in Verilator on the RTL before the edge-column rows moved to SRAM: every unit test, `top/rejects`, `top/readback_restart`, `top/startup`, `top/time_corr_burst` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
@@ -160,9 +161,9 @@ with `IDLE_CLOSE` set to 8.
 
 | Item | Reason |
 |---|---|
-| Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 175,054 cells and 22,248 flops (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Of its flops, the cluster records hold 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
+| Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 178,132 to 178,626 cells and 23,745 flops on this RTL, and to 175,054 cells and 22,248 flops before the last edge-column rework (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Before the rework, of its flops, the cluster records held 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
 | Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
-| Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). In that run the two worst paths ran from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. This RTL registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge before they are written into the link array, but neither the synthesis of the layer nor the layout below has been repeated on it, so every figure in this line is from the RTL before those changes. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,111 cells and 22,297 flops, and synthesis's own estimate misses the clock by 0.10 ns. After route it meets setup by only +0.010 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.284 ns), and the worst hold slack is +0.525 ns at the slow corner and +0.141 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). In that layout any added delay on the link array path would have missed, and the cluster layer around the clusterers has not been laid out. |
+| Clusterer timing | On this RTL the synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`). Before the last edge-column rework the estimate was -2.99 ns, and the two worst paths ran from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. This RTL registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge before they are written into the link array. The layout has not been repeated on it, so the figures below are from the RTL before the rework. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,111 cells and 22,297 flops, and synthesis's own estimate misses the clock by 0.10 ns. After route it meets setup by only +0.010 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.284 ns), and the worst hold slack is +0.525 ns at the slow corner and +0.141 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). In that layout any added delay on the link array path would have missed, and the cluster layer around the clusterers has not been laid out. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 745 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`), on the RTL with edge columns scanned a segment per cycle. The cluster layers report done 85 cycles after the crossing ends, because the last bus holds its 64 first-column fragments until then and emits them one per cycle, and sending the 512 stubs takes the rest. With two full columns at every second boundary and 256 stubs it takes 457 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
 | Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs take the routed netlists of the crossing control, framer, packer and slow control (see Gate-level runs). The other laid-out units have several instances in the top, so their netlists cannot replace one instance. |
