@@ -79,17 +79,21 @@ sequencing.
      - First-column and last-column fragment numbers of every entry, their fold in the record stage, the links
        of merged numbers, the triplicated issue counts and the read port of the emission.
    * - ``hsl_cluster_edges``
-     - Both edge columns of the bus, each with its store, its links and its run scan.
+     - Both edge columns of the bus, each an ``hsl_cluster_edge_column``.
+   * - ``hsl_cluster_edge_column``
+     - Store, links and run scan of one edge column, with the filters that keep late links and leaves of a
+       closed crossing out of its bank.
    * - ``hsl_cluster_edge_store``
      - Rows of one edge column in single-port SRAM by groups of four, with SECDED, the write buffer of the
-       open group, the present mask, and the read side that passes the present rows of the scanned bank in
-       row order through a 16-entry queue. Its write and read pointers are a triplicated register.
+       open group, the present and pending masks, and the read side that passes the segments of the scanned
+       bank in row order through a 32-entry queue. Its write and read pointers are a triplicated register.
    * - ``hsl_cluster_edge_links``
-     - Link array, linked and leave masks of one edge column and the root look-up of the row at the head of
-       the queue.
+     - Link register, link array, linked and leave masks of one edge column and the two steps of the root
+       look-up.
    * - ``hsl_cluster_edge_scan``
-     - Run scan of one edge column, placed for the first and the last column. Its crossing tag, run position
-       and run valid flag are a triplicated register. It writes back the root of every row it enters.
+     - Run scan of one edge column, placed for the first and the last column, with its look-up stage. Its
+       crossing tag, look-up valid flag, run position and run valid flag are a triplicated register. It
+       writes back the root of every segment whose fragment has left.
 
 Line buffer
 ~~~~~~~~~~~
@@ -216,10 +220,10 @@ they are not triplicated. The planes are cleared at every column start and cross
 
 The fragment number issue counts are a triplicated register, and the tag of the record stage, which selects
 the bank of the edge-row writes and tells the last-column scan that its crossing has left, is part of the
-clusterer's triplicated control state. Each edge store keeps its open group, seal request, read position,
-words in flight, stop flag and queue pointers in a triplicated register, and each edge scan its crossing tag,
-run position and run valid flag. The SRAM words, the write buffer, the queue entries, the present masks, the
-link arrays and the leave masks are data.
+clusterer's triplicated control state. Each edge store keeps its open group, seal request, next pick, words in
+flight, stop flag and queue pointers in a triplicated register, and each edge scan its crossing tag, look-up
+valid flag, run position and run valid flag. The SRAM words, the write register and buffer, the queue entries,
+the present and pending masks, the link registers and arrays and the leave masks are data.
 
 Boundary merge
 --------------
@@ -251,6 +255,12 @@ Links are written into a small array per side and crossing bank (64 or 256 numbe
 write ports, together with a linked mask. A link always points to a smaller number. Nothing is rewritten
 per row, and the only per-entry logic is the fold over the 66 table entries.
 
+The links of a merge are registered once before they are written, so that the write decode of the link
+array starts from flops, and a link lands in the cycle after the record stage makes it. Until then its number
+looks like a root of its own. That number belongs to an open cluster and is not its smallest, so it never
+leaves, and the scan only waits one cycle longer at a row that carries it. A link that arrives in the cycle
+in which the scan clears its bank is dropped, as it would have been cleared had it been written at once.
+
 Finding the root of a row
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -267,6 +277,15 @@ row's number is never linked: a link to a smaller number would name a row that t
 fragment would have left already. The assertion ``CompressOpen`` checks that every root the scan writes back
 has left, and ``LinksDown`` that every link points to a smaller number.
 
+The look-up is split over two cycles. When a segment enters the scan's look-up stage, the first step of its
+number is read and registered with it, and the second step and the leave mask are read in the next cycle.
+While the segment waits there, its first step is read again every cycle, because a merge can still link its
+number. A first step that is one cycle old can only name a number of the same cluster, and such a number is
+in the leave mask only if it is the root, so an old step never makes a row look final with a wrong root. The
+scan writes the root back as soon as the held segment's fragment has left, whether or not the segment is taken
+in that cycle. The segment behind it reads its first step in that same cycle and misses the write, but its
+second step comes a cycle later and sees it, which is all that the argument above needs.
+
 The link, linked and leave arrays are cleared with the present mask when the scan of their bank ends.
 
 Edge-column stores
@@ -275,25 +294,34 @@ Edge-column stores
 Each edge column of a bus has one single-port SRAM of 128 words through the RAM wrapper, 64 groups of four
 rows per crossing bank. A word holds ``{time, number}`` for its four rows (56 data bits and 7 check bits in the
 first column, 64 and 8 in the last), and the present mask of 256 bits per bank, in flops, says which rows hold
-a hit. Rows arrive in row order, so the rows of one group gather in a write buffer of four entries, and the
-buffer is written as one word, once, when a row of another group or bank arrives or one cycle after the
-column is sealed. The first column is sealed when the record stage passes it, the last column at the
-crossing end.
+a hit. Rows arrive in row order and are registered once before they enter a write buffer of four entries,
+in which the rows of one group gather. The buffer is written as one word, once, when a row of another group
+or bank arrives or two cycles after the column is sealed. The first column is sealed when the record stage
+passes it, the last column at the crossing end.
 
-The read side serves the bank of its scan. It picks the next group at or after its position that has a
-present row and is complete, reads its word, registers it, decodes it, and pushes its present rows into a
-16-entry queue in the next cycle. A read is issued only when the queue has room for four rows for each word
-in flight and for the new one, so up to three words are in flight and a dense column streams at one word per
-cycle. A group is complete when the write buffer has moved past it, or the column is sealed and the buffer has
-been written. Writes take the port first, so a read waits while a write is due.
+Rows of one word that follow each other and carry the same number form a segment. They belong to one
+fragment, so the scan can take a whole segment with one root look-up. A row written right below a row of its
+segment stores the earlier of its own time and the time stored above it, so the last row of a segment holds
+the earliest time of the segment. The compare is made on the registered row, beside the number compare.
 
-The scan takes the row at the head of the queue. It extends its run when that row is the next row, has left
-and has the run's root, and it ends the run when the head row does not fit or when the read side has passed
-the row below the run without finding it. In the same cycle it can start the next run with the head row, so
-the scan still takes one row per cycle. The read side reports as passed every row below the oldest group it
-has in flight or its next group, and reports the column done once it is sealed, every group is passed and no
-word is in flight. The run scan then closes the column with its end-of-column marker and clears the present,
-linked and leave masks of the bank.
+The read side serves the bank of its scan from the first row written on, in both columns. A pending mask of
+64 bits per bank marks the groups whose word is written and not yet read. It is set when the buffer is
+written and cleared when the word is read, so a pending group is always complete. The next group to read is
+the lowest pending one, and it is kept in a register. Both candidates for the following pick, the lowest
+pending group and the lowest one besides the group read now, come from flops, and the read only selects
+between them. The word read is registered, decoded, registered with its present rows again, and split into
+segments, which enter a 32-entry queue. A read is issued only when the queue has room for four segments for
+each word in flight and for the new one, so a dense column streams at one word per cycle. Writes take the
+port first, so a read waits while a write is due.
+
+The scan takes the segment at the head of the queue into its look-up stage. It extends its run when that
+segment starts at the next row, has left and has the run's root, and it ends the run when the segment does
+not fit or when the read side has passed the row below the run without finding it. In the same cycle it can
+start the next run with the segment, so the scan takes one segment, up to a word of rows, per cycle. The read
+side reports as passed every row below the oldest group it has in flight, its lowest pending group, or the
+open group, one cycle late. It reports the column done once it is sealed, its last row is written, no group
+is pending and no word is in flight. The run scan then closes the column with its end-of-column marker and
+clears the present, pending, linked and leave masks of the bank.
 
 A single error in a word read is corrected and counted. The first word read with a double error stops the read
 side for that crossing: it is counted, its rows and every later row are dropped, the words still in flight are
@@ -303,21 +331,106 @@ whose link points past a dropped row is never looked at. Each clusterer reports 
 errors of each column, with the crossing tag of the double error, and the layer sums them for
 ``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` and sets ``edge_double`` in the crossing's trailer.
 
+Edge store ports
+~~~~~~~~~~~~~~~~
+
+``hsl_cluster_edge_store`` has the parameters ``NumBanks`` (crossing banks, 2 by default in the layer) and
+``NumberWidth`` (6 bits in the first column, 8 in the last). Cycles below are counted from the cycle in which
+an input is first seen high at a rising edge. ``bound_o``, ``single_o`` and ``double_o`` are registered, and
+the other outputs are decoded from registers in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``rst_tmr_ni``, ``rst_ni``
+     - in
+     - Active-low asynchronous resets, three copies for the triplicated pointers and one for the rest. After
+       a reset every bank is empty, nothing is in flight and the queue is empty.
+   * - ``write_i``, ``write_bank_i``, ``write_row_i``, ``write_time_i``, ``write_number_i``
+     - in
+     - One row per cycle. The rows of a bank arrive in increasing row order, each row once.
+   * - ``seal_i``
+     - in
+     - One-cycle pulse in a cycle after the last row of the column. No row of the last group may follow it.
+   * - ``stream_bank_i``
+     - in
+     - Bank that is read. It may change only while ``stream_start_i`` is low or in the cycle after
+       ``stream_clear_i``.
+   * - ``stream_start_i``
+     - in
+     - Level, held high for the whole scan. Groups are read only while it is high.
+       ``hsl_cluster_edge_column`` ties it high, so both columns are read from the first row written.
+   * - ``stream_sealed_i``
+     - in
+     - Level, high from the cycle of ``seal_i`` or later until the clear. It lets the column be done.
+   * - ``stream_clear_i``
+     - in
+     - One-cycle pulse that ends the scan of ``stream_bank_i``. It clears the bank's present and pending
+       masks, the queue, the stop flag and ``bound_o``. The scan gives it once ``done_o`` is high and the
+       queue is empty.
+   * - ``head_valid_o``
+     - out
+     - The queue holds a segment.
+   * - ``head_row_o``, ``head_last_o``
+     - out
+     - First and last row of the segment at the head, both in the same group.
+   * - ``head_time_o``, ``head_number_o``
+     - out
+     - Earliest time of the segment's rows and their common number.
+   * - ``pop_i``
+     - in
+     - Takes the head segment in this cycle. Allowed only while ``head_valid_o`` is high.
+   * - ``bound_o``
+     - out
+     - Every present row below it has entered the queue. It is the first row of the oldest group in
+       flight, or else of the next group that has rows (the lowest pending group), or else of the bank's
+       group in the write buffer or write register. With none of these it is 256 once the column is
+       sealed and 0 before. It is 256 once the read side has stopped. It is registered, so it shows the
+       state of the cycle before.
+   * - ``done_o``
+     - out
+     - The column is sealed, no row of the bank waits in the write register or buffer, no group is pending
+       (or the read side has stopped) and no word is in flight. Segments can still be in the queue.
+   * - ``single_o``, ``double_o``
+     - out
+     - One-cycle pulse for each word read with a corrected or a double error while the read side runs,
+       three cycles after its read.
+   * - ``seu_o``
+     - out
+     - The copies of the triplicated pointers differ.
+
+The read side keeps these delays:
+
+* A row is registered in the cycle after it is on the pins. A group's word is written in that cycle when the
+  row opens another group, and the last word of a column two cycles after ``seal_i``. A word becomes
+  pending when it is written.
+* The first read is issued in the cycle after ``stream_start_i`` is first high, when a group is pending and
+  no write is due. The segments of a word read in cycle ``r`` are at the head from cycle ``r + 4``.
+* A read is issued when the queue holds at most ``28 - 4k`` segments with ``k`` words in flight, so
+  a consumer that pops every cycle gets one word per cycle, and a stalled consumer leaves the read side at
+  rest with up to 32 segments in the queue.
+* ``done_o`` rises in the cycle in which the segments of the last word reach the queue, ``r + 4`` for a last
+  read in cycle ``r``.
+
 Run scans
 ~~~~~~~~~
 
 The runs are walked while the crossing streams, in the order the specification gives:
 
-* The first-column scan of a crossing starts once the record stage has a hit past the bus's first column, or
-  at the crossing end. It takes the present rows one per cycle and waits at a row until its fragment has
+* The first-column scan of a crossing reads the rows while they are written, so its queue is full when the
+  fragments start to leave. It takes one segment per cycle and waits at a segment until its fragment has
   left. A run ends at the first row below that is empty, has another root or has not yet left. A row whose
   fragment is still open can never join a fragment that has already left, so the last case is a real run end.
   The run carries the root as its fragment number.
-* The last-column scan works the same way but runs while the bus still streams its last column. Rows are
-  written in hit order, so every row of a complete group has been swept. It closes the column only after the
-  crossing has left the record stage.
-* Each scan looks up one number per cycle, the row at the head of its queue, in two reads of the link array
-  and one of the leave mask.
+* The last-column scan works the same way. Its fragments leave while the bus still streams its last column.
+  Rows are written in hit order, so every row of a complete group has been swept. Each scan closes its column
+  only once it is sealed: the first column when the record stage passes it, the last column when the crossing
+  has left the record stage.
+* Each scan looks up one number per cycle, in two reads of the link array over two cycles and one read of the
+  leave mask.
 * Runs of either side take the record of their fragment from the store of that side, or from a four-entry
   buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
   Store words carry SECDED. The word read is registered before it is decoded, so a run enters its walk
@@ -384,8 +497,9 @@ of each edge column. Only the body queues hold more than 4,096 bits, and they ar
      - 328 or 324 bits of flops
    * - Edge rows, one per edge column of a bus
      - ``hsl_cluster_edge_store``
-     - 16 rows of 22 bits (first column) or 24 bits (last column)
-     - 352 or 384 bits of flops, and a write buffer of four rows
+     - 32 segments of 24 bits (first column) or 26 bits (last column)
+     - 768 or 832 bits of flops, a write register, a write buffer of four rows and a split register of one
+       word
 
 Body queue depth
 ~~~~~~~~~~~~~~~~
@@ -464,6 +578,13 @@ The dense case keeps its delay for two reasons. The last bus has hits in its fir
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
+With a full column of four-row fragments on both sides of every boundary (``top/edge_columns_latency``,
+crossing 3), the layers report done 85 cycles after ``last_i``, against 334 when each scan took one row per
+cycle and the first-column reads waited for the column to be sealed. The last bus again holds its 64
+first-column fragments until the crossing ends, and they leave at one per cycle, so its emission alone ends
+73 cycles after the last hit. Each scan now follows that emission a segment per cycle, close enough that the
+merger finds most fragments in its buffer of recent writes.
+
 ``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
 apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, with the relabelled rows of
 the previous design beside the rows written once. The slack is the synthesis estimate for the whole layer at
@@ -513,8 +634,9 @@ The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both ba
 specification's limit for a flop array. It takes up to four link writes and one write-back per cycle, which a
 single-port SRAM cannot serve.
 
-The root look-up is two reads of the link array and a read of the leave mask after the queue head, in one
-cycle.
+The look-up stage reads the link array three times per cycle: the first step of the queue head and of the
+held segment, and the second step of the held segment. The writes of the array come from the link register
+and the scan's own write-back, so no path runs from the record stage into the array.
 
 A row of the open group waits in the write buffer until a later group starts or the column is sealed, so the
 last-column scan can end a run only once the column has moved one group past it. The delays from ``last_i`` to
@@ -540,7 +662,7 @@ of ``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingB
 
 Two banks are enough when crossing starts keep the 640-cycle spacing of the specification, because a
 crossing's window is at most 512 cycles and its merge ends about 210 cycles after its end. Each clusterer
-asserts ``FirstColumnBankBusy`` or ``LastColumnBankBusy`` when a crossing writes a boundary-column row before
+asserts ``ColumnBankBusy`` in the column concerned when a crossing writes a boundary-column row before
 the scan of the crossing two banks earlier has ended, and each merger asserts ``LeftStoreBusy`` and
 ``RightStoreBusy`` when a fragment is written before the walk of that crossing has ended. Four banks are
 kept as an option for traffic that breaks the spacing, and you select them by changing the local parameter,
