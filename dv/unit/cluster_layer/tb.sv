@@ -136,14 +136,7 @@ module tb;
     int    queue_lossy;
   } pending_t;
 
-  logic           [              2:0] rst_tmr_n;
-  logic                               rst_n;
-
-  logic           [BusesPerLayer-1:0] valid;
-  timed_hit_t     [BusesPerLayer-1:0] hit;
-  logic                               last;
-  logic           [    SlotWidth-1:0] slot;
-  cfg_back_t      [     NumSlots-1:0] cfg_back;
+  `include "hsl_cluster_layer_dut.svh"
 
   // Driver side of the inputs, applied on the falling edge
   logic           [BusesPerLayer-1:0] drive_valid = '0;
@@ -151,20 +144,6 @@ module tb;
   logic                               drive_last = 1'b0;
   logic           [    SlotWidth-1:0] drive_slot = '0;
   logic                               drive_rst_n = 1'b0;
-
-  logic           [   NumRegions-1:0] cluster_valid;
-  cluster_t       [   NumRegions-1:0] cluster;
-  logic           [   NumRegions-1:0] cluster_edge;
-  logic                               done;
-  logic           [    SlotWidth-1:0] done_slot;
-  cluster_stats_t                     stats;
-  logic                               stats_valid;
-  logic           [              3:0] table_full;
-  logic           [              3:0] frag_single;
-  logic           [              3:0] frag_double;
-  logic           [              3:0] queue_single;
-  logic           [              3:0] queue_double;
-  logic                               seu;
 
   int                                 seed;
   longint                             cycle = 0;
@@ -201,32 +180,6 @@ module tb;
     rst_n = drive_rst_n;
     rst_tmr_n = {3{drive_rst_n}};
   end
-
-  hsl_cluster_layer #(
-      .Layer(0)
-  ) dut (
-      .clk_i          (clk),
-      .rst_tmr_ni     (rst_tmr_n),
-      .rst_ni         (rst_n),
-      .valid_i        (valid),
-      .hit_i          (hit),
-      .last_i         (last),
-      .slot_i         (slot),
-      .cfg_back_i     (cfg_back),
-      .cluster_valid_o(cluster_valid),
-      .cluster_o      (cluster),
-      .cluster_edge_o (cluster_edge),
-      .done_o         (done),
-      .done_slot_o    (done_slot),
-      .stats_o        (stats),
-      .stats_valid_o  (stats_valid),
-      .table_full_o   (table_full),
-      .frag_single_o  (frag_single),
-      .frag_double_o  (frag_double),
-      .queue_single_o (queue_single),
-      .queue_double_o (queue_double),
-      .seu_o          (seu)
-  );
 
   // Plant errors in the fragment stores: one or two bits of every word are flipped just after its
   // write, so every store read of it sees the error

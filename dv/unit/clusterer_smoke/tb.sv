@@ -25,22 +25,7 @@ module tb;
     int tot;
   } pixel_t;
 
-  logic rst_n = 1'b1;
-  logic [2:0] rst_tmr_n;
-  logic [BusesPerLayer-1:0] valid;
-  timed_hit_t [BusesPerLayer-1:0] hit;
-  logic last;
-  logic [SlotWidth-1:0] slot;
-  cfg_back_t [NumSlots-1:0] cfg_back;
-  logic [NumRegions-1:0] cluster_valid;
-  cluster_t [NumRegions-1:0] cluster;
-  logic [NumRegions-1:0] cluster_edge;
-  logic done;
-  logic [SlotWidth-1:0] done_slot;
-  cluster_stats_t stats;
-  logic stats_valid;
-  logic [3:0] table_full;
-  logic seu;
+  `include "hsl_cluster_layer_dut.svh"
 
   pixel_t bus_hits[BusesPerLayer][$];
   pixel_t follow_hits[BusesPerLayer][$];
@@ -51,28 +36,6 @@ module tb;
   int cycle;
 
   assign rst_tmr_n = {3{rst_n}};
-
-  hsl_cluster_layer #(
-      .Layer(0)
-  ) dut (
-      .clk_i          (clk),
-      .rst_tmr_ni     (rst_tmr_n),
-      .rst_ni         (rst_n),
-      .valid_i        (valid),
-      .hit_i          (hit),
-      .last_i         (last),
-      .slot_i         (slot),
-      .cfg_back_i     (cfg_back),
-      .cluster_valid_o(cluster_valid),
-      .cluster_o      (cluster),
-      .cluster_edge_o (cluster_edge),
-      .done_o         (done),
-      .done_slot_o    (done_slot),
-      .stats_o        (stats),
-      .stats_valid_o  (stats_valid),
-      .table_full_o   (table_full),
-      .seu_o          (seu)
-  );
 
   // Collect every cluster that leaves
   always @(posedge clk) begin

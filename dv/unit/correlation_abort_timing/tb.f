@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 +incdir+rtl/common
 +incdir+dv/unit/correlation_abort
 rtl/pkg/hsl_pkg.sv
