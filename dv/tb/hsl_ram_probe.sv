@@ -65,17 +65,33 @@ module hsl_ram_probe #(
     end
   endtask
 
-  // Count the accesses of a watched RAM and the most words written but not yet read
+  // Count the accesses of a watched RAM and the most words written but not yet read, and check them
+  // against a queue that writes in address order and reads each word once
   bit watched = 1'b0;
+  bit held[Depth];
+  int next_write = -1;
 
   always @(ram_watch_fire) begin
     watched = ram_watch_path != "" && ram_path_matches(path, ram_watch_path);
+    foreach (held[index]) held[index] = 1'b0;
+    next_write = -1;
   end
 
   always @(negedge clk_i) begin
     if (watched && req_i === 1'b1) begin
-      if (we_i === 1'b1) ram_watch_writes++;
-      else ram_watch_reads++;
+      if (we_i === 1'b1) begin
+        if (ram_watch_first_write < 0) ram_watch_first_write = cycle;
+        ram_watch_writes++;
+        if (addr_i < Depth && held[addr_i]) ram_watch_overwrites++;
+        if (next_write >= 0 && addr_i != 32'(next_write)) ram_watch_order_errors++;
+        if (addr_i < Depth) held[addr_i] = 1'b1;
+        next_write = int'((addr_i + 1) % Depth);
+      end else begin
+        if (ram_watch_first_read < 0) ram_watch_first_read = cycle;
+        ram_watch_reads++;
+        if (addr_i >= Depth || !held[addr_i]) ram_watch_stray_reads++;
+        else held[addr_i] = 1'b0;
+      end
       if (ram_watch_writes - ram_watch_reads > ram_watch_peak) ram_watch_peak = ram_watch_writes - ram_watch_reads;
     end
   end

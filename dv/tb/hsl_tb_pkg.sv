@@ -290,6 +290,14 @@ package hsl_tb_pkg;
   int           ram_watch_writes = 0;
   int           ram_watch_reads = 0;
   int           ram_watch_peak = 0;
+  // Accesses that break the queue order of the watched RAM: a write over a word not yet read, a read
+  // of a word not written since the watch began or already read, a write out of address order
+  int           ram_watch_overwrites = 0;
+  int           ram_watch_stray_reads = 0;
+  int           ram_watch_order_errors = 0;
+  // Cycles of the first write and the first read of the watched RAM, -1 before them
+  longint       ram_watch_first_write = -1;
+  longint       ram_watch_first_read = -1;
   event         ram_watch_fire;
 
   function automatic void ram_register(input string path, input int depth, input int width);

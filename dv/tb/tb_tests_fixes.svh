@@ -361,6 +361,173 @@
     report_checks("body_queue_errors");
   endtask
 
+  // Body queue at full depth
+
+  localparam int BacklogColumns = 31;
+  localparam int BacklogRows = 16;
+  localparam int BacklogToa = 200;
+  localparam int BacklogQueueWords = 256;
+
+  // An inserted crossing of 256 cycles whose seven boundaries are dense in one layer. Buses 1 to 6 send
+  // their first column in odd rows in the first 128 cycles and their last column in even rows in the
+  // last 128, bus 0 its last column and bus 7 its first column in the last 128, with left times of 30
+  // and 34, so every left run pairs with the right run below it and each walk takes two steps per
+  // left run. With the bottom layer dense the top layer repeats one row in sixteen of each column, so
+  // some bottoms form stubs.
+  function automatic int backlog_dense_crossing(input int layer);
+    int handle;
+    handle = hm_xing_new();
+    for (int boundary = 1; boundary < 8; boundary++) begin
+      int right_offset;
+      right_offset = boundary == 7 ? 128 : 0;
+      for (int index = 0; index < 128; index++) begin
+        push_hit(handle, layer, right_offset + index, 64 * boundary, 2 * index + 1, 30, 5);
+        if (layer == 0 && index % 16 == 8) begin
+          push_hit(handle, 1, right_offset + index, 64 * boundary, 2 * index + 1, 30, 5);
+        end
+      end
+    end
+    for (int boundary = 1; boundary < 8; boundary++) begin
+      for (int index = 0; index < 128; index++) begin
+        push_hit(handle, layer, 128 + index, 64 * boundary - 1, 2 * index, 30 + ((2 * index) & 4), 5);
+        if (layer == 0 && index % 16 == 0) push_hit(handle, 1, 128 + index, 64 * boundary - 1, 2 * index, 30, 5);
+      end
+    end
+    return handle;
+  endfunction
+
+  // An inserted crossing in which bus 7 of one layer sends 128 one-pixel fragments in its first column,
+  // in odd rows, in its last 128 cycles, with nothing across the boundary
+  function automatic int first_column_crossing(input int layer);
+    int handle;
+    handle = hm_xing_new();
+    for (int index = 0; index < 128; index++) push_hit(handle, layer, 128 + index, 448, 2 * index + 1, 30, 5);
+    return handle;
+  endfunction
+
+  // From its first cycle, one bus of one layer closes 496 one-pixel clusters, 16 in every second
+  // column, at a time past RT_EDGE4 so that every one is counted as discarded, while pairs in region 1
+  // give the crossing its stubs
+  function automatic int backlog_stream_crossing(input int layer, input int bus);
+    int handle;
+    handle = hm_xing_new();
+    for (int column = 0; column < BacklogColumns; column++) begin
+      for (int row = 0; row < BacklogRows; row++) begin
+        push_hit(handle, layer, BacklogRows * column + row, 64 * bus + 1 + 2 * column,
+                 (256 / BacklogRows) * row, BacklogToa, 4);
+      end
+    end
+    for (int index = 0; index < 4; index++) push_pair(handle, 5 + index, 84, 100 + 20 * index);
+    return handle;
+  endfunction
+
+  // Watch the body queue of one bus from here on
+  task automatic backlog_watch(input int layer, input int bus);
+    ram_watch_path = $sformatf("g_layer[%0d].,g_body[%0d].,u_body_fifo.", layer, bus);
+    ram_watch_writes = 0;
+    ram_watch_reads = 0;
+    ram_watch_peak = 0;
+    ram_watch_overwrites = 0;
+    ram_watch_stray_reads = 0;
+    ram_watch_order_errors = 0;
+    ram_watch_first_write = -1;
+    ram_watch_first_read = -1;
+    ->ram_watch_fire;
+  endtask
+
+  // Check the SRAM accesses of the watched body queue against its room and order, and against the
+  // SRAM words that it had to hold at once
+  task automatic backlog_check(input int layer, input int bus, input longint stream_start,
+                               input int least_words, inout int deepest);
+    $display("tb: layer %0d: body queue of bus %0d: %0d words written and %0d read, at most %0d held (%0d clusters)",
+             layer, bus, ram_watch_writes, ram_watch_reads, ram_watch_peak, 2 * ram_watch_peak);
+    if (ram_watch_first_write >= 0 && ram_watch_first_read >= 0) begin
+      $display("tb: layer %0d: first word written %0d cycles and first word read %0d cycles after the real start",
+               layer, ram_watch_first_write - stream_start, ram_watch_first_read - stream_start);
+    end
+    if (ram_watch_peak > deepest) deepest = ram_watch_peak;
+    if (ram_watch_peak < least_words) begin
+      fail($sformatf("layer %0d: the body queue held at most %0d SRAM words, fewer than the %0d required",
+                     layer, ram_watch_peak, least_words));
+    end
+    if (ram_watch_peak > BacklogQueueWords) begin
+      fail($sformatf("layer %0d: the body queue held %0d SRAM words, over its %0d", layer, ram_watch_peak,
+                     BacklogQueueWords));
+    end
+    if (ram_watch_overwrites != 0 || ram_watch_stray_reads != 0 || ram_watch_order_errors != 0) begin
+      fail($sformatf("layer %0d: %0d writes over unread words, %0d reads of words not held, %0d writes out of order",
+                     layer, ram_watch_overwrites, ram_watch_stray_reads, ram_watch_order_errors));
+    end
+    if (ram_watch_writes != ram_watch_reads) begin
+      fail($sformatf("layer %0d: %0d body queue words written but %0d read", layer, ram_watch_writes,
+                     ram_watch_reads));
+    end
+  endtask
+
+  // A real start just after the guard interval of an inserted crossing, in the bottom and then in the
+  // top layer, while one bus of the same layer closes a cluster every cycle from that start. With
+  // first_column set the inserted crossing fills the first column of the streaming bus (bus 7),
+  // otherwise it carries the longest merge and bus 0, whose region waits for it, streams.
+  task automatic run_inserted_backlog(input string name, input bit first_column, input int least_words);
+    int addrs[$];
+    string names[$];
+    int deepest;
+    int bus;
+
+    addrs = {RegCntQueueSingle, RegCntQueueDouble, RegCntWatchdog};
+    names = {"CNT_QUEUE_SINGLE", "CNT_QUEUE_DOUBLE", "CNT_WATCHDOG"};
+    deepest = 0;
+    bus = first_column ? 7 : 0;
+    bring_up();
+    hm_require_exact(1);
+    i2c.reg_write(RegWdGuard, QueueGuard);
+    set_control(1'b1, 1'b1);
+    run_random(1, 960);
+    run_random(1, 960 + 16 + 1);
+    for (int layer = 0; layer < 2; layer++) begin
+      xing_opts_t opts;
+      int dense;
+      int stream;
+      longint stream_start;
+
+      // Send the inserted crossing, then the stream from the real start
+      backlog_watch(layer, bus);
+      dense = first_column ? first_column_crossing(layer) : backlog_dense_crossing(layer);
+      stream = backlog_stream_crossing(layer, bus);
+      $display("tb: layer %0d: inserted crossing of %0d words, then %0d words with %0d on bus %0d", layer,
+               hm_xing_total(dense), hm_xing_total(stream), hm_xing_lane_count(stream, 8 * layer + bus), bus);
+      opts = xing_defaults(QueueGuard + 1);
+      opts.send_start = 1'b0;
+      opts.inserted = 1'b1;
+      hits.run_crossing(dense, opts);
+      hits.run_crossing(stream, xing_defaults(640));
+      stream_start = last_start_cycle;
+
+      // Check the queue once the next crossing, which the watchdog follows, has been sent
+      run_random(1, 960 + 16 + 1);
+      backlog_check(layer, bus, stream_start, least_words, deepest);
+    end
+    ram_watch_path = "";
+    ->ram_watch_fire;
+    random_with_write(2, 960, RegControl, 1);
+    sb.drain();
+    check_counters(addrs, names);
+    sb.check_reject_counters();
+    $display("tb: %s: at most %0d body queue SRAM words held, %0d clusters", name, deepest, 2 * deepest);
+    report_checks(name);
+  endtask
+
+  // The queue must run deep through its SRAM, and +queue_words can ask for more words
+  task automatic test_body_queue_inserted_backlog();
+    int least_words;
+    if (!$value$plusargs("queue_words=%d", least_words)) least_words = QueueDeepWords;
+    run_inserted_backlog("body_queue_inserted_backlog", 1'b0, least_words);
+  endtask
+
+  task automatic test_inserted_first_column_stream();
+    run_inserted_backlog("inserted_first_column_stream", 1'b1, 0);
+  endtask
+
   task automatic run_fixes_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -370,6 +537,8 @@
       "slot_reuse_overload": test_slot_reuse_overload();
       "body_queue_backlog": test_body_queue_backlog();
       "body_queue_errors": test_body_queue_errors();
+      "body_queue_inserted_backlog": test_body_queue_inserted_backlog();
+      "inserted_first_column_stream": test_inserted_first_column_stream();
       default: found = 1'b0;
     endcase
   endtask
