@@ -179,11 +179,22 @@ entry.
 The specification counts open clusters and absorbed entries against the 64 entries. The overflow test takes
 the open flags with the passed close keys cleared, adds the absorbed entries that are still held at the hit,
 and asks a small saturating tree whether at most two of the 66 entries remain. The tree reads registers
-and the column flags of the read stage, and the hit only gates its result. Open and absorbed entries never
-exceed 64, and with waiting entries they never exceed 65 while the emission runs every cycle, so two spare
-entries are enough. An overflow hit takes a spare entry as a closed one-pixel cluster and leaves through the
-same queue. The free entry for a new cluster and the entry to emit are both the lowest set bit of a vector,
-found in a tree of pairs.
+and the column flags of the read stage, and the hit only gates its result. An overflow hit takes a spare entry
+as a closed one-pixel cluster and leaves through the same queue. The free entry for a new cluster and the entry
+to emit are both the lowest set bit of a vector, found in a tree of pairs.
+
+Waiting entries are not counted by the overflow test, because a closed cluster takes no entry in the
+specification. They are freed in time by the following rule: while any entry waits and the body queue has
+room, the emission takes one waiting entry in every cycle, across crossing ends too (see Emission order). A hit
+takes at most one entry. While entries wait, the number of taken entries therefore cannot grow, and while none
+wait it is at most 64 before the hit. Open, absorbed and waiting entries together never exceed 65, so two spare
+entries are enough and a new cluster always finds a free entry. The assertion ``AllocWithoutFree`` checks it.
+
+The rule is tightest after a crossing end that flushes 64 open clusters, for example 64 first-column
+fragments that nothing closes before the end. When a real start follows an inserted crossing just after its
+guard interval, the next crossing can open one cluster per cycle from the cycle after the flush. The table
+then holds 64 or 65 entries until the flushed clusters have left, 64 cycles later, and every cycle in which the
+emission took nothing during that time would take one more entry. Two such cycles leave no free entry.
 
 Emission order
 ~~~~~~~~~~~~~~
@@ -198,6 +209,14 @@ one and loses no cycle. Group numbers are seven bits wide, which covers the 66 e
 The issue number one and two ahead is added from the register alone, and the close and flush flags of the
 label stage only select among the three, so the overflow decision is not followed by an add. Whether the
 emitted entry is the last of its group is a tree test for a second candidate, not a count.
+
+The emission moves to the next crossing in the cycle that takes the last waiting entry of the crossing in
+front, found by the same tree test over the entries of that crossing, or in the first cycle in which that
+crossing has ended with no entry waiting. The switch therefore loses no cycle, and the next crossing's entries
+can leave while the emission stages still hold the last cluster of the one in front. The crossing's
+``done_o`` travels through four stages of the triplicated control state beside that cluster, so it follows
+the cluster's ``emit_valid_o`` by two cycles. When the crossing ends with its stages already empty, ``done_o``
+follows in the next cycle.
 
 Labels are seven bits wide and name one of 66 entries. Every label is allocated from the free vector, copied
 from a translated label or taken from the record stage, so none is ever past the end. The record, close-key,
