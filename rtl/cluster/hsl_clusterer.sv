@@ -50,6 +50,7 @@ module hsl_clusterer
   localparam int unsigned FragWidth = RowWidth;
   localparam bit HasFirst = (Bus != 0);
   localparam int unsigned GroupWidth = $clog2(NumEntries) + 1;
+  localparam int unsigned DoneStages = 4;
 
   typedef logic [LabelWidth-1:0] label_t;
   typedef logic [KeyWidth-1:0] key_t;
@@ -117,6 +118,8 @@ module hsl_clusterer
     logic                     column_passed;
     logic [GroupWidth-1:0]    issue_group;
     logic [GroupWidth-1:0]    emit_group;
+    logic [DoneStages-1:0]    done_stage;
+    logic [DoneStages-1:0][SlotWidth-1:0] done_stage_tag;
     logic                     read_started;
     logic [LocalColWidth-1:0] read_col;
     logic                     written_started;
@@ -463,6 +466,7 @@ module hsl_clusterer
   logic   [NumEntries-1:0] group_waiting;
   logic                    select;
   logic                    group_last;
+  logic                    tag_last;
   label_t                  select_label;
   logic   [NumEntries-1:0] now_waiting;
   logic   [NumEntries-1:0] now_flushed;
@@ -481,6 +485,7 @@ module hsl_clusterer
   assign select = (|emit_candidates) && emit_ready_i;
   assign select_label = first_set(emit_candidates);
   assign group_last = select && !several_set(emit_candidates);
+  assign tag_last = select && !several_set(tag_waiting);
 
   // Absorbed entries of this column and the one before
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -689,17 +694,23 @@ module hsl_clusterer
   logic                 first_seal;
 
   // Crossing sequencing
-  logic emit_done;
+  logic emit_advance;
+  logic done_direct;
+  logic done_staged;
 
-  assign emit_done = ctrl_q.ended[ctrl_q.emit_tag] && !(|tag_waiting) && !emit_busy;
+  // Move on in the cycle that takes the last waiting entry, so that the next crossing's entries leave
+  // without a gap. Its done then follows that entry through the emission stages.
+  assign emit_advance = ctrl_q.ended[ctrl_q.emit_tag] && (!(|tag_waiting) || tag_last);
+  assign done_direct = emit_advance && !select && !emit_busy && !(|ctrl_q.done_stage);
+  assign done_staged = emit_advance && !done_direct;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_o <= 1'b0;
       done_tag_o <= '0;
     end else begin
-      done_o <= emit_done;
-      done_tag_o <= ctrl_q.emit_tag;
+      done_o <= done_direct || ctrl_q.done_stage[DoneStages-1];
+      done_tag_o <= done_direct ? ctrl_q.emit_tag : ctrl_q.done_stage_tag[DoneStages-1];
     end
   end
 
@@ -791,10 +802,13 @@ module hsl_clusterer
       default: ctrl_d.issue_group = ctrl_q.issue_group;
     endcase
     if (group_last) ctrl_d.emit_group = emit_plus_one;
-    if (emit_done) begin
+    if (emit_advance) begin
       ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
       ctrl_d.emit_tag = ctrl_q.emit_tag + 1'b1;
     end
+    // Shift the done of a crossing along its last emitted entry
+    ctrl_d.done_stage = {ctrl_q.done_stage[DoneStages-2:0], done_staged};
+    ctrl_d.done_stage_tag = {ctrl_q.done_stage_tag[DoneStages-2:0], ctrl_q.emit_tag};
     if (scan_clear) ctrl_d.column_done[scan_clear_tag] = 1'b0;
     if (!HasFirst) begin
       ctrl_d.column_done = '0;
@@ -833,6 +847,8 @@ module hsl_clusterer
   // Assertions
   `HSL_ASSERT(NewLabelInRange, !hit || 32'(new_label) < NumEntries, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
+  `HSL_ASSERT(TagLastExact, tag_last == (select && ones_sat3(tag_waiting) == 2'd1), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(DoneBothWays, done_direct && ctrl_q.done_stage[DoneStages-1], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NeighbourClosing, hit && (neighbour_valid & neighbour_closing) != '0, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
