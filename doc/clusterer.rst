@@ -188,7 +188,8 @@ specification. They are freed in time by the following rule: while any entry wai
 room, the emission takes one waiting entry in every cycle, across crossing ends too (see Emission order). A hit
 takes at most one entry. While entries wait, the number of taken entries therefore cannot grow, and while none
 wait it is at most 64 before the hit. Open, absorbed and waiting entries together never exceed 65, so two spare
-entries are enough and a new cluster always finds a free entry. The assertion ``AllocWithoutFree`` checks it.
+entries are enough and a new cluster always finds a free entry. The assertion ``EmitWhileWaiting`` checks
+that the emission takes an entry in every such cycle, and ``AllocWithoutFree`` that a free entry is found.
 
 The rule is tightest after a crossing end that flushes 64 open clusters, for example 64 first-column
 fragments that nothing closes before the end. When a real start follows an inserted crossing just after its

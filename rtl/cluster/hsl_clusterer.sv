@@ -847,6 +847,7 @@ module hsl_clusterer
   // Assertions
   `HSL_ASSERT(NewLabelInRange, !hit || 32'(new_label) < NumEntries, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
+  `HSL_ASSERT(EmitWhileWaiting, !(|wait_q) || !emit_ready_i || select, clk_i, rst_ni)
   `HSL_ASSERT(TagLastExact, tag_last == (select && ones_sat3(tag_waiting) == 2'd1), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(DoneBothWays, done_direct && ctrl_q.done_stage[DoneStages-1], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NeighbourClosing, hit && (neighbour_valid & neighbour_closing) != '0, clk_i, rst_ni)
