@@ -687,6 +687,24 @@ review.
        ``queue_double`` with one or two fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and
        ``CNT_WATCHDOG`` match the model.
      - Q2, body queue SECDED counters
+   * - ``body_queue_inserted_backlog``
+     - In each layer in turn, an inserted crossing of 256 cycles (``WD_GUARD`` 255) with dense boundary
+       columns at all seven boundaries, followed by a real start just after its guard interval. Each side of
+       a boundary has 128 one-pixel runs in alternating rows, the left runs in the last 128 cycles, and bus 7
+       also sends its first column then. From the real start bus 0 of the same layer closes 496 one-pixel
+       clusters, 16 in every second column, with a time past ``RT_EDGE4``, so they wait in its body queue
+       while region 0 waits for the merge of boundary 1. The testbench watches the queue's SRAM at its pins
+       (``g_layer[l].u_cluster.g_body[0].u_body_fifo.u_ram``): no word may be written again before it is
+       read, no word read that is not held, writes must follow address order, every word written must be
+       read, at most 256 words may be held and at least 32 must be held at once (``+queue_words`` raises the
+       floor). Every frame must be exact, so no cluster is lost, and ``CNT_QUEUE_SINGLE``,
+       ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` must match the model.
+     - Q2, body queue depth
+   * - ``inserted_first_column_stream``
+     - The same sequence with an inserted crossing that sends 128 one-pixel fragments in the first column of
+       bus 7 of one layer, in odd rows, in its last 128 cycles, while bus 7 streams from the real start.
+       Every frame must be exact.
+     - Q2, open-cluster table across crossings
    * - ``readback_restart``
      - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
        ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached
@@ -1037,6 +1055,20 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
      - In each of the four steps 116 words passed through the queue SRAM of bus 6 and up to 62 were held at
        once. Every frame was exact, the three frames with a double error carried ``queue_double`` with one or two
        fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` read 1, 3 and 4
+   * - Body queue behind the longest merge of an inserted crossing (``body_queue_inserted_backlog``)
+     - The queue of bus 0 held at most 86 SRAM words in layer 0 and 87 in layer 1, so 174 clusters in the
+       SRAM and up to 12 more in the head and the write stage, against its 256 words. Its first word was
+       written 44 cycles after the real start and its first word read 216 and 217 cycles after it, which is
+       when region 0 finished the inserted crossing. Every frame was exact, the queue kept its order and room,
+       and the queue counters read 0. The design notes' case of about 215 clusters was not reached, because
+       the stream's clusters reach the queue only some 30 cycles after the real start. A variant whose first
+       columns held one, two, four and eight hits wrote its first word after 36 cycles and held the same 86
+       and 87 words
+   * - Bus streaming after a full first column (``inserted_first_column_stream``)
+     - Fails. In each layer the stream crossing's trailer gives 496 clusters and 492 discarded, where the
+       model expects 500 and 496, and the clusterer of bus 7 fires ``AllocWithoutFree`` and
+       ``OpenAndWaiting``. The same stream on bus 6 fails the same way after an inserted crossing that fills
+       both edge columns of bus 6, and passes after one that fills only its last column
    * - Edge-column store errors (``edge_store_errors``)
      - Passes. Every frame was exact and both counters matched the model at every step (``CNT_EDGE_SINGLE``
        0, 1, 1, 2, 3 and ``CNT_EDGE_DOUBLE`` 0, 0, 1, 2, 3), and the trailers gave 7 and 7 clusters with 12
