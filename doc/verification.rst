@@ -1068,7 +1068,9 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
      - Fails. In each layer the stream crossing's trailer gives 496 clusters and 492 discarded, where the
        model expects 500 and 496, and the clusterer of bus 7 fires ``AllocWithoutFree`` and
        ``OpenAndWaiting``. The same stream on bus 6 fails the same way after an inserted crossing that fills
-       both edge columns of bus 6, and passes after one that fills only its last column
+       both edge columns of bus 6, and passes after one that fills only its last column. In runs of a changed
+       copy of the case, 64 fragments in the first column left 3 clusters missing in each layer, while 32
+       fragments, or 128 in a crossing that started 640 cycles before the stream, gave exact frames
    * - Edge-column store errors (``edge_store_errors``)
      - Passes. Every frame was exact and both counters matched the model at every step (``CNT_EDGE_SINGLE``
        0, 1, 1, 2, 3 and ``CNT_EDGE_DOUBLE`` 0, 0, 1, 2, 3), and the trailers gave 7 and 7 clusters with 12
