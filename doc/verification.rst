@@ -944,6 +944,33 @@ the first right word drops the fragments of that side from the word down, lets t
 leaves uncounted the later words of that side. One case keeps a fragment that merges through its run above the
 bad word, and a clean crossing follows the errors.
 
+The edge store stream testbench (``dv/unit/edge_store_stream``) drives two ``hsl_cluster_edge_store``
+instances through their ports, one with first-column and one with last-column numbers, with two crossing banks.
+It writes columns one row per cycle and checks every row delivered, its time and number, the error counts and
+that the store writes one word per present group. The rule that a read needs room for four rows for each word
+in flight and for the new one gives the figures it checks:
+
+* With one present row in every group, in every other group or in every fourth group, and the consumer taking
+  every row at once, each row after the first follows the one before it in the next cycle, and the delay from
+  the seal (or the stream start) to done, less one cycle per word, is the same for every such column and bank.
+* With two, three or four rows in every group, rows leave one per cycle.
+* With the consumer stalled, the read side at rest has read every word up to the first one that would find
+  more than 12 rows in the queue, counting one row less for each row taken. So 13 one-row groups or four full
+  groups are done without a pop, 14 one-row groups need one pop and five full groups four. At rest ``bound_o``
+  is the first row of the next group to read, or 256 once done. After the stall every row follows the one
+  before it in the next cycle.
+* While the other bank is written with full groups, one row per cycle, each write takes one cycle of the
+  port, so the 64 one-row words of the streamed bank leave over 84 cycles.
+* In every cycle, a row below ``bound_o`` that has not been delivered must be at the head.
+
+The error cases plant one or two flipped bits in chosen words half a cycle after their write. A single error
+is corrected and counted once per word. From the first double error on, no row is delivered and no later
+error is counted, including those of the words in flight behind it, the double error is counted once, and
+the column is reported done with ``bound_o`` at 256, also with the consumer stalled and when the error is
+read while the column is still written. Clean columns in both banks follow. A reset in the middle of a
+stream must leave the head empty and done clear, and a column written from the first cycle after it, in the
+other bank, streams alone.
+
 The cluster layer testbench (``dv/unit/cluster_layer``) also plants two flipped bits in each cluster of every
 body queue word right after its write. It runs, twice, a dense boundary crossing with its hits at the end of
 the window, which is done about 207 cycles after its last hit, and a full-load crossing right after it, whose
@@ -1078,6 +1105,11 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        the last three, as worked out by hand. The single error below the double error of the third step was
        planted and not counted. Before the edge links dropped the late events of a closed crossing, the
        assertion ``LeaveTwice`` fired in the fifth crossing, which takes the slot half of the third again
+   * - Edge store read side (``unit/edge_store_stream``)
+     - Passes with seeds 1 and 2. Done came 3 cycles after the seal and 2 cycles after the start of a sealed
+       column, past one cycle per word, and the first row 3 cycles after the start. A stalled consumer left 13
+       one-row or four full groups read, and 64 one-row words beside the other bank's writes left over
+       84 cycles
    * - Clean crossings after edge-column double errors (``edge_double_reuse``)
      - Passes. Every frame was exact, only the first carried ``edge_double``, and ``CNT_EDGE_DOUBLE`` read 2.
        Before the same fix ``LeaveTwice`` fired in the third crossing, the first to take the slot half of the
@@ -1468,38 +1500,73 @@ Gate-level runs
 Three targets check the netlist of ``make synth`` and run outside CI. ``make gate-tmr`` takes the triplicated
 registers that the RTL simulation lists, with their widths, and requires a flop of its own in the netlist for
 every bit of every copy. ``make gate-seu`` records the pins and output words of one top-level case (``random``,
-seed 21, three crossings, a table of bend 0), whose frames the model checks in that run. It then replays the
-recording on the netlist with the kit's cell models and the functional models of the SRAM macros, forces 200
-single flips into triplicated flops named from the netlist, and requires every output word and
-``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the same recording from
-unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known from the release of
-reset on, and equal to the recording for 200 cycles.
+seed 21, three crossings, a table of bend 0), whose frames the model checks in that run. The recording starts
+the design from X. It then replays the recording on the netlist with the kit's cell models and the functional
+models of the SRAM macros, forces 200 single flips into triplicated flops named from the netlist, and requires
+every output word and ``i2c_sda_oe_o`` to equal the recording in every cycle. ``make gate-reset`` replays the
+same recording from unknown state and requires ``out_ctrl_o``, ``out_data_o`` and ``i2c_sda_oe_o`` to be known
+from the release of reset on, and equal to the recording for 200 cycles. The replay drives the first recorded
+line before the first rising clock edge, so no edge samples undriven inputs. ``make gate-seu`` and
+``make gate-reset`` run the check of ``make gate-tmr`` before the replay and stop if it fails.
+
+The upsets are drawn between the first crossing start and the last trailer word of the recording, and each one
+inverts the Q net of one copy flop for one cycle. The recorded case loads the table over I2C (``+table_i2c``),
+because the replay drives only pins and cannot repeat the RAM-probe preload of the other tests.
 
 The replay runs in the project simulator. It compiles the netlist with the kit's cell models, with specify
-paths off, in about 2 minutes, and the 48,321 cycles of the recording take about 5 minutes more, in up to
-15 GB. ``GATE_SIMULATOR=icarus`` runs the same replay in Icarus Verilog, which can hold a smaller netlist
-only: on a netlist of 5.8 million cells (2 GB of Verilog, the current one has 6.6 million) and under a 12 GB
-memory limit, its compiler stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file.
+paths off, and the whole run of ``make gate-seu`` on the full netlist (4.2 million cells, 1.4 GB of Verilog)
+took about 5 minutes, in up to 8.4 GB. ``GATE_SIMULATOR=icarus`` runs the same replay in Icarus Verilog, which
+can hold a smaller netlist only: on a netlist of 5.8 million cells and under a 12 GB memory limit, its compiler
+stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file.
+
+Routed units in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``GATE_UNITS`` names units laid out by ``make pnr-unit``, in the form of ``PNR_UNIT``, whose routed netlists
+(``6_final.v``) then replace their RTL in the three targets, while the rest of the design stays RTL with its
+assertions on. For example, ``make gate-seu GATE_UNITS="hsl_framer hsl_packer"`` replays the recording with both
+routed netlists and draws the 200 upsets from their triplicated flops only. ``make gate-tmr`` then checks the
+copy bits of those units only, and ``make gate-reset`` starts the netlists and the RTL from X.
+
+A unit must have exactly one instance in the top, which the recording reports, so a parameterized unit with
+several instances, such as a front layer or a boundary merger, is refused. The replay declares the parameters
+of the RTL module in its copy of the netlist and stops at elaboration if the instance sets a value other than
+the one the netlist was synthesized with (the default, or the value given with the unit).
+
+Results
+~~~~~~~
+
+Every run below uses the same recording of 48,757 cycles. The upsets fall between cycles 29,430 and 31,924, and
+each seu run compares 106 frame words and 3 trailers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 30 70
 
-   * - Target
+   * - Run
      - Result
    * - ``make gate-tmr``
-     - 446 triplicated registers, 43,527 copy bits in the RTL and 43,527 copy flops in the netlist
+     - 688 triplicated registers, 65,607 copy bits in the RTL and 65,607 copy flops in the netlist
    * - ``make gate-seu``
-     - Passes in the project simulator (Icarus cannot compile the netlist): 200 upsets between cycles 29,430 and
-       31,510, 48,321 cycles, 90 frame words and 3 trailers compared, no difference. A first run showed
-       ``i2c_sda_oe_o`` one cycle ahead of the recording at every I2C acknowledge. The same replay of the RTL
-       showed the same lead, so the replay compared each edge's outputs with the line before the one they belong
-       to. The replay now reads a line before it compares. The recorded case loads the table over I2C
-       (``+table_i2c``), because the replay drives only pins and cannot repeat the RAM-probe preload of the
-       other tests.
+     - Passes: 200 upsets, no output difference
    * - ``make gate-reset``
-     - Passes in the project simulator. The netlist starts from X, and from the release of reset on every control
-       output is known and equal to the recording for the 200 cycles checked (219 cycles in all).
+     - Passes. The netlist starts from X, and from the release of reset on every control output is known and
+       equal to the recording for the 200 cycles checked (219 cycles in all)
+   * - ``GATE_UNITS=hsl_crossing_ctrl``
+     - 11 triplicated registers, 2,391 of 2,391 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_framer``
+     - 2 triplicated registers, 99 of 99 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_packer``
+     - 5 triplicated registers, 447 of 447 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_slow_ctrl``
+     - 7 triplicated registers, 1,377 of 1,377 copy bits with a flop of their own. The seu run passes with
+       200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - All four units together
+     - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
+       upsets spread over the four netlists and no output difference, and the reset run passes
 
 Equivalence of unit netlists
 ----------------------------
