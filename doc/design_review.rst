@@ -698,5 +698,6 @@ were moved, and the cases below came out of it.
        ``sram_single_flips``, ``cluster_layer``, and at the top level ``body_queue_errors``, which runs the
        inserted crossing case with 60-cycle-old errors in the queue SRAM. Its queue held 62 SRAM words.
        ``body_queue_inserted_backlog`` runs the case with the longest merge found, and the queue held 87
-       SRAM words. ``inserted_first_column_stream`` loses clusters after an inserted crossing that fills the
-       streaming bus's first column (known failure).
+       SRAM words. ``inserted_first_column_stream`` streams on a bus whose first column the inserted crossing
+       filled, which lost clusters until the clusterer's emission took a waiting entry in every cycle across
+       crossing ends.

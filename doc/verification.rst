@@ -1092,12 +1092,13 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        columns held one, two, four and eight hits wrote its first word after 36 cycles and held the same 86
        and 87 words
    * - Bus streaming after a full first column (``inserted_first_column_stream``)
-     - Fails. In each layer the stream crossing's trailer gives 496 clusters and 492 discarded, where the
-       model expects 500 and 496, and the clusterer of bus 7 fires ``AllocWithoutFree`` and
-       ``OpenAndWaiting``. The same stream on bus 6 fails the same way after an inserted crossing that fills
-       both edge columns of bus 6, and passes after one that fills only its last column. In runs of a changed
-       copy of the case, 64 fragments in the first column left 3 clusters missing in each layer, while 32
-       fragments, or 128 in a crossing that started 640 cycles before the stream, gave exact frames
+     - Passes. Every frame was exact, and in each layer the body queue of bus 7 took 244 SRAM words and held
+       at most 3 at once. Before the emission moved to the next crossing in the cycle that takes the last
+       waiting entry, the stream crossing's trailer gave 496 clusters and 492 discarded in each layer, where
+       the model expects 500 and 496, and the clusterer of bus 7 fired ``AllocWithoutFree`` and
+       ``OpenAndWaiting``. On that RTL, changed copies of the case lost clusters on bus 6 after an inserted
+       crossing that filled both edge columns of bus 6, and 3 in each layer with 64 fragments in the first
+       column. These copies are not part of the suite and were not run again
    * - Edge-column store errors (``edge_store_errors``)
      - Passes. Every frame was exact and both counters matched the model at every step (``CNT_EDGE_SINGLE``
        0, 1, 1, 2, 3 and ``CNT_EDGE_DOUBLE`` 0, 0, 1, 2, 3), and the trailers gave 7 and 7 clusters with 12

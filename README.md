@@ -97,11 +97,14 @@ These targets run on their own, outside the per-landing CI:
 
 ## Measured results
 
-Each figure names the make target that measured it. Figures that are missing were not measured. `make synth`,
-`make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the equivalence proofs of the
-clusterer and the boundary merger were run on this RTL, with the edge-column rows in SRAM, and so were the
-layouts and proofs of the crossing control, framer, packer and slow control. The equivalence figures of the
-table and the front layers are from earlier RTL.
+Each figure names the make target that measured it. Figures that are missing were not measured. The
+equivalence proofs of the clusterer and the boundary merger were run on this RTL, and so were the layouts and
+proofs of the crossing control, framer, packer and slow control. `make synth`, the synthesis of the cluster
+layer by `make synth-unit`, `make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the layout
+of the clusterer were run with the edge-column rows in SRAM, but before the clusterer's emission moved to the
+next crossing in the cycle that takes the last waiting entry. That change added four stages of triplicated
+control state to every clusterer. The equivalence figures of the table and the front layers are from earlier
+RTL.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
@@ -172,7 +175,6 @@ with `IDLE_CLOSE` set to 8.
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
 | Correlation area and margin | The window fill from two streams grew the correlation unit from 794,935 to 896,025 cells (13,312 flops of head copies) and lowered its slack before placement from +4.024 to +3.196 ns. Synthesis's own wire estimate misses by 3.05 ns on the lane-settings path, against 1.52 ns before. |
 | Body queue depth | The body queue depth of 512 rests on a measured merge time of about 213 cycles, not a proof. The SRAM path of the queue is exercised by `unit/cluster_body_queue`. `top/body_queue_inserted_backlog` runs the inserted-crossing case of the review (Q2) at the largest size found: dense boundary columns at all seven boundaries of an inserted crossing, then a real start just after its guard interval and bus 0 closing a cluster every cycle. Region 0 finished the inserted crossing 216 cycles after the real start, and the queue held at most 87 SRAM words (174 clusters, and up to 12 more in flops) with every frame exact. The 215 clusters of the design notes were not reached, because the next crossing's clusters reach the queue some 30 cycles after its start. `top/body_queue_errors` reads back planted errors in that case, and in `top/sram_double_flips` and `make sram-flips-full` no random flip in a body-queue word was ever read. |
-| Clusters lost after a full first column | When a bus streams clusters from a real start that follows an inserted crossing in which the same bus filled its first column with 128 one-pixel fragments, 4 of its clusters are missing from the trailer and the clusterer assertions `AllocWithoutFree` and `OpenAndWaiting` fire (`top/inserted_first_column_stream`, listed in `dv/tests/known_failures.txt`). |
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. `top/automask_clear_free` writes a clear 2 to 7 cycles before a crossing start, where the specification leaves its outcome free, and saw only one of the two allowed outcomes. |
