@@ -110,20 +110,20 @@ module hsl_clusterer
 
   // Control state, triplicated
   typedef struct packed {
-    logic [SlotWidth-1:0]     in_tag;
-    logic [SlotWidth-1:0]     record_tag;
-    logic [SlotWidth-1:0]     emit_tag;
-    logic [NumSlots-1:0]      ended;
-    logic [NumSlots-1:0]      column_done;
-    logic                     column_passed;
-    logic [GroupWidth-1:0]    issue_group;
-    logic [GroupWidth-1:0]    emit_group;
-    logic [DoneStages-1:0]    done_stage;
+    logic [SlotWidth-1:0]                 in_tag;
+    logic [SlotWidth-1:0]                 record_tag;
+    logic [SlotWidth-1:0]                 emit_tag;
+    logic [NumSlots-1:0]                  ended;
+    logic [NumSlots-1:0]                  column_done;
+    logic                                 column_passed;
+    logic [GroupWidth-1:0]                issue_group;
+    logic [GroupWidth-1:0]                emit_group;
+    logic [DoneStages-1:0]                done_stage;
     logic [DoneStages-1:0][SlotWidth-1:0] done_stage_tag;
-    logic                     read_started;
-    logic [LocalColWidth-1:0] read_col;
-    logic                     written_started;
-    logic [LocalColWidth-1:0] written_col;
+    logic                                 read_started;
+    logic [LocalColWidth-1:0]             read_col;
+    logic                                 written_started;
+    logic [LocalColWidth-1:0]             written_col;
   } ctrl_t;
 
   ctrl_t ctrl_q;
@@ -694,15 +694,15 @@ module hsl_clusterer
   logic                 first_seal;
 
   // Crossing sequencing
-  logic emit_advance;
-  logic done_direct;
-  logic done_staged;
+  logic                 emit_advance;
+  logic                 done_direct;
+  logic                 done_staged;
 
   // Move on in the cycle that takes the last waiting entry, so that the next crossing's entries leave
   // without a gap. Its done then follows that entry through the emission stages.
   assign emit_advance = ctrl_q.ended[ctrl_q.emit_tag] && (!(|tag_waiting) || tag_last);
-  assign done_direct = emit_advance && !select && !emit_busy && !(|ctrl_q.done_stage);
-  assign done_staged = emit_advance && !done_direct;
+  assign done_direct  = emit_advance && !select && !emit_busy && !(|ctrl_q.done_stage);
+  assign done_staged  = emit_advance && !done_direct;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
