@@ -475,7 +475,7 @@ The figures below come from the cluster layer unit test (seeds 1 to 3).
    * - Throughput under full load
      - 8.00 hits per cycle per layer (16,384 hits in 2,048 cycles)
    * - Largest open-cluster count under full load
-     - 32 (model, seed 3)
+     - 34 (model, seeds 1 and 3)
    * - Largest delay from ``last_i`` to ``done_o``
      - 207 cycles (dense boundary columns with alternating rows), 214 cycles when every fragment store word
        of that crossing has a double error
