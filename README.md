@@ -99,12 +99,14 @@ These targets run on their own, outside the per-landing CI:
 
 Each figure names the make target that measured it. Figures that are missing were not measured. `make synth`,
 `make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the equivalence proofs of the
-clusterer and the boundary merger were run on the RTL before the last rework of the clusterer's edge columns
-(segments of rows, a registered group pick, a root look-up over two cycles and registered links), with the
-edge-column rows in SRAM, and so were the layouts and proofs of the crossing control, framer, packer and slow
-control. The rework changes the clusterer alone. The latency row and the figures of `make synth-unit UNIT=hsl_cluster_layer`
-below were measured again on this RTL. The
-equivalence figures of the table and the front layers are from earlier RTL.
+boundary merger were run on the RTL before the last two changes of the clusterer, and so were the layouts and
+proofs of the crossing control, framer, packer and slow control. The first change reworked the clusterer's
+edge columns (segments of rows, a registered group pick, a root look-up over two cycles and registered links),
+and the second moves the emission to the next crossing in the cycle that takes the last waiting entry, which
+adds four stages of triplicated control state to every clusterer. Both change the clusterer alone. The latency
+rows and the figures of `make synth-unit UNIT=hsl_cluster_layer` were measured with the first change, and the
+clusterer's layout and proof with the second. The equivalence figures of the table and the front layers are
+from earlier RTL.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
@@ -151,7 +153,7 @@ unit with four threads (`PNR_CORES=4`). A whole `make pnr` run was not repeated.
 | `hsl_boundary_merger` (boundary 1, two crossing banks) | 25,428 | 3,626 | 4 | 1.64 | +0.176 / 0 | +2.363 / 0 | +0.225 / 0 | +0.180 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_boundary_merger:NumBanks=2` |
 | `hsl_cluster_store` (top layer) | 141,185 | 21,965 | 16 | 6.61 | +0.248 / 0 | +4.039 / 0 | +0.502 / 0 | +0.111 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=1` |
 | `hsl_cluster_store` (bottom layer) | 33,456 | 4,917 | 16 | 3.51 | +1.478 / 0 | +4.805 / 0 | +0.219 / 0 | +0.103 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=0` |
-| `hsl_clusterer` (bus 3, two crossing banks) | 211,525 | 22,297 | 3 | 6.11 | +0.010 / 0 | +4.284 / 0 | +0.525 / 0 | +0.141 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2` |
+| `hsl_clusterer` (bus 3, two crossing banks, before the edge-column rework) | 209,505 | 22,333 | 3 | 6.15 | +0.067 / 0 | +4.405 / 0 | +0.578 / 0 | +0.100 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2` |
 | `hsl_correlation` | 1,114,541 | 150,338 | 32 | 37.29 | -1.009 / -44.701, missed (see Known issues) | +3.599 / 0 | +0.235 / 0 | +0.095 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlation` |
 | `hsl_table` | 41,413 cells and 64 macros before layout, on 8.05 mm². Not routed clean: 97 router DRC violations when stopped, 24 at best (see Known issues) | | | | | | | | | `make pnr-unit PNR_UNIT=hsl_table` |
 
@@ -164,7 +166,7 @@ with `IDLE_CLOSE` set to 8.
 |---|---|
 | Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 178,132 to 178,626 cells and 23,745 flops on this RTL, and to 175,054 cells and 22,248 flops before the last edge-column rework (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Before the rework, of its flops, the cluster records held 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
 | Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
-| Clusterer timing | On this RTL the synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`). Before the last edge-column rework the estimate was -2.99 ns, and the two worst paths ran from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. This RTL registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge before they are written into the link array. The layout has not been repeated on it, so the figures below are from the RTL before the rework. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,111 cells and 22,297 flops, and synthesis's own estimate misses the clock by 0.10 ns. After route it meets setup by only +0.010 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.284 ns), and the worst hold slack is +0.525 ns at the slow corner and +0.141 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). In that layout any added delay on the link array path would have missed, and the cluster layer around the clusterers has not been laid out. |
+| Clusterer timing | On this RTL the synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`). Before the last edge-column rework the estimate was -2.99 ns, and the two worst paths ran from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. This RTL registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge before they are written into the link array. The layout below is from the RTL with the emission change but before the rework. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,550 cells and 22,333 flops, and synthesis's own estimate misses the clock by 0.09 ns. After route it meets setup by only +0.067 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.405 ns), and the worst hold slack is +0.578 ns at the slow corner and +0.100 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). The layout before the emission change met setup by +0.010 ns on the same path. In these layouts any added delay on the link array path would have missed, and the cluster layer around the clusterers has not been laid out. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 745 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`), on the RTL with edge columns scanned a segment per cycle. The cluster layers report done 85 cycles after the crossing ends, because the last bus holds its 64 first-column fragments until then and emits them one per cycle, and sending the 512 stubs takes the rest. With two full columns at every second boundary and 256 stubs it takes 457 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
 | Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which ORs the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs take the routed netlists of the crossing control, framer, packer and slow control (see Gate-level runs). The other laid-out units have several instances in the top, so their netlists cannot replace one instance. |
@@ -175,7 +177,7 @@ with `IDLE_CLOSE` set to 8.
 | Dense region edges | With every cluster of both layers at the edge of regions 3 and 4 (`top/dense_edge`), 768 and 794 tops are dropped as window overflow and flagged, and the trailers leave 1,247 cycles after the last hit. The plan review accepts this case (R12). |
 | Correlator window capacity | A crossing with more than 32 tops of one row band within a bottom cluster's widened reach can drop tops. The specification defines such a crossing from the data alone, and every drop is counted in the trailer and flagged (`top/window_overflow`). The store limit of 256 clusters per region stays as before. |
 | Correlation area and margin | The window fill from two streams grew the correlation unit from 794,935 to 896,025 cells (13,312 flops of head copies) and lowered its slack before placement from +4.024 to +3.196 ns. Synthesis's own wire estimate misses by 3.05 ns on the lane-settings path, against 1.52 ns before. |
-| Body queue depth | The body queue depth of 512 rests on a measured merge time of about 213 cycles, not a proof. The SRAM path of the queue is exercised by `unit/cluster_body_queue`. At the top level `top/body_queue_backlog` fills the queue only a few entries deep. `top/body_queue_errors` runs the inserted-crossing case of the review (Q2) in each layer with one bus closing a cluster per cycle, which held 62 words in the queue's SRAM, and reads back planted single and double errors there. The full 215-cluster depth of that case is not reached, and in `top/sram_double_flips` and `make sram-flips-full` no random flip in a body-queue word was ever read. |
+| Body queue depth | The body queue depth of 512 rests on a measured merge time of about 213 cycles, not a proof. The SRAM path of the queue is exercised by `unit/cluster_body_queue`. `top/body_queue_inserted_backlog` runs the inserted-crossing case of the review (Q2) at the largest size found: dense boundary columns at all seven boundaries of an inserted crossing, then a real start just after its guard interval and bus 0 closing a cluster every cycle. Region 0 finished the inserted crossing 216 cycles after the real start, and the queue held at most 87 SRAM words (174 clusters, and up to 12 more in flops) with every frame exact. The 215 clusters of the design notes were not reached, because the next crossing's clusters reach the queue some 30 cycles after its start. `top/body_queue_errors` reads back planted errors in that case, and in `top/sram_double_flips` and `make sram-flips-full` no random flip in a body-queue word was ever read. |
 | Select before add in the emitter | `hsl_cluster_emitter.sv` selects one of 66 ToT sums and adds to it in one stage, the pattern that was split in the histogram. The add is the only arithmetic in that stage. |
 | Spy skips depend on output load | Whether a sampled crossing is skipped depends on when earlier segments leave, so tests check captures plus skips against the sampled crossings. Only a crossing extended by a late start can overflow a capture. |
 | Auto-mask bounds | The 100-crossing bound for a hot pixel on a bus with 200 hits per crossing is measured (59 crossings), not proved. `top/automask_clear_free` writes a clear 2 to 7 cycles before a crossing start, where the specification leaves its outcome free, and saw only one of the two allowed outcomes. |
