@@ -662,6 +662,11 @@ review.
        and ``CNT_SEU`` counts every upset. Each group (table lanes, packer queues, cluster-layer body queues,
        merger output queues, correlator credits and output queues) must have at least one such register.
      - D1
+   * - ``seu_every_register``
+     - Every fourth triplicated register by rank (every one with ``+seu_stride=1``) takes one upset in one
+       copy, in random order and at least 12 cycles apart, while crossings run back to back. ``CNT_SEU`` is read
+       over I2C after each upset and must have moved, and every frame matches the model.
+     - D1
    * - ``time_corr_burst``
      - One I2C transfer of 31 words to ``TIMEWALK0[1..31]`` and one of 16 words to ``OFFSET1`` at the fastest
        SCL rate while crossings run back to back with 512-cycle windows. Every entry reads back as written and

@@ -1,5 +1,68 @@
 // Top-level tests of upsets in flow control, configuration writes during traffic and overload
 
+  // One upset in every triplicated register under traffic, each seen to advance CNT_SEU
+  task automatic test_seu_every_register();
+    int targets[$];
+    int done;
+    int seu_count;
+    int seen_count;
+    int stride;
+
+    if (!$value$plusargs("seu_stride=%d", stride)) stride = 1;
+    bring_up();
+
+    // Take every register, or every n-th by rank for a shorter run
+    foreach (seu_paths[index]) begin
+      if (seu_rank(seu_paths[index]) % stride == 0) targets.push_back(seu_rank(seu_paths[index]));
+    end
+    $display("tb: %0d of %0d triplicated registers take one upset", targets.size(), seu_registered);
+    if (targets.size() == 0) fail("no triplicated register found");
+
+    // Shuffle from the testbench's own stream
+    for (int index = targets.size() - 1; index > 0; index--) begin
+      int other;
+      int held;
+      other = int'(random_range(StreamUpset, index));
+      held = targets[index];
+      targets[index] = targets[other];
+      targets[other] = held;
+    end
+
+    // Flip one bit of one copy of each in turn, and read CNT_SEU after each, which must have moved
+    i2c.reg_read(RegCntSeu, seen_count);
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          int handle;
+          handle = gen_crossing(60, 15, 15, 4, 120);
+          hits.run_crossing(handle, xing_defaults(640));
+        end
+      end
+      begin
+        foreach (targets[index]) begin
+          int seen_before;
+          repeat (random_range(StreamUpset, 40, 12)) @(posedge clk);
+          seen_before = seu_done;
+          seu_target = targets[index];
+          seu_copy = int'(random_range(StreamUpset, 2));
+          seu_bit = int'(random_range(StreamUpset, 1023));
+          ->seu_fire;
+          while (seu_done == seen_before) @(posedge clk);
+          repeat (8) @(posedge clk);
+          i2c.reg_read(RegCntSeu, seu_count);
+          if (seu_count == seen_count) fail($sformatf("CNT_SEU did not count the upset in %s", seu_last_path));
+          seen_count = seu_count;
+          if (index % 50 == 49) $display("tb: %0d upsets injected and counted", index + 1);
+        end
+        done = 1;
+      end
+    join
+    sb.drain();
+    $display("tb: CNT_SEU = %0d after %0d upsets", seen_count, targets.size());
+    sb.check_reject_counters();
+  endtask
+
   // Upsets in every queue pointer and credit counter under traffic
   task automatic test_seu_flow_control();
     string groups[$] = '{"u_table.g_lane", "u_packer.u_word_queue", "u_packer.u_end_queue",
@@ -532,6 +595,7 @@
     found = 1'b1;
     case (name)
       "seu_flow_control": test_seu_flow_control();
+      "seu_every_register": test_seu_every_register();
       "time_corr_burst": test_time_corr_burst();
       "watchdog_lowered": test_watchdog_lowered();
       "slot_reuse_overload": test_slot_reuse_overload();
