@@ -187,6 +187,7 @@ with `IDLE_CLOSE` set to 8.
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
 | Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. Routed netlists replace units with one instance only: the front layers, correlator lanes, boundary mergers and cluster stores have several, and the table is not routed clean. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
+| Surviving mutants | M61 and M78 survive every test and are listed in `dv/tests/known_failures.txt`. M61 resets a bound of a store region's order assertion, which is simulation-only code that no allowed input can make fire. M78 sets the last-column run valid of bus 7, which has no right boundary, and the cluster layer leaves that output unused. Neither can be waived, since both waivers are taken. |
 
 ## Layout
 
