@@ -1459,9 +1459,9 @@ lanes' windows and the cluster stores' keep bounds and band marks, are also trip
 have no reset. They load from their set in every cycle, reset included, so they hold the reset values of their set
 within three clock edges after reset is asserted, and a crossing in the first cycle after reset sees them.
 Each cycle in which a
-voter sees a mismatch increments ``CNT_SEU``. A front layer registers its mismatch flag before it leaves the
-layer, to meet timing after layout, so its mismatches are counted one cycle late, and a front-layer mismatch and
-another unit's mismatch one cycle later fall into one counted cycle. The reset synchronizer is triplicated too, so one upset in it
+voter sees a mismatch increments ``CNT_SEU``. A front layer and the correlation unit register their mismatch
+flags before they leave the unit, to meet timing after layout, so their mismatches are counted one cycle late,
+and a mismatch in one of them and another unit's mismatch one cycle later fall into one counted cycle. The reset synchronizer is triplicated too, so one upset in it
 resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 
