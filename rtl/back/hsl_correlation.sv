@@ -620,8 +620,25 @@ module hsl_correlation
   assign end_o = end_q;
   assign cand_slot_o = seq_q.slot;
 
-  assign seu_o = seq_mismatch || conflict_mismatch || final_mismatch || (|store_mismatch) ||
+  // Register the voter mismatch flag
+  // The flag gathers the wide voters of every lane setting and store across the unit, which missed
+  // the clock at the slow corner after layout as a path to the port, so it leaves the unit from a
+  // flop. CNT_SEU then counts the mismatch one cycle later.
+  logic seu_d;
+  logic seu_q;
+
+  assign seu_d = seq_mismatch || conflict_mismatch || final_mismatch || (|store_mismatch) ||
       (|lane_mismatch) || (|cfg_mismatch);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= seu_d;
+    end
+  end
+
+  assign seu_o = seu_q;
 
   // Sink unused store outputs
   logic unused_outputs;
