@@ -54,13 +54,14 @@ module hsl_gate_tmr_list #(
 
 endmodule
 
-// Name the instance of a unit whose routed netlist is to replace it
+// Name each instance that a unit's routed netlist is to replace
 module hsl_gate_unit_list #(
-  parameter string Module = ""
+  parameter string Unit  = "",
+  parameter bit    Match = 1'b1
 ) ();
 
   initial begin
-    if ($test$plusargs("gate_dump")) $display("gate-unit %s %m", Module);
+    if (Match && $test$plusargs("gate_dump")) $display("gate-unit %s %m", Unit);
   end
 
 endmodule

@@ -7,9 +7,10 @@
 # Environment: BUILD, SIM_RUN, PDK_ROOT; NETLIST (default BUILD/synth/hsl_top.v),
 # GATE_UPSETS (200), GATE_SEED (1), GATE_SIMULATOR (simulator, the project
 # simulator through SIM_RUN, or icarus for a netlist small enough for it).
-# GATE_UNIT_NETLISTS lists UNIT[:NAME=VALUE]@NETLIST entries. When it is set,
-# the routed netlist of each unit replaces the RTL of its one instance, the
-# rest of the design stays RTL, and the upsets go into the units' flops.
+# GATE_UNIT_NETLISTS lists UNIT[:NAME=VALUE[,NAME=VALUE]]@NETLIST entries. When
+# it is set, the routed netlist of each unit replaces the RTL of every instance
+# with the parameters it was built with, the rest of the design stays RTL, and
+# the upsets go into the units' flops.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -22,16 +23,18 @@ gate_seed=${GATE_SEED:-1}
 kit=$PDK_ROOT/ihp-sg13g2/libs.ref
 read -r -a unit_entries <<<"${GATE_UNIT_NETLISTS:-}"
 unit_modules=()
-unit_params=()
 unit_netlists=()
+unit_labels=()
 for entry in "${unit_entries[@]}"; do
   unit=${entry%%@*}
   unit_modules+=("${unit%%:*}")
-  unit_params+=("$(if [[ $unit == *:* ]]; then echo "${unit#*:}"; fi)")
   unit_netlists+=("${entry#*@}")
+  label=${unit/:/-}
+  label=${label//=/}
+  unit_labels+=("${label//,/-}")
 done
 if ((${#unit_modules[@]} > 0)); then
-  label=$(IFS=-; echo "${unit_modules[*]}")
+  label=$(IFS=-; echo "${unit_labels[*]}")
   out_dir=$BUILD/gate/units/$label
 else
   out_dir=$BUILD/gate
@@ -67,13 +70,18 @@ elif [[ ! -s $netlist ]]; then
 fi
 mkdir -p "$out_dir"
 
-# Name the instance of every unit in the recording
+# Copy each routed netlist under a module name of its own, behind a wrapper that keeps the RTL
+# for instances with other parameters, and name the instances it replaces in the recording
 unit_binds=()
+unit_dir=$out_dir/units
 if ((${#unit_modules[@]} > 0)); then
-  unit_binds=("$out_dir/hsl_gate_units.sv")
-  for module in "${unit_modules[@]}"; do
-    echo "bind $module hsl_gate_unit_list #(.Module(\"$module\")) u_gate_unit_list ();"
-  done >"${unit_binds[0]}"
+  rm -rf "$unit_dir"
+  unit_args=()
+  for entry in "${unit_entries[@]}"; do
+    unit_args+=(--unit "$entry")
+  done
+  python3 dv/gate/unit_netlist.py "${unit_args[@]}" --filelist rtl/hsl_files.f --out-dir "$unit_dir"
+  unit_binds=("$unit_dir/hsl_gate_units.sv")
 fi
 
 # Record the pins and the checked output words of the RTL run
@@ -103,33 +111,26 @@ if [[ -z $first || -z $last ]]; then
   exit 1
 fi
 
-# Bind each unit's netlist to its one instance, with the parameters of its RTL module
+# Find the instances that take each netlist, those whose parameters equal the ones it was built with
 unit_paths=()
 unit_copies=()
-for index in "${!unit_modules[@]}"; do
-  module=${unit_modules[index]}
-  mapfile -t instances < <(awk -v module="$module" '$1 == "gate-unit" && $2 == module {print $3}' "$rtl_log" \
-    | sed 's/\.u_gate_unit_list$//; s/^tb\.u_dut\.//' | sort -u)
-  if ((${#instances[@]} != 1)); then
-    echo "gate: $module has ${#instances[@]} instances, so its netlist cannot replace one of them"
-    exit 1
-  fi
-  rtl_file=$(grep -E "/$module\.sv\$" rtl/hsl_files.f || true)
-  if [[ -z $rtl_file ]]; then
-    echo "gate: rtl/hsl_files.f lists no file of $module"
-    exit 1
-  fi
-  param_args=()
-  if [[ -n ${unit_params[index]} ]]; then
-    param_args=(--param "${unit_params[index]}")
-  fi
-  copy=$out_dir/${module}_routed.v
-  python3 dv/gate/unit_netlist.py --rtl "$rtl_file" --netlist "${unit_netlists[index]}" \
-    --module "$module" "${param_args[@]}" --out "$copy"
-  echo "gate: ${instances[0]} runs the routed netlist ${unit_netlists[index]}"
-  unit_paths+=("${instances[0]}")
-  unit_copies+=("$copy")
-done
+design=()
+if ((${#unit_modules[@]} > 0)); then
+  while IFS=$'\t' read -r spec scope copy source; do
+    mapfile -t instances < <(awk -v spec="$spec" '$1 == "gate-unit" && $2 == spec {print $3}' "$rtl_log" \
+      | sed 's/\.u_gate_unit_list_[0-9]*$//; s/^tb\.u_dut\.//' | sort -u)
+    if ((${#instances[@]} == 0)); then
+      echo "gate: no instance of ${spec%%:*} has the parameters of $spec"
+      exit 1
+    fi
+    for instance in "${instances[@]}"; do
+      echo "gate: $instance runs the routed netlist $source"
+      unit_paths+=("$instance:$scope")
+      unit_copies+=("$copy")
+    done
+    design+=("$copy")
+  done <"$unit_dir/units.tsv"
+fi
 
 # Check the triplication and draw the upsets
 defines=()
@@ -150,11 +151,10 @@ python3 dv/gate/tmr_targets.py "${tmr_args[@]}"
 [[ $mode == tmr ]] && exit 0
 
 # Build the netlist with the kit's cell models and the SRAM macros' functional models. Around
-# the units the RTL comes from the shipped file list without the units' own files.
+# the units the RTL comes from the shipped file list, with the wrappers in place of the units' files.
 if ((${#unit_modules[@]} > 0)); then
-  design=("${unit_copies[@]}")
-  design_files=("${unit_copies[@]}" -f "$out_dir/rtl_around_units.f")
   grep -vE "/($(IFS='|'; echo "${unit_modules[*]}"))\.sv\$" rtl/hsl_files.f >"$out_dir/rtl_around_units.f"
+  design_files=(-f "$out_dir/rtl_around_units.f" -f "$unit_dir/units.f")
 else
   design=("$netlist")
   design_files=("$netlist")
@@ -192,6 +192,19 @@ case ${GATE_SIMULATOR:-simulator} in
     exit 2
     ;;
 esac
+# Every instance found in the recording, and no other, must have run its netlist
+if ((${#unit_modules[@]} > 0)); then
+  expected=$(for place in "${unit_paths[@]}"; do
+    scope=${place#*:}
+    echo "hsl_gate_tb.u_dut.${place%%:*}.${scope%.u_unit}"
+  done | sort)
+  seen=$(awk '$1 == "gate-routed" {print $2}' "$log" | sort)
+  echo "gate: routed netlists in $(grep -c . <<<"$seen") instances, ${#unit_paths[@]} expected"
+  if [[ $seen != "$expected" ]]; then
+    diff <(echo "$expected") <(echo "$seen") | sed 's/^/gate: routed instances /' || true
+    sim_status=1
+  fi
+fi
 if [[ $sim_status -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -q '^TEST FAILED' "$log"; then
   echo "gate: $mode passed"
 else

@@ -61,7 +61,8 @@ def main():
     parser.add_argument("--last", type=int, default=0)
     parser.add_argument("--dut", default="u_dut")
     parser.add_argument("--unit", action="append", default=[],
-                        help="PATH=NETLIST: the netlist of one instance, the rest being RTL")
+                        help="PATH[:SCOPE]=NETLIST: the netlist of one instance, placed at SCOPE below "
+                             "the instance in the replay, the rest being RTL")
     parser.add_argument("--out")
     args = parser.parse_args()
     if bool(args.netlist) == bool(args.unit):
@@ -77,15 +78,18 @@ def main():
     else:
         scopes = []
         for entry in args.unit:
-            path, netlist = entry.split("=", 1)
+            place, netlist = entry.split("=", 1)
+            path, _, inner = place.partition(":")
             scopes.append(path + ".")
             unit_flops = read_netlist_flops(netlist)
             unit_registers = [name for name in registers if name.startswith(path + ".")]
             print(f"tmr: {path}: {len(unit_registers)} triplicated registers, {len(unit_flops)} flops in {netlist}")
             if not unit_registers:
                 sys.exit(f"tmr: the RTL lists no triplicated register in {path}")
+            # The RTL run names registers from the instance, the replay reaches the flops through the wrapper
+            replay_scope = f"{path}.{inner}." if inner else f"{path}."
             for name, (cell, q_net) in unit_flops.items():
-                flops[f"{path}.{name}"] = (cell, q_net, path + ".")
+                flops[f"{path}.{name}"] = (cell, q_net, replay_scope)
         registers = {name: width for name, width in registers.items()
                      if any(name.startswith(scope) for scope in scopes)}
     print(f"tmr: {len(registers)} triplicated registers in the RTL, {len(flops)} flops in the netlist")
