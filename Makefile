@@ -249,8 +249,9 @@ synth-unit: tools-check synth-tools-check
 
 .PHONY: gate-tmr gate-seu gate-reset
 
-# Units whose routed netlists of make pnr-unit replace their RTL in the gate
-# runs, each as UNIT or UNIT:NAME=VALUE (GATE_UNITS="hsl_framer hsl_packer").
+# Units whose routed netlists of make pnr-unit replace the RTL of every instance
+# with the same parameters in the gate runs, each as UNIT or
+# UNIT:NAME=VALUE[,NAME=VALUE] (GATE_UNITS="hsl_framer hsl_cluster_store:Layer=0").
 # Empty, the gate runs take the synthesized netlist of the whole design.
 GATE_UNITS ?=
 GATE_UNIT_NETLISTS = $(foreach unit,$(GATE_UNITS),$(unit)@$(call pnr_final,$(unit)))

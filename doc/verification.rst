@@ -1494,10 +1494,26 @@ assertions on. For example, ``make gate-seu GATE_UNITS="hsl_framer hsl_packer"``
 routed netlists and draws the 200 upsets from their triplicated flops only. ``make gate-tmr`` then checks the
 copy bits of those units only, and ``make gate-reset`` starts the netlists and the RTL from X.
 
-A unit must have exactly one instance in the top, which the recording reports, so a parameterized unit with
-several instances, such as a front layer or a boundary merger, is refused. The replay declares the parameters
-of the RTL module in its copy of the netlist and stops at elaboration if the instance sets a value other than
-the one the netlist was synthesized with (the default, or the value given with the unit).
+A routed netlist replaces every instance whose parameters all equal the values it was built with, which are
+the values given with the unit and the defaults of the others. The replay copies the netlist under a module
+name of its own (``hsl_cluster_store_routed_Layer0`` for ``hsl_cluster_store:Layer=0``, ``hsl_framer_routed``
+for ``hsl_framer``) and keeps the RTL module as ``hsl_cluster_store_rtl``, so no module name is defined twice.
+A wrapper with the name, parameters and ports of the RTL module takes the netlist where the parameters match
+and the RTL module elsewhere. For example, ``GATE_UNITS=hsl_cluster_store:Layer=0`` runs the routed bottom-layer
+store in ``u_correlation.g_store[0].u_store``, while the top-layer store in ``g_store[1]`` stays RTL. Two
+netlists of one module with different parameters can be named together.
+
+The recording reports the instances whose parameters match, and the run stops if a unit has none. In the
+replay, each wrapper that takes a netlist reports its instance, and the run fails unless these are exactly the
+instances of the recording. The triplicated registers are named from the RTL instance, while their flops lie
+one level down in the replay (``g_routed_0.u_unit``), where the upsets are forced.
+
+The inner clusterer laid out with ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`` can replace only
+the clusterers of bus 3, one in each layer. The bus number sets the first column of the bus, which every
+cluster record carries, so the clusterers of buses 1, 2 and 4 to 6 have the same structure but other
+constants, and each of them would need a layout of its own. No replay with a clusterer netlist was run. The
+edge-column logic of the clusterer is being reworked, so a netlist laid out from the present RTL would not
+match the RTL that replaces it.
 
 Results
 ~~~~~~~
