@@ -1519,7 +1519,8 @@ Results
 ~~~~~~~
 
 Every run below uses the same recording of 48,757 cycles. The upsets fall between cycles 29,430 and 31,924, and
-each seu run compares 106 frame words and 3 trailers.
+each seu run compares 106 frame words and 3 trailers. The runs with routed units were repeated with the
+wrappers described above, on netlists laid out again from the same RTL, with the same results.
 
 .. list-table::
    :header-rows: 1
@@ -1546,9 +1547,21 @@ each seu run compares 106 frame words and 3 trailers.
    * - ``GATE_UNITS=hsl_slow_ctrl``
      - 7 triplicated registers, 1,377 of 1,377 copy bits with a flop of their own. The seu run passes with
        200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_cluster_store:Layer=0``
+     - The bottom-layer store (``u_correlation.g_store[0].u_store``) runs its netlist and the top-layer store
+       stays RTL. 24 triplicated registers, 3,237 of 3,237 copy bits with a flop of their own. The seu run
+       passes with 200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_boundary_merger:NumBanks=2``
+     - The mergers of boundary 1 in both layers (``g_layer[0]`` and ``g_layer[1]``,
+       ``u_cluster.g_merger[1].u_merger``) run the netlist, the other twelve stay RTL. 6 triplicated registers,
+       132 of 132 copy bits with a flop of their own. The seu run passes with 200 upsets in the copy flops of
+       both instances and no output difference, and the reset run passes
    * - All four units together
      - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
        upsets spread over the four netlists and no output difference, and the reset run passes
+   * - The four units and the bottom-layer store
+     - 49 triplicated registers, 7,551 of 7,551 copy bits with a flop of their own. The seu run passes with 200
+       upsets spread over the five netlists and no output difference, and the reset run passes
 
 Equivalence of unit netlists
 ----------------------------
