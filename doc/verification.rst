@@ -1497,11 +1497,12 @@ copy bits of those units only, and ``make gate-reset`` starts the netlists and t
 A routed netlist replaces every instance whose parameters all equal the values it was built with, which are
 the values given with the unit and the defaults of the others. The replay copies the netlist under a module
 name of its own (``hsl_cluster_store_routed_Layer0`` for ``hsl_cluster_store:Layer=0``, ``hsl_framer_routed``
-for ``hsl_framer``) and keeps the RTL module as ``hsl_cluster_store_rtl``, so no module name is defined twice.
-A wrapper with the name, parameters and ports of the RTL module takes the netlist where the parameters match
-and the RTL module elsewhere. For example, ``GATE_UNITS=hsl_cluster_store:Layer=0`` runs the routed bottom-layer
-store in ``u_correlation.g_store[0].u_store``, while the top-layer store in ``g_store[1]`` stays RTL. Two
-netlists of one module with different parameters can be named together.
+for ``hsl_framer``) and the RTL module with ``_rtl`` added to its name, so no module name is defined twice. A
+wrapper with the name, parameters and ports of the RTL module takes the netlist where the parameters match and
+the RTL module elsewhere. For example, ``GATE_UNITS=hsl_cluster_store:Layer=0`` runs the routed bottom-layer
+store in ``u_correlation.g_store[0].u_store``, while the top-layer store in ``g_store[1]`` stays RTL, and
+``GATE_UNITS=hsl_boundary_merger:NumBanks=2`` runs the netlist in the merger of boundary 1 of each layer, the
+default ``Boundary`` of the module. Two netlists of one module with different parameters can be named together.
 
 The recording reports the instances whose parameters match, and the run stops if a unit has none. In the
 replay, each wrapper that takes a netlist reports its instance, and the run fails unless these are exactly the
@@ -1551,6 +1552,10 @@ wrappers described above, on netlists laid out again from the same RTL, with the
      - The bottom-layer store (``u_correlation.g_store[0].u_store``) runs its netlist and the top-layer store
        stays RTL. 24 triplicated registers, 3,237 of 3,237 copy bits with a flop of their own. The seu run
        passes with 200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - Both cluster stores (``hsl_cluster_store:Layer=0`` and ``hsl_cluster_store:Layer=1``)
+     - Each store runs its own netlist. 104 triplicated registers, 9,498 of 9,498 copy bits with a flop of their
+       own (6,261 in the top-layer store). The seu run passes with 200 upsets spread over both netlists and no
+       output difference, and the reset run passes
    * - ``GATE_UNITS=hsl_boundary_merger:NumBanks=2``
      - The mergers of boundary 1 in both layers (``g_layer[0]`` and ``g_layer[1]``,
        ``u_cluster.g_merger[1].u_merger``) run the netlist, the other twelve stay RTL. 6 triplicated registers,
