@@ -1513,8 +1513,8 @@ The inner clusterer laid out with ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,N
 the clusterers of bus 3, one in each layer. The bus number sets the first column of the bus, which every
 cluster record carries, so the clusterers of buses 1, 2 and 4 to 6 have the same structure but other
 constants, and each of them would need a layout of its own. No replay with a clusterer netlist was run. The
-edge-column logic of the clusterer is being reworked, so a netlist laid out from the present RTL would not
-match the RTL that replaces it.
+clusterer's edge-column logic and its emission are being changed, so a netlist laid out from the present RTL
+would not match the RTL that replaces it.
 
 Results
 ~~~~~~~

@@ -182,7 +182,7 @@ with `IDLE_CLOSE` set to 8.
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
-| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and only the crossing control, framer, packer, slow control, both cluster stores and the boundary merger (boundary 1, both layers) have been run so. The front layers and the correlator lane have not. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and it was not run because the clusterer's edge-column RTL is being reworked. The table is not routed clean. |
+| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and only the crossing control, framer, packer, slow control, both cluster stores and the boundary merger (boundary 1, both layers) have been run so. The front layers and the correlator lane have not. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and it was not run because the clusterer's edge-column logic and emission are being changed. The table is not routed clean. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 
 ## Layout
