@@ -1561,6 +1561,10 @@ wrappers described above, on netlists laid out again from the same RTL, with the
        ``u_cluster.g_merger[1].u_merger``) run the netlist, the other twelve stay RTL. 6 triplicated registers,
        132 of 132 copy bits with a flop of their own. The seu run passes with 200 upsets in the copy flops of
        both instances and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_correlator_lane``
+     - The lane of region 0 (``u_correlation.g_lane[0].u_lane``, the default ``Region``) runs the netlist, the
+       other seven stay RTL. 8 triplicated registers, 288 of 288 copy bits with a flop of their own. The seu run
+       passes with 200 upsets in the lane's copy flops and no output difference, and the reset run passes
    * - All four units together
      - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
        upsets spread over the four netlists and no output difference, and the reset run passes
