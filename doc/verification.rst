@@ -1561,6 +1561,14 @@ wrappers described above, on netlists laid out again from the same RTL, with the
        ``u_cluster.g_merger[1].u_merger``) run the netlist, the other twelve stay RTL. 6 triplicated registers,
        132 of 132 copy bits with a flop of their own. The seu run passes with 200 upsets in the copy flops of
        both instances and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_front_layer:Layer=0``, then ``Layer=1``
+     - Each front layer runs its netlist in its own instance (``g_layer[0].u_front`` or ``g_layer[1].u_front``)
+       while the other stays RTL. 159 triplicated registers and 15,246 of 15,246 copy bits with a flop of their
+       own in each. Both seu runs pass with 200 upsets in the layer's copy flops and no output difference, and
+       both reset runs pass
+   * - Both front layers
+     - 30,492 of 30,492 copy bits with a flop of their own. The seu run passes with 200 upsets spread over both
+       netlists and no output difference, and the reset run passes
    * - ``GATE_UNITS=hsl_correlator_lane``
      - The lane of region 0 (``u_correlation.g_lane[0].u_lane``, the default ``Region``) runs the netlist, the
        other seven stay RTL. 8 triplicated registers, 288 of 288 copy bits with a flop of their own. The seu run

@@ -100,8 +100,8 @@ These targets run on their own, outside the per-landing CI:
 Each figure names the make target that measured it. Figures that are missing were not measured. `make synth`,
 `make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the equivalence proofs of the clusterer
 and the boundary merger were run on this RTL, with the edge-column rows in SRAM, and so were the layouts and proofs
-of the crossing control, framer, packer, slow control, boundary merger, correlator lane and both cluster stores.
-The equivalence figures of the table and the front layers are from earlier RTL.
+of every unit in the table below except the clusterer and `hsl_table`. The equivalence figures of the table and the
+front layers from `make equiv-units` are from earlier RTL.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
@@ -114,7 +114,7 @@ The equivalence figures of the table and the front layers are from earlier RTL.
 | Triplication survives synthesis | 688 triplicated registers, 65,607 of 65,607 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,757 cycles, 106 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
-| Routed units in the RTL | The routed netlists of the crossing control, framer, packer, slow control and bottom-layer cluster store, each alone and all five together, of both cluster stores together, of the boundary merger in the two instances of boundary 1 and of the correlator lane of region 0, with the rest in RTL: every copy bit has a flop of its own (3,237 in the bottom-layer store, 7,551 in all five, 9,498 in both stores, 132 in the two mergers, 288 in the lane), 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
+| Routed units in the RTL | The routed netlists of the crossing control, framer, packer, slow control and bottom-layer cluster store, each alone and all five together, of both front layers and both cluster stores, each alone and each pair together, of the boundary merger in the two instances of boundary 1 and of the correlator lane of region 0, with the rest in RTL: every copy bit has a flop of its own (3,237 in the bottom-layer store, 7,551 in all five, 9,498 in both stores, 30,492 in both front layers, 132 in the two mergers, 288 in the lane), 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
 
 Other figures:
 
@@ -127,18 +127,18 @@ Other figures:
 | One clusterer (buses 1 to 6, two crossing banks), slow corner | 175,054 cells, 22,248 flops and 3 SRAM macros, against the budget of 80,000 cells and 12,000 flops. The same run on the RTL before the edge rows moved to SRAM gave 320,916 cells and 31,261 flops. The synthesis estimate of the worst setup slack of the whole layer is -2.99 ns, against -2.52 ns before | `make synth-unit UNIT=hsl_cluster_layer` |
 | One cluster layer | 2,632,060 cells, 267,219 flops, 44 macros; the layer's own logic 50,972 cells and 8,629 flops with the body queues in SRAM, against 195,595 and 44,332 with them in flops | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
-| Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The routed netlists of the framer, packer, crossing control and slow control are proved equal to this RTL. The table and both front layers were proved on earlier RTL | `make equiv-units`, `make pnr-unit` |
+| Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The routed netlists of the framer, packer, crossing control, slow control, both front layers, both cluster stores, the boundary merger and the correlator lane are proved equal to this RTL. The table and both front layers were proved with `make equiv-units` on earlier RTL | `make equiv-units`, `make pnr-unit` |
 | Line and branch coverage | 96.6% of lines (803 of 831) and 97.8% of branches (1,125 of 1,150) of the RTL, 20 of the 21 cover properties, over the 69 of 146 tests that ran in Verilator on the RTL before the edge-column rows moved to SRAM: every unit test, `top/rejects`, `top/readback_restart`, `top/startup`, `top/time_corr_burst` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
 negative, each routed netlist proved equal to its RTL. `make pnr` runs the units of `PNR_UNITS` in turn, and
 `make pnr-unit PNR_UNIT=...` runs one. Every row was measured with `make pnr-unit`, one unit at a time with the
 settings that `make pnr` uses, the clusterer with four threads (`PNR_CORES=4`). On this RTL the bottom-layer
-cluster store, crossing control, framer, packer, slow control and boundary merger were laid out again with three
-threads and gave the same figures as before. The top-layer cluster store and the correlator lane gave other figures
-than their earlier rows, which were measured before a change to the triplicated registers and the stores' set
-copies, and their rows now give the new runs. The rows of the front layers were not repeated on this RTL, and a
-whole `make pnr` run was not repeated.
+cluster store, crossing control, framer, packer, slow control, both front layers and the boundary merger were laid
+out again with three threads and gave the same figures as before. The top-layer cluster store and the correlator
+lane gave other figures than their earlier rows, which were measured before a change to the triplicated registers
+and the stores' set copies, and their rows now give the new runs. The clusterer's row was not repeated, and a whole
+`make pnr` run was not repeated.
 
 | Unit | Cells | Flops | Macros | Die mm² | Setup slow | Setup fast | Hold slow | Hold fast | DRC, antenna | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -167,7 +167,7 @@ with `IDLE_CLOSE` set to 8.
 | Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -2.99 ns at the slow corner (`make synth-unit UNIT=hsl_cluster_layer`). The two worst paths run from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. Neither has been split. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,111 cells and 22,297 flops, and synthesis's own estimate misses the clock by 0.10 ns. After route it meets setup by only +0.010 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.284 ns), and the worst hold slack is +0.525 ns at the slow corner and +0.141 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). Any added delay on the link array path will miss, and the cluster layer around the clusterers has not been laid out. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 994 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`). With two full columns at every second boundary and 256 stubs it takes 673 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
-| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs have taken the routed netlists of the crossing control, framer, packer, slow control, both cluster stores, the boundary merger and the correlator lane (see Gate-level runs). |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` synthesizes the correlation unit to 882,171 cells and 150,346 flops, and its floorplan is a 37.3 mm² die with 145,524 tie cells. That run was stopped in macro placement, 12 minutes after it began, because it could not end in the time available, so the correlation unit as a whole has no routed figure. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs have taken the routed netlists of every laid-out unit except the clusterer (see Gate-level runs). |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (worst -0.998 ns at the slow corner). The units laid out meet hold after the router's repair. |
 | Store error counts left open | The specification fixes the reads of a top store word only for lanes with a bottom that has it within the bend window, and leaves open whether another lane of its own or a neighbour region reads it. Where such a lane exists, the model gives `CNT_STORE_SINGLE`, `CNT_STORE_DOUBLE` and `store_double` as a range, so `top/sram_errors` accepts 1 to 3 reads of its top word (the design counts 1). |
@@ -183,7 +183,7 @@ with `IDLE_CLOSE` set to 8.
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
-| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and only the crossing control, framer, packer, slow control, both cluster stores, the boundary merger (boundary 1, both layers) and the correlator lane (region 0) have been run so. The front layers have not. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and it was not run because the clusterer's edge-column logic and emission are being changed. The table is not routed clean. |
+| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and the crossing control, framer, packer, slow control, both front layers, both cluster stores, the boundary merger (boundary 1, both layers) and the correlator lane (region 0) have been run so. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and it was not run because the clusterer's edge-column logic and emission are being changed. The table is not routed clean. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 
 ## Layout
