@@ -1520,8 +1520,9 @@ Results
 ~~~~~~~
 
 Every run below uses the same recording of 48,757 cycles. The upsets fall between cycles 29,430 and 31,924, and
-each seu run compares 106 frame words and 3 trailers. The runs with routed units were repeated with the
-wrappers described above, on netlists laid out again from the same RTL, with the same results.
+each seu run compares 106 frame words and 3 trailers. The runs of the crossing control, framer, packer and
+slow control, alone and together, were repeated with the wrappers described above, on netlists laid out again
+from the same RTL, with the same results.
 
 .. list-table::
    :header-rows: 1
