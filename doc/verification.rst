@@ -1541,16 +1541,35 @@ assertions on. For example, ``make gate-seu GATE_UNITS="hsl_framer hsl_packer"``
 routed netlists and draws the 200 upsets from their triplicated flops only. ``make gate-tmr`` then checks the
 copy bits of those units only, and ``make gate-reset`` starts the netlists and the RTL from X.
 
-A unit must have exactly one instance in the top, which the recording reports, so a parameterized unit with
-several instances, such as a front layer or a boundary merger, is refused. The replay declares the parameters
-of the RTL module in its copy of the netlist and stops at elaboration if the instance sets a value other than
-the one the netlist was synthesized with (the default, or the value given with the unit).
+A routed netlist replaces every instance whose parameters all equal the values it was built with, which are
+the values given with the unit and the defaults of the others. The replay copies the netlist under a module
+name of its own (``hsl_cluster_store_routed_Layer0`` for ``hsl_cluster_store:Layer=0``, ``hsl_framer_routed``
+for ``hsl_framer``) and the RTL module with ``_rtl`` added to its name, so no module name is defined twice. A
+wrapper with the name, parameters and ports of the RTL module takes the netlist where the parameters match and
+the RTL module elsewhere. For example, ``GATE_UNITS=hsl_cluster_store:Layer=0`` runs the routed bottom-layer
+store in ``u_correlation.g_store[0].u_store``, while the top-layer store in ``g_store[1]`` stays RTL, and
+``GATE_UNITS=hsl_boundary_merger:NumBanks=2`` runs the netlist in the merger of boundary 1 of each layer, the
+default ``Boundary`` of the module. Two netlists of one module with different parameters can be named together.
+
+The recording reports the instances whose parameters match, and the run stops if a unit has none. In the
+replay, each wrapper that takes a netlist reports its instance, and the run fails unless these are exactly the
+instances of the recording. The triplicated registers are named from the RTL instance, while their flops lie
+one level down in the replay (``g_routed_0.u_unit``), where the upsets are forced.
+
+The inner clusterer laid out with ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`` can replace only
+the clusterers of bus 3, one in each layer. The bus number sets the first column of the bus, which every
+cluster record carries, so the clusterers of buses 1, 2 and 4 to 6 have the same structure but other
+constants, and each of them would need a layout of its own. No replay with a clusterer netlist was run. The
+clusterer's edge-column logic and its emission are being changed, so a netlist laid out from the present RTL
+would not match the RTL that replaces it.
 
 Results
 ~~~~~~~
 
 Every run below uses the same recording of 48,757 cycles. The upsets fall between cycles 29,430 and 31,924, and
-each seu run compares 106 frame words and 3 trailers.
+each seu run compares 106 frame words and 3 trailers. The runs of the crossing control, framer, packer and
+slow control, alone and together, were repeated with the wrappers described above, on netlists laid out again
+from the same RTL, with the same results.
 
 .. list-table::
    :header-rows: 1
@@ -1577,9 +1596,37 @@ each seu run compares 106 frame words and 3 trailers.
    * - ``GATE_UNITS=hsl_slow_ctrl``
      - 7 triplicated registers, 1,377 of 1,377 copy bits with a flop of their own. The seu run passes with
        200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_cluster_store:Layer=0``
+     - The bottom-layer store (``u_correlation.g_store[0].u_store``) runs its netlist and the top-layer store
+       stays RTL. 24 triplicated registers, 3,237 of 3,237 copy bits with a flop of their own. The seu run
+       passes with 200 upsets in the unit's copy flops and no output difference, and the reset run passes
+   * - Both cluster stores (``hsl_cluster_store:Layer=0`` and ``hsl_cluster_store:Layer=1``)
+     - Each store runs its own netlist. 104 triplicated registers, 9,498 of 9,498 copy bits with a flop of their
+       own (6,261 in the top-layer store). The seu run passes with 200 upsets spread over both netlists and no
+       output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_boundary_merger:NumBanks=2``
+     - The mergers of boundary 1 in both layers (``g_layer[0]`` and ``g_layer[1]``,
+       ``u_cluster.g_merger[1].u_merger``) run the netlist, the other twelve stay RTL. 6 triplicated registers,
+       132 of 132 copy bits with a flop of their own. The seu run passes with 200 upsets in the copy flops of
+       both instances and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_front_layer:Layer=0``, then ``Layer=1``
+     - Each front layer runs its netlist in its own instance (``g_layer[0].u_front`` or ``g_layer[1].u_front``)
+       while the other stays RTL. 159 triplicated registers and 15,246 of 15,246 copy bits with a flop of their
+       own in each. Both seu runs pass with 200 upsets in the layer's copy flops and no output difference, and
+       both reset runs pass
+   * - Both front layers
+     - 30,492 of 30,492 copy bits with a flop of their own. The seu run passes with 200 upsets spread over both
+       netlists and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_correlator_lane``
+     - The lane of region 0 (``u_correlation.g_lane[0].u_lane``, the default ``Region``) runs the netlist, the
+       other seven stay RTL. 8 triplicated registers, 288 of 288 copy bits with a flop of their own. The seu run
+       passes with 200 upsets in the lane's copy flops and no output difference, and the reset run passes
    * - All four units together
      - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
        upsets spread over the four netlists and no output difference, and the reset run passes
+   * - The four units and the bottom-layer store
+     - 49 triplicated registers, 7,551 of 7,551 copy bits with a flop of their own. The seu run passes with 200
+       upsets spread over the five netlists and no output difference, and the reset run passes
 
 Equivalence of unit netlists
 ----------------------------

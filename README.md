@@ -92,7 +92,7 @@ These targets run on their own, outside the per-landing CI:
 | `make pnr-unit PNR_UNIT=UNIT[:NAME=VALUE]` | The same for one unit, with one parameter of its instance in the top |
 | `make gate-tmr` | Every copy bit of every triplicated register has a flop of its own in the netlist |
 | `make gate-seu`, `make gate-reset` | One recorded top-level case replayed on the netlist with 200 upsets, and from unknown state |
-| `make gate-seu GATE_UNITS="UNIT..."` | The same with the routed netlists of the named units of `make pnr-unit` in place of their RTL |
+| `make gate-seu GATE_UNITS="UNIT[:NAME=VALUE]..."` | The same with the routed netlists of the named units of `make pnr-unit` in place of the RTL of every instance with the same parameters |
 | `make equiv-units` | Equivalence of the netlists of the smaller units with their RTL |
 
 ## Measured results
@@ -100,13 +100,14 @@ These targets run on their own, outside the per-landing CI:
 Each figure names the make target that measured it. Figures that are missing were not measured. `make synth`,
 `make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the equivalence proofs of the
 boundary merger were run on the RTL before the last two changes of the clusterer, and so were the layouts and
-proofs of the crossing control, framer, packer and slow control. The first change reworked the clusterer's
-edge columns (segments of rows, a registered group pick, a root look-up over two cycles and registered links),
-and the second moves the emission to the next crossing in the cycle that takes the last waiting entry, which
-adds four stages of triplicated control state to every clusterer. Both change the clusterer alone. The latency
-rows and the figures of `make synth-unit UNIT=hsl_cluster_layer` were measured with the first change, and the
-clusterer's layout and proof with the second. The equivalence figures of the table and the front layers are
-from earlier RTL.
+proofs of every unit in the table below except the clusterer, the correlation unit and `hsl_table`. The first
+change reworked the clusterer's edge columns (segments of rows, a registered group pick, a root look-up over
+two cycles and registered links), and the second moves the emission to the next crossing in the cycle that
+takes the last waiting entry, which adds four stages of triplicated control state to every clusterer. Both
+change the clusterer alone. The latency rows and the figures of `make synth-unit UNIT=hsl_cluster_layer` were
+measured with the first change. The equivalence figures of the table and the front layers from
+`make equiv-units` are from earlier RTL. All of these runs came before the correlation unit's mismatch flag was
+registered at its output, which changes that unit alone.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
@@ -119,7 +120,7 @@ from earlier RTL.
 | Triplication survives synthesis | 688 triplicated registers, 65,607 of 65,607 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,757 cycles, 106 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
-| Routed units in the RTL | The routed netlists of the crossing control, framer, packer and slow control, each alone and all four together, with the rest in RTL: every copy bit has a flop of its own, 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
+| Routed units in the RTL | The routed netlists of the crossing control, framer, packer, slow control and bottom-layer cluster store, each alone and all five together, of both front layers and both cluster stores, each alone and each pair together, of the boundary merger in the two instances of boundary 1 and of the correlator lane of region 0, with the rest in RTL: every copy bit has a flop of its own (3,237 in the bottom-layer store, 7,551 in all five, 9,498 in both stores, 30,492 in both front layers, 132 in the two mergers, 288 in the lane), 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
 
 Other figures:
 
@@ -132,14 +133,16 @@ Other figures:
 | One clusterer (buses 1 to 6, two crossing banks), slow corner | 178,132 to 178,626 cells, 23,745 flops and 3 SRAM macros on this RTL, against the budget of 80,000 cells and 12,000 flops. The same run gave 175,054 cells and 22,248 flops before the last edge-column rework, and 320,916 cells and 31,261 flops before the edge rows moved to SRAM. The synthesis estimate of the worst setup slack of the whole layer is -1.80 ns, from a left walk queue pointer of a boundary merger into its output stage, and the worst path of a clusterer is at -1.34 ns, from the split register of a first-column edge store into its segment queue. Before the rework the layer's estimate was -2.99 ns, and -2.52 ns before the SRAM move | `make synth-unit UNIT=hsl_cluster_layer` |
 | One cluster layer | 1,527,049 cells, 213,262 flops, 65 macros on this RTL; the layer's own logic 51,138 cells and 8,642 flops with the body queues in SRAM, against 195,595 cells and 44,332 flops with them in flops on earlier RTL | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
-| Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The routed netlists of the framer, packer, crossing control and slow control are proved equal to this RTL. The table and both front layers were proved on earlier RTL | `make equiv-units`, `make pnr-unit` |
+| Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The routed netlists of the framer, packer, crossing control, slow control, both front layers, both cluster stores, the boundary merger and the correlator lane are proved equal to this RTL. The table and both front layers were proved with `make equiv-units` on earlier RTL | `make equiv-units`, `make pnr-unit` |
 | Line and branch coverage | 96.6% of lines (803 of 831) and 97.8% of branches (1,125 of 1,150) of the RTL, 20 of the 21 cover properties, over the 69 of 146 tests that ran in Verilator on the RTL before the edge-column rows moved to SRAM: every unit test, `top/rejects`, `top/readback_restart`, `top/startup`, `top/time_corr_burst` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
 negative, each routed netlist proved equal to its RTL. `make pnr` runs the units of `PNR_UNITS` in turn, and
-`make pnr-unit PNR_UNIT=...` runs one. Every row was measured on this RTL with `make pnr-unit`, one unit at a
-time with the settings that `make pnr` uses, the bottom-layer cluster store, the clusterer and the correlation
-unit with four threads (`PNR_CORES=4`). A whole `make pnr` run was not repeated.
+`make pnr-unit PNR_UNIT=...` runs one. Every row was measured with `make pnr-unit`, one unit at a time with the
+settings that `make pnr` uses, the clusterer and the correlation unit with four threads (`PNR_CORES=4`) and the
+others with three. The top-layer cluster store and the correlator lane gave other figures than in earlier runs,
+which were made before a change to the triplicated registers and the stores' set copies, and their rows give
+the new runs. A whole `make pnr` run was not repeated.
 
 | Unit | Cells | Flops | Macros | Die mm² | Setup slow | Setup fast | Hold slow | Hold fast | DRC, antenna | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -148,10 +151,10 @@ unit with four threads (`PNR_CORES=4`). A whole `make pnr` run was not repeated.
 | `hsl_packer` | 13,473 | 1,615 | 3 | 0.91 | +0.533 / 0 | +2.368 / 0 | +0.318 / 0 | +0.157 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_packer` |
 | `hsl_slow_ctrl` | 14,956 | 2,381 | 0 | 0.49 | +1.319 / 0 | +4.740 / 0 | +0.290 / 0 | +0.172 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_slow_ctrl` |
 | `hsl_front_layer` (layer 0) | 164,721 | 27,737 | 8 | 7.85 | +0.834 / 0 | +2.637 / 0 | +0.344 / 0 | +0.119 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_front_layer:Layer=0` |
-| `hsl_correlator_lane` (region 0) | 114,894 | 14,912 | 0 | 3.41 | +1.057 / 0 | +2.583 / 0 | +0.396 / 0 | +0.105 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlator_lane` |
+| `hsl_correlator_lane` (region 0) | 115,046 | 14,912 | 0 | 3.40 | +0.943 / 0 | +2.534 / 0 | +0.437 / 0 | +0.141 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlator_lane` |
 | `hsl_front_layer` (layer 1) | 169,065 | 27,737 | 8 | 7.85 | +1.074 / 0 | +2.609 / 0 | +0.621 / 0 | +0.139 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_front_layer:Layer=1` |
 | `hsl_boundary_merger` (boundary 1, two crossing banks) | 25,428 | 3,626 | 4 | 1.64 | +0.176 / 0 | +2.363 / 0 | +0.225 / 0 | +0.180 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_boundary_merger:NumBanks=2` |
-| `hsl_cluster_store` (top layer) | 141,185 | 21,965 | 16 | 6.61 | +0.248 / 0 | +4.039 / 0 | +0.502 / 0 | +0.111 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=1` |
+| `hsl_cluster_store` (top layer) | 137,739 | 21,965 | 16 | 6.61 | +0.027 / 0 | +3.995 / 0 | +0.495 / 0 | +0.110 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=1` |
 | `hsl_cluster_store` (bottom layer) | 33,456 | 4,917 | 16 | 3.51 | +1.478 / 0 | +4.805 / 0 | +0.219 / 0 | +0.103 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=0` |
 | `hsl_clusterer` (bus 3, two crossing banks, before the edge-column rework) | 209,505 | 22,333 | 3 | 6.15 | +0.067 / 0 | +4.405 / 0 | +0.578 / 0 | +0.100 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2` |
 | `hsl_correlation` | 1,114,541 | 150,338 | 32 | 37.29 | -1.009 / -44.701, missed (see Known issues) | +3.599 / 0 | +0.235 / 0 | +0.095 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlation` |
@@ -169,7 +172,7 @@ with `IDLE_CLOSE` set to 8.
 | Clusterer timing | On this RTL the synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`). Before the last edge-column rework the estimate was -2.99 ns, and the two worst paths ran from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. This RTL registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge before they are written into the link array. The layout below is from the RTL with the emission change but before the rework. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,550 cells and 22,333 flops, and synthesis's own estimate misses the clock by 0.09 ns. After route it meets setup by only +0.067 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.405 ns), and the worst hold slack is +0.578 ns at the slow corner and +0.100 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). The layout before the emission change met setup by +0.010 ns on the same path. In these layouts any added delay on the link array path would have missed, and the cluster layer around the clusterers has not been laid out. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 745 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`), on the RTL with edge columns scanned a segment per cycle. The cluster layers report done 85 cycles after the crossing ends, because the last bus holds its 64 first-column fragments until then and emits them one per cycle, and sending the 512 stubs takes the rest. With two full columns at every second boundary and 256 stubs it takes 457 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
-| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) and the cluster store (+0.248 ns, from `cfg_back_i` to a bound register) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which ORs the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs take the routed netlists of the crossing control, framer, packer and slow control (see Gate-level runs). The other laid-out units have several instances in the top, so their netlists cannot replace one instance. |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which ORs the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs have taken the routed netlists of every laid-out unit except the clusterer and the correlation unit (see Gate-level runs). |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (worst -0.998 ns at the slow corner). The units laid out meet hold after the router's repair. |
 | Store error counts left open | The specification fixes the reads of a top store word only for lanes with a bottom that has it within the bend window, and leaves open whether another lane of its own or a neighbour region reads it. Where such a lane exists, the model gives `CNT_STORE_SINGLE`, `CNT_STORE_DOUBLE` and `store_double` as a range, so `top/sram_errors` accepts 1 to 3 reads of its top word (the design counts 1). |
@@ -185,7 +188,7 @@ with `IDLE_CLOSE` set to 8.
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
-| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. Routed netlists replace units with one instance only: the front layers, correlator lanes, boundary mergers and cluster stores have several, and the table is not routed clean. |
+| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and the crossing control, framer, packer, slow control, both front layers, both cluster stores, the boundary merger (boundary 1, both layers) and the correlator lane (region 0) have been run so. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and it was not run because the clusterer's edge-column logic and emission are being changed. The table is not routed clean. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 | Surviving mutants | M61 and M78 survive every test and are listed in `dv/tests/known_failures.txt`. M61 resets a bound of a store region's order assertion, which is simulation-only code that no allowed input can make fire. M78 sets the last-column run valid of bus 7, which has no right boundary, and the cluster layer leaves that output unused. Neither can be waived, since both waivers are taken. |
 
