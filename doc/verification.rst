@@ -1559,9 +1559,8 @@ one level down in the replay (``g_routed_0.u_unit``), where the upsets are force
 The inner clusterer laid out with ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`` can replace only
 the clusterers of bus 3, one in each layer. The bus number sets the first column of the bus, which every
 cluster record carries, so the clusterers of buses 1, 2 and 4 to 6 have the same structure but other
-constants, and each of them would need a layout of its own. No replay with a clusterer netlist was run. The
-clusterer's edge-column logic and its emission are being changed, so a netlist laid out from the present RTL
-would not match the RTL that replaces it.
+constants, and each of them would need a layout of its own. The bus-3 netlist was laid out again from the
+RTL with the reworked edge columns and the new emission, and replayed in both clusterers of bus 3.
 
 Results
 ~~~~~~~
@@ -1621,6 +1620,12 @@ from the same RTL, with the same results.
      - The lane of region 0 (``u_correlation.g_lane[0].u_lane``, the default ``Region``) runs the netlist, the
        other seven stay RTL. 8 triplicated registers, 288 of 288 copy bits with a flop of their own. The seu run
        passes with 200 upsets in the lane's copy flops and no output difference, and the reset run passes
+   * - ``GATE_UNITS=hsl_clusterer:Bus=3,NumBanks=2``
+     - The clusterers of bus 3 in both layers (``g_layer[0]`` and ``g_layer[1]``,
+       ``u_cluster.g_bus[3].u_clusterer``) run the netlist, the other fourteen stay RTL. 12 triplicated
+       registers, 1,290 of 1,290 copy bits with a flop of their own. The seu run passes with 200 upsets in the
+       clusterers' copy flops and no output difference, and the reset run passes. This run is on the present
+       RTL of the clusterer
    * - All four units together
      - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
        upsets spread over the four netlists and no output difference, and the reset run passes

@@ -105,8 +105,9 @@ change reworked the clusterer's edge columns (segments of rows, a registered gro
 two cycles and registered links), and the second moves the emission to the next crossing in the cycle that
 takes the last waiting entry, which adds four stages of triplicated control state to every clusterer. Both
 change the clusterer alone. The latency rows and the figures of `make synth-unit UNIT=hsl_cluster_layer` were
-measured with the first change. The equivalence figures of the table and the front layers from
-`make equiv-units` are from earlier RTL. All of these runs came before the correlation unit's mismatch flag was
+measured with the first change, and the clusterer's layout, proof and gate-level replays with both. The
+equivalence figures of the table and the front layers from
+`make equiv-units` are from earlier RTL. All of these runs except the clusterer's came before the correlation unit's mismatch flag was
 registered at its output, which changes that unit alone.
 
 | Target from the requirements | Figure | Measured by |
@@ -120,7 +121,7 @@ registered at its output, which changes that unit alone.
 | Triplication survives synthesis | 688 triplicated registers, 65,607 of 65,607 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,757 cycles, 106 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
-| Routed units in the RTL | The routed netlists of the crossing control, framer, packer, slow control and bottom-layer cluster store, each alone and all five together, of both front layers and both cluster stores, each alone and each pair together, of the boundary merger in the two instances of boundary 1 and of the correlator lane of region 0, with the rest in RTL: every copy bit has a flop of its own (3,237 in the bottom-layer store, 7,551 in all five, 9,498 in both stores, 30,492 in both front layers, 132 in the two mergers, 288 in the lane), 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
+| Routed units in the RTL | The routed netlists of the crossing control, framer, packer, slow control and bottom-layer cluster store, each alone and all five together, of both front layers and both cluster stores, each alone and each pair together, of the boundary merger in the two instances of boundary 1, of the correlator lane of region 0 and of the inner clusterer in the two instances of bus 3, with the rest in RTL: every copy bit has a flop of its own (3,237 in the bottom-layer store, 7,551 in all five, 9,498 in both stores, 30,492 in both front layers, 132 in the two mergers, 288 in the lane, 1,290 in the two clusterers), 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
 
 Other figures:
 
@@ -156,7 +157,7 @@ the new runs. A whole `make pnr` run was not repeated.
 | `hsl_boundary_merger` (boundary 1, two crossing banks) | 25,428 | 3,626 | 4 | 1.64 | +0.176 / 0 | +2.363 / 0 | +0.225 / 0 | +0.180 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_boundary_merger:NumBanks=2` |
 | `hsl_cluster_store` (top layer) | 137,739 | 21,965 | 16 | 6.61 | +0.027 / 0 | +3.995 / 0 | +0.495 / 0 | +0.110 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=1` |
 | `hsl_cluster_store` (bottom layer) | 33,456 | 4,917 | 16 | 3.51 | +1.478 / 0 | +4.805 / 0 | +0.219 / 0 | +0.103 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=0` |
-| `hsl_clusterer` (bus 3, two crossing banks, before the edge-column rework) | 209,505 | 22,333 | 3 | 6.15 | +0.067 / 0 | +4.405 / 0 | +0.578 / 0 | +0.100 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2` |
+| `hsl_clusterer` (bus 3, two crossing banks) | 220,219 | 23,875 | 3 | 6.39 | +1.030 / 0 | +4.439 / 0 | +0.328 / 0 | +0.131 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2` |
 | `hsl_correlation` | 1,114,541 | 150,338 | 32 | 37.29 | -1.009 / -44.701, missed (see Known issues) | +3.599 / 0 | +0.235 / 0 | +0.095 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlation` |
 | `hsl_table` | 41,413 cells and 64 macros before layout, on 8.05 mm². Not routed clean: 97 router DRC violations when stopped, 24 at best (see Known issues) | | | | | | | | | `make pnr-unit PNR_UNIT=hsl_table` |
 
@@ -169,10 +170,10 @@ with `IDLE_CLOSE` set to 8.
 |---|---|
 | Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 178,132 to 178,626 cells and 23,745 flops on this RTL, and to 175,054 cells and 22,248 flops before the last edge-column rework (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Before the rework, of its flops, the cluster records held 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
 | Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
-| Clusterer timing | On this RTL the synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`). Before the last edge-column rework the estimate was -2.99 ns, and the two worst paths ran from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. This RTL registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge before they are written into the link array. The layout below is from the RTL with the emission change but before the rework. An inner clusterer (bus 3, two crossing banks) synthesized alone for layout has 169,550 cells and 22,333 flops, and synthesis's own estimate misses the clock by 0.09 ns. After route it meets setup by only +0.067 ns at the slow corner, on the path from the stage-3 pipeline register `p3_q` into the parent array of the last-column link array (`u_edges.g_last.u_links.parent_q`). At the fast corner the worst setup path is a recovery path from `rst_tmr_ni` (+4.405 ns), and the worst hold slack is +0.578 ns at the slow corner and +0.100 ns at the fast corner (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). The layout before the emission change met setup by +0.010 ns on the same path. In these layouts any added delay on the link array path would have missed, and the cluster layer around the clusterers has not been laid out. |
+| Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`, before the emission change). Before the last edge-column rework the estimate was -2.99 ns, on paths from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. The rework registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge. After route an inner clusterer (bus 3, two crossing banks) now meets setup by +1.030 ns at the slow corner, from the emitter's label register `u_emitter.e1_label_q` into the first-column link register `u_edges.g_first.u_column.u_links.left_q`, against +0.067 ns before the rework and +0.010 ns before the emission change, both on the path into the last-column link array (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). The cluster layer around the clusterers has not been laid out, so the boundary mergers' paths into it are timed only by synthesis. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 745 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`), on the RTL with edge columns scanned a segment per cycle. The cluster layers report done 85 cycles after the crossing ends, because the last bus holds its 64 first-column fragments until then and emits them one per cycle, and sending the 512 stubs takes the rest. With two full columns at every second boundary and 256 stubs it takes 457 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
-| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which ORs the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +0.010 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs have taken the routed netlists of every laid-out unit except the clusterer and the correlation unit (see Gate-level runs). |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which ORs the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +1.030 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs have taken the routed netlists of every laid-out unit except the correlation unit (see Gate-level runs). |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (worst -0.998 ns at the slow corner). The units laid out meet hold after the router's repair. |
 | Store error counts left open | The specification fixes the reads of a top store word only for lanes with a bottom that has it within the bend window, and leaves open whether another lane of its own or a neighbour region reads it. Where such a lane exists, the model gives `CNT_STORE_SINGLE`, `CNT_STORE_DOUBLE` and `store_double` as a range, so `top/sram_errors` accepts 1 to 3 reads of its top word (the design counts 1). |
@@ -188,7 +189,7 @@ with `IDLE_CLOSE` set to 8.
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
-| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and the crossing control, framer, packer, slow control, both front layers, both cluster stores, the boundary merger (boundary 1, both layers) and the correlator lane (region 0) have been run so. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and it was not run because the clusterer's edge-column logic and emission are being changed. The table is not routed clean. |
+| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and the crossing control, framer, packer, slow control, both front layers, both cluster stores, the boundary merger (boundary 1, both layers) and the correlator lane (region 0) have been run so. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and was run there, so the clusterers of buses 0, 1, 2 and 4 to 7 have not run a netlist. The correlation unit as a whole has not run its netlist, and the table is not routed clean. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 | Surviving mutants | M61 and M78 survive every test and are listed in `dv/tests/known_failures.txt`. M61 resets a bound of a store region's order assertion, which is simulation-only code that no allowed input can make fire. M78 sets the last-column run valid of bus 7, which has no right boundary, and the cluster layer leaves that output unused. Neither can be waived, since both waivers are taken. |
 
