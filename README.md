@@ -117,7 +117,7 @@ registered at its output, which changes that unit alone.
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 277 frames, no difference from the model, `CNT_SEU` 39,994. In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, edge-column store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of 155 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,216 flip pairs, 145 of them in edge-column stores | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/edge_store_errors`, `top/edge_double_reuse`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`, `unit/cluster_layer`, `unit/edge_store_errors`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route for the eleven units laid out so far (table below). The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The correlation unit as a whole is routed but misses setup at the slow corner by 1.009 ns. The table, the cluster layer and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
+| Both corners close at 96 MHz | Met after route for the eleven units that close (table below). The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The correlation unit as a whole is routed but misses setup at the slow corner by 1.009 ns. The table, the cluster layer and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
 | Triplication survives synthesis | 688 triplicated registers, 65,607 of 65,607 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,757 cycles, 106 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
@@ -131,10 +131,10 @@ Other figures:
 | Auto-mask detection, `N` 16 and `T` 8 | A hot pixel on a quiet bus is masked from the ninth crossing, one on a bus with 200 other hits per crossing from crossing 59 | `make test` (`top/automask_hot_busy`) |
 | Correlator window | At most 28 tops of one band in a bottom's reach with 256 clusters in every region, so no drop below the capacity of 32 | `make test` (`top/even_regions`) |
 | Size before placement | 4,225,222 cells, 627,653 flops, 247 SRAM macros, 83.7 mm², against the architecture's 2.5 million cells; 6,582,988 cells and 800,211 flops before the plain line buffer, the SRAM body queues and the edge stores. By unit (copies, cells of all copies, flops): clusterers 16, 2,640,814, 338,270; correlation 1, 774,681, 123,917; front layers 2, 260,370, 55,474; boundary mergers 14, 242,380, 50,764; cluster stores 2, 117,279, 26,882; cluster layers' own logic 2, 103,006, 17,306; the rest 86,692 cells | `make synth` |
-| One clusterer (buses 1 to 6, two crossing banks), slow corner | 178,132 to 178,626 cells, 23,745 flops and 3 SRAM macros on this RTL, against the budget of 80,000 cells and 12,000 flops. The same run gave 175,054 cells and 22,248 flops before the last edge-column rework, and 320,916 cells and 31,261 flops before the edge rows moved to SRAM. The synthesis estimate of the worst setup slack of the whole layer is -1.80 ns, from a left walk queue pointer of a boundary merger into its output stage, and the worst path of a clusterer is at -1.34 ns, from the split register of a first-column edge store into its segment queue. Before the rework the layer's estimate was -2.99 ns, and -2.52 ns before the SRAM move | `make synth-unit UNIT=hsl_cluster_layer` |
-| One cluster layer | 1,527,049 cells, 213,262 flops, 65 macros on this RTL; the layer's own logic 51,138 cells and 8,642 flops with the body queues in SRAM, against 195,595 cells and 44,332 flops with them in flops on earlier RTL | `make synth-unit UNIT=hsl_cluster_layer` |
+| One clusterer (buses 1 to 6, two crossing banks), slow corner | 178,132 to 178,626 cells, 23,745 flops and 3 SRAM macros on the RTL with the edge-column rework but before the emission change, against the budget of 80,000 cells and 12,000 flops. The same run gave 175,054 cells and 22,248 flops before the last edge-column rework, and 320,916 cells and 31,261 flops before the edge rows moved to SRAM. The synthesis estimate of the worst setup slack of the whole layer is -1.80 ns, from a left walk queue pointer of a boundary merger into its output stage, and the worst path of a clusterer is at -1.34 ns, from the split register of a first-column edge store into its segment queue. Before the rework the layer's estimate was -2.99 ns, and -2.52 ns before the SRAM move | `make synth-unit UNIT=hsl_cluster_layer` |
+| One cluster layer | 1,527,049 cells, 213,262 flops, 65 macros on the RTL with the edge-column rework but before the emission change; the layer's own logic 51,138 cells and 8,642 flops with the body queues in SRAM, against 195,595 cells and 44,332 flops with them in flops on earlier RTL | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
-| Equivalence of unit netlists | The clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) are proved equal to their RTL on this RTL. The routed netlists of the framer, packer, crossing control, slow control, both front layers, both cluster stores, the boundary merger and the correlator lane are proved equal to this RTL. The table and both front layers were proved with `make equiv-units` on earlier RTL | `make equiv-units`, `make pnr-unit` |
+| Equivalence of unit netlists | The routed netlists of the framer, packer, crossing control, slow control, both front layers, both cluster stores, the boundary merger, the correlator lane and the inner clusterer (bus 3, two crossing banks) are proved equal to this RTL. With `make equiv-units`, the clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) were proved on the RTL before the last two changes of the clusterer, and the table and both front layers on earlier RTL | `make equiv-units`, `make pnr-unit` |
 | Line and branch coverage | 96.6% of lines (803 of 831) and 97.8% of branches (1,125 of 1,150) of the RTL, 20 of the 21 cover properties, over the 69 of 146 tests that ran in Verilator on the RTL before the edge-column rows moved to SRAM: every unit test, `top/rejects`, `top/readback_restart`, `top/startup`, `top/time_corr_burst` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
@@ -168,12 +168,12 @@ with `IDLE_CLOSE` set to 8.
 
 | Item | Reason |
 |---|---|
-| Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 178,132 to 178,626 cells and 23,745 flops on this RTL, and to 175,054 cells and 22,248 flops before the last edge-column rework (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Before the rework, of its flops, the cluster records held 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
+| Clusterer area | Missed after two rounds of redesign. One inner clusterer synthesizes to 178,132 to 178,626 cells and 23,745 flops on the RTL with the edge-column rework but before the emission change, and to 175,054 cells and 22,248 flops before the last edge-column rework (`make synth-unit UNIT=hsl_cluster_layer`), against the architecture's budget of 80,000 cells and 12,000 flops. The same run gave 320,916 cells and 31,261 flops before the edge rows moved to SRAM, and a synthesis of one clusterer alone before the plain line buffer gave 328,931 cells and 31,596 flops. Before the rework, of its flops, the cluster records held 4,554, the line buffer 4,608, the link arrays of both edge columns 4,864, the present, linked and leave masks 2,304 and the fragment numbers of the table entries 1,056. The design is over its 2.5 million cells (see Size before placement). |
 | Edge columns against the architecture | The architecture reads the right side of a boundary by row group, at most two words per left-side hit, with equivalence records resolved in the merger. The design stores both edge columns by row group in SRAM but reads each once as a stream in row order, resolves merges of numbered fragments with link arrays in the clusterer, and keeps the run walk of the specification in the merger. |
-| Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`, before the emission change). Before the last edge-column rework the estimate was -2.99 ns, on paths from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. The rework registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge. After route an inner clusterer (bus 3, two crossing banks) now meets setup by +1.030 ns at the slow corner, from the emitter's label register `u_emitter.e1_label_q` into the first-column link register `u_edges.g_first.u_column.u_links.left_q`, against +0.067 ns before the rework and +0.010 ns before the emission change, both on the path into the last-column link array (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). The cluster layer around the clusterers has not been laid out, so the boundary mergers' paths into it are timed only by synthesis. |
+| Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`, before the emission change). Before the last edge-column rework the estimate was -2.99 ns, on paths from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. The rework registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge. After route an inner clusterer (bus 3, two crossing banks) now meets setup by +1.030 ns at the slow corner, from the emitter's label register `u_emitter.e1_label_q` into the first-column link register `u_edges.g_first.u_column.u_links.left_q`, against +0.067 ns with the emission change alone and +0.010 ns before either change, both on the path into the last-column link array (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). The cluster layer around the clusterers has not been laid out, so the boundary mergers' paths into it are timed only by synthesis. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 745 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`), on the RTL with edge columns scanned a segment per cycle. The cluster layers report done 85 cycles after the crossing ends, because the last bus holds its 64 first-column fragments until then and emits them one per cycle, and sending the 512 stubs takes the rest. With two full columns at every second boundary and 256 stubs it takes 457 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
-| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which ORs the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. The bottom-layer cluster store and one inner clusterer (bus 3, two crossing banks) also close after route, the clusterer by +1.030 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs have taken the routed netlists of every laid-out unit except the correlation unit (see Gate-level runs). |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which in that run ORed the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. The flag has since been registered at the unit's output, and the unit has not been laid out again. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. One inner clusterer (bus 3, two crossing banks) also closes after route, by +1.030 ns (see Clusterer timing). The cluster layer and the top were not laid out. The gate-level runs have taken the routed netlists of every laid-out unit except the correlation unit and the table (see Gate-level runs). |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (worst -0.998 ns at the slow corner). The units laid out meet hold after the router's repair. |
 | Store error counts left open | The specification fixes the reads of a top store word only for lanes with a bottom that has it within the bend window, and leaves open whether another lane of its own or a neighbour region reads it. Where such a lane exists, the model gives `CNT_STORE_SINGLE`, `CNT_STORE_DOUBLE` and `store_double` as a range, so `top/sram_errors` accepts 1 to 3 reads of its top word (the design counts 1). |
