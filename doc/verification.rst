@@ -1024,24 +1024,27 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
    * - Measurement
      - Result
    * - Latency, 504 passing stubs in regions 0 to 3 (``latency``)
-     - 617 cycles from the last hit to the last trailer word, both crossings, every frame exact
+     - at most 616 cycles from the last hit to the last trailer word, every frame exact, on the RTL with the
+       reworked edge columns, before the emission change
    * - Latency, signal-rich random crossings (``latency``)
      - 253 to 267 cycles with 151 to 165 stubs
    * - Full load, 4,096 hits per layer at 640-cycle spacing (``full_load``)
-     - every hit accounted for, no correlation aborted, no top dropped by the window, 518 to 532 cycles from
-       the last hit to the last trailer word
+     - every hit accounted for, no correlation aborted, no top dropped by the window, at most 510 cycles from
+       the last hit to the last trailer word on the RTL with the reworked edge columns, before the emission change
    * - Full rate in clusters of two to four pixels, 4,096 hits per layer (``cluster_rate``)
-     - every frame exact with 480 stubs passed, no top dropped, 578 cycles from the last hit to the last
-       trailer word
+     - every frame exact with 480 stubs passed, no top dropped, 574 cycles from the last hit to the last
+       trailer word on the RTL with the reworked edge columns, before the emission change
    * - 256 clusters per region and layer, bend window 15 (``even_regions``)
      - every frame exact, at most 28 tops of one band in a bottom's widened reach. 693 cycles from the last
        hit to the last trailer word with 505 stubs at a row tolerance of 8, on the RTL before the head copy.
-       With the head copy, 661 cycles at 8 and 678 cycles with 512 stubs at 511 (``even_regions_wide_latency``)
+       With the head copy, 661 cycles at 8, and 682 cycles with 512 stubs at 511 (``even_regions_wide_latency``)
+       on the RTL with the reworked edge columns, before the emission change
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
-     - 276 frames, no frame difference, ``CNT_SEU`` 39,997 (with the auto-mask, spy readout, histograms and row-band
-       window in the design)
+     - 277 frames, no frame difference, ``CNT_SEU`` 39,994 (with the auto-mask, spy readout, histograms and row-band
+       window in the design), on the RTL with the edge-column rows in SRAM, before the last two changes of the
+       clusterer
    * - Double error on the word the scrubber corrects (``table_scrub``)
      - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
    * - Readback restarted by a swap (``readback_restart``)
