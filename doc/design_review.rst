@@ -495,8 +495,9 @@ specification states rather than reading two words per left hit.
      - Plain line-buffer storage, merges in the open-cluster table, edge stores and large queues in SRAM, and a
        budget of 80,000 cells and 12,000 flops per clusterer. The line buffer, the body queues and the edge
        stores are done. One inner clusterer went from 320,916 cells and 31,261 flops to 175,054 cells and
-       22,248 flops, still over the budget: the records, the line buffer and the link arrays of the edge
-       columns remain in flops.
+       22,248 flops, and to 178,132 to 178,626 cells and 23,745 flops with the last edge-column rework,
+       before the emission change. It is still over the budget: the records, the line buffer and the link
+       arrays of the edge columns remain in flops.
      - ``make synth-unit UNIT=hsl_cluster_layer`` (cells, flops and macros per unit). Missed after two rounds,
        listed as a known issue with this figure.
    * - P2
@@ -527,8 +528,9 @@ specification states rather than reading two words per left hit.
        is read once as a stream in row order by a run scan that runs while the crossing streams. The merger
        still walks runs and has no equivalence table, because merges of numbered fragments are resolved by
        links in the clusterer. The case meets the target.
-     - ``hot_right_column_latency``, ``hot_right_column_640`` (every frame exact, 613 cycles from the last hit
-       to the trailer with the rows in SRAM)
+     - ``hot_right_column_latency``, ``hot_right_column_640`` (every frame exact, 422 cycles from the last hit
+       to the trailer on the RTL with the reworked edge columns, and 613 cycles with the rows in SRAM before
+       the rework)
    * - P5
      - 256 hits in column 256 with times alternating 0 and 40 at a window of 10 give 256 one-pixel fragments.
        Fragment numbers sized to the table wrap, row 64 shares row 0's number and the merger joins the wrong
@@ -574,8 +576,8 @@ by a directed run or worked through the code.
      - Every queue keeps its pointers and count in a triplicated register, and so do the credit counters of
        the correlator lanes. The table lanes and the packer work out the free queue room from the voted count
        and the valid bits in flight and keep no credit counter.
-     - ``seu_flow_control`` (one upset in every queue pointer and credit register under traffic), ``seu``,
-       ``common_fifo``
+     - ``seu_flow_control`` (one upset in every queue pointer and credit register under traffic),
+       ``seu_every_register``, ``seu``, ``common_fifo``
    * - D2
      - A second time-correction write while one waited was dropped with no flag or count. One 31-word I2C
        transfer to ``TIMEWALK0`` during back-to-back crossings (windows of 512 cycles at 640-cycle spacing) lost 4

@@ -275,8 +275,8 @@ neither is given. ``$urandom``, ``$random`` and ``randomize()`` are not used, be
 own sequence for them. Upset targets are numbered in the order of their instance paths, because the
 injectors register in whatever order the simulator starts them.
 
-With these streams every top-level case passed in the simulator (62 passed and the known failure
-``even_regions_wide_latency``), and so did all 59 unit runs. The cases below ran in both simulators from
+With these streams every top-level case of that time passed in the simulator (62 passed, and
+``even_regions_wide_latency`` failed, which was then a known failure), and so did all 59 unit runs. The cases below ran in both simulators from
 random initial values of the design, and every report line of the testbench and the model was the same in
 both (counts, latency, frames, stubs and register reads).
 
