@@ -606,8 +606,9 @@ first-column fragments until the crossing ends, and they leave at one per cycle,
 merger finds most fragments in its buffer of recent writes.
 
 ``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
-apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, with the relabelled rows of
-the previous design beside the rows written once. The slack is the synthesis estimate for the whole layer at
+apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, in four steps of the design:
+the relabelled rows of the previous design, the rows written once in flops, the rows in SRAM, and the
+reworked edge columns before the emission change. The slack is the synthesis estimate for the whole layer at
 the mapping corner.
 
 .. list-table::
@@ -616,21 +617,30 @@ the mapping corner.
    * - Figure
      - Relabelled rows
      - Rows written once
+     - Rows in SRAM
+     - Reworked edge columns
    * - Cells of one clusterer
      - 320,916
      - 285,659
+     - 175,054
+     - 178,132 to 178,626
    * - Flops of one clusterer
      - 31,261
      - 36,446
+     - 22,248
+     - 23,745
    * - Worst setup slack estimate of the layer
      - -2.52 ns
      - -6.17 ns
+     - -2.99 ns
+     - -1.80 ns
 
-The rows are still flops, and the link arrays, the masks and the numbers of the table entries add about
-5,000 flops. The per-row relabel logic is gone, but the three root look-ups of each scan, each a pick over
-256 rows and two reads of a link array, hold most of the remaining edge logic, and the longest path runs from
-a scan's position through a look-up into the link array. Both are removed when the rows move to SRAM and the
-scans take one row per cycle from a queue.
+With the rows written once in flops, the link arrays, the masks and the numbers of the table entries added
+about 5,000 flops, and the three root look-ups of each scan, each a pick over 256 rows and two reads of a
+link array, held most of the edge logic. With the rows in SRAM, the worst paths ran from the read position of
+a last-column edge store through the pick of the next group, and from the head of an edge row queue through
+the root look-up into the link array. The rework registers the pick of the next group, splits the root
+look-up over two cycles and registers the links of a merge, and its worst layer path is in a boundary merger.
 
 Per-crossing counts
 -------------------
