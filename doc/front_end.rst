@@ -259,6 +259,8 @@ tags and configuration sets, the end-marker line, the mask start-up counters, th
 accesses, the time-correction tables, and the auto-mask entries, candidate slots, pointers, compare results,
 decision records, per-slot settings and pending clears. The intake registers, the lane data and the accounting counters are
 not triplicated. ``seu_o`` of each unit is set in every cycle in which one of its voters sees a mismatch.
+The front layer registers the OR of these flags before its own ``seu_o``, so a mismatch leaves the layer
+one cycle later.
 
 Tests
 -----
