@@ -1641,10 +1641,11 @@ Equivalence of unit netlists
 
 ``make equiv-units`` synthesizes each of the smaller units alone, with the parameters of its instance in the top,
 and proves its netlist equal to its RTL with the equivalence checker (registers free, every power-up state of
-the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). The clusterers, the boundary
-mergers and the correlator are too large to be checked this way and are not covered. Only a proof passes. The
-two front layers take about 10 minutes each and were checked with the same script one unit at a time, and the
-other units by the target itself.
+the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). The list also holds the
+inner clusterer of bus 3 and the boundary merger, each with two crossing banks, which were proved on the RTL
+before the last two changes of the clusterer (see the README). The correlation unit is too large to be checked
+this way and is not covered. Only a proof passes. The two front layers take about 10 minutes each and were
+checked with the same script one unit at a time, and the other units of the table by the target itself.
 
 .. list-table::
    :header-rows: 1
