@@ -1072,8 +1072,8 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        had 160 of the model's 193 stubs. ``CNT_STUB_BUFFER_SINGLE`` counted 6 corrected stubs. Three body
        queue and two spy buffer flips at an access saw no write in time and were withdrawn
    * - Double flips over 200 crossings (``make sram-flips-full``)
-     - Fails on a design assertion. 1,216 pairs (mask 164, fragment stores 150, cluster stores 150, table 180,
-       stub buffer 190, body queues 88, edge-column stores 145, spy buffer 149), 341 mask and table pairs
+     - The first run failed on a design assertion. 1,216 pairs (mask 164, fragment stores 150, cluster stores
+       150, table 180, stub buffer 190, body queues 88, edge-column stores 145, spy buffer 149), 341 mask and table pairs
        flipped back, 123 s. Of 200 frames 37 were exact and 163 carried a flag and were consistent with it: 33
        with flags alone, 70 checked from the cluster counts (12 of them for the edge-column stores alone), 34
        from ``store_double``, 2 from ``stubs_passed`` and 24 from ``stubs_emitted``. The double-error counters
