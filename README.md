@@ -98,17 +98,17 @@ These targets run on their own, outside the per-landing CI:
 ## Measured results
 
 Each figure names the make target that measured it. Figures that are missing were not measured. `make synth`,
-`make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the equivalence proofs of the
-boundary merger were run on the RTL before the last two changes of the clusterer, and so were the layouts and
-proofs of every unit in the table below except the clusterer, the correlation unit and `hsl_table`. The first
-change reworked the clusterer's edge columns (segments of rows, a registered group pick, a root look-up over
-two cycles and registered links), and the second moves the emission to the next crossing in the cycle that
-takes the last waiting entry, which adds four stages of triplicated control state to every clusterer. Both
-change the clusterer alone. The latency rows and the figures of `make synth-unit UNIT=hsl_cluster_layer` were
-measured with the first change, and the clusterer's layout, proof and gate-level replays with both. The
-equivalence figures of the table and the front layers from
-`make equiv-units` are from earlier RTL. All of these runs except the clusterer's came before the correlation unit's mismatch flag was
-registered at its output, which changes that unit alone.
+`make seu-full`, `make gate-tmr`, `make gate-seu`, `make gate-reset` and the proofs of the clusterer and the
+boundary merger by `make equiv-units` were run on the RTL before the last two changes of the clusterer, and so
+were the layouts and proofs of every unit in the table below except the clusterer, the correlation unit and
+`hsl_table`. The first change reworked the clusterer's edge columns (segments of rows, a registered group
+pick, a root look-up over two cycles and registered links), and the second moves the emission to the next
+crossing in the cycle that takes the last waiting entry, which adds four stages of triplicated control state
+to every clusterer. Both change the clusterer alone. The latency rows and the figures of
+`make synth-unit UNIT=hsl_cluster_layer` were measured with the first change, and the clusterer's layout, the
+proof of its routed netlist and its gate-level replays with both. The equivalence figures of the table and the front layers
+from `make equiv-units` are from earlier RTL. All of these runs except the clusterer's came before the
+correlation unit's mismatch flag was registered at its output, which changes that unit alone.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
