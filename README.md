@@ -117,7 +117,7 @@ correlation unit's mismatch flag was registered at its output, which changes tha
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 277 frames, no difference from the model, `CNT_SEU` 39,994. In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, edge-column store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of 155 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,216 flip pairs, 145 of them in edge-column stores | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/edge_store_errors`, `top/edge_double_reuse`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`, `unit/cluster_layer`, `unit/edge_store_errors`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route for the eleven units that close (table below). The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The correlation unit as a whole is routed but misses setup at the slow corner by 1.009 ns. The table, the cluster layer and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
+| Both corners close at 96 MHz | Met after route for eleven of the thirteen unit layouts in the table below. The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The correlation unit as a whole is routed but misses setup at the slow corner by 1.009 ns. The table, the cluster layer and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
 | Triplication survives synthesis | 688 triplicated registers, 65,607 of 65,607 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,757 cycles, 106 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
