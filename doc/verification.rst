@@ -1338,7 +1338,7 @@ The tests, lint and proofs together take about 8,400 CPU s, or 1,050 s on 8 core
 200 s. The whole of ``make ci`` is therefore estimated at about 1,250 s on 8 idle cores, against 2,401 s for the run
 in which the steps followed one another, ``hist_bins`` started after 17 other top-level tests, the mutants ran
 their named tests once more as a baseline and every seed of a mutant's test ran. A full ``.ci/run`` on a fresh clone of
-the current suite (59 unit tests, 71 top-level cases, 14 proofs, 40 mutants), on a machine that other runs
+the suite of that time (59 unit tests, 71 top-level cases, 14 proofs, 40 mutants), on a machine that other runs
 shared for its first half, took 2,055 s for ``make ci``: lint 681 s, elab 13 s, formal 2,040 s and test
 1,834 s side by side, then the mutants 221 s (38 killed, 2 waived). Compiling is about 5% of
 a top-level test, and the simulator keeps no compiled image for a run that starts the design from random
