@@ -1161,8 +1161,8 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        as the model's
    * - Latency with the spy sampling every crossing, a 512-word capture followed by 504 passing stubs
        (``spy_latency``)
-     - one of five sampled crossings skipped. 638 cycles from the last hit to the last trailer word on the RTL
-       with the reworked edge columns, before the emission change, against 636 on earlier RTL
+     - 636 cycles from the last hit to the last trailer word, one of five sampled crossings skipped, on earlier
+       RTL. 638 cycles on the RTL with the reworked edge columns, before the emission change
    * - Full load with the spy sampling every crossing (``spy_full_load``)
      - 647 to 649 cycles from the last hit to the last trailer word, two of four sampled crossings skipped, 64
        segments
