@@ -275,8 +275,8 @@ neither is given. ``$urandom``, ``$random`` and ``randomize()`` are not used, be
 own sequence for them. Upset targets are numbered in the order of their instance paths, because the
 injectors register in whatever order the simulator starts them.
 
-With these streams every top-level case passed in the simulator (62 passed and the known failure
-``even_regions_wide_latency``), and so did all 59 unit runs. The cases below ran in both simulators from
+With these streams every top-level case of that time passed in the simulator (62 passed, and
+``even_regions_wide_latency`` failed, which was then a known failure), and so did all 59 unit runs. The cases below ran in both simulators from
 random initial values of the design, and every report line of the testbench and the model was the same in
 both (counts, latency, frames, stubs and register reads).
 
@@ -1024,24 +1024,27 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
    * - Measurement
      - Result
    * - Latency, 504 passing stubs in regions 0 to 3 (``latency``)
-     - 617 cycles from the last hit to the last trailer word, both crossings, every frame exact
+     - at most 616 cycles from the last hit to the last trailer word, every frame exact, on the RTL with the
+       reworked edge columns, before the emission change
    * - Latency, signal-rich random crossings (``latency``)
      - 253 to 267 cycles with 151 to 165 stubs
    * - Full load, 4,096 hits per layer at 640-cycle spacing (``full_load``)
-     - every hit accounted for, no correlation aborted, no top dropped by the window, 518 to 532 cycles from
-       the last hit to the last trailer word
+     - every hit accounted for, no correlation aborted, no top dropped by the window, at most 510 cycles from
+       the last hit to the last trailer word on the RTL with the reworked edge columns, before the emission change
    * - Full rate in clusters of two to four pixels, 4,096 hits per layer (``cluster_rate``)
-     - every frame exact with 480 stubs passed, no top dropped, 578 cycles from the last hit to the last
-       trailer word
+     - every frame exact with 480 stubs passed, no top dropped, 574 cycles from the last hit to the last
+       trailer word on the RTL with the reworked edge columns, before the emission change
    * - 256 clusters per region and layer, bend window 15 (``even_regions``)
      - every frame exact, at most 28 tops of one band in a bottom's widened reach. 693 cycles from the last
        hit to the last trailer word with 505 stubs at a row tolerance of 8, on the RTL before the head copy.
-       With the head copy, 661 cycles at 8 and 678 cycles with 512 stubs at 511 (``even_regions_wide_latency``)
+       With the head copy, 661 cycles at 8, and 682 cycles with 512 stubs at 511 (``even_regions_wide_latency``)
+       on the RTL with the reworked edge columns, before the emission change
    * - Upsets, 1,000 under traffic (``seu``)
      - no frame difference, 337 triplicated registers reached
    * - Upsets, 20,000 under traffic (``make seu-full``)
-     - 276 frames, no frame difference, ``CNT_SEU`` 39,997 (with the auto-mask, spy readout, histograms and row-band
-       window in the design)
+     - 277 frames, no frame difference, ``CNT_SEU`` 39,994 (with the auto-mask, spy readout, histograms and row-band
+       window in the design), on the RTL with the edge-column rows in SRAM, before the last two changes of the
+       clusterer
    * - Double error on the word the scrubber corrects (``table_scrub``)
      - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
    * - Readback restarted by a swap (``readback_restart``)
@@ -1069,8 +1072,8 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        had 160 of the model's 193 stubs. ``CNT_STUB_BUFFER_SINGLE`` counted 6 corrected stubs. Three body
        queue and two spy buffer flips at an access saw no write in time and were withdrawn
    * - Double flips over 200 crossings (``make sram-flips-full``)
-     - Fails on a design assertion. 1,216 pairs (mask 164, fragment stores 150, cluster stores 150, table 180,
-       stub buffer 190, body queues 88, edge-column stores 145, spy buffer 149), 341 mask and table pairs
+     - The first run failed on a design assertion. 1,216 pairs (mask 164, fragment stores 150, cluster stores
+       150, table 180, stub buffer 190, body queues 88, edge-column stores 145, spy buffer 149), 341 mask and table pairs
        flipped back, 123 s. Of 200 frames 37 were exact and 163 carried a flag and were consistent with it: 33
        with flags alone, 70 checked from the cluster counts (12 of them for the edge-column stores alone), 34
        from ``store_double``, 2 from ``stubs_passed`` and 24 from ``stubs_emitted``. The double-error counters
@@ -1158,7 +1161,8 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        as the model's
    * - Latency with the spy sampling every crossing, a 512-word capture followed by 504 passing stubs
        (``spy_latency``)
-     - 636 cycles from the last hit to the last trailer word, one of five sampled crossings skipped
+     - 636 cycles from the last hit to the last trailer word, one of five sampled crossings skipped, on earlier
+       RTL. 638 cycles on the RTL with the reworked edge columns, before the emission change
    * - Full load with the spy sampling every crossing (``spy_full_load``)
      - 647 to 649 cycles from the last hit to the last trailer word, two of four sampled crossings skipped, 64
        segments
@@ -1335,7 +1339,7 @@ The tests, lint and proofs together take about 8,400 CPU s, or 1,050 s on 8 core
 200 s. The whole of ``make ci`` is therefore estimated at about 1,250 s on 8 idle cores, against 2,401 s for the run
 in which the steps followed one another, ``hist_bins`` started after 17 other top-level tests, the mutants ran
 their named tests once more as a baseline and every seed of a mutant's test ran. A full ``.ci/run`` on a fresh clone of
-the current suite (59 unit tests, 71 top-level cases, 14 proofs, 40 mutants), on a machine that other runs
+the suite of that time (59 unit tests, 71 top-level cases, 14 proofs, 40 mutants), on a machine that other runs
 shared for its first half, took 2,055 s for ``make ci``: lint 681 s, elab 13 s, formal 2,040 s and test
 1,834 s side by side, then the mutants 221 s (38 killed, 2 waived). Compiling is about 5% of
 a top-level test, and the simulator keeps no compiled image for a run that starts the design from random
@@ -1638,10 +1642,11 @@ Equivalence of unit netlists
 
 ``make equiv-units`` synthesizes each of the smaller units alone, with the parameters of its instance in the top,
 and proves its netlist equal to its RTL with the equivalence checker (registers free, every power-up state of
-the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). The clusterers, the boundary
-mergers and the correlator are too large to be checked this way and are not covered. Only a proof passes. The
-two front layers take about 10 minutes each and were checked with the same script one unit at a time, and the
-other units by the target itself.
+the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). The list also holds the
+inner clusterer of bus 3 and the boundary merger, each with two crossing banks, which were proved on the RTL
+before the last two changes of the clusterer (see the README). The correlation unit is too large to be checked
+this way and is not covered. Only a proof passes. The two front layers take about 10 minutes each and were
+checked with the same script one unit at a time, and the other units of the table by the target itself.
 
 .. list-table::
    :header-rows: 1
