@@ -1152,7 +1152,7 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
        1,635 cycles after the crossing's last hit and so at most 2,146 cycles after its start, and the slot
        assertion held
    * - One upset in every fourth triplicated register, each read back (``seu_every_register``)
-     - 172 of 688 registers, ``CNT_SEU`` moved after every upset and read 344 at the end, 31 frames with no
+     - 172 of 688 registers, ``CNT_SEU`` moved after every upset and read 344 at the end, 384 frames with no
        difference
    * - Upsets in every queue pointer and credit register (``seu_flow_control``)
      - 188 upsets in 94 registers over 11 frames, no frame difference, ``CNT_SEU`` 376
