@@ -734,7 +734,8 @@ review.
        bank are counted, and ``CNT_SCRUB_SINGLE`` must have risen by the words repaired plus at most six
        repairs dropped at the bank change. Scrub reads come every second cycle, and the delay before round 1
        is odd, so the bank changes fall on both stages of the scrub pipeline. At least one round must drop a
-       repair that was already counted. ``CNT_SCRUB_DOUBLE`` stays 0.
+       repair that was already counted. Where the phase of the crossings has moved so that none of the three
+       does, up to six more rounds follow with other delays, until one does. ``CNT_SCRUB_DOUBLE`` stays 0.
      - Dropped scrub repair
    * - ``aborted_correlation``
      - Five crossings of an even grid of 256 clusters per region and layer, with a table that accepts every
@@ -1054,7 +1055,9 @@ rest of the top-level suite has not been run in Verilator on this RTL (see Cover
      - 4,096 single errors in each of three rounds, 2,614, 2,000 and 912 of them left in the old bank, and
        ``CNT_SCRUB_SINGLE`` equal to the words repaired in round 0 and two above them in rounds 1 and 2. The new
        active bank held the model's words exactly. With even delays in every round, all three bank changes
-       came one cycle after a scrub read, so no counted repair was dropped
+       came one cycle after a scrub read, so no counted repair was dropped. After the clusterer's edge-column
+       rework none of the three rounds dropped one (2,608, 1,994 and 904 left, no count above the repairs), and
+       the fourth round, 741 cycles after the errors, dropped two
    * - Correlation slower than the crossing period (``aborted_correlation``)
      - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
        1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed

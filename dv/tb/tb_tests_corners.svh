@@ -258,7 +258,10 @@
   // counted or still in the old bank. Scrub reads come every second cycle, so the odd delay of round 1
   // moves the bank change to the other stage of the scrub pipeline, where the word is already counted.
   task automatic test_scrub_repair_dropped();
-    int delays[3] = '{0, 501, 1500};
+    // The first three rounds always run. Whether a swap meets a repair that is counted but not yet
+    // written depends on the phase of the sweep, so further rounds shift the swap until one does.
+    int delays[9] = '{0, 501, 1500, 97, 211, 331, 449, 613, 787};
+    int fixed_rounds = 3;
     int dropped_counted = 0;
     logic [7:0] swap_command[$];
     int addrs[$];
@@ -286,6 +289,7 @@
       int count_after;
       int extra;
       longint planted_at;
+      if (round >= fixed_rounds && dropped_counted != 0) break;
       old_bank = hm_bank_select();
       i2c.reg_read(RegCntScrubSingle, count_before);
 
