@@ -1636,6 +1636,10 @@ from the same RTL, with the same results.
        registers, 1,290 of 1,290 copy bits with a flop of their own. The seu run passes with 200 upsets in the
        clusterers' copy flops and no output difference, and the reset run passes. This run is on the present
        RTL of the clusterer
+   * - ``GATE_UNITS=hsl_correlation``
+     - The correlation unit (``u_correlation``) runs the netlist of its third layout, with its mismatch flag
+       registered. 181 triplicated registers, 16,104 of 16,104 copy bits with a flop of their own. The seu run
+       passes with 200 upsets in the unit's copy flops and no output difference, and the reset run passes
    * - All four units together
      - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
        upsets spread over the four netlists and no output difference, and the reset run passes

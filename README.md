@@ -108,7 +108,8 @@ to every clusterer. Both change the clusterer alone. The latency rows and the fi
 `make synth-unit UNIT=hsl_cluster_layer` were measured with the first change, and the clusterer's layout, the
 proof of its routed netlist and its gate-level replays with both. The equivalence figures of the table and the front layers
 from `make equiv-units` are from earlier RTL. All of these runs except the clusterer's came before the
-correlation unit's mismatch flag was registered at its output, which changes that unit alone.
+correlation unit's mismatch flag was registered at its output, which changes that unit alone. The correlation
+unit's first row in the table of layouts below was run after that change.
 
 | Target from the requirements | Figure | Measured by |
 |---|---|---|
@@ -117,11 +118,11 @@ correlation unit's mismatch flag was registered at its output, which changes tha
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets, 277 frames, no difference from the model, `CNT_SEU` 39,994. In CI, 1,000 upsets with no difference, 1,000 with the auto-mask active, and two upsets in every queue pointer and credit counter (94 registers) with every frame exact | `make seu-full`, `make test` (`top/seu`, `top/automask_seu`, `top/seu_flow_control`) |
 | No silent corruption from single or double flips in SRAM words | Single and double errors planted in the mask, cluster store, fragment store, edge-column store, table, stub buffer, body queue and spy buffer SRAMs are corrected or flagged and counted, and every frame matches the model. Single flips in 245 random words of 155 RAMs under traffic are corrected with every frame exact. Double flips in random words of every kind of SRAM under traffic: every frame is exact or carries the double-error flag of a kind whose flip could reach it, in CI over 10 frames and outside CI over 200 frames with 1,216 flip pairs, 145 of them in edge-column stores | `make test` (`top/sram_errors`, `top/fragment_store_errors`, `top/table_double`, `top/spy_secded`, `top/store_error_counting`, `top/stub_buffer_error_counting`, `top/body_queue_errors`, `top/edge_store_errors`, `top/edge_double_reuse`, `top/sram_single_flips`, `top/sram_double_flips`, `top/store_double_uncounted`, `unit/cluster_body_queue`, `unit/cluster_layer`, `unit/edge_store_errors`), `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | A sweep takes 4,096 cycles by construction. Four forced single errors were repaired within 4,200 cycles under lookup load, and a single error in a word of every macro was repaired once with a second error planted right after the scrub read | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route for eleven of the thirteen unit layouts in the table below. The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The correlation unit as a whole is routed but misses setup at the slow corner by 1.009 ns. The table, the cluster layer and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
+| Both corners close at 96 MHz | Met after route for every unit in the table below but the table unit, the correlation unit on its present RTL included. The whole design is timed only before placement with ideal clocks: worst setup slack +0.883 ns at the slow corner and +4.772 ns at the fast corner, while synthesis's own layout estimate misses the clock by 0.99 ns and its estimate at the mapping corner by 3.25 ns. The table, the cluster layer and the top have no routed figure (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
 | Triplication survives synthesis | 688 triplicated registers, 65,607 of 65,607 copy bits with a flop of their own | `make gate-tmr` |
 | Netlist upset run | 200 upsets forced into triplicated flops named from the netlist over a recorded three-crossing case, 48,757 cycles, 106 frame words and 3 trailers, no output difference. Run in the project simulator, because Icarus ran out of memory on the netlist | `make gate-seu` |
 | Netlist from unknown state | Every control output is known from the release of reset on, and equal to the recording | `make gate-reset` |
-| Routed units in the RTL | The routed netlists of the crossing control, framer, packer, slow control and bottom-layer cluster store, each alone and all five together, of both front layers, each alone and both together, of both cluster stores together, of the boundary merger in the two instances of boundary 1, of the correlator lane of region 0 and of the inner clusterer in the two instances of bus 3, with the rest in RTL: every copy bit has a flop of its own (3,237 in the bottom-layer store, 7,551 in all five, 9,498 in both stores, 30,492 in both front layers, 132 in the two mergers, 288 in the lane, 1,290 in the two clusterers), 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
+| Routed units in the RTL | The routed netlists of the crossing control, framer, packer, slow control and bottom-layer cluster store, each alone and all five together, of both front layers, each alone and both together, of both cluster stores together, of the boundary merger in the two instances of boundary 1, of the correlator lane of region 0, of the inner clusterer in the two instances of bus 3 and of the whole correlation unit, with the rest in RTL: every copy bit has a flop of its own (3,237 in the bottom-layer store, 7,551 in all five, 9,498 in both stores, 30,492 in both front layers, 132 in the two mergers, 288 in the lane, 1,290 in the two clusterers, 16,104 in the correlation unit), 200 upsets in the units' triplicated flops over the same 48,757 cycles give no output difference in 106 frame words and 3 trailers, and from unknown state every control output is known from the release of reset on (table in `doc/verification.rst`) | `make gate-seu`, `make gate-reset` with `GATE_UNITS` |
 
 Other figures:
 
@@ -158,7 +159,8 @@ the new runs. A whole `make pnr` run was not repeated.
 | `hsl_cluster_store` (top layer) | 137,739 | 21,965 | 16 | 6.61 | +0.027 / 0 | +3.995 / 0 | +0.495 / 0 | +0.110 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=1` |
 | `hsl_cluster_store` (bottom layer) | 33,456 | 4,917 | 16 | 3.51 | +1.478 / 0 | +4.805 / 0 | +0.219 / 0 | +0.103 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_cluster_store:Layer=0` |
 | `hsl_clusterer` (bus 3, two crossing banks) | 220,219 | 23,875 | 3 | 6.39 | +1.030 / 0 | +4.439 / 0 | +0.328 / 0 | +0.131 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2` |
-| `hsl_correlation` | 1,114,541 | 150,338 | 32 | 37.29 | -1.009 / -44.701, missed (see Known issues) | +3.599 / 0 | +0.235 / 0 | +0.095 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlation` |
+| `hsl_correlation` | 1,135,587 | 150,339 | 32 | 37.26 | +0.098 / 0 | +4.091 / 0 | +0.270 / 0 | +0.079 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlation` |
+| `hsl_correlation`, before its mismatch flag was registered | 1,114,541 | 150,338 | 32 | 37.29 | -1.009 / -44.701, missed | +3.599 / 0 | +0.235 / 0 | +0.095 / 0 | 0, 0 | `make pnr-unit PNR_UNIT=hsl_correlation` |
 | `hsl_table` | 41,413 cells and 64 macros before layout, on 8.05 mm². Not routed clean: 97 router DRC violations when stopped, 24 at best (see Known issues) | | | | | | | | | `make pnr-unit PNR_UNIT=hsl_table` |
 
 Latency is counted from the cycle in which the last hit of the crossing is on the pins to the last trailer word,
@@ -173,7 +175,7 @@ with `IDLE_CLOSE` set to 8.
 | Clusterer timing | The synthesis estimate of the worst setup slack of a cluster layer is -1.80 ns at the slow corner, from a left walk queue pointer of a boundary merger into its output stage, and the worst clusterer path is at -1.34 ns, from the split register of a first-column edge store through the segment split and the queue position into the segment queue (`make synth-unit UNIT=hsl_cluster_layer`, before the emission change). Before the last edge-column rework the estimate was -2.99 ns, on paths from the read position of a last-column edge store through the pick of the next group, and from the head of an edge row queue through the root look-up into the link array. The rework registers the pick of the next group, splits the root look-up over two cycles and registers the links of a merge. After route an inner clusterer (bus 3, two crossing banks) now meets setup by +1.030 ns at the slow corner, from the emitter's label register `u_emitter.e1_label_q` into the first-column link register `u_edges.g_first.u_column.u_links.left_q`, against +0.067 ns with the emission change alone and +0.010 ns before either change, both on the path into the last-column link array (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`). The cluster layer around the clusterers has not been laid out, so the boundary mergers' paths into it are timed only by synthesis. |
 | Edge column latency | With a full column of four-row fragments on both sides of every boundary and 512 stubs passed, the trailer leaves 745 cycles after the last hit, against the 700 of the requirements (`top/edge_columns_latency`, listed in `dv/tests/known_failures.txt`), on the RTL with edge columns scanned a segment per cycle. The cluster layers report done 85 cycles after the crossing ends, because the last bus holds its 64 first-column fragments until then and emits them one per cycle, and sending the 512 stubs takes the rest. With two full columns at every second boundary and 256 stubs it takes 457 cycles. |
 | Flop arrays at 4,096 bits | Each clusterer holds its line buffer (256 x 16 bits, plain storage) in flops, at the architecture's 4,096-bit limit for flop arrays with its two valid planes above it, because it needs three reads and a write per cycle, which a single-port macro cannot serve. The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, with up to five writes per cycle. |
-| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which in that run ORed the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. The flag has since been registered at the unit's output, and the unit has not been laid out again. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The correlation unit therefore stays out of `PNR_UNITS`. One inner clusterer (bus 3, two crossing banks) also closes after route, by +1.030 ns (see Clusterer timing). The cluster layer and the top were not laid out. The whole design is 4,225,222 cells, 627,653 flops and 247 macros before placement (`make synth`), and its flat layout was not tried, because the correlation unit alone, about a quarter of the cells, took 49 minutes of layout and 22 minutes of proof on four threads with detailed routing near 9.4 GB, and a cluster layer of 1,527,049 cells and 65 macros (`make synth-unit UNIT=hsl_cluster_layer`) would not end with the rest within the 24 GB and the time of one run. A top that places the routed units as blocks needs abstracts of each unit and a floorplan of the top, and was not built. The gate-level runs have taken the routed netlists of every laid-out unit except the correlation unit and the table (see Gate-level runs). |
+| Layout | `make pnr` lays out units, not the whole design. The crossing control, framer, packer, slow control, both front layers, one correlator lane, one boundary merger and both cluster stores close setup and hold at both corners after route with no DRC or antenna violation, and their routed netlists are proved equal to the RTL. The top-layer cluster store (+0.027 ns, from `cfg_back_i` to a copy of a region's tail band register) and the boundary merger (+0.176 ns, from a FIFO pointer to `merged_o`) have the least setup slack at the slow corner. `make pnr-unit PNR_UNIT=hsl_correlation` lays out the correlation unit as a whole, with its 32 store macros placed by hand in region bands at the side edges (`syn/pnr/correlation_macros.tcl`). A first run with automatic macro placement was stopped in macro placement after 12 minutes. The second run with the hand placement, on four threads, reached the end of the flow and was not stopped. Synthesis gave 881,891 cells and 150,346 flops, and the floorplan is a 37.29 mm² die (6,106 um square) at 47.9% utilisation. The slacks of each stage below were timed at both corners on that stage's database of the run. After placement, with ideal clocks, the worst setup slack was -4.796 ns at the slow corner (total -9.639 ns) and +1.319 ns at the fast corner, both into `seu_o`. The clock tree has 24,779 buffers for 150,370 sinks and insertion delays of 2.31 to 3.40 ns. After clock-tree synthesis and its repair, setup slack was -3.438 ns at the slow corner (total -468.673 ns) and +1.636 ns at the fast corner, and hold slack +0.408 ns and +0.015 ns. Global routing ended with no overflow after seven extra iterations (27,729 tracks over after the first routes, the tightest gcell at 113%), and detailed routing went from 22,839 violations to none in five iterations. After route 268 ends miss setup at the slow corner, for a total of -44.701 ns. The worst path, -1.009 ns, runs from `g_lane_cfg[1].u_lane_cfg.copy1_q[156]` to `seu_o`, which in that run ORed the voter mismatches of the whole unit with no register before the port, and its launching flop sees 2.71 ns of clock insertion delay. Another 262 ends are settings copies in `u_cfg` and in the top-layer store loaded from `cfg_back_i` (worst -0.473 ns, into `u_cfg.copy2_q[17]`), and 5 are recovery checks from `rst_ni` in the window of lane 7 (worst -0.164 ns). Setup at the fast corner and hold at both corners are met, there is no DRC or antenna violation, and the routed netlist is proved equal to the RTL. The flag has since been registered at the unit's output, and a third run on that RTL, on three threads, meets both corners: setup +0.098 ns at the slow corner, from `cfg_back_i` into a keep-bound copy of the top-layer store (`g_store[1].u_store.g_bounds[0].u_keep`), and +4.091 ns at the fast corner, hold +0.270 ns and +0.079 ns, recovery +0.451 ns, 1,135,587 cells at 52.6% utilisation, no DRC or antenna violation. The settings paths from `cfg_back_i` were not changed between the runs, so their margin of about 0.1 ns depends on placement. Its routed netlist is proved equal to the RTL. The stages after synthesis of that run were resumed by hand from the flow's own make files after the disk filled during the first try, so its total time is not a figure of `make pnr-unit`. The correlation unit stays out of `PNR_UNITS`, because its layout and proof take over an hour. One inner clusterer (bus 3, two crossing banks) also closes after route, by +1.030 ns (see Clusterer timing). The cluster layer and the top were not laid out. The whole design is 4,225,222 cells, 627,653 flops and 247 macros before placement (`make synth`), and its flat layout was not tried, because the correlation unit alone, about a quarter of the cells, took 49 minutes of layout and 22 minutes of proof on four threads with detailed routing near 9.4 GB, and a cluster layer of 1,527,049 cells and 65 macros (`make synth-unit UNIT=hsl_cluster_layer`) would not end with the rest within the 24 GB and the time of one run. A top that places the routed units as blocks needs abstracts of each unit and a floorplan of the top, and was not built. The gate-level runs have taken the routed netlists of every laid-out unit except the table (see Gate-level runs). |
 | Table layout | `hsl_table` (41,413 cells and 64 macros, a 256 x 64 and a 256 x 8 macro for each of its 32 RAMs) does not route clean, so it is left out of `PNR_UNITS` and `make pnr` passes on the units that route. `make pnr-unit PNR_UNIT=hsl_table` still runs it. With the automatic macro placement, a 40 um halo and a 9.43 mm² die, the macros lay in mixed orientations with pin edges facing other macros across gaps of about 40 um. Global routing left 1,000 gcell edges over capacity, 3.9% of the die above 100% and the tightest place at 155%, and in the earlier round detailed routing ended with 3,101 violations. The macros are now placed by hand (`syn/pnr/table_macros.tcl`) on an 8.05 mm² die: each lane owns a band, its two copies sit in a left and a right column with both banks opening onto one channel, and the lane logic lies in a corridor between the columns. Because Metal2 to Metal4 are closed over the macros and Metal5 runs along them, nets between bands could cross only in the corridor and in the gaps beside the check macros, and global routing failed with 11,029 tracks of overflow until TopMetal1 was opened to routing. With it, global routing ends with 3,249 gcell edges one track over (2,270 on TopMetal1). In 49 minutes detailed routing brought the violations down from 19,672 to 24 at best, and 97 remained when the run was stopped, spacing and shorts on Metal5 and TopMetal1 over the middle lanes of the right column. The table's timing and proof after route are unmeasured. |
 | Hold before placement | Synthesis of the whole design shows negative hold at SRAM inputs, output ports and short register paths with ideal clocks (worst -0.998 ns at the slow corner, `make synth`). The units laid out meet hold after the router's repair. |
 | Store error counts left open | The specification fixes the reads of a top store word only for lanes with a bottom that has it within the bend window, and leaves open whether another lane of its own or a neighbour region reads it. Where such a lane exists, the model gives `CNT_STORE_SINGLE`, `CNT_STORE_DOUBLE` and `store_double` as a range, so `top/sram_errors` accepts 1 to 3 reads of its top word (the design counts 1). |
@@ -189,7 +191,7 @@ with `IDLE_CLOSE` set to 8.
 | Double flips in flagged frames | `top/sram_double_flips` compares every frame that carries no new double-error flag exactly, but in a frame flagged by a fragment-store, cluster-store or table flip it compares only the fields before the stage that was hit, not the stubs. |
 | Stub-buffer error counting | `top/stub_buffer_error_counting` uses crossings with one passing stub, because a part-filled buffer word is rewritten and the count with more stubs depends on internal timing. |
 | Mask status bits | `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`. A mask write is held for at most one window, and a `STATUS` read over I2C is sampled about 930 cycles after it begins, so the top level cannot catch them set. |
-| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and the crossing control, framer, packer, slow control, both front layers, both cluster stores, the boundary merger (boundary 1, both layers) and the correlator lane (region 0) have been run so. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and was run there, so the clusterers of buses 0, 1, 2 and 4 to 7 have not run a netlist. The correlation unit as a whole has not run its netlist, and the table is not routed clean. |
+| Gate-level runs | The gate-level runs replay one recorded case of three crossings, 106 frame words in all, so they exercise a small part of the design under upsets. Icarus 13 could not compile the 5.8-million-cell netlist of an earlier revision within 12 GB, so the runs use the project simulator. A routed netlist replaces every instance with the parameters it was built with, and the crossing control, framer, packer, slow control, both front layers, both cluster stores, the boundary merger (boundary 1, both layers) and the correlator lane (region 0) have been run so. The netlist of the inner clusterer (bus 3) fits only the two clusterers of bus 3, and was run there, so the clusterers of buses 0, 1, 2 and 4 to 7 have not run a netlist. The correlation unit ran the netlist of its third layout. The table is not routed clean. |
 | Waived mutants | M13 and M50 are proved equivalent and waived, which uses both waivers that the requirements allow. |
 | Surviving mutants | M61 and M78 survive every test and are listed in `dv/tests/known_failures.txt`. M61 resets a bound of a store region's order assertion, which is simulation-only code that no allowed input can make fire. M78 sets the last-column run valid of bus 7, which has no right boundary, and the cluster layer leaves that output unused. Neither can be waived, since both waivers are taken. |
 
