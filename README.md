@@ -135,7 +135,7 @@ Other figures:
 | One clusterer (buses 1 to 6, two crossing banks), slow corner | 178,132 to 178,626 cells, 23,745 flops and 3 SRAM macros on the RTL with the edge-column rework but before the emission change, against the budget of 80,000 cells and 12,000 flops. The same run gave 175,054 cells and 22,248 flops before the last edge-column rework, and 320,916 cells and 31,261 flops before the edge rows moved to SRAM. The synthesis estimate of the worst setup slack of the whole layer is -1.80 ns, from a left walk queue pointer of a boundary merger into its output stage, and the worst path of a clusterer is at -1.34 ns, from the split register of a first-column edge store into its segment queue. Before the rework the layer's estimate was -2.99 ns, and -2.52 ns before the SRAM move | `make synth-unit UNIT=hsl_cluster_layer` |
 | One cluster layer | 1,527,049 cells, 213,262 flops, 65 macros on the RTL with the edge-column rework but before the emission change; the layer's own logic 51,138 cells and 8,642 flops with the body queues in SRAM, against 195,595 cells and 44,332 flops with them in flops on earlier RTL | `make synth-unit UNIT=hsl_cluster_layer` |
 | Correlation unit | 898,233 cells, 150,323 flops, 32 macros. At the slow corner with ideal clocks and wires estimated by fan-out before any repair, the worst setup slack is -2.794 ns, in the window's entry write path, and synthesis's layout estimate misses the clock by 0.44 ns. A run before `make synth-unit` existed gave 896,025 cells, 150,799 flops and +3.196 ns before placement, and its slack may not have been taken the same way | `make synth-unit UNIT=hsl_correlation` |
-| Equivalence of unit netlists | The routed netlists of the framer, packer, crossing control, slow control, both front layers, both cluster stores, the boundary merger, the correlator lane and the inner clusterer (bus 3, two crossing banks) are proved equal to this RTL. With `make equiv-units`, the clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) were proved on the RTL before the last two changes of the clusterer, and the table and both front layers on earlier RTL | `make equiv-units`, `make pnr-unit` |
+| Equivalence of unit netlists | The routed netlists of the framer, packer, crossing control, slow control, both front layers, both cluster stores, the boundary merger, the correlator lane, the inner clusterer (bus 3, two crossing banks) and the whole correlation unit are proved equal to this RTL. Not proved after route: the table, whose layout does not route clean, the clusterers of the other buses, each of which would need its own layout, and the cluster layer and the top, which were not laid out (see Layout). With `make equiv-units`, the clusterer (bus 3, two crossing banks) and the boundary merger (two crossing banks) were proved on the RTL before the last two changes of the clusterer, and the table and both front layers on earlier RTL | `make equiv-units`, `make pnr-unit` |
 | Line and branch coverage | 96.6% of lines (803 of 831) and 97.8% of branches (1,125 of 1,150) of the RTL, 20 of the 21 cover properties, over the 69 of 146 tests that ran in Verilator on the RTL before the edge-column rows moved to SRAM: every unit test, `top/rejects`, `top/readback_restart`, `top/startup`, `top/time_corr_burst` and `top/hist_reduced` (not a sign-off figure) | `make coverage` in parts (`dv/coverage/run.sh --resume`), merged with `dv/coverage/run.sh --report` |
 
 Units laid out with the stock flow, one config and SDC for all, slack in ns after route as worst and total
