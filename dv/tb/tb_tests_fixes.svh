@@ -1,5 +1,17 @@
 // Top-level tests of upsets in flow control, configuration writes during traffic and overload
 
+  // Shuffle upset targets from the testbench's own stream
+  function automatic void shuffle_upset_targets(ref int targets[$]);
+    for (int index = targets.size() - 1; index > 0; index--) begin
+      int other;
+      int held;
+      other = int'(random_range(StreamUpset, index));
+      held = targets[index];
+      targets[index] = targets[other];
+      targets[other] = held;
+    end
+  endfunction
+
   // One upset in every triplicated register under traffic, each seen to advance CNT_SEU
   task automatic test_seu_every_register();
     int targets[$];
@@ -18,15 +30,7 @@
     $display("tb: %0d of %0d triplicated registers take one upset", targets.size(), seu_registered);
     if (targets.size() == 0) fail("no triplicated register found");
 
-    // Shuffle from the testbench's own stream
-    for (int index = targets.size() - 1; index > 0; index--) begin
-      int other;
-      int held;
-      other = int'(random_range(StreamUpset, index));
-      held = targets[index];
-      targets[index] = targets[other];
-      targets[other] = held;
-    end
+    shuffle_upset_targets(targets);
 
     // Flip one bit of one copy of each in turn, and read CNT_SEU after each, which must have moved
     i2c.reg_read(RegCntSeu, seen_count);
@@ -110,15 +114,7 @@
       end
       begin
         for (int round = 0; round < rounds; round++) begin
-          // Shuffle from the testbench's own stream
-          for (int index = targets.size() - 1; index > 0; index--) begin
-            int other;
-            int held;
-            other = int'(random_range(StreamUpset, index));
-            held = targets[index];
-            targets[index] = targets[other];
-            targets[other] = held;
-          end
+          shuffle_upset_targets(targets);
           foreach (targets[index]) begin
             int seen_before;
             repeat (random_range(StreamUpset, 60, 10)) @(posedge clk);
