@@ -1,4 +1,4 @@
-# Unit timing constraints: one clock, and every other port given half a cycle
+# Unit timing constraints
 
 set clock_period 10.417
 set clock_port clk_i
@@ -6,8 +6,24 @@ set clock_port clk_i
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 set_clock_uncertainty 0.25 [get_clocks clk]
 
-# Inputs and outputs of a unit meet other units, so each side takes half of the cycle
-set_input_delay -clock clk -max 5.0 [all_inputs]
-set_input_delay -clock clk -min 0.5 [all_inputs]
+# Split the cycle between the two units of every path. A unit output may use
+# 5.0 ns after the edge and a unit input must be captured 5.0 ns after it
+# arrives, so two units that each meet this file also meet the path between
+# them, with 0.417 ns left for the wire.
+set unit_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max 5.0 $unit_inputs
+set_input_delay -clock clk -min 0.5 $unit_inputs
+
+# Keep unit outputs 0.5 ns past the edge, which the 0.5 ns minimum input
+# delay of the receiving unit assumes
 set_output_delay -clock clk -max 5.0 [all_outputs]
-set_output_delay -clock clk -min 0.5 [all_outputs]
+set_output_delay -clock clk -min -0.5 [all_outputs]
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $unit_inputs
+set_load 0.02 [all_outputs]
+
+# Before the clock tree the resets are single unbuffered nets to every
+# asynchronous pin, so recovery and removal are left out until then. The
+# pre-CTS hook of the layout removes this exception, and from the clock tree on
+# both checks are timed and repaired.
+set_false_path -to [all_registers -async_pins]

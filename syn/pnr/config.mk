@@ -9,7 +9,7 @@ export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)
 export PLATFORM = ihp-sg13g2
 
-export SDC_FILE = $(PNR_SETTINGS_DIR)/hsl_unit.sdc
+export SDC_FILE = $(PNR_SETTINGS_DIR)/../hsl_unit.sdc
 
 # Slow and fast corners, as the requirements time them
 export CORNERS = slow fast
