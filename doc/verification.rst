@@ -67,13 +67,12 @@ Environment
    * - ``dv/tb/tb_sequences.svh``
      - Reset, table load and bring-up, RAM requests and random traffic, shared by the test cases.
    * - ``dv/tb/tb_tests.svh`` and the ``dv/tb/tb_tests_*.svh`` files it includes
-     - The test cases, selected by ``+test=NAME``. ``tb_tests_errors.svh`` holds the SRAM error, readback,
-       start-up and open-cluster table cases, ``tb_tests_corr.svh`` the correlator capacity and corner cases,
-       ``tb_tests_automask.svh`` the auto-mask cases, which add hot pixels that fire on a schedule of crossings
-       and buses filled to a given number of hits, ``tb_tests_spy.svh`` the spy and histogram cases, and
-       ``tb_tests_corners.svh`` the readback restart, dropped scrub repair, aborted correlation and random SRAM
-       flip cases, and ``tb_tests_signoff.svh`` the double SRAM flip, store buffer, free auto-mask clear and
-       counted histogram clear cases.
+     - The test cases, selected by ``+test=NAME``, one file per feature: start-up and SRAM errors
+       (``errors``), correlator capacity and corner cases (``corr``), auto-mask (``automask``), spy readout
+       and histograms (``spy``), histogram, readback and SECDED counting (``checks``), configuration writes
+       under traffic (``config``), upsets and SRAM flips (``upsets``), body queues (``body_queue``), readback
+       restart, scrub repair, correlation abort and overload (``corners``), clusterer storage (``cluster``) and
+       edge-column stores (``edge``).
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
@@ -84,6 +83,14 @@ Environment
        such as the first store word of a crossing or a buffer word on its way out. A request can also set or
        compare a whole word, which the table preload uses. ``+ram_list`` prints every RAM with its shape and
        path.
+
+The bring-up of a top-level test writes every table word but the last into both copies of the shadow bank
+through the RAM probes, encoded by the model's own SECDED encoder, while the model takes the same
+``TABLE_ADDR`` and ``TABLE_DATA`` writes that an I2C load gives it. The last word is written over I2C, so
+``TABLE_ADDR`` and the data registers end as they would after a full load. ``startup``, ``startup_reduced``,
+``reset_mid``, ``swap_mid``, ``table_scrub``, ``automask_reset_mid`` and ``spy_reset`` load the whole table over
+I2C, and after each load the testbench compares every word of both shadow copies, data and check bits, with
+the model's code word. With ``+table_i2c`` every bring-up loads the whole table over I2C.
 
 Checks
 ------
@@ -158,9 +165,6 @@ word no later than five cycles after the start command, and a decision within tw
 accepted either way. At the end of a spy test the testbench waits until every capture that may not be skipped
 has been sent, and then counts the remaining ones as skipped.
 
-Idle words between the header and the trailer header are accepted and left out of the CRC. The specification
-does not yet say whether the framer may insert them there.
-
 At the end of most tests the testbench reads the per-layer reject counters and other counters over I2C and
 compares them with the model's running totals. The output must be idle during reset and free of unknown values
 after it.
@@ -227,7 +231,7 @@ model's. At the end of the test ``CNT_TABLE_DOUBLE`` must equal the sum of ``tab
 of frames or segments that carry its flag, a counter of a kind that was never flipped must read zero, and at
 least one double error must have been detected, the scrubber's included.
 
-A seventh of the flips go into each kind of SRAM. Mask and table flips, and half of the flips into the
+An eighth of the flips go into each kind of SRAM. Mask and table flips, and half of the flips into the
 fragment stores, body queues, cluster stores and spy buffer, go into a random word of a random RAM of the kind,
 half of the time among its first 32 words, where the stores and the spy buffer keep a crossing's words. The
 other flips into those four kinds go into the next word written in any RAM of the kind. Every stub buffer flip
@@ -242,22 +246,44 @@ bits can make another code word. Half of the pairs are neighbouring bits, as in 
 crossings carry 24 one-pixel fragments on each side of every bus boundary, so that the mergers read fragments
 back from their stores, and the spy copies a bus of layer 0 in every crossing.
 
+Frames checked loosely
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame of ``latency``, ``mask_traffic``, ``cluster_rate``, ``even_regions``, ``boundary_neighbour`` and
+``sensor_edge`` must get the exact check. These tests check some frames loosely, each for a reason that the
+specification allows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Loose frames and reason
+   * - ``full_load``
+     - Every frame, because 512 random pixels per bus give about 490 clusters per region and every store region
+       overflows. Lanes whose regions did not overflow are checked exactly.
+   * - ``resync_hot``
+     - The crossing with a fully hot column of alternating times, which puts 256 one-pixel clusters into one
+       column and overflows its store region. It is window limited as well. All other frames are exact.
+   * - ``window_overflow``
+     - The two crowded crossings, which are window limited on purpose. The random crossings after them are
+       exact.
+
+
 Initial state
 -------------
 
 In both simulators the design of every test starts from random values drawn from the test's seed:
 Verilator with ``+verilator+rand+reset+2``, the simulator through the runner's random start of ``tb.u_dut`` in a
 top-level test and of every RTL module in a unit test, while the testbench starts from X. A test therefore
-cannot pass on an initial value that the design does not set itself, and every unit test passed from random
-state on each of its seeds. ``RANDOM_INIT=0`` starts
-the design from X in the simulator instead, which is the way to look for an output that stays unknown after
-reset.
+cannot pass on an initial value that the design does not set itself. ``RANDOM_INIT=0`` starts the design from X
+in the simulator instead, which is the way to look for an output that stays unknown after reset.
 
-The RAM model reports a read of a word that was never written, except at the first clock edge. A register
-whose asynchronous reset net starts low from a random value sees no falling edge in simulation, so it keeps
-its random value until that edge, where silicon would already hold it in reset. Under random initial values
-the mask RAMs, the fragment stores and the stub buffer were read at that edge, while ``rst_ni`` was low, and
-the check counted this simulation artifact as a design fault.
+The RAM model reports a read of a word that was never written, except at the first clock edge. A register whose
+asynchronous reset net starts low from a random value sees no falling edge in simulation, so it keeps its
+random value until that edge, where silicon would already hold it in reset, and a read there is not a design
+fault.
+
 
 Seeds and random stimulus
 -------------------------
@@ -275,30 +301,15 @@ neither is given. ``$urandom``, ``$random`` and ``randomize()`` are not used, be
 own sequence for them. Upset targets are numbered in the order of their instance paths, because the
 injectors register in whatever order the simulator starts them.
 
-With these streams every top-level case of that time passed in the simulator (62 passed, and
-``even_regions_wide_latency`` failed, which was then a known failure), and so did all 59 unit runs. The cases below ran in both simulators from
-random initial values of the design, and every report line of the testbench and the model was the same in
-both (counts, latency, frames, stubs and register reads).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Figures that were equal in both simulators
-   * - ``init_order``
-     - ``CNT_REJ_window`` 0x002b and 0x0021, init done 2,331 cycles after the release of reset, 19,538 cycles
-   * - ``latency``
-     - 5 frames, latency 617 cycles, 504 stubs, 7 idle words inside frames, 16,043 cycles
-   * - ``random_a``
-     - 8 frames, latency 351 cycles, 60 stubs, 20 idle words inside frames, 33,017 cycles
-   * - ``seu``
-     - 1,000 upsets with the same last target, ``CNT_SEU`` 2,000, 14 frames, latency 126 cycles, 37,140 cycles
-
 Tests
 -----
 
-Each test is a file in ``dv/tests/cases`` with a fixed seed. ``R`` numbers refer to the findings of the design
-review.
+Each top-level test is a file in ``dv/tests/cases`` with a fixed seed, and ``make test`` runs every one. ``R``
+and the other letters with numbers refer to the findings of ``doc/design_review.rst``.
+
+
+Start-up, reset and random traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +324,28 @@ review.
        and fast commands before run enable (no frame, hits counted out of window, commands not counted), table
        load, swap while stopped, first frames.
      - R1, reset and start-up
+   * - ``init_order``
+     - A ``STATUS`` read that starts in the first cycle after reset release is sampled about 920 cycles later
+       and must show ``init_done`` clear, because the 1,024 words of a mask RAM cannot be written sooner.
+     - Reset and start-up
+   * - ``reset_mid``
+     - Reset asserted asynchronously in mid-crossing while hits arrive, an I2C read in the first cycle after
+       release, then a full restart.
+     - Reset under traffic
+   * - ``random_a``, ``random_b``, ``random_c_reduced``
+     - Random mixes and spacings, default and reduced build.
+     - All units
+
+Hit intake, masking and readout window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``rejects``
      - Parity, range, duplicate, order and hit-cap rejects on crafted words, a duplicate after the cap, then a
        random crossing with a cap of 10. Trailer counts and ``CNT_REJ_*``.
@@ -321,24 +354,36 @@ review.
      - Repeated pixels merge with the earlier ToA and the larger ToT, which changes the Δt bin of the stub and
        the time-walk entry used. A repeat after an order reject and a non-adjacent repeat.
      - R10
-   * - ``mask_traffic``
-     - Mask writes that complete inside a window apply from the next crossing. Mask fetch and readback.
-     - R9, pixel masking
    * - ``window``
      - Window length, idle close after a gap, a late first hit that must not close the window, window length
        zero taken as one, stray hits while no window is open.
      - Readout window, R7
-   * - ``resync_hot``
-     - Resync in the middle of a fully hot column, crossing counter cleared, hot boundary columns with
-       alternating times (open-cluster table overflow).
-     - R2, requirement corner case
-   * - ``id_mismatch``
-     - A start with a wrong id, and a start with one flipped bit that must start nothing.
-     - R5
+   * - ``mask_traffic``
+     - Mask writes that complete inside a window apply from the next crossing. Mask fetch and readback.
+     - R9, pixel masking
+   * - ``mask_errors``
+     - A single error in one mask word of each layer (hits stay masked and a fetch returns the corrected
+       word), a second error in each (the word masks nothing and ``mask_double`` is set), then the words
+       rewritten. ``CNT_MASK_SINGLE`` and ``CNT_MASK_DOUBLE`` after every crossing.
+     - Pixel masking, no silent corruption
+
+Fast commands, crossings and watchdog
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``fcmd_invalid``
      - Every single-bit corruption of every valid command, undefined types, non-zero payloads, a corrupted
        resync inside a window, a calibration pulse.
      - Fast commands
+   * - ``id_mismatch``
+     - A start with a wrong id, and a start with one flipped bit that must start nothing.
+     - R5
    * - ``watchdog``
      - Inserted start after period plus tolerance, real starts one and five cycles after an inserted one
        (late), counters.
@@ -346,17 +391,49 @@ review.
    * - ``watchdog_edge``
      - Real start at period plus tolerance and at period plus tolerance plus one, where the real start wins.
      - R5
+   * - ``watchdog_lowered``
+     - ``WD_PERIOD`` lowered from 3,000 to 640 about 2,000 cycles after the last start. A start is inserted at
+       once and the next real start follows within the new limit.
+     - D3, watchdog
    * - ``resync_silence``
      - Resync followed by 5,000 cycles of silence and stray hits with the watchdog enabled: no crossing is
        inserted, the next crossing is numbered 0.
      - R5
+   * - ``resync_hot``
+     - Resync in the middle of a fully hot column, crossing counter cleared, hot boundary columns with
+       alternating times (open-cluster table overflow).
+     - R2, requirement corner case
+
+Configuration under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``config_change``
      - Correlator, window, cap, offset, time-walk, time-bin and stub-limit registers written during traffic in
        bursts. Each write counts from the next crossing start.
      - R9
-   * - ``random_a``, ``random_b``, ``random_c_reduced``
-     - Random mixes and spacings, default and reduced build.
-     - All units
+   * - ``time_corr_burst``
+     - One I2C transfer of 31 words to ``TIMEWALK0[1..31]`` and one of 16 words to ``OFFSET1`` at the fastest
+       SCL rate while crossings run back to back with 512-cycle windows. Every entry reads back as written and
+       every frame matches the model.
+     - D2, time correction
+
+Throughput and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``full_load``
      - 512 hits on every bus at full rate at 640-cycle spacing. The accounting must equal what was sent.
      - Throughput target
@@ -366,28 +443,31 @@ review.
        crossings, with ``IDLE_CLOSE`` set to 8. The latency from the last hit to the last trailer word must not
        exceed 700 cycles.
      - Latency target, R3, R7
-   * - ``swap_mid``
-     - A swap requested mid-crossing applies from the next start, a second request is ignored and counted, a
-       shadow write while a swap is pending is refused and flagged.
-     - Table refresh, no crossing in two banks
-   * - ``reset_mid``
-     - Reset asserted asynchronously in mid-crossing while hits arrive, an I2C read in the first cycle after
-       release, then a full restart.
-     - Reset under traffic
-   * - ``table_double``
-     - A double error planted in one word of every table macro, with ``DEFAULT_DECISION`` set to accept with
-       quality 5, then signal-rich crossings. Stubs of that word carry the default decision and
-       ``table_double`` and ``CNT_TABLE_DOUBLE`` count every lookup. A single error planted in another word must
-       be corrected at lookup or by the scrubber without changing any frame.
-     - Table SECDED
-   * - ``seu``
-     - 1,000 upsets in random copies of random triplicated registers under traffic. Every frame must match the
-       model, and ``CNT_SEU`` must have counted.
-     - Upset target, CI size
-   * - ``init_order``
-     - A ``STATUS`` read that starts in the first cycle after reset release is sampled about 920 cycles later
-       and must show ``init_done`` clear, because the 1,024 words of a mask RAM cannot be written sooner.
-     - Reset and start-up
+   * - ``cluster_rate``
+     - Three crossings of 512 hits on every bus at full rate and 640-cycle spacing, all in clusters of two to
+       four pixels, so that no region holds more than 256 clusters, with 60 signal pairs in every region. Every
+       frame must be exact, at most 512 stubs pass, and the latency from the last hit to the last trailer word
+       must not exceed 700 cycles.
+     - Throughput and latency targets, W1
+   * - ``even_regions_wide_latency``
+     - The same crossings, and the two at a row tolerance of 511 must also meet the latency target.
+     - Latency target
+   * - ``slot_reuse_overload``
+     - Eight crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024 and every
+       crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
+       that a slot keeps its tag until the trailer header is sent must hold, and every frame balances.
+     - D6, crossing slots
+
+Clustering and boundary merge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``cluster_table_full``
      - 128 one-pixel clusters in one column of a bus on both layers, then on the top layer alone.
        ``table_full_clusters`` in every trailer and ``CNT_CLUSTER_TABLE_FULL``.
@@ -396,53 +476,42 @@ review.
      - Clusters that reach the last column of every bus from the column before it, with the largest row in
        either column, a merge in the last column, and the same shapes in the middle of the bus.
      - Close rule of the last column
-   * - ``mask_errors``
-     - A single error in one mask word of each layer (hits stay masked and a fetch returns the corrected
-       word), a second error in each (the word masks nothing and ``mask_double`` is set), then the words
-       rewritten. ``CNT_MASK_SINGLE`` and ``CNT_MASK_DOUBLE`` after every crossing.
-     - Pixel masking, no silent corruption
-   * - ``sram_errors``
-     - Single and double errors in the store word of a lone bottom cluster and of a lone top cluster, and in
-       stub buffer words on their way out. Frames, ``CNT_STORE_*`` and ``CNT_STUB_BUFFER_*``.
-     - Cluster stores, stub packing, no silent corruption
-   * - ``table_scrub``
-     - A single error in an unused word of every active table macro, and a second error in that word right
-       after the scrubber has read it. The repair must leave the word clean, so after further sweeps
-       ``CNT_SCRUB_SINGLE`` is 16 and ``CNT_SCRUB_DOUBLE`` 0. Readback CRCs and ``STATUS.readback_single`` and
-       ``readback_double`` for an all-zero bank, a loaded bank, a single and a double error. A swap during a
-       readback restarts it on the new shadow bank. An uncorrectable active word is counted by the scrubber
-       and never written back.
-     - Table scrub and readback, requirement corner case
-   * - ``stub_buffer_full``
-     - Four crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024, so that the
-       buffer fills across crossings. Every trailer balances, and at least one crossing must be truncated by
-       the full buffer.
-     - Stub packing
-   * - ``cluster_rate``
-     - Three crossings of 512 hits on every bus at full rate and 640-cycle spacing, all in clusters of two to
-       four pixels, so that no region holds more than 256 clusters, with 60 signal pairs in every region. Every
-       frame must be exact, at most 512 stubs pass, and the latency from the last hit to the last trailer word
-       must not exceed 700 cycles.
-     - Throughput and latency targets, W1
-   * - ``even_regions``
-     - 256 top and 256 bottom clusters in every region, four per column 64 rows apart, at a bend window of 15:
-       one crossing at a row tolerance of 8, where tops near a band edge enter both bands, and two at 511, one
-       of them with region offsets from -16 to 15. Every frame must be exact, and the crossing at 8 must meet
-       the latency target.
-     - Window capacity, W2
-   * - ``even_regions_wide_latency``
-     - The same crossings, and the two at a row tolerance of 511 must also meet the latency target.
-     - Latency target
-   * - ``dense_edge``
-     - Every cluster of both layers at the shared edge of regions 3 and 4, at row tolerances of 511 and 8.
-       Every frame must match the model, and window drops must be counted and flagged. The lane cycles are
-       reported, and no latency target applies.
-     - R12, no deadlock on neighbour reads
-   * - ``window_overflow``
-     - 240 tops crowded into one band of region 3 around a column of bottoms, then the same crowd across the
-       boundary of bands 0 and 1 at a row tolerance of 40, then random crossings. The crowded crossings are
-       window limited. A counted drop loosens their check, and a missing stub without one fails.
-     - Window capacity, W5
+   * - ``close_order``
+     - A bottom cluster at columns 176 and 177 closed by the last hit of its bus at column 189, after a
+       random crossing. Every frame must be exact.
+     - Close rule, stub formation
+   * - ``stale_rows_crossings``
+     - On every bus of both layers, columns of hits one to five columns apart whose rows alternate between two
+       sets one row apart, so every hit sits next to a row stored two or more columns back. The same crossing
+       again, then hits in columns 1 and 2 next to those rows. Every frame must be exact.
+     - Clustering, design review P2
+   * - ``hot_edge_column_split``
+     - Column 256 fully hot with ToA alternating 20 and 60 at a ``TOA_WINDOW`` of 10, so every row is a
+       one-pixel cluster and the table fills after row 63, with a one-pixel partner in column 255 every fourth
+       row, in time with the even rows or the odd ones. On both layers, then on the bottom layer alone, then
+       random crossings. Trailer counts (``table_full_clusters``, ``fragments_merged``, clusters) and
+       ``CNT_CLUSTER_TABLE_FULL`` against the model.
+     - Open-cluster table, boundary merge, design review P5
+   * - ``hot_right_column_latency``
+     - Column 192, the first column of bus 3, fully hot on both layers from the first cycle, as 64 clusters of
+       four rows with alternating times or as one wide cluster. Bus 2 sends a pixel every four cycles and ends
+       the crossing with rows 250 and 251 of column 191, whose fragment merges with the right side's last row
+       group. Four crossings 1,200 cycles apart with ``IDLE_CLOSE`` set to 8. Every frame must be exact, and the
+       latency from the last hit to the last trailer word must not exceed 700 cycles.
+     - Latency target, design review P4
+   * - ``hot_right_column_640``
+     - The same crossings 640 cycles apart, so the next crossing's right side arrives while the last one's
+       left side is merged.
+     - Latency target, design review P4
+   * - ``edge_columns_latency``
+     - The two columns on each side of boundaries 1, 3, 5 and 7 full on both layers, in four-row clusters with
+       times alternating 20 apart, so every bus sends 512 hits and both fragment tables of each boundary fill.
+       The right side is then shifted by two rows, so each right cluster touches two left ones, without and
+       with one time for every hit. Last, one full column a side at every boundary and 64 pairs in column 20,
+       which pass 512 stubs. Two crossings of each, 640 cycles apart. Every frame must be exact, and the
+       latency from the last hit to the last trailer word must not exceed 700 cycles. The test is listed in
+       ``dv/tests/known_failures.txt``.
+     - Latency target, boundary merge
    * - ``boundary_neighbour``
      - At every bus boundary, bottom clusters merged across it (one to four columns, one or two rows) whose top
        match lies in the neighbouring region, some of them merged too, without and with region offsets of
@@ -457,45 +526,282 @@ review.
        at row tolerances of 8, 8 and 12, each with the layers as placed and swapped, at a bend window of 15
        with a table that accepts every bend. Every frame must be exact.
      - Requirement corner case
+
+Body queues
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``body_queue_backlog``
+     - Two rounds of a crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows,
+       so that its merge runs long after its end, followed at 640-cycle spacing by a crossing whose bus 4
+       closes a cluster almost every cycle from its start. The first crossing must complete while those
+       clusters stream into the body queue of bus 4, and every frame must be exact.
+     - Q1, body queues
+   * - ``body_queue_errors``
+     - Four times, an inserted crossing of 256 cycles (``WD_GUARD`` 255) whose last 128 cycles fill boundary 4
+       of one layer, followed by a real start just after its guard interval. From that start bus 6 of the
+       same layer closes 248 one-pixel clusters that nothing can pair with, which wait in the body queue of
+       bus 6 while the inserted crossing merges. An error is planted in a queue SRAM word written 60 cycles
+       into the crossing: in the bottom layer a single error, a double error in one cluster's code word and
+       double errors in both, then double errors in both in the top layer. The queue must hold at least 32
+       SRAM words at once. Every frame must be exact, the frame of each double error carries
+       ``queue_double`` with one or two fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and
+       ``CNT_WATCHDOG`` match the model.
+     - Q2, body queue SECDED counters
+   * - ``body_queue_inserted_backlog``
+     - In each layer in turn, an inserted crossing of 256 cycles (``WD_GUARD`` 255) with dense boundary
+       columns at all seven boundaries, followed by a real start just after its guard interval. Each side of
+       a boundary has 128 one-pixel runs in alternating rows, the left runs in the last 128 cycles, and bus 7
+       also sends its first column then. From the real start bus 0 of the same layer closes 496 one-pixel
+       clusters, 16 in every second column, with a time past ``RT_EDGE4``, so they wait in its body queue
+       while region 0 waits for the merge of boundary 1. The testbench watches the queue's SRAM at its pins
+       (``g_layer[l].u_cluster.g_body[0].u_body_fifo.u_ram``): no word may be written again before it is
+       read, no word read that is not held, writes must follow address order, every word written must be
+       read, at most 256 words may be held and at least 32 must be held at once (``+queue_words`` raises the
+       floor). Every frame must be exact, so no cluster is lost, and ``CNT_QUEUE_SINGLE``,
+       ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` must match the model.
+     - Q2, body queue depth
+   * - ``inserted_first_column_stream``
+     - The same sequence with an inserted crossing that sends 128 one-pixel fragments in the first column of
+       bus 7 of one layer, in odd rows, in its last 128 cycles, while bus 7 streams from the real start.
+       Every frame must be exact.
+     - Q2, open-cluster table across crossings
+
+Correlator
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``even_regions``
+     - 256 top and 256 bottom clusters in every region, four per column 64 rows apart, at a bend window of 15:
+       one crossing at a row tolerance of 8, where tops near a band edge enter both bands, and two at 511, one
+       of them with region offsets from -16 to 15. Every frame must be exact, and the crossing at 8 must meet
+       the latency target.
+     - Window capacity, W2
+   * - ``dense_edge``
+     - Every cluster of both layers at the shared edge of regions 3 and 4, at row tolerances of 511 and 8.
+       Every frame must match the model, and window drops must be counted and flagged. The lane cycles are
+       reported, and no latency target applies.
+     - R12, no deadlock on neighbour reads
+   * - ``window_overflow``
+     - 240 tops crowded into one band of region 3 around a column of bottoms, then the same crowd across the
+       boundary of bands 0 and 1 at a row tolerance of 40, then random crossings. The crowded crossings are
+       window limited. A counted drop loosens their check, and a missing stub without one fails.
+     - Window capacity, W5
    * - ``sensor_edge``
      - Bottom clusters in the 14 columns next to each sensor edge at a bend window of 15, with region offsets
        of -16 and 15 that push the window past column 0 or 511, then the opposite signs, then no offset. Tops
        at the far edge lie within row tolerance, so a wrapped search would pair them. The table accepts every
        bend in regions 0 and 7. Every frame must be exact.
      - Requirement corner case
-   * - ``hot_right_column_latency``
-     - Column 192, the first column of bus 3, fully hot on both layers from the first cycle, as 64 clusters of
-       four rows with alternating times or as one wide cluster. Bus 2 sends a pixel every four cycles and ends
-       the crossing with rows 250 and 251 of column 191, whose fragment merges with the right side's last row
-       group. Four crossings 1,200 cycles apart with ``IDLE_CLOSE`` set to 8. Every frame must be exact, and the
-       latency from the last hit to the last trailer word must not exceed 700 cycles.
-     - Latency target, design review P4
-   * - ``hot_right_column_640``
-     - The same crossings 640 cycles apart, so the next crossing's right side arrives while the last one's
-       left side is merged.
-     - Latency target, design review P4
-   * - ``hot_edge_column_split``
-     - Column 256 fully hot with ToA alternating 20 and 60 at a ``TOA_WINDOW`` of 10, so every row is a
-       one-pixel cluster and the table fills after row 63, with a one-pixel partner in column 255 every fourth
-       row, in time with the even rows or the odd ones. On both layers, then on the bottom layer alone, then
-       random crossings. Trailer counts (``table_full_clusters``, ``fragments_merged``, clusters) and
-       ``CNT_CLUSTER_TABLE_FULL`` against the model.
-     - Open-cluster table, boundary merge, design review P5
-   * - ``edge_columns_latency``
-     - The two columns on each side of boundaries 1, 3, 5 and 7 full on both layers, in four-row clusters with
-       times alternating 20 apart, so every bus sends 512 hits and both fragment tables of each boundary fill.
-       The right side is then shifted by two rows, so each right cluster touches two left ones, without and
-       with one time for every hit. Last, one full column a side at every boundary and 64 pairs in column 20,
-       which pass 512 stubs. Two crossings of each, 640 cycles apart. Every frame must be exact, and the
-       latency from the last hit to the last trailer word must not exceed 700 cycles. The 512-stub crossings
-       take 745 cycles, so the test is listed as a known failure.
-     - Latency target, boundary merge
-   * - ``stale_rows_crossings``
-     - On every bus of both layers, columns of hits one to five columns apart whose rows alternate between two
-       sets one row apart, so every hit sits next to a row stored two or more columns back. The same crossing
-       again, then hits in columns 1 and 2 next to those rows. Every frame must be exact.
-     - Clustering, design review P2
+   * - ``aborted_correlation``
+     - Five crossings of an even grid of 256 clusters per region and layer, with a table that accepts every
+       bend and a row tolerance of 511, so every bottom gives exactly two passing stubs and a crossing needs
+       over 2,048 cycles in the packer. The first crossing has 4,000 cycles and the other four 640, so the
+       next crossing but one aborts the second and the third. From the trailers as received: fewer
+       bottoms unprocessed than stored, two passed stubs for each compared bottom, and the stub limit of 64
+       emitted. The first and the last crossing must not be aborted, and random crossings afterwards are
+       exact.
+     - Aborted correlation, design review B4
+   * - ``empty_crossing_abort``
+     - Three rounds of a crossing of 2,048 bottoms that each give two passing stubs, a light crossing that
+       stores clusters, and a crossing C that stores none: empty with a 512-cycle window, empty and closed by a
+       resync after 64 cycles, and with out-of-time clusters only that keep its window open for 485 cycles. C
+       takes the first crossing's buffer when its window closes, so the first crossing is aborted in every
+       round with two passed stubs for each compared bottom, the others are not, and the round closed by the
+       resync leaves the most bottoms unprocessed.
+     - Store buffer of a crossing without clusters
 
+Acceptance table
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``swap_mid``
+     - A swap requested mid-crossing applies from the next start, a second request is ignored and counted, a
+       shadow write while a swap is pending is refused and flagged.
+     - Table refresh, no crossing in two banks
+   * - ``table_double``
+     - A double error planted in one word of every table macro, with ``DEFAULT_DECISION`` set to accept with
+       quality 5, then signal-rich crossings. Stubs of that word carry the default decision and
+       ``table_double`` and ``CNT_TABLE_DOUBLE`` count every lookup. A single error planted in another word must
+       be corrected at lookup or by the scrubber without changing any frame.
+     - Table SECDED
+   * - ``table_scrub``
+     - A single error in an unused word of every active table macro, and a second error in that word right
+       after the scrubber has read it. The repair must leave the word clean, so after further sweeps
+       ``CNT_SCRUB_SINGLE`` is 16 and ``CNT_SCRUB_DOUBLE`` 0. Readback CRCs and ``STATUS.readback_single`` and
+       ``readback_double`` for an all-zero bank, a loaded bank, a single and a double error. A swap during a
+       readback restarts it on the new shadow bank. An uncorrectable active word is counted by the scrubber
+       and never written back.
+     - Table scrub and readback, requirement corner case
+   * - ``readback_uncorrectable``
+     - ``READBACK_CRC0`` and ``1`` read 0xFFFF before any readback. A double error in two data bits of a copy 0
+       word and in two check bits of a copy 1 word: ``READBACK_CRC0`` is the CRC of the table with the two data
+       bits flipped, ``READBACK_CRC1`` that of the written table, ``readback_double`` is set, a second pass gives
+       the same result, and no table or scrub counter moves.
+     - Readback CRC over an uncorrectable word
+   * - ``readback_write_refused``
+     - A shadow word completed 1,140 cycles after a readback start. The write is refused, ``shadow_refused``
+       and ``CNT_SHADOW_REFUSED`` show it, ``TABLE_ADDR`` still advances, and both CRCs are those of the bank
+       without the word. The same word written after the pass is taken.
+     - Shadow write during a readback
+   * - ``readback_restart``
+     - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
+       ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached
+       to a crossing start 900 cycles into a pass, and a swap by ``CONTROL`` while stopped, 1,140 cycles into a
+       pass, each restart the readback on the new shadow bank. Before each swap a double error sits in a word
+       that only the first part of the pass reads, and after it a single error in a word that only the
+       restarted pass reads. ``STATUS`` sampled after 2,200 cycles still shows ``readback_busy``, and the
+       pass ends with the CRCs of the new shadow bank, ``readback_single`` set and ``readback_double`` clear.
+       Every ``STATUS`` read compares all ten bits.
+     - Readback restart, ``STATUS``
+   * - ``scrub_repair_dropped``
+     - Both banks hold random words. In each of three rounds a single error is planted in every word of every
+       macro of the active bank, so the scrubber has a repair pending in every cycle, and a swap follows about
+       644, 1,145 and 2,144 cycles later under traffic. Every frame is exact. The new active bank must then hold
+       exactly the model's words in both copies, so no repair was written into it. The errors left in the old
+       bank are counted, and ``CNT_SCRUB_SINGLE`` must have risen by the words repaired plus at most six
+       repairs dropped at the bank change. Scrub reads come every second cycle, and the delay before round 1
+       is odd, so the bank changes fall on both stages of the scrub pipeline. At least one round must drop a
+       repair that was already counted. Where the phase of the crossings has moved so that none of the three
+       does, up to six more rounds follow with other delays, until one does. ``CNT_SCRUB_DOUBLE`` stays 0.
+     - Dropped scrub repair
+
+SRAM errors and stub buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``sram_errors``
+     - Single and double errors in the store word of a lone bottom cluster and of a lone top cluster, and in
+       stub buffer words on their way out. Frames, ``CNT_STORE_*`` and ``CNT_STUB_BUFFER_*``.
+     - Cluster stores, stub packing, no silent corruption
+   * - ``store_error_counting``
+     - The lone top cluster of region 3 sits at its right edge, within the bend window of bottoms in regions
+       3 and 4. A single and a double error in its store word are counted twice with both bottoms and once
+       with the region 4 bottom alone, and the double error removes its stubs. A bottom in region 2 that
+       cannot reach it allows one more read, so those steps expect a range. The model gives every count.
+     - Cluster store SECDED counters
+   * - ``stub_buffer_error_counting``
+     - Crossings with one passing stub and an error in every stub code of the buffer word read for it: one
+       corrected stub counted in ``CNT_STUB_BUFFER_SINGLE``, or one dropped stub counted in
+       ``CNT_STUB_BUFFER_DOUBLE`` and as truncated.
+     - Stub buffer SECDED counters
+   * - ``fragment_store_errors``
+     - Sixteen one-pixel fragment pairs across boundary 3 in both layers. The right fragments of layer 1 close
+       one by one early in the window and their partners arrive from offset 450, so the sixth to twelfth right
+       runs are fetched from the store after the walk has started. The error goes into the store word of the
+       sixth, eighth, eleventh or seventh fragment written, in the cycle after its write. A single error is
+       counted in ``CNT_FRAG_SINGLE`` with no frame change. A double error is counted in ``CNT_FRAG_DOUBLE``,
+       the top fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set
+       with one merge and one stub fewer. Every store write that the planting counts must land at the address
+       of the right fragment with that number, as the specification numbers fragments.
+     - Fragment store SECDED
+   * - ``edge_store_errors``
+     - Six fragment pairs and a lone left fragment across boundary 5 in both layers, with the hits of each
+       boundary column eight cycles apart. One left fragment (rows 37 to 40) still merges when row 40 is
+       emptied, one (rows 58 to 60) merges only through row 60, and one (rows 98 to 100, joined through the
+       column before) merges only through row 100. Errors go into chosen words just after their write, found
+       by address. In turn: no error, a single error in a left word, a double error in the left word of rows
+       40 to 43, a single error in a right word with a double error in the left word of rows 100 to 103 and a
+       single error below it, and in layer 0 a double error in the right word of rows 40 to 43 with a single
+       error in a left word. Every frame and ``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` must equal the model's,
+       and the trailer's cluster counts, merges and ``edge_double`` must equal the values worked out by hand
+       from the specification's rule. Without a double error each layer leaves 7 clusters, with 12 merges in
+       all. A double error in a left word of layer 1 also drops the lone left fragment, so that layer leaves 6
+       clusters with 8 or 10 merges in all, and the one in a right word of layer 0 leaves 7 clusters with 8
+       merges. Random crossings follow.
+     - Edge-column store SECDED
+   * - ``edge_double_reuse``
+     - Double errors in the words of rows 40 to 43 of the same pattern (right in layer 0, left in layer 1),
+       then three clean crossings, so the third takes the slot half of the first again. Every frame must equal
+       the model's, only the first frame carries ``edge_double``, and ``CNT_EDGE_DOUBLE`` reads 2.
+     - Edge-column store state after a double error
+   * - ``stub_buffer_full``
+     - Four crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024, so that the
+       buffer fills across crossings. Every trailer balances, and at least one crossing must be truncated by
+       the full buffer.
+     - Stub packing
+   * - ``sram_single_flips``
+     - A single flip in each of 245 random words of the 127 RAMs (half of them among the first 32 words of a
+       RAM) during eight random crossings, never twice in one word. Every frame must be exact, and no
+       double-error counter may move.
+     - No silent corruption from a single flip
+   * - ``sram_double_flips``
+     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, edge-column stores,
+       body queues, cluster stores, table banks, stub buffer, spy buffer), an eighth of the flips each, during
+       ten crossings with the spy on, checked by the rule of `Random double flips`_. ``make sram-flips-full``
+       runs 200 crossings outside CI.
+     - No silent corruption from a double flip
+   * - ``store_double_uncounted``
+     - A double flip in the store word of a top cluster at the right edge of region 3, with bottoms in regions
+       3 and 4, then in region 4 only, checked by the same rule. The model is told of the flip, not of its
+       effect.
+     - No silent corruption from a double flip
+
+Upsets
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``seu``
+     - 1,000 upsets in random copies of random triplicated registers under traffic. Every frame must match the
+       model, and ``CNT_SEU`` must have counted.
+     - Upset target, CI size
+   * - ``seu_flow_control``
+     - Every triplicated register that holds a queue pointer or count or a credit counter takes one upset in
+       one copy, in random order, twice over, while crossings run back to back. Every frame matches the model
+       and ``CNT_SEU`` counts every upset. Each group (table lanes, packer queues, cluster-layer body queues,
+       merger output queues, correlator credits and output queues) must have at least one such register.
+     - D1
+   * - ``seu_every_register``
+     - Every fourth triplicated register by rank (every one with ``+seu_stride=1``) takes one upset in one
+       copy, in random order and at least 12 cycles apart, while crossings run back to back. ``CNT_SEU`` is read
+       over I2C after each upset and must have moved, and every frame matches the model.
+     - D1
+   * - ``automask_seu``
+     - 1,000 upsets in random copies of random triplicated registers while hot pixels on every bus take
+       candidate slots, qualify and are masked. Every frame must match the model, and the entries must read
+       back as the model's.
+     - Upset target with the auto-mask
+
+Auto-mask
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``automask_hot_busy``
      - With ``N`` of 16 and ``T`` of 8, a pixel that fires in every crossing at local column 60 of a bus that
        carries 200 other hits per crossing, and one on a quiet bus. The quiet-bus pixel must be masked from the
@@ -529,11 +835,24 @@ review.
      - In the reduced build, with ``N`` of 4 and ``T`` of 2, hot pixels at the first and the last pixel of a bus,
        one that fires in two of three crossings, and one at a low column of a bus with 200 hits per crossing.
      - Reduced build
-   * - ``automask_seu``
-     - 1,000 upsets in random copies of random triplicated registers while hot pixels on every bus take
-       candidate slots, qualify and are masked. Every frame must match the model, and the entries must read
-       back as the model's.
-     - Upset target with the auto-mask
+   * - ``automask_clear_free``
+     - With entries in use, ``AUTOMASK_CONTROL.clear`` written 2 to 7 cycles before the start of a crossing that
+       has one hit on a new pixel in each layer, six times. The counts read after it must fit one of the two
+       outcomes: cleared before the crossing (no entry, one candidate per layer) or after it (no entry, no
+       candidate). A second clear while idle then brings the model and the design together, and every frame
+       and auto-mask register must match the model.
+     - Auto-mask clear whose outcome is free
+
+Spy readout
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``spy_ratio``
      - Sampling one crossing in 1, 2, 4 and 32,768 on different spied buses, and the spy disabled. Spy registers
        and counters.
@@ -581,6 +900,17 @@ review.
      - Reduced build: the spy and histogram registers and counters read zero after writes, and no spy segment
        is sent.
      - Build options
+
+Histograms
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
    * - ``hist_bins``
      - Random crossings, a crossing while frozen, a full-load crossing and a masked pixel, then every one of the
        1,024 bins read over I2C. A read across the address wrap, clear, and a limit of two counted crossings of
@@ -599,189 +929,17 @@ review.
        ``HIST_COUNT`` keep their values and the crossing is counted in full, while ``CNT_FRAMES`` and the reject
        counters restart from zero.
      - Counter clear and histograms
-   * - ``hist_done_level``
-     - ``HIST_CROSSINGS`` of 2 reached after three crossings, then lowered to 1, raised to 4 and set to 0.
-       ``HIST_STATUS.done`` follows ``HIST_COUNT >= HIST_CROSSINGS`` at each step, counting resumes when it
-       clears, and a histogram clear with a limit set leaves ``done`` clear.
-     - Histogram limit
-   * - ``readback_uncorrectable``
-     - ``READBACK_CRC0`` and ``1`` read 0xFFFF before any readback. A double error in two data bits of a copy 0
-       word and in two check bits of a copy 1 word: ``READBACK_CRC0`` is the CRC of the table with the two data
-       bits flipped, ``READBACK_CRC1`` that of the written table, ``readback_double`` is set, a second pass gives
-       the same result, and no table or scrub counter moves.
-     - Readback CRC over an uncorrectable word
-   * - ``readback_write_refused``
-     - A shadow word completed 1,140 cycles after a readback start. The write is refused, ``shadow_refused``
-       and ``CNT_SHADOW_REFUSED`` show it, ``TABLE_ADDR`` still advances, and both CRCs are those of the bank
-       without the word. The same word written after the pass is taken.
-     - Shadow write during a readback
-   * - ``store_error_counting``
-     - The lone top cluster of region 3 sits at its right edge, within the bend window of bottoms in regions
-       3 and 4. A single and a double error in its store word are counted twice with both bottoms and once
-       with the region 4 bottom alone, and the double error removes its stubs. A bottom in region 2 that
-       cannot reach it allows one more read, so those steps expect a range. The model gives every count.
-     - Cluster store SECDED counters
-   * - ``stub_buffer_error_counting``
-     - Crossings with one passing stub and an error in every stub code of the buffer word read for it: one
-       corrected stub counted in ``CNT_STUB_BUFFER_SINGLE``, or one dropped stub counted in
-       ``CNT_STUB_BUFFER_DOUBLE`` and as truncated.
-     - Stub buffer SECDED counters
-   * - ``fragment_store_errors``
-     - Sixteen one-pixel fragment pairs across boundary 3 in both layers. The right fragments of layer 1 close
-       one by one early in the window and their partners arrive from offset 450, so the sixth to twelfth right
-       runs are fetched from the store after the walk has started. The error goes into the store word of the
-       sixth, eighth, eleventh or seventh fragment written, in the cycle after its write. A single error is
-       counted in ``CNT_FRAG_SINGLE`` with no frame change. A double error is counted in ``CNT_FRAG_DOUBLE``,
-       the top fragment is dropped, its left partner leaves alone, and the frame has ``fragment_double`` set
-       with one merge and one stub fewer. Every store write that the planting counts must land at the address
-       of the right fragment with that number, as the specification numbers fragments.
-     - Fragment store SECDED
-   * - ``edge_store_errors``
-     - Six fragment pairs and a lone left fragment across boundary 5 in both layers, with the hits of each
-       boundary column eight cycles apart. One left fragment (rows 37 to 40) still merges when row 40 is
-       emptied, one (rows 58 to 60) merges only through row 60, and one (rows 98 to 100, joined through the
-       column before) merges only through row 100. Errors go into chosen words just after their write, found
-       by address. In turn: no error, a single error in a left word, a double error in the left word of rows
-       40 to 43, a single error in a right word with a double error in the left word of rows 100 to 103 and a
-       single error below it, and in layer 0 a double error in the right word of rows 40 to 43 with a single
-       error in a left word. Every frame and ``CNT_EDGE_SINGLE`` and ``CNT_EDGE_DOUBLE`` must equal the model's,
-       and the trailer's cluster counts, merges and ``edge_double`` must equal the values worked out by hand
-       from the specification's rule. Without a double error each layer leaves 7 clusters, with 12 merges in
-       all. A double error in a left word of layer 1 also drops the lone left fragment, so that layer leaves 6
-       clusters with 8 or 10 merges in all, and the one in a right word of layer 0 leaves 7 clusters with 8
-       merges. Random crossings follow.
-     - Edge-column store SECDED
-   * - ``edge_double_reuse``
-     - Double errors in the words of rows 40 to 43 of the same pattern (right in layer 0, left in layer 1),
-       then three clean crossings, so the third takes the slot half of the first again. Every frame must equal
-       the model's, only the first frame carries ``edge_double``, and ``CNT_EDGE_DOUBLE`` reads 2.
-     - Edge-column store state after a double error
-   * - ``seu_flow_control``
-     - Every triplicated register that holds a queue pointer or count or a credit counter takes one upset in
-       one copy, in random order, twice over, while crossings run back to back. Every frame matches the model
-       and ``CNT_SEU`` counts every upset. Each group (table lanes, packer queues, cluster-layer body queues,
-       merger output queues, correlator credits and output queues) must have at least one such register.
-     - D1
-   * - ``seu_every_register``
-     - Every fourth triplicated register by rank (every one with ``+seu_stride=1``) takes one upset in one
-       copy, in random order and at least 12 cycles apart, while crossings run back to back. ``CNT_SEU`` is read
-       over I2C after each upset and must have moved, and every frame matches the model.
-     - D1
-   * - ``time_corr_burst``
-     - One I2C transfer of 31 words to ``TIMEWALK0[1..31]`` and one of 16 words to ``OFFSET1`` at the fastest
-       SCL rate while crossings run back to back with 512-cycle windows. Every entry reads back as written and
-       every frame matches the model.
-     - D2, time correction
-   * - ``watchdog_lowered``
-     - ``WD_PERIOD`` lowered from 3,000 to 640 about 2,000 cycles after the last start. A start is inserted at
-       once and the next real start follows within the new limit.
-     - D3, watchdog
-   * - ``slot_reuse_overload``
-     - Eight crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024 and every
-       crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
-       that a slot keeps its tag until the trailer header is sent must hold, and every frame balances.
-     - D6, crossing slots
-   * - ``body_queue_backlog``
-     - Two rounds of a crossing whose last 128 cycles fill boundary 4 of both layers with alternating rows,
-       so that its merge runs long after its end, followed at 640-cycle spacing by a crossing whose bus 4
-       closes a cluster almost every cycle from its start. The first crossing must complete while those
-       clusters stream into the body queue of bus 4, and every frame must be exact.
-     - Q1, body queues
-   * - ``body_queue_errors``
-     - Four times, an inserted crossing of 256 cycles (``WD_GUARD`` 255) whose last 128 cycles fill boundary 4
-       of one layer, followed by a real start just after its guard interval. From that start bus 6 of the
-       same layer closes 248 one-pixel clusters that nothing can pair with, which wait in the body queue of
-       bus 6 while the inserted crossing merges. An error is planted in a queue SRAM word written 60 cycles
-       into the crossing: in the bottom layer a single error, a double error in one cluster's code word and
-       double errors in both, then double errors in both in the top layer. The queue must hold at least 32
-       SRAM words at once. Every frame must be exact, the frame of each double error carries
-       ``queue_double`` with one or two fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and
-       ``CNT_WATCHDOG`` match the model.
-     - Q2, body queue SECDED counters
-   * - ``body_queue_inserted_backlog``
-     - In each layer in turn, an inserted crossing of 256 cycles (``WD_GUARD`` 255) with dense boundary
-       columns at all seven boundaries, followed by a real start just after its guard interval. Each side of
-       a boundary has 128 one-pixel runs in alternating rows, the left runs in the last 128 cycles, and bus 7
-       also sends its first column then. From the real start bus 0 of the same layer closes 496 one-pixel
-       clusters, 16 in every second column, with a time past ``RT_EDGE4``, so they wait in its body queue
-       while region 0 waits for the merge of boundary 1. The testbench watches the queue's SRAM at its pins
-       (``g_layer[l].u_cluster.g_body[0].u_body_fifo.u_ram``): no word may be written again before it is
-       read, no word read that is not held, writes must follow address order, every word written must be
-       read, at most 256 words may be held and at least 32 must be held at once (``+queue_words`` raises the
-       floor). Every frame must be exact, so no cluster is lost, and ``CNT_QUEUE_SINGLE``,
-       ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` must match the model.
-     - Q2, body queue depth
-   * - ``inserted_first_column_stream``
-     - The same sequence with an inserted crossing that sends 128 one-pixel fragments in the first column of
-       bus 7 of one layer, in odd rows, in its last 128 cycles, while bus 7 streams from the real start.
-       Every frame must be exact.
-     - Q2, open-cluster table across crossings
-   * - ``readback_restart``
-     - Bank 1 holds the bend 2 table and bank 0 the bend 0 table. A second readback start during a pass is
-       ignored, so ``readback_busy`` is clear 2,200 cycles after the first. A swap by fast command, attached
-       to a crossing start 900 cycles into a pass, and a swap by ``CONTROL`` while stopped, 1,140 cycles into a
-       pass, each restart the readback on the new shadow bank. Before each swap a double error sits in a word
-       that only the first part of the pass reads, and after it a single error in a word that only the
-       restarted pass reads. ``STATUS`` sampled after 2,200 cycles still shows ``readback_busy``, and the
-       pass ends with the CRCs of the new shadow bank, ``readback_single`` set and ``readback_double`` clear.
-       Every ``STATUS`` read compares all ten bits.
-     - Readback restart, ``STATUS``
-   * - ``scrub_repair_dropped``
-     - Both banks hold random words. In each of three rounds a single error is planted in every word of every
-       macro of the active bank, so the scrubber has a repair pending in every cycle, and a swap follows about
-       644, 1,145 and 2,144 cycles later under traffic. Every frame is exact. The new active bank must then hold
-       exactly the model's words in both copies, so no repair was written into it. The errors left in the old
-       bank are counted, and ``CNT_SCRUB_SINGLE`` must have risen by the words repaired plus at most six
-       repairs dropped at the bank change. Scrub reads come every second cycle, and the delay before round 1
-       is odd, so the bank changes fall on both stages of the scrub pipeline. At least one round must drop a
-       repair that was already counted. Where the phase of the crossings has moved so that none of the three
-       does, up to six more rounds follow with other delays, until one does. ``CNT_SCRUB_DOUBLE`` stays 0.
-     - Dropped scrub repair
-   * - ``aborted_correlation``
-     - Five crossings of an even grid of 256 clusters per region and layer, with a table that accepts every
-       bend and a row tolerance of 511, so every bottom gives exactly two passing stubs and a crossing needs
-       over 2,048 cycles in the packer. The first crossing has 4,000 cycles and the other four 640, so the
-       next crossing but one aborts the second and the third. From the trailers as received: fewer
-       bottoms unprocessed than stored, two passed stubs for each compared bottom, and the stub limit of 64
-       emitted. The first and the last crossing must not be aborted, and random crossings afterwards are
-       exact.
-     - Aborted correlation, design review B4
-   * - ``sram_single_flips``
-     - A single flip in each of 245 random words of the 127 RAMs (half of them among the first 32 words of a
-       RAM) during eight random crossings, never twice in one word. Every frame must be exact, and no
-       double-error counter may move.
-     - No silent corruption from a single flip
-   * - ``sram_double_flips``
-     - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, edge-column stores,
-       body queues, cluster stores, table banks, stub buffer, spy buffer), an eighth of the flips each, during ten crossings
-       with the spy on, checked by the rule of `Random double flips`_. ``make sram-flips-full`` runs 200 crossings outside CI.
-     - No silent corruption from a double flip
-   * - ``store_double_uncounted``
-     - A double flip in the store word of a top cluster at the right edge of region 3, with bottoms in regions
-       3 and 4, then in region 4 only, checked by the same rule. The model is told of the flip, not of its
-       effect.
-     - No silent corruption from a double flip
-   * - ``empty_crossing_abort``
-     - Three rounds of a crossing of 2,048 bottoms that each give two passing stubs, a light crossing that
-       stores clusters, and a crossing C that stores none: empty with a 512-cycle window, empty and closed by a
-       resync after 64 cycles, and with out-of-time clusters only that keep its window open for 485 cycles. C
-       takes the first crossing's buffer when its window closes, so the first crossing is aborted in every
-       round with two passed stubs for each compared bottom, the others are not, and the round closed by the
-       resync leaves the most bottoms unprocessed.
-     - Store buffer of a crossing without clusters
-   * - ``automask_clear_free``
-     - With entries in use, ``AUTOMASK_CONTROL.clear`` written 2 to 7 cycles before the start of a crossing that
-       has one hit on a new pixel in each layer, six times. The counts read after it must fit one of the two
-       outcomes: cleared before the crossing (no entry, one candidate per layer) or after it (no entry, no
-       candidate). A second clear while idle then brings the model and the design together, and every frame
-       and auto-mask register must match the model.
-     - Auto-mask clear whose outcome is free
    * - ``hist_clear_counted``
      - A histogram clear that ends 247 cycles into a counted crossing, between hits in early columns and hits
        from offset 450. ``HIST_COUNT`` reads zero, the bins of the columns that each bus left before the clear
        read zero, and those added later (a bus's last column at window close and a column left after
        offset 450) hold their hits. The next counted crossing makes ``HIST_COUNT`` one.
      - Histogram clear during a counted crossing
+   * - ``hist_done_level``
+     - ``HIST_CROSSINGS`` of 2 reached after three crossings, then lowered to 1, raised to 4 and set to 0.
+       ``HIST_STATUS.done`` follows ``HIST_COUNT >= HIST_CROSSINGS`` at each step, counting resumes when it
+       clears, and a histogram clear with a limit set leaves ``done`` clear.
+     - Histogram limit
 
 Requirement corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -823,6 +981,42 @@ against the model:
      - ``readback_restart`` compares the whole register, ``swap_mid`` and ``readback_write_refused`` see
        ``swap_pending`` and ``shadow_refused`` set. The top level reads ``mask_busy`` and ``mask_refused``
        only as clear, and ``unit/slow_ctrl`` sees both set (see `Not covered`_).
+
+Unit testbenches
+----------------
+
+The hardest units have testbenches of their own, each a folder under ``dv/unit/`` with its seeds. They check
+against the same C model where it covers the unit, or against a model of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Testbench
+     - Unit and what it checks
+   * - ``common``, ``common_crc``, ``common_fifo``, ``common_ram``, ``common_ram_macro``, ``common_reset``,
+       ``common_secded``, ``common_tmr``
+     - Shared blocks: CRC-16, triplicated FIFO under upsets, RAM wrapper and macro tiles, reset synchronizers,
+       SECDED code at every width in use, voter
+   * - ``front_layer``, ``front_layer_reduced``, ``front_crossing``, ``front_crossing_swap``
+     - Intake, masking, time correction and crossing control, with and without the build options
+   * - ``automask``
+     - Auto-mask rule against the model, back-to-back crossings
+   * - ``clusterer_smoke``, ``cluster_layer``, ``cluster_storage``, ``cluster_merges``, ``cluster_body_queue``,
+       ``edge_store_errors``, ``edge_store_stream``
+     - Clusterer and cluster layer (described below)
+   * - ``corr_smoke``, ``correlation``, ``correlation_abort``, ``correlation_abort_timing``,
+       ``correlation_dt_window``
+     - Cluster stores and correlator lanes against the model, aborts at every phase
+   * - ``table_lookup``, ``table_lookup_swap``
+     - Table lookup, scrub, readback and swap
+   * - ``packer_flow``, ``packer_flow_check``, ``framer_frames``, ``frame_checker``
+     - Stub packer under backpressure, framer, and the testbench's own frame checker
+   * - ``spy_readout``, ``histogram``
+     - Spy capture and segments, histogram bins
+   * - ``slow_ctrl``, ``slow_counters``
+     - I2C target, register bank and counters
+
 
 The cluster storage unit test (``dv/unit/cluster_storage``) runs the cluster layer testbench on its own
 crossings, which probe stored line-buffer rows, labels and the open-cluster table of the clusterer. Every
@@ -986,12 +1180,11 @@ other bank, streams alone.
 
 The cluster layer testbench (``dv/unit/cluster_layer``) also plants two flipped bits in each cluster of every
 body queue word right after its write. It runs, twice, a dense boundary crossing with its hits at the end of
-the window, which is done about 207 cycles after its last hit, and a full-load crossing right after it, whose
+the window and a full-load crossing right after it, whose
 body clusters wait in the SRAM meanwhile. For each of these crossings the clusters seen must be the model's
 less some that are missing, with none changed or added, ``queue_double`` must be set exactly when a cluster is
 missing, and the cluster count must be the model's less the missing clusters. The case fails unless a double
-error was counted and a crossing flagged. With seeds 1, 2 and 3, 6, 3 and 7 words were read with double
-errors, 12, 6 and 14 clusters were dropped, and 2, 1 and 2 full-load crossings were flagged.
+error was counted and a crossing flagged.
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
@@ -1005,355 +1198,62 @@ up as a drop in a crossing that is not window limited.
 The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
 ``dv/tests/README.rst``).
 
-Results
--------
+Cover points
+------------
 
-The top-level suite was run in the simulator on the default and reduced builds with the seeds of the case files.
-Every test except those below passed, with every frame equal to the model's. The cases of
-``tb_tests_errors.svh`` and ``startup``, ``startup_reduced``, ``reset_mid``, ``window`` and ``random_c_reduced``
-were also run from random initial values of the design and passed. The mutants M26, M28, M29, M37 and M40 are
-killed by ``mask_errors``, ``init_order``, ``cluster_last_column`` and ``cluster_table_full``. In Verilator,
-``init_order``, ``cluster_table_full``, ``table_double`` and ``sram_errors`` passed with the same received-hit
-counts, trailers and counter values as in the simulator on an earlier revision. In this round ``rejects``,
-``readback_restart``, ``startup`` and ``hist_reduced`` passed in Verilator, the last on the reduced build. The
-rest of the top-level suite has not been run in Verilator on this RTL (see Coverage below).
+Every cover property of the RTL must be hit by the suite, and ``make coverage`` fails on one that is not.
+The table names the test aimed at each.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 40 60
 
-   * - Measurement
-     - Result
-   * - Latency, 504 passing stubs in regions 0 to 3 (``latency``)
-     - at most 616 cycles from the last hit to the last trailer word, every frame exact, on the RTL with the
-       reworked edge columns, before the emission change
-   * - Latency, signal-rich random crossings (``latency``)
-     - 253 to 267 cycles with 151 to 165 stubs
-   * - Full load, 4,096 hits per layer at 640-cycle spacing (``full_load``)
-     - every hit accounted for, no correlation aborted, no top dropped by the window, at most 510 cycles from
-       the last hit to the last trailer word on the RTL with the reworked edge columns, before the emission change
-   * - Full rate in clusters of two to four pixels, 4,096 hits per layer (``cluster_rate``)
-     - every frame exact with 480 stubs passed, no top dropped, 574 cycles from the last hit to the last
-       trailer word on the RTL with the reworked edge columns, before the emission change
-   * - 256 clusters per region and layer, bend window 15 (``even_regions``)
-     - every frame exact, at most 28 tops of one band in a bottom's widened reach. 693 cycles from the last
-       hit to the last trailer word with 505 stubs at a row tolerance of 8, on the RTL before the head copy.
-       With the head copy, 661 cycles at 8, and 682 cycles with 512 stubs at 511 (``even_regions_wide_latency``)
-       on the RTL with the reworked edge columns, before the emission change
-   * - Upsets, 1,000 under traffic (``seu``)
-     - no frame difference, 337 triplicated registers reached
-   * - Upsets, 20,000 under traffic (``make seu-full``)
-     - 277 frames, no frame difference, ``CNT_SEU`` 39,994 (with the auto-mask, spy readout, histograms and row-band
-       window in the design), on the RTL with the edge-column rows in SRAM, before the last two changes of the
-       clusterer
-   * - Double error on the word the scrubber corrects (``table_scrub``)
-     - each of the 16 words repaired once and clean afterwards (``CNT_SCRUB_SINGLE`` 16, ``CNT_SCRUB_DOUBLE`` 0)
-   * - Readback restarted by a swap (``readback_restart``)
-     - swaps 903 cycles (running) and 1,140 cycles (stopped) into a pass, ``readback_busy`` clear 4,329 and
-       4,104 cycles after the start, the CRCs of the new shadow bank and ``readback_single`` alone
-   * - Swap with a scrub repair pending (``scrub_repair_dropped``)
-     - 4,096 single errors in each of three rounds, 2,614, 2,000 and 912 of them left in the old bank, and
-       ``CNT_SCRUB_SINGLE`` equal to the words repaired in round 0 and two above them in rounds 1 and 2. The new
-       active bank held the model's words exactly. With even delays in every round, all three bank changes
-       came one cycle after a scrub read, so no counted repair was dropped. After the clusterer's edge-column
-       rework none of the three rounds dropped one (2,608, 1,994 and 904 left, no count above the repairs), and
-       the fourth round, 741 cycles after the errors, dropped two
-   * - Correlation slower than the crossing period (``aborted_correlation``)
-     - the second and third of five crossings aborted with 1,078 and 1,513 of 2,048 bottoms unprocessed and
-       1,940 and 1,070 stubs passed, the others 4,096 stubs passed and none unprocessed
-   * - Single flips in random SRAM words (``sram_single_flips``)
-     - 245 flips in 155 RAMs, the 16 body queues and 28 edge-column stores included, 26 corrections counted,
-       all 8 frames exact, no double error counted
-   * - Double flips in random SRAM words (``sram_double_flips``)
-     - 92 pairs in 10 crossings: mask 11, fragment stores 12, cluster stores 19, table 14, stub buffer 9, body
-       queues 11, edge-column stores 7 and spy buffer 9, with 17 mask and table pairs flipped back. One frame
-       was exact, and 9 carried a flag and were consistent with the stage that it names. The flags were seen
-       in 6 frames for the mask, 1 for the fragment stores, 7 for the cluster stores, 1 for the stub buffer
-       and 3 for the edge-column stores, and in 3 spy segments, with ``CNT_MASK_DOUBLE`` 14,
-       ``CNT_FRAG_DOUBLE`` 1, ``CNT_STORE_DOUBLE`` 13 (equal to the trailers' sum), ``CNT_STUB_BUFFER_DOUBLE``
-       1, ``CNT_EDGE_DOUBLE`` 4 and ``CNT_SPY_DOUBLE`` 3. The frame flagged for the edge-column stores alone
-       had 160 of the model's 193 stubs. ``CNT_STUB_BUFFER_SINGLE`` counted 6 corrected stubs. Three body
-       queue and two spy buffer flips at an access saw no write in time and were withdrawn
-   * - Double flips over 200 crossings (``make sram-flips-full``)
-     - The first run failed on a design assertion. 1,216 pairs (mask 164, fragment stores 150, cluster stores
-       150, table 180, stub buffer 190, body queues 88, edge-column stores 145, spy buffer 149), 341 mask and table pairs
-       flipped back, 123 s. Of 200 frames 37 were exact and 163 carried a flag and were consistent with it: 33
-       with flags alone, 70 checked from the cluster counts (12 of them for the edge-column stores alone), 34
-       from ``store_double``, 2 from ``stubs_passed`` and 24 from ``stubs_emitted``. The double-error counters
-       read 184 (mask), 16 (fragment stores), 85 (cluster stores), 8 (table), 81 (stub buffer), 72
-       (edge-column stores, 61 frames flagged) and 96 (spy buffer, 83 segments flagged), and the scrubber
-       counted 36. Of the body queue flips at an access 89 were withdrawn without a write. In this run the
-       assertion ``LeaveTwice`` of the edge links fired 333 times in 21 of the 28 edge columns, each time after
-       a double flip in that column's store. After the edge links dropped the late events of a closed crossing,
-       the run passed in 91 s with no assertion
-   * - Top store word read only by a neighbour lane (``store_double_uncounted``)
-     - Passes. With bottoms in regions 3 and 4 the flip drops both stubs of the top, the frame carries
-       ``store_double`` and ``CNT_STORE_DOUBLE`` reads 2, one for each lane that read the word. With the bottom
-       in region 4 only, the frame has 2 stubs of the model's 3, carries ``store_double``, and
-       ``CNT_STORE_DOUBLE`` advances from 2 to 3
-   * - Store errors counted per read (``store_error_counting``, ``sram_errors``)
-     - The top word near the boundary of regions 3 and 4 was counted twice with bottoms in both regions and
-       once with the region 4 bottom alone, for single and double errors. With a region 2 bottom added, the
-       counters advanced by 1 of 1 to 2 allowed reads (single) and 2 of 2 to 3 (double). In ``sram_errors`` the
-       lone top of region 3 was counted once of 1 to 3 allowed, every frame exact
-   * - Body queue errors behind an inserted crossing (``body_queue_errors``)
-     - In each of the four steps 116 words passed through the queue SRAM of bus 6 and up to 62 were held at
-       once. Every frame was exact, the three frames with a double error carried ``queue_double`` with one or two
-       fewer clusters, and ``CNT_QUEUE_SINGLE``, ``CNT_QUEUE_DOUBLE`` and ``CNT_WATCHDOG`` read 1, 3 and 4
-   * - Body queue behind the longest merge of an inserted crossing (``body_queue_inserted_backlog``)
-     - The queue of bus 0 held at most 86 SRAM words in layer 0 and 87 in layer 1, so 174 clusters in the
-       SRAM and up to 12 more in the head and the write stage, against its 256 words. Its first word was
-       written 44 cycles after the real start and its first word read 216 and 217 cycles after it, which is
-       when region 0 finished the inserted crossing. Every frame was exact, the queue kept its order and room,
-       and the queue counters read 0. The design notes' case of about 215 clusters was not reached, because
-       the stream's clusters reach the queue only some 30 cycles after the real start. A variant whose first
-       columns held one, two, four and eight hits wrote its first word after 36 cycles and held the same 86
-       and 87 words
-   * - Bus streaming after a full first column (``inserted_first_column_stream``)
-     - Passes. Every frame was exact, and in each layer the body queue of bus 7 took 244 SRAM words and held
-       at most 3 at once. Before the emission moved to the next crossing in the cycle that takes the last
-       waiting entry, the stream crossing's trailer gave 496 clusters and 492 discarded in each layer, where
-       the model expects 500 and 496, and the clusterer of bus 7 fired ``AllocWithoutFree`` and
-       ``OpenAndWaiting``. On that RTL, changed copies of the case lost clusters on bus 6 after an inserted
-       crossing that filled both edge columns of bus 6, and 3 in each layer with 64 fragments in the first
-       column. These copies are not part of the suite and were not run again
-   * - Edge-column store errors (``edge_store_errors``)
-     - Passes. Every frame was exact and both counters matched the model at every step (``CNT_EDGE_SINGLE``
-       0, 1, 1, 2, 3 and ``CNT_EDGE_DOUBLE`` 0, 0, 1, 2, 3), and the trailers gave 7 and 7 clusters with 12
-       merges, 7 and 7 with 12, 6 and 7 with 8, 6 and 7 with 10, and 7 and 7 with 8, with ``edge_double`` in
-       the last three, as worked out by hand. The single error below the double error of the third step was
-       planted and not counted. Before the edge links dropped the late events of a closed crossing, the
-       assertion ``LeaveTwice`` fired in the fifth crossing, which takes the slot half of the third again
-   * - Edge store read side (``unit/edge_store_stream``)
-     - Passes with seeds 1 and 2. Done came 5 cycles after the seal and 4 cycles after the start of a sealed
-       column, past one cycle per word, and the first row 5 cycles after the start. A stalled consumer left 29
-       one-row or eight full groups read, and 64 one-row words beside the other bank's writes left over
-       84 cycles
-   * - Clean crossings after edge-column double errors (``edge_double_reuse``)
-     - Passes. Every frame was exact, only the first carried ``edge_double``, and ``CNT_EDGE_DOUBLE`` read 2.
-       Before the same fix ``LeaveTwice`` fired in the third crossing, the first to take the slot half of the
-       one with the errors again
-   * - Store buffer taken at the end of a crossing without clusters (``empty_crossing_abort``)
-     - 547, 1,008 and 582 of 2,048 bottoms left unprocessed when the crossing without clusters closed after 512
-       cycles, after 64 cycles (resync) and after 485 cycles (out-of-time clusters only). The light crossing
-       between them and the empty one were never aborted
-   * - Free auto-mask clear (``automask_clear_free``)
-     - six clears written 2 to 7 cycles before a crossing start, every one applied before that crossing (one
-       candidate per layer, no entry), and every frame and auto-mask register equal to the model's afterwards
-   * - Histogram clear during a counted crossing (``hist_clear_counted``)
-     - the clear ended 247 cycles into the crossing, ``HIST_COUNT`` read 0, and the 56 bins read held exactly the
-       words of the columns that their buses left after the clear or at window close. The next counted
-       crossing set ``HIST_COUNT`` to 1
-   * - Stub buffer errors (``sram_errors``)
-     - a single error in each stub of a word corrected 3 times without a frame change, a double error in
-       each stub of a word dropped 2 stubs, counted as truncated
-   * - Full stub buffer (``stub_buffer_full``)
-     - 2 of 4 crossings of 1,016 passing stubs truncated by the full buffer, every trailer balanced
-   * - Full stub buffers on eight crossings at 640-cycle spacing, every crossing spied on a full bus
-       (``slot_reuse_overload``)
-     - 6 of 8 crossings truncated by the full buffer, 6 of 8 spy captures skipped, every trailer ended at most
-       1,635 cycles after the crossing's last hit and so at most 2,146 cycles after its start, and the slot
-       assertion held
-   * - One upset in every fourth triplicated register, each read back (``seu_every_register``)
-     - 172 of 688 registers, ``CNT_SEU`` moved after every upset and read 344 at the end, 384 frames with no
-       difference
-   * - Upsets in every queue pointer and credit register (``seu_flow_control``)
-     - 188 upsets in 94 registers over 11 frames, no frame difference, ``CNT_SEU`` 376
-   * - Auto-mask, ``N`` 16 and ``T`` 8 (``automask_hot_busy``)
-     - the quiet-bus pixel masked from the ninth crossing, the pixel at local column 60 of the bus with 200
-       other hits masked from crossing 59, 60 frames with no difference
-   * - Auto-mask under upsets (``automask_seu``)
-     - 1,000 upsets, 204 of them in auto-mask registers, 14 frames with no difference and every entry read back
-       as the model's
-   * - Latency with the spy sampling every crossing, a 512-word capture followed by 504 passing stubs
-       (``spy_latency``)
-     - 636 cycles from the last hit to the last trailer word, one of five sampled crossings skipped, on earlier
-       RTL. 638 cycles on the RTL with the reworked edge columns, before the emission change
-   * - Full load with the spy sampling every crossing (``spy_full_load``)
-     - 647 to 649 cycles from the last hit to the last trailer word, two of four sampled crossings skipped, 64
-       segments
-   * - Every histogram bin after six counted crossings, one at full load (``hist_bins``)
-     - all 1,024 bins equal to the model's, 663,948 cycles simulated, most of them in I2C reads
-   * - Histogram saturation (``hist_saturation``)
-     - the three hot columns read 65,535 after 257 crossings, and after a clear the bins hold only the hits of
-       the next crossing
+   * - Cover property
+     - Test aimed at it
+   * - ``hsl_crossing_ctrl.LateStartSeen``, ``InsertWhileOpen``
+     - ``watchdog``, ``watchdog_edge``, ``front_crossing``
+   * - ``hsl_time_corr.QueueFull``
+     - ``time_corr_burst``
+   * - ``hsl_automask.QualifiedWhileFull``
+     - ``automask_noisy``
+   * - ``hsl_automask.BypassAllocated``, ``BypassEntry``
+     - ``automask`` (back-to-back crossings)
+   * - ``hsl_automask.PointerWrapped``
+     - ``automask_hot_busy``, ``automask``
+   * - ``hsl_correlator_window.BandFull``, ``hsl_correlator_lane.WindowDrop``, ``CopyDrop``
+     - ``window_overflow``, ``correlation`` (window crossings)
+   * - ``hsl_correlator_lane.TwoTopsAdmitted``
+     - ``even_regions``, ``correlation``
+   * - ``hsl_correlator_lane.SeveralBands``, ``EveryBand``
+     - ``even_regions`` (row tolerance 511), ``correlation`` (row tolerances 9 and 140)
+   * - ``hsl_correlator_lane.TwoCandidates``
+     - ``latency``
+   * - ``hsl_correlation.NeighbourReadDouble``
+     - ``store_double_uncounted``
+   * - ``hsl_correlation.AbortRunning``, ``AbortWaiting``
+     - ``aborted_correlation``, ``correlation_abort``, ``correlation_abort_timing``
+   * - ``hsl_table.RepairWritten``
+     - ``table_scrub``
+   * - ``hsl_table.RepairDropped``
+     - ``scrub_repair_dropped``
+   * - ``hsl_table.ReadbackRestart``
+     - ``readback_restart``
+   * - ``hsl_packer.TruncatedByLimit``
+     - ``aborted_correlation``, ``packer_flow``
+   * - ``hsl_packer.TruncatedBySpace``
+     - ``stub_buffer_full``, ``slot_reuse_overload``
 
-Frames checked loosely
-~~~~~~~~~~~~~~~~~~~~~~
+Proofs and mutants
+------------------
 
-Every frame of ``latency``, ``mask_traffic``, ``cluster_rate``, ``even_regions``, ``boundary_neighbour`` and
-``sensor_edge`` was checked exactly. The other tests below still check some frames loosely, each for a reason
-that the specification allows:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Test
-     - Loose frames and reason
-   * - ``full_load``
-     - Every frame, because 512 random pixels per bus give about 490 clusters per region and every store region
-       overflows. Lanes whose regions did not overflow are checked exactly. No top was dropped by the window.
-   * - ``resync_hot``
-     - The crossing with a fully hot column of alternating times, which puts 256 one-pixel clusters into one
-       column and overflows its store region. It is window limited as well, and 135 dropped tops were counted.
-       All other frames are exact.
-   * - ``window_overflow``
-     - The two crowded crossings, which are window limited on purpose. The random crossings after them are
-       exact.
-
-Under a heavily loaded machine several top-level tests can exceed the runner's default time-out of 600 seconds,
-so CI raises it to 1,500 seconds. Reading all 1,024 histogram bins over I2C takes about 450,000 cycles, and
-``hist_bins`` took 1,968 seconds on such a machine and 535 seconds on a lightly loaded one.
-
-Run time
-~~~~~~~~
-
-A top-level test spends about 4 seconds of CPU time compiling and elaborating (6.6 seconds of wall time when
-it stops at once) and the rest simulating. The runner passes a cache folder to the simulator, but the folder
-stayed empty and every test compiled again, which at 4 seconds a test is a small share of the run.
-
-Bring-up takes 9,347 cycles from reset release to a running block. All table words but the last are written
-into both copies of the shadow bank through the RAM probes, SECDED encoded by the model's own encoder, while
-the model takes the same ``TABLE_ADDR`` and ``TABLE_DATA`` writes that an I2C load gives it. The last word is
-written over I2C, so that ``TABLE_ADDR`` and the data registers end as they would after a full load. Writing
-all 24 words over I2C took 75,288 cycles, 67,000 of them in the table writes. The I2C controller already runs
-at the shortest SCL half period that the specification allows (12 cycles), so no register access can be made
-shorter, and ``hist_bins`` stays the longest test because it reads 1,176 bins, about 508,000 cycles. Before
-the change it simulated 663,948 cycles in 424 seconds, 75,288 of them in bring-up.
-
-The load path is still checked in full. ``startup``, ``startup_reduced``, ``reset_mid``, ``swap_mid``,
-``table_scrub``, ``automask_reset_mid`` and ``spy_reset`` write every word of a table over I2C, and after each
-such load the testbench compares every written word in both copies of the shadow bank, data and check bits,
-with the model's word. The first of these runs showed that the shadow write stores exactly the model's code
-word, check bits above the data, which is what the preload writes. A preloaded table is checked by every
-lookup as before, because each stub's accept decision and quality is compared with the model's table. With
-``+table_i2c`` the bring-up loads the whole table over I2C again.
-
-The figures below were measured side by side, before and after the change, on a shared machine with a load
-average of about 40, which is why the wall times are about twice the CPU times. CPU time is the simulator's
-user and system time. A bring-up cycle, with the block idle and I2C running, costs about a fifth of a cycle
-with traffic, so the saving in time is smaller than the saving in cycles.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Cycles before
-     - Cycles after
-     - CPU time before
-     - CPU time after
-     - Wall time before
-     - Wall time after
-   * - ``rejects``
-     - 96,254
-     - 30,313
-     - 87 s
-     - 55 s
-     - 196 s
-     - 124 s
-   * - ``random_a``
-     - 98,958
-     - 33,017
-     - 99 s
-     - 64 s
-     - 254 s
-     - 164 s
-   * - ``latency``
-     - 81,983
-     - 16,043
-     - 82 s
-     - 48 s
-     - 200 s
-     - 120 s
-   * - ``table_double``
-     - 83,938
-     - 17,996
-     -
-     -
-     - 129 s
-     - 91 s
-   * - ``sensor_edge`` (82 table words)
-     - not finished
-     - 26,190
-     -
-     - 53 s
-     - over 840 s
-     - 122 s
-
-The ``sensor_edge`` run before the change was stopped after 14 minutes while it was still writing its 82 table
-words over I2C (about 230,000 cycles). The simulator had restarted that run once after an internal fault.
-
-
-Every case file now gives ``+gen_seed``. A seed drawn by the testbench depends on the number of processes
-declared before the test selection in ``tb``, which the split changed, so the cases that drew it were given the
-value drawn before, and they drive the same crossings. The other draws now come from the testbench's random
-streams (see Seeds and random stimulus).
-
-CI run time
-~~~~~~~~~~~
-
-``make ci`` starts lint, elab, formal and the tests at once, and prints each step's log whole when that step
-ends. The mutants wait for the tests and read their results as the baseline of the unchanged design, so the
-named tests do not run twice. A table of steps, results and times closes the output. The tests and the mutants
-each run ``JOBS`` simulations at once, and the runner starts the tests in the order of
-``dv/tests/run_times.txt``, longest first, so that ``hist_bins`` starts at once instead of after the other
-top-level tests. That list holds the CPU seconds measured for each unit test and, for the top-level tests, the
-cycles that each simulated at 0.9 ms a cycle (``hist_saturation`` from its 257 crossings at 640-cycle spacing
-plus bring-up). A mutant's test run stops at its first failure that is not a time-out.
-
-The figures below were measured with ``JOBS=3`` on a shared 8-core machine whose load average stayed
-between 25 and 70 and whose memory was nearly full, so wall-clock times there were two to five times the CPU
-times. CPU seconds (user plus system) are given where they were measured, and the last column estimates the
-step on 8 idle cores from them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 50 38
-
-   * - Step
-     - Measured
-     - Estimate on 8 idle cores
-   * - lint
-     - Verilator 103 CPU s and slang 1.5 CPU s for the default build, 299 s wall for ``make lint`` of both
-     - 105 s, the two builds side by side
-   * - elab
-     - 9 s wall for both builds
-     - 10 s
-   * - formal
-     - 12 proofs passed in 1,332 CPU s, of which ``swap_table`` took 534 s and ``secded_64`` 522 s of
-       process time, 4,674 s wall at ``-j3``
-     - 9 minutes, beside the tests
-   * - test, unit
-     - 59 runs on 29 testbenches, 353 CPU s in all, of which ``cluster_layer`` takes 61 to 78 CPU s a seed;
-       250 s wall
-     - inside the top-level tests
-   * - test, top level
-     - 54 cases. Compiling the design, the testbench and the C model takes 6 CPU s of each. Runs of 112 CPU s
-       (``automask_intake``, 132,074 cycles), 156 (``automask_hot_busy``, 150,019), 319
-       (``automask_noisy``, 192,845) and 483 (``hist_bins``, 663,948 cycles, 1,516 s wall). The 28 cases whose
-       cycles are known simulate 4.0 million cycles
-     - about 6,500 CPU s, so 850 to 900 s on 8 cores, longer than ``hist_bins`` (535 s on a lightly loaded machine)
-   * - mutants
-     - Per mutant, 0.5 s to copy the tree, the compile of its testbench (6 CPU s at the top level, under
-       1 CPU s for a unit) and, after a failure, two slang compiles (1.4 CPU s at the top level, 0.3 for a
-       unit). The 32 unit mutants took 388 CPU s of simulation and 1,113 s wall at ``JOBS=2``, the four
-       ``cluster_layer`` mutants 47 to 91 CPU s each
-     - about 1,100 CPU s with the six top-level mutants, 150 to 200 s after the tests
-
-The tests, lint and proofs together take about 8,400 CPU s, or 1,050 s on 8 cores, and the mutants add 150 to
-200 s. The whole of ``make ci`` is therefore estimated at about 1,250 s on 8 idle cores, against 2,401 s for the run
-in which the steps followed one another, ``hist_bins`` started after 17 other top-level tests, the mutants ran
-their named tests once more as a baseline and every seed of a mutant's test ran. A full ``.ci/run`` on a fresh clone of
-the suite of that time (59 unit tests, 71 top-level cases, 14 proofs, 40 mutants), on a machine that other runs
-shared for its first half, took 2,055 s for ``make ci``: lint 681 s, elab 13 s, formal 2,040 s and test
-1,834 s side by side, then the mutants 221 s (38 killed, 2 waived). Compiling is about 5% of
-a top-level test, and the simulator keeps no compiled image for a run that starts the design from random
-state, so ``SIM_CACHE`` shares nothing between tests or mutants. Most of a top-level test is its bring-up,
-described above.
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/README.rst``: SECDED correction and detection at
+every data width in use, voter self-correction, swap only at a crossing boundary and packer conservation. Each
+property is also written as a concurrent assertion and checked in simulation. ``make mutants`` runs the
+one-line faults of ``dv/mutants/mutants.tsv`` as ``dv/mutants/README.rst`` describes.
 
 Coverage
-~~~~~~~~
+--------
+
 
 ``make coverage`` builds every unit bench and both top-level benches in Verilator, runs every test of the suite
 and merges the results into one report, which ``dv/coverage/README.rst`` describes. It fails on a test that did
@@ -1362,113 +1262,15 @@ not hit. ``hsl_ram_sp_tile.sv``, which holds only a macro instance and has no po
 exclusion list with that reason. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and
 ``--report`` reports on what was collected so far.
 
-The target has not passed yet. On the RTL of this round it was run in parts on a shared 8-core machine whose
-load average stayed between 15 and 45. Each part was a ``dv/coverage/run.sh --resume`` call in a build folder
-of its own, all of them held to two simulations at once by ``SIM_SLOT_LOCK``, and the parts were merged with
-``--report``. Of the 146 tests of the suite, 69 ran with coverage and passed: all 64 unit tests on the 31 unit
-benches, ``rejects``, ``readback_restart``, ``startup`` and ``time_corr_burst`` on the default build and
-``hist_reduced`` on the reduced build. The other 77 top-level tests did not run. ``unit/cluster_layer:3`` was
-run again on a bench rebuilt with the body queue case below, and its data replaced that of its first run. The
-figures below are over these 69 runs and are not a sign-off.
-
-The reduced build's top-level bench was built in Verilator for the first time. Its verilation took about
-11 minutes and 7.5 GB, and with its compile the build took 1,623 s of wall time. ``hist_reduced`` passed on it
-in 1,912 s (369 CPU s). ``startup_reduced`` was started twice and stopped unfinished both times, after 26 and
-14 minutes, to free its simulation slot. On the default bench ``rejects`` took 266 s, ``readback_restart``
-948 s, ``startup`` 1,700 s (1,638 CPU s) and ``time_corr_burst`` 629 s. ``startup`` is slow because it reads registers over I2C at
-400 kHz.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 26 26 26
-
-   * - RTL folder
-     - Lines
-     - Branches
-     - Excluded points
-   * - ``rtl`` (``hsl_top``)
-     - 100% (1 of 1)
-     - no branch
-     - 0
-   * - ``rtl/back``
-     - 98.1% (255 of 260)
-     - 98.3% (407 of 414)
-     - 26
-   * - ``rtl/cluster``
-     - 100% (293 of 293)
-     - 99.3% (449 of 452)
-     - 0
-   * - ``rtl/common``
-     - 100% (20 of 20)
-     - 100% (38 of 38)
-     - 22
-   * - ``rtl/ctrl``
-     - 85.4% (123 of 144)
-     - 87.5% (91 of 104)
-     - 0
-   * - ``rtl/front``
-     - 98.2% (111 of 113)
-     - 98.6% (140 of 142)
-     - 0
-   * - Total
-     - 96.6% (803 of 831)
-     - 97.8% (1,125 of 1,150)
-     - 48
-
-Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The 48 excluded points are the checkers
-inside ```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros, and
-``hsl_ram_sp_tile.sv``, which holds only a macro instance, has no point and is exempted by name.
-
-Most of the 53 points still missed are in ``hsl_regbank.sv`` (77.0% of lines, 82.4% of branches), whose spy,
-histogram and auto-mask registers only the top-level tests of those options write and read, and these did not
-run. The others fall into three groups:
-
-* Saturation and default arms that no legal input reaches: the saturating adds of the table, the hit
-  statistics and the cluster layer, the watchdog timer at its maximum, the default arms of the I2C target and
-  the spy sender state machines, and the two bounds of the fragment union in ``hsl_boundary_output.sv`` that
-  the left-to-right order of the fragments decides.
-* The spy arms of the framer and the spy page of the counter bank, which the spy top-level tests reach.
-* Three combinations that no test makes: a correlator lane that requests a bottom, loads its head and gets an
-  unusable store read in the same cycle (line 350 of ``hsl_correlator_lane.sv``, and the same for the top and
-  head-copy credits), and a conflict on the current buffer while the correlation is still in its set-up state
-  (line 421 of ``hsl_correlation.sv``). The first needs a store double error on a bottom read under full
-  flow.
-
-The double error at the head of a body queue (line 562 of ``hsl_cluster_layer.sv``) was such a gap. The
-cluster layer testbench now reaches it (see the body queue case above), and its branch is counted.
-
-Of the 21 cover properties, 20 were hit, ``hsl_time_corr.QueueFull`` by ``time_corr_burst`` and
-``hsl_table.ReadbackRestart`` by ``readback_restart``. ``hsl_table.RepairDropped`` was missed, because it
-asked for a scrub repair pending (``repair_valid_q``) for a bank that is no longer active, which cannot occur:
-every stage of the scrub pipeline is cleared when the active bank changes in its cycle. A repair is really
-dropped one stage earlier, when the bank changes in the cycle in which the decoded word is registered
-(``scrub_s2_valid_q``): the word is counted in ``CNT_SCRUB_SINGLE`` but never written back. A monitor bound
-into ``hsl_table`` for a run of ``scrub_repair_dropped`` in the simulator saw two of the three bank changes
-under test drop a counted repair in both copies. The property now names that stage. The coverage run was not
-repeated after the change, so it has not yet been seen hit in Verilator.
-
-Earlier figures
-^^^^^^^^^^^^^^^
-
-An earlier run of every unit test and 19 of the then 58 default-build top-level tests, on earlier RTL and
-with the points of the SECDED position functions still counted, gave 96.3% of lines (778 of 808) and 97.7%
-of branches (1,067 of 1,092). Of the 18 cover properties that it counted, 16 were hit.
-``hsl_table.ReadbackRestart`` and ``hsl_table.RepairDropped`` were not. The top-level tests
-``readback_restart``, ``scrub_repair_dropped`` and ``aborted_correlation`` aim at these properties and
-show each event at the ports in the simulator. The restarted readbacks are still busy 2,200 cycles after
-their start and end with the CRCs of the new shadow bank. In every round of ``scrub_repair_dropped``
-``CNT_SCRUB_SINGLE`` counts two words more than were repaired, which fits one repair in each copy read
-before the bank change and dropped. ``aborted_correlation`` reports ``bottoms_unprocessed`` in two
-frames.
-
-Every unit bench builds and passes in Verilator. The I2C tasks of ``unit/slow_ctrl`` used to be expanded
-into every register access, which grew Verilator's tree from 9 to 192 MB during task inlining, after which
-verilation ran for more than 20 minutes. One process now drives the bus, and the tasks only hand it each
-START, STOP and byte. ``unit/cluster_layer`` read the fragment store widths into a parameter through a
-hierarchical reference, which Verilator refuses, and now reads them at run time.
+The target does not pass and is not part of CI, because the top-level tests take many times longer in the
+coverage build than in the simulator. It has not been run in full on the current RTL. Every exclusion in
+``dv/coverage/exclusions.txt`` gives its reason. The excluded points are the checkers inside ```ifndef SYNTHESIS``
+and the constant functions that size the SRAM macros, and ``hsl_ram_sp_tile.sv``, which holds only a macro
+instance, has no point and is exempted by name.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
+
 
 ``dv/run_tests.sh`` verilates with ``--unroll-count 100 --unroll-stmts 1000000``, because the loops of the
 SECDED decoders are longer than Verilator's default unroll limit of 64 and otherwise ran as loops in every
@@ -1479,43 +1281,22 @@ initial process, a single function of about 200,000 lines with every test task i
 ``-O0``. Verilator runs without ``--build`` and make runs after it, because Verilator keeps its memory while
 its own build compiles. The coverage build has no tracing and no threads.
 
-Most of the size and run time of the coverage build came from the ``data_position`` functions of the SECDED
-encoder and decoder. They are called with constant indices only, but the line and branch points in their
-loops kept Verilator from folding them. Every decoder evaluation therefore ran about 130,000 counter
-increments, three quarters of all the increments in the default top-level model, and the start-up code
-repeated them. ``dv/coverage/testbench.vlt`` now turns coverage off in these two function bodies, and the
+The ``data_position`` functions of the SECDED encoder and decoder are called with constant indices only,
+but line and branch points in their loops keep Verilator from folding them, and every decoder evaluation
+would run about 130,000 counter increments. ``dv/coverage/testbench.vlt`` therefore turns coverage off in these two function bodies, and the
 exclusion list gives the reason. The report checks that the turned-off lines are exactly those bodies.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
+CI run time
+-----------
 
-   * - Default top-level bench with coverage
-     - Before
-     - After
-   * - Verilator CPU time
-     - 1,191 s
-     - 645 s
-   * - Verilator peak memory
-     - 7.9 GB
-     - 6.0 GB
-   * - C++ written
-     - 796 MB in 744 files
-     - 405 MB in 257 files
-   * - ``unit/common_secded`` verilation
-     - 59 s, 29 MB of C++
-     - 21 s, 1.6 MB of C++
 
-Both figures were taken with the testbench points already left out.
-The verilation of this round took 2,660 s of wall time and its compile about 36 minutes with up to 18 jobs,
-because the machine's load was 40 to 60.
-
-On the loaded machine the compile of a fast-path file took 6 to 8 CPU seconds but about 100 s of wall time,
-so the wall times of this round say more about the load than about the build.
-
-``make coverage`` is not part of CI. Its two top-level builds take about well over an hour of CPU time, and
-``scrub_repair_dropped`` took 1,167 s against 109 s in the simulator on the loaded machine.
-
+``make ci`` starts lint, elab, formal and the tests at once, and prints each step's log whole when that step
+ends. The mutants wait for the tests and read their results as the baseline of the unchanged design, so the
+named tests do not run twice. A table of steps, results and times closes the output. The tests and the mutants
+each run ``JOBS`` simulations at once, and the runner starts the tests in the order of
+``dv/tests/run_times.txt``, longest first, so that ``hist_bins`` starts at once instead of after the other
+top-level tests. A mutant's test run stops at its first failure that is not a time-out. ``.ci/run`` raises the
+time-out of one simulation to an hour, because ``hist_bins`` reads every bin over I2C.
 
 Gate-level runs
 ---------------
@@ -1536,11 +1317,9 @@ The upsets are drawn between the first crossing start and the last trailer word 
 inverts the Q net of one copy flop for one cycle. The recorded case loads the table over I2C (``+table_i2c``),
 because the replay drives only pins and cannot repeat the RAM-probe preload of the other tests.
 
-The replay runs in the project simulator. It compiles the netlist with the kit's cell models, with specify
-paths off, and the whole run of ``make gate-seu`` on the full netlist (4.2 million cells, 1.4 GB of Verilog)
-took about 5 minutes, in up to 8.4 GB. ``GATE_SIMULATOR=icarus`` runs the same replay in Icarus Verilog, which
-can hold a smaller netlist only: on a netlist of 5.8 million cells and under a 12 GB memory limit, its compiler
-stopped with ``std::bad_alloc`` after 9 minutes, before writing a simulation file.
+The replay runs in the project simulator, which compiles the netlist with the kit's cell models and specify
+paths off. ``GATE_SIMULATOR=icarus`` runs the same replay in Icarus Verilog, which can hold a smaller netlist
+only, because its compiler runs out of memory on the full design.
 
 Routed units in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1569,120 +1348,142 @@ one level down in the replay (``g_routed_0.u_unit``), where the upsets are force
 The inner clusterer laid out with ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`` can replace only
 the clusterers of bus 3, one in each layer. The bus number sets the first column of the bus, which every
 cluster record carries, so the clusterers of buses 1, 2 and 4 to 6 have the same structure but other
-constants, and each of them would need a layout of its own. The bus-3 netlist was laid out again from the
-RTL with the reworked edge columns and the new emission, and replayed in both clusterers of bus 3.
-
-Results
-~~~~~~~
-
-Every run below uses the same recording of 48,757 cycles. The upsets fall between cycles 29,430 and 31,924, and
-each seu run compares 106 frame words and 3 trailers. The runs of the crossing control, framer, packer and
-slow control, alone and together, were repeated with the wrappers described above, on netlists laid out again
-from the same RTL, with the same results.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - ``make gate-tmr``
-     - 688 triplicated registers, 65,607 copy bits in the RTL and 65,607 copy flops in the netlist
-   * - ``make gate-seu``
-     - Passes: 200 upsets, no output difference
-   * - ``make gate-reset``
-     - Passes. The netlist starts from X, and from the release of reset on every control output is known and
-       equal to the recording for the 200 cycles checked (219 cycles in all)
-   * - ``GATE_UNITS=hsl_crossing_ctrl``
-     - 11 triplicated registers, 2,391 of 2,391 copy bits with a flop of their own. The seu run passes with
-       200 upsets in the unit's copy flops and no output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_framer``
-     - 2 triplicated registers, 99 of 99 copy bits with a flop of their own. The seu run passes with
-       200 upsets in the unit's copy flops and no output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_packer``
-     - 5 triplicated registers, 447 of 447 copy bits with a flop of their own. The seu run passes with
-       200 upsets in the unit's copy flops and no output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_slow_ctrl``
-     - 7 triplicated registers, 1,377 of 1,377 copy bits with a flop of their own. The seu run passes with
-       200 upsets in the unit's copy flops and no output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_cluster_store:Layer=0``
-     - The bottom-layer store (``u_correlation.g_store[0].u_store``) runs its netlist and the top-layer store
-       stays RTL. 24 triplicated registers, 3,237 of 3,237 copy bits with a flop of their own. The seu run
-       passes with 200 upsets in the unit's copy flops and no output difference, and the reset run passes
-   * - Both cluster stores (``hsl_cluster_store:Layer=0`` and ``hsl_cluster_store:Layer=1``)
-     - Each store runs its own netlist. 104 triplicated registers, 9,498 of 9,498 copy bits with a flop of their
-       own (6,261 in the top-layer store). The seu run passes with 200 upsets spread over both netlists and no
-       output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_boundary_merger:NumBanks=2``
-     - The mergers of boundary 1 in both layers (``g_layer[0]`` and ``g_layer[1]``,
-       ``u_cluster.g_merger[1].u_merger``) run the netlist, the other twelve stay RTL. 6 triplicated registers,
-       132 of 132 copy bits with a flop of their own. The seu run passes with 200 upsets in the copy flops of
-       both instances and no output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_front_layer:Layer=0``, then ``Layer=1``
-     - Each front layer runs its netlist in its own instance (``g_layer[0].u_front`` or ``g_layer[1].u_front``)
-       while the other stays RTL. 159 triplicated registers and 15,246 of 15,246 copy bits with a flop of their
-       own in each. Both seu runs pass with 200 upsets in the layer's copy flops and no output difference, and
-       both reset runs pass
-   * - Both front layers
-     - 30,492 of 30,492 copy bits with a flop of their own. The seu run passes with 200 upsets spread over both
-       netlists and no output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_correlator_lane``
-     - The lane of region 0 (``u_correlation.g_lane[0].u_lane``, the default ``Region``) runs the netlist, the
-       other seven stay RTL. 8 triplicated registers, 288 of 288 copy bits with a flop of their own. The seu run
-       passes with 200 upsets in the lane's copy flops and no output difference, and the reset run passes
-   * - ``GATE_UNITS=hsl_clusterer:Bus=3,NumBanks=2``
-     - The clusterers of bus 3 in both layers (``g_layer[0]`` and ``g_layer[1]``,
-       ``u_cluster.g_bus[3].u_clusterer``) run the netlist, the other fourteen stay RTL. 12 triplicated
-       registers, 1,290 of 1,290 copy bits with a flop of their own. The seu run passes with 200 upsets in the
-       clusterers' copy flops and no output difference, and the reset run passes. This run is on the present
-       RTL of the clusterer
-   * - ``GATE_UNITS=hsl_correlation``
-     - The correlation unit (``u_correlation``) runs the netlist of its third layout, with its mismatch flag
-       registered. 181 triplicated registers, 16,104 of 16,104 copy bits with a flop of their own. The seu run
-       passes with 200 upsets in the unit's copy flops and no output difference, and the reset run passes
-   * - All four units together
-     - 25 triplicated registers, 4,314 of 4,314 copy bits with a flop of their own. The seu run passes with 200
-       upsets spread over the four netlists and no output difference, and the reset run passes
-   * - The four units and the bottom-layer store
-     - 49 triplicated registers, 7,551 of 7,551 copy bits with a flop of their own. The seu run passes with 200
-       upsets spread over the five netlists and no output difference, and the reset run passes
+constants, and each of them would need a layout of its own.
 
 Equivalence of unit netlists
 ----------------------------
 
 ``make equiv-units`` synthesizes each of the smaller units alone, with the parameters of its instance in the top,
 and proves its netlist equal to its RTL with the equivalence checker (registers free, every power-up state of
-the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). The list also holds the
-inner clusterer of bus 3 and the boundary merger, each with two crossing banks, which were proved on the RTL
-before the last two changes of the clusterer (see the README). The correlation unit is too large to be checked
-this way and is not covered. Only a proof passes. The two front layers take about 10 minutes each and were
-checked with the same script one unit at a time, and the other units of the table by the target itself.
+the netlist matched by one of the RTL, an X of the RTL matched whatever it holds). Only a proof passes. The
+correlation unit is too large to be checked this way, and its routed netlist is proved by ``make pnr-unit``.
+``make pnr`` and ``make pnr-unit`` prove every routed netlist equal to its RTL in the same way.
+
+Results
+-------
+
+The figures of the requirements' targets are in the README. This section gives the results by test and by
+unit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 40 40 20
+
+   * - Run
+     - Result
+     - Make target
+   * - Every unit and top-level test on the default and reduced builds
+     - FIGURE-PENDING
+     - ``make test``
+   * - Proofs
+     - FIGURE-PENDING
+     - ``make formal``
+   * - Mutants
+     - FIGURE-PENDING
+     - ``make mutants``
+
+Latency
+~~~~~~~
+
+Latency is counted from the cycle in which the last hit of a crossing is on the pins to its last trailer
+word, with ``IDLE_CLOSE`` set to 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Test
+     - Worst latency and stubs passed
+   * - ``latency``
+     - FIGURE-PENDING
+   * - ``full_load``
+     - FIGURE-PENDING
+   * - ``cluster_rate``
+     - FIGURE-PENDING
+   * - ``even_regions`` (row tolerance 8)
+     - FIGURE-PENDING
+   * - ``even_regions_wide_latency`` (row tolerance 511)
+     - FIGURE-PENDING
+   * - ``spy_latency``
+     - FIGURE-PENDING
+   * - ``spy_full_load``
+     - FIGURE-PENDING
+   * - ``hot_right_column_latency``
+     - FIGURE-PENDING
+   * - ``edge_columns_latency``
+     - FIGURE-PENDING
+   * - ``slot_reuse_overload`` (from the crossing start, against the 2,560 cycles of four crossings)
+     - FIGURE-PENDING
+
+Layout
+~~~~~~
+
+Every unit is laid out by ``make pnr-unit`` with the settings of ``make pnr``. A row gives cells, flops, macros,
+die area, worst and total negative setup and hold slack in ns at the slow and fast corners, router DRC and
+antenna violations, and whether the routed netlist is proved equal to the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
 
    * - Unit
-     - Cells
-     - Result
-   * - ``hsl_framer``
-     - 11,374
-     - Equivalent
-   * - ``hsl_packer``
-     - 8,556
-     - Equivalent
+     - Result after route
    * - ``hsl_crossing_ctrl``
-     - 9,130
-     - Equivalent
+     - FIGURE-PENDING
+   * - ``hsl_framer``
+     - FIGURE-PENDING
+   * - ``hsl_packer``
+     - FIGURE-PENDING
    * - ``hsl_slow_ctrl``
-     - 10,518
-     - Equivalent
+     - FIGURE-PENDING
+   * - ``hsl_front_layer:Layer=0``
+     - FIGURE-PENDING
+   * - ``hsl_front_layer:Layer=1``
+     - FIGURE-PENDING
+   * - ``hsl_correlator_lane``
+     - FIGURE-PENDING
+   * - ``hsl_boundary_merger:NumBanks=2``
+     - FIGURE-PENDING
+   * - ``hsl_cluster_store:Layer=0``
+     - FIGURE-PENDING
+   * - ``hsl_cluster_store:Layer=1``
+     - FIGURE-PENDING
+   * - ``hsl_clusterer:Bus=3,NumBanks=2``
+     - FIGURE-PENDING
+   * - ``hsl_correlation``
+     - FIGURE-PENDING
    * - ``hsl_table``
-     - 40,954
-     - Equivalent
-   * - ``hsl_front_layer``, layer 0 and layer 1
-     - 128,919 and 129,287
-     - Equivalent
+     - FIGURE-PENDING
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+Every run replays the same recording. A row gives the triplicated registers and copy bits with a flop of
+their own, the result of the upset replay and the result of the replay from unknown state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Netlist
+     - Result
+   * - Whole design (``make gate-tmr``, ``make gate-seu``, ``make gate-reset``)
+     - FIGURE-PENDING
+   * - ``GATE_UNITS`` of every unit in the layout table above, one at a time
+     - FIGURE-PENDING
+
+Equivalence
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Unit
+     - Result
+   * - Every unit of ``make equiv-units``
+     - FIGURE-PENDING
+
 
 Not covered
 -----------
