@@ -181,12 +181,6 @@ crossing controller takes the set.
 A clear from the register bank is held in a triplicated flag per layer until ``window_idle_i`` is set and is then
 applied to every lane at once. Because the lane pipelines are empty then, no hit sees a partial clear.
 
-Synthesized on its own at the slow corner (1.08 V, 125 °C) with a wire-load estimate, one lane's auto-mask is
-6,455 cells with 1,443 flip-flops and 0.12 mm², almost all of it the three copies of the state, so the 16 lanes
-take about 1.9 mm². A whole lane mask with its SRAM macro meets the 96 MHz clock, and its latest path runs from
-the mask word register through the SECDED decoder and the decision stage into the candidate registers. The full
-design has not been synthesized with the auto-mask.
-
 The front layer counts the entries and candidate slots in use per lane and then per layer, one register stage
 each, and registers the entry that the register bank addresses, so a read sees the state two or three cycles
 old. The per-cycle counts of auto-masked hits, written entries and full events leave the layer as increments of
@@ -265,7 +259,7 @@ one cycle later.
 Tests
 -----
 
-Three unit testbenches cover the front end. ``front_crossing`` drives the crossing controller with directed
+Four unit testbenches cover the front end. ``front_crossing`` drives the crossing controller with directed
 fast-command sequences and checks every slot, tag and event against the rules of the specification.
 ``front_layer`` drives one front layer through the crossing controller with random crossings and directed
 cases, and compares every hit, end marker and accounting record with a reference model inside the

@@ -141,7 +141,3 @@ mask and table ports including refusals, the status inputs and sticky flags, cou
 upsets forced into the triplicated registers during transfers, no ACK in reset, a reset in the middle of
 a write and a transfer that starts in the first cycle after reset. ``dv/unit/slow_counters`` checks the
 counter bank against a model under random events, clears, saturation and reset.
-
-Both testbenches pass on seeds 1 and 2 in the simulator and build and pass in Verilator. The five
-modules pass Verilator and slang lint, and synthesis lint of ``hsl_slow_ctrl`` in the default and the
-reduced build reports no latch, loop or undriven net.
