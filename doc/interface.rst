@@ -1456,14 +1456,13 @@ triplicated as well. Where a lane reserves queue room for reads in flight withou
 worked out from the voted count and the valid bits in flight, so an upset in a valid bit changes at most the
 words in flight. Copies that a unit derives from a configuration set to meet timing, such as the correlator
 lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. These derived copies
-have no reset. They load from their set in every cycle, reset included, so they hold the reset values of their set
-within three clock edges after reset is asserted, and a crossing in the first cycle after reset sees them.
-Each cycle in which a
-voter sees a mismatch increments ``CNT_SEU``. A front layer and the correlation unit register their mismatch
-flags before they leave the unit, to meet timing after layout, so their mismatches are counted one cycle late,
-and a mismatch in one of them and another unit's mismatch one cycle later fall into one counted cycle. The reset synchronizer is triplicated too, so one upset in it
-resets nothing. Data pipelines are not triplicated. Every SRAM word is
-SECDED protected and every corrected or detected error is counted.
+have no reset. They load from their set in every cycle, reset included, so they hold the reset values of their
+set within three clock edges after reset is asserted, and a crossing in the first cycle after reset sees them.
+Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. A front layer and the correlation unit
+register their mismatch flags before they leave the unit, to meet timing after layout, so their mismatches are
+counted one cycle late, and a mismatch in one of them and another unit's mismatch one cycle later fall into one
+counted cycle. The reset synchronizer is triplicated too, so one upset in it resets nothing. Data pipelines are
+not triplicated. Every SRAM word is SECDED protected and every corrected or detected error is counted.
 
 The SRAM words below are laid out so that a testbench can plant errors in them. Instance paths are below
 ``hsl_top``, and in every word the check bits sit above the data bits.
