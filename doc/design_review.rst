@@ -4,8 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it and were given only
 the requirements and the plan. Every later change to the architecture (the row-band window, the four-band
 comparison, the head copy, the auto-mask rule, the fragment store code, the store error counting, the clusterer
-storage and the body queues) was reviewed the same way before its RTL was written, and the RTL was read against
-the specification once every unit ran at the top level. The table below keeps the faults that were shown, each
+storage and the body queues) was reviewed the same way, and the RTL was read against the specification once
+every unit ran at the top level. The table below keeps the faults that were shown, each
 with its failing case. Tests are named by their folder under ``dv/unit/`` or their case file under
 ``dv/tests/cases/``, and all of them run in ``make test``.
 
