@@ -789,9 +789,10 @@
   `include "tb_tests_automask.svh"
   `include "tb_tests_spy.svh"
   `include "tb_tests_checks.svh"
-  `include "tb_tests_fixes.svh"
+  `include "tb_tests_config.svh"
+  `include "tb_tests_upsets.svh"
+  `include "tb_tests_body_queue.svh"
   `include "tb_tests_corners.svh"
-  `include "tb_tests_signoff.svh"
   `include "tb_tests_cluster.svh"
   `include "tb_tests_edge.svh"
 
@@ -823,9 +824,10 @@
         if (!found) run_test_corr(name, found);
         if (!found) run_spy_test(name, found);
         if (!found) run_checks_test(name, found);
-        if (!found) run_fixes_test(name, found);
+        if (!found) run_config_test(name, found);
+        if (!found) run_upset_test(name, found);
+        if (!found) run_body_queue_test(name, found);
         if (!found) run_corner_test(name, found);
-        if (!found) run_signoff_test(name, found);
         if (!found) run_cluster_test(name, found);
         if (!found) run_edge_test(name, found);
         // The last group fails on a name that no group knows

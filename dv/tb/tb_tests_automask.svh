@@ -467,6 +467,113 @@
     am_check_all_entries();
   endtask
 
+  // Auto-mask clear whose outcome is free
+
+  localparam int AutomaskProbeCol0 = 90;
+  localparam int AutomaskProbeCol1 = 333;
+
+  // One hit on a layer 0 pixel and one on a layer 1 pixel, neither of them an entry
+  function automatic int automask_probe_crossing();
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    hm_gen_pixel(0, AutomaskProbeCol0, 50, 30, 6);
+    hm_gen_pixel(1, AutomaskProbeCol1, 60, 30, 6);
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 100));
+    return handle;
+  endfunction
+
+  // A clear written 0 to 7 cycles before a crossing start may apply before or after that crossing.
+  // Before it, the probe pixels take a candidate slot each; after it, the clear frees them again.
+  // The first trial starts the probe crossing once the model has taken the write, which fixes the
+  // write's lead, and the others aim at the distances from 2 to 7 cycles. The model takes a crossing's
+  // settings two cycles before its start, so it cannot place a write in those two cycles.
+  task automatic test_automask_clear_free();
+    int     seen_before;
+    int     seen_after;
+    int     trials;
+    int     targets[6] = '{3, 1, 2, 4, 5, 6};
+    longint write_lead;
+
+    if (!$value$plusargs("trials=%d", trials)) trials = 6;
+    bring_up();
+    automask_setup(1'b1, 2, 2);
+    hot_add(0, 70, 40);
+    hot_add(1, 300, 100);
+    seen_before = 0;
+    seen_after = 0;
+    write_lead = -1;
+
+    for (int trial = 0; trial < trials; trial++) begin
+      int     words[$];
+      bit     acked;
+      int     undecided;
+      int     handle;
+      longint write_begin;
+      longint written;
+
+      // Two crossings make the hot pixels entries
+      am_run(2, 10, 20);
+      sb.drain();
+      am_check_run(RegAutomaskUsed0, 2, "entries before the clear");
+
+      handle = automask_probe_crossing();
+      undecided = hm_am_clear_undecided();
+      write_begin = cycle;
+      written = -1;
+      fork
+        i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+        begin
+          while (hm_am_clear_pending() == 0) @(posedge clk);
+          written = cycle;
+        end
+        begin
+          if (write_lead < 0) wait (written >= 0);
+          else repeat (write_lead + targets[trial % 6] - 3) @(posedge clk);
+          hits.run_crossing(handle, xing_defaults(640));
+        end
+      join
+      if (write_lead < 0) write_lead = written - write_begin;
+      $display("tb: trial %0d: clear taken at cycle %0d, probe crossing started at cycle %0d", trial,
+               written, last_start_cycle);
+      if (hm_am_clear_undecided() != undecided + 1) begin
+        fail($sformatf("trial %0d: the probe crossing did not start where the clear is free", trial));
+      end
+      sb.drain();
+
+      // Both outcomes free every entry; only a clear applied first leaves the probes in their slots
+      i2c.read(RegAutomaskUsed0, 4, words, acked);
+      if (!acked || words.size() != 4) begin
+        fail("auto-mask counts not read");
+      end else begin
+        $display("tb: trial %0d: AUTOMASK_USED %0d %0d, AUTOMASK_CANDIDATES %0d %0d", trial, words[0],
+                 words[1], words[2], words[3]);
+        if (words[0] == 0 && words[1] == 0 && words[2] == 1 && words[3] == 1) begin
+          $display("tb: trial %0d: the clear applied before the probe crossing", trial);
+          seen_before++;
+        end else if (words[0] == 0 && words[1] == 0 && words[2] == 0 && words[3] == 0) begin
+          $display("tb: trial %0d: the clear applied after the probe crossing", trial);
+          seen_after++;
+        end else begin
+          fail($sformatf("trial %0d: auto-mask counts fit neither allowed outcome of the clear", trial));
+        end
+      end
+
+      // A second clear while idle brings the model and the design to the same state
+      i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+      hits.idle_cycles(200);
+      am_check_run(RegAutomaskControl, 8, "auto-mask registers after the second clear");
+    end
+    $display("tb: %0d trials saw the clear before the probe crossing, %0d after it", seen_before, seen_after);
+
+    // The hot pixels qualify again and every frame stays equal to the model's
+    am_run(3, 10, 20);
+    sb.drain();
+    am_check_run(RegAutomaskControl, 8, "auto-mask registers at the end");
+    am_check_run(RegCntAutomask, 6, "auto-mask counters");
+    sb.check_reject_counters();
+  endtask
+
   task automatic run_automask_test(input string name);
     case (name)
       "automask_hot_busy": test_automask_hot_busy();
@@ -476,6 +583,7 @@
       "automask_reduced": test_automask_reduced();
       "automask_intake": test_automask_intake();
       "automask_seu": test_automask_seu();
+      "automask_clear_free": test_automask_clear_free();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

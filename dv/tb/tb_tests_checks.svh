@@ -501,6 +501,122 @@
     sb.check_reject_counters();
   endtask
 
+  // Histogram clear during a counted crossing
+
+  typedef struct {
+    int layer;
+    int col;
+    int hits;
+    int offset;
+  } hist_column_t;
+
+  // Columns of one bus each: a bus adds a column's words when it moves to another column or the
+  // window closes, so a column is in the bins after the clear when that happens after the clear
+  task automatic test_hist_clear_counted();
+    hist_column_t columns[$];
+    int           expected[int];
+    int           handle;
+    int           reads[4][2] = '{'{0, 16}, '{128, 16}, '{512 + 256, 16}, '{512 + 296, 8}};
+    longint       started;
+    longint       write_begin;
+    longint       write_end;
+    int           write_cycles;
+    int           value;
+    int           mismatches;
+
+    // Before the clear: bus 0 (columns 5, 6, 7), bus 2 (130, 131, 132) and layer 1 bus 4 (260, 261).
+    // After it: bus 2 moves on to column 140, layer 1 bus 4 to column 300.
+    columns = '{'{0, 5, 3, 10}, '{0, 6, 2, 30}, '{0, 7, 4, 50}, '{0, 130, 2, 10}, '{0, 131, 3, 30},
+                '{0, 132, 2, 50}, '{0, 140, 3, 450}, '{1, 260, 2, 10}, '{1, 261, 3, 30},
+                '{1, 300, 2, 450}};
+    foreach (columns[index]) begin
+      int bin;
+      bin = columns[index].layer * 512 + columns[index].col;
+      expected[bin] = 0;
+    end
+    foreach (columns[index]) begin
+      int bin;
+      int late;
+      bin = columns[index].layer * 512 + columns[index].col;
+      late = columns[index].col == 7 || columns[index].col == 132 || columns[index].col == 140 ||
+             columns[index].col == 261 || columns[index].col == 300;
+      if (late) expected[bin] = columns[index].hits;
+    end
+
+    options_to_model();
+    bring_up();
+    i2c.reg_write(RegHistControl, HistControlEnable);
+    hits.run_crossing(hist_column_crossing(0), xing_defaults(640));
+    hist_settle();
+
+    // Time one write, so that the clear can be placed in the crossing's quiet middle
+    write_begin = cycle;
+    i2c.reg_write(RegHistControl, HistControlEnable);
+    write_cycles = int'(cycle - write_begin);
+    $display("tb: a register write takes %0d cycles", write_cycles);
+
+    handle = hm_xing_new();
+    foreach (columns[index]) begin
+      for (int hit = 0; hit < columns[index].hits; hit++) begin
+        int lane;
+        lane = columns[index].layer * 8 + columns[index].col / 64;
+        hm_xing_push(handle, lane, columns[index].offset + 4 * hit,
+                     hm_hit_word(columns[index].col, 20 + 40 * hit, 60, 5));
+      end
+    end
+    write_begin = cycle;
+    fork
+      begin
+        i2c.reg_write(RegHistControl, HistControlEnable | HistControlClear);
+        write_end = cycle;
+      end
+      begin
+        hits.idle_cycles(write_cycles - 250);
+        started = cycle + 2;
+        hits.run_crossing(handle, xing_defaults(640));
+      end
+    join
+    $display("tb: histogram clear ended %0d cycles after the start of the counted crossing",
+             write_end - started);
+    if (write_end - started < 150 || write_end - started > 400) begin
+      fail("the histogram clear did not fall between the early and the late columns");
+    end
+    sb.drain();
+    hist_wait_idle();
+
+    // HIST_COUNT stays zero for the crossing, and the bins hold the words added after the clear
+    i2c.reg_check(RegHistCount, 0, "HIST_COUNT after a clear inside a counted crossing");
+    mismatches = 0;
+    foreach (reads[group]) begin
+      int words[$];
+      bit acked;
+      i2c.reg_write(RegHistAddr, reads[group][0]);
+      i2c.read(RegHistData, reads[group][1], words, acked);
+      if (!acked || words.size() != reads[group][1]) fail("histogram read not acknowledged");
+      foreach (words[index]) begin
+        int bin;
+        int want;
+        bin = reads[group][0] + index;
+        want = expected.exists(bin) ? expected[bin] : 0;
+        if (words[index] != want) begin
+          mismatches++;
+          fail($sformatf("bin %0d (layer %0d column %0d) reads %0d, expected %0d", bin, bin >> 9, bin & 511,
+                         words[index], want));
+        end
+      end
+    end
+    $display("tb: %0d bins read after the clear, %0d mismatches", 56, mismatches);
+
+    // The next counted crossing is the first one counted
+    hits.run_crossing(light_crossing(), xing_defaults(640));
+    sb.drain();
+    hist_wait_idle();
+    i2c.reg_check(RegHistCount, 1, "HIST_COUNT after the next counted crossing");
+    i2c.reg_read(RegHistStatus, value);
+    if (value != 0) fail($sformatf("HIST_STATUS = 0x%04h, expected 0", value));
+    sb.check_reject_counters();
+  endtask
+
   task automatic run_checks_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -512,6 +628,7 @@
       "store_error_counting": test_store_error_counting();
       "stub_buffer_error_counting": test_stub_buffer_error_counting();
       "fragment_store_errors": test_fragment_store_errors();
+      "hist_clear_counted": test_hist_clear_counted();
       default: found = 1'b0;
     endcase
   endtask

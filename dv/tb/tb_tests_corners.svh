@@ -1,4 +1,4 @@
-// Readback restart, dropped scrub repair, aborted correlation and SRAM flip cases, included in module tb
+// Readback, scrub repair, correlation abort, overload and single flip cases, included in module tb
 
   localparam int AbortStubLimit = 64;
 
@@ -530,6 +530,166 @@
     sb.check_reject_counters();
   endtask
 
+  // Store buffer taken at the end of a crossing without clusters
+
+  // A crossing whose clusters are all out of time, so no layer stores one. A hit every four cycles
+  // up to offset 476 keeps the window open against the idle close.
+  function automatic int discarded_crossing();
+    int handle;
+    handle = hm_xing_new();
+    for (int index = 0; index < 120; index++) begin
+      int bus;
+      bus = index % 8;
+      for (int layer = 0; layer < 2; layer++) begin
+        hm_xing_push(handle, layer * 8 + bus, 4 * index, hm_hit_word(bus * 64 + 4 * (index / 8), 10 + 100 * layer,
+                                                                     200, 6));
+      end
+    end
+    return handle;
+  endfunction
+
+  // A few in-time pairs, so both layers store clusters
+  function automatic int light_crossing();
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    void'(gen_keep(handle, 12, 0, 0, 0, 0, 0, 200));
+    return handle;
+  endfunction
+
+  // Crossing A needs over 2,048 cycles in the packer, B stores clusters in the other buffer, and C
+  // stores none, so C takes A's buffer when its window closes and stops A's correlation then. C's
+  // window closes after 512 cycles, after 64 (a resync) or after its last out-of-time hit. An earlier
+  // end must leave more of A's bottoms unprocessed.
+  task automatic test_empty_crossing_abort();
+    int         unprocessed[3];
+    string      labels[3] = '{"empty, 512-cycle window", "empty, closed by a resync after 64 cycles",
+                              "out-of-time clusters only, window open for 480 cycles"};
+    int         first;
+
+    bring_up_wide(8'hFF);
+    i2c.reg_write(RegBendWindow, 15);
+    i2c.reg_write(RegRowTolerance, 511);
+    i2c.reg_write(RegIdleClose, 8);
+    i2c.reg_write(RegStubLimit, AbortStubLimit);
+    seen_trailers.delete();
+    trailer_capture = 1'b1;
+    fork
+      capture_trailers();
+    join_none
+
+    for (int round = 0; round < 3; round++) begin
+      int         handle;
+      xing_opts_t opts;
+      first = seen_trailers.size();
+      $display("tb: round %0d: crossing C %s", round, labels[round]);
+      handle = hm_xing_new();
+      hm_gen_clear();
+      void'(hm_gen_even_grid(4, 1, 40, 0, 1));
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 300));
+      hits.run_crossing(handle, xing_defaults(640));
+      hits.run_crossing(light_crossing(), xing_defaults(640));
+      opts = xing_defaults(640);
+      if (round == 1) opts.resync_at = 64;
+      hits.run_crossing(round == 2 ? discarded_crossing() : hm_xing_new(), opts);
+      sb.drain(40000);
+      @(negedge clk);
+      if (seen_trailers.size() - first != 3) begin
+        fail($sformatf("round %0d: %0d stub frames, expected 3", round, seen_trailers.size() - first));
+        unprocessed[round] = 0;
+        continue;
+      end
+      for (int index = first; index < first + 3; index++) begin
+        int bottoms;
+        int left;
+        int passed;
+        bottoms = seen_trailers[index].field[17];
+        left = seen_trailers[index].field[25];
+        passed = seen_trailers[index].field[26];
+        $display("tb: frame %0d: %0d bottoms, %0d unprocessed, %0d passed, %0d emitted, flags 0x%04h",
+                 seen_trailers[index].number, bottoms, left, passed, seen_trailers[index].field[27],
+                 seen_trailers[index].field[30]);
+        if (index == first) begin
+          unprocessed[round] = left;
+          if (left == 0) fail($sformatf("round %0d: crossing A was not aborted", round));
+          if (left > bottoms) fail($sformatf("round %0d: more bottoms unprocessed than stored", round));
+          if (passed != 2 * (bottoms - left)) begin
+            fail($sformatf("round %0d: %0d stubs passed, expected two for each of the %0d compared bottoms",
+                           round, passed, bottoms - left));
+          end
+        end else if (left != 0) begin
+          fail($sformatf("round %0d: crossing %0d aborted, although no crossing took its buffer", round,
+                         seen_trailers[index].number));
+        end
+      end
+    end
+    trailer_capture = 1'b0;
+
+    $display("tb: bottoms of A left unprocessed: %0d, %0d and %0d", unprocessed[0], unprocessed[1],
+             unprocessed[2]);
+    if (unprocessed[2] >= unprocessed[1]) begin
+      fail($sformatf("C with out-of-time clusters only, open for 480 cycles, left %0d bottoms unprocessed, %s %0d",
+                     unprocessed[2], "not fewer than the resync after 64 cycles, so it took the buffer early:",
+                     unprocessed[1]));
+    end
+    if (unprocessed[1] <= unprocessed[0]) begin
+      fail($sformatf("C closed 448 cycles earlier left %0d bottoms unprocessed, not more than the %0d %s",
+                     unprocessed[1], unprocessed[0], "of a full window, so C took no buffer at its end"));
+    end
+
+    // Normal traffic afterwards is exact again
+    i2c.reg_write(RegStubLimit, 600);
+    i2c.reg_write(RegRowTolerance, 4);
+    i2c.reg_write(RegBendWindow, 8);
+    hm_require_exact(1);
+    run_random(2);
+    sb.drain();
+    report_checks("empty_crossing_abort");
+    sb.check_reject_counters();
+  endtask
+
+  // Full stub buffers on every crossing at minimum spacing with every crossing spied, so the output lags
+  task automatic test_slot_reuse_overload();
+    int crossings;
+
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 8;
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 3, 0);
+    i2c.reg_write(RegStubLimit, 1024);
+    i2c.reg_write(RegBendWindow, 1);
+    hm_set_buffer_loose(1);
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = hm_xing_new();
+      hm_gen_clear();
+      for (int col = 2; col < 510; col++) begin
+        for (int pair = 0; pair < 2; pair++) begin
+          int row;
+          row = (col * 7 + index * 3) % 120 + 128 * pair;
+          hm_gen_pixel(0, col, row, 20, 6);
+          hm_gen_pixel(1, col, row, 20, 6);
+        end
+      end
+
+      // Fill the spied bus to a whole capture
+      for (int col = 192; col < 256; col++) begin
+        for (int row = 250; row < 256; row++) hm_gen_pixel(0, col, row, 20, 6);
+      end
+      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 400));
+      hits.run_crossing(handle, xing_defaults(640));
+    end
+    spy_drain();
+    hm_set_buffer_loose(0);
+    $display("tb: %0d overloaded crossings, %0d truncated by a full buffer", crossings,
+             hm_buffer_truncated_frames());
+    i2c.reg_write(RegStubLimit, 600);
+    i2c.reg_write(RegBendWindow, 8);
+    run_random(1);
+    sb.drain();
+    sb.check_reject_counters();
+  endtask
+
   task automatic run_corner_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -537,6 +697,8 @@
       "scrub_repair_dropped": test_scrub_repair_dropped();
       "aborted_correlation": test_aborted_correlation();
       "sram_single_flips": test_sram_single_flips();
+      "empty_crossing_abort": test_empty_crossing_abort();
+      "slot_reuse_overload": test_slot_reuse_overload();
       default: found = 1'b0;
     endcase
   endtask

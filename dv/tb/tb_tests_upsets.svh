@@ -1,4 +1,141 @@
-// SRAM double flip, store buffer, auto-mask clear and histogram clear cases, included in module tb
+// Upset and SRAM flip test cases, included in module tb
+
+  // Shuffle upset targets from the testbench's own stream
+  function automatic void shuffle_upset_targets(ref int targets[$]);
+    for (int index = targets.size() - 1; index > 0; index--) begin
+      int other;
+      int held;
+      other = int'(random_range(StreamUpset, index));
+      held = targets[index];
+      targets[index] = targets[other];
+      targets[other] = held;
+    end
+  endfunction
+
+  // One upset in every triplicated register under traffic, each seen to advance CNT_SEU
+  task automatic test_seu_every_register();
+    int targets[$];
+    int done;
+    int seu_count;
+    int seen_count;
+    int stride;
+
+    if (!$value$plusargs("seu_stride=%d", stride)) stride = 1;
+    bring_up();
+
+    // Take every register, or every n-th by rank for a shorter run
+    foreach (seu_paths[index]) begin
+      if (seu_rank(seu_paths[index]) % stride == 0) targets.push_back(seu_rank(seu_paths[index]));
+    end
+    $display("tb: %0d of %0d triplicated registers take one upset", targets.size(), seu_registered);
+    if (targets.size() == 0) fail("no triplicated register found");
+
+    shuffle_upset_targets(targets);
+
+    // Flip one bit of one copy of each in turn, and read CNT_SEU after each, which must have moved
+    i2c.reg_read(RegCntSeu, seen_count);
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          int handle;
+          handle = gen_crossing(60, 15, 15, 4, 120);
+          hits.run_crossing(handle, xing_defaults(640));
+        end
+      end
+      begin
+        foreach (targets[index]) begin
+          int seen_before;
+          repeat (random_range(StreamUpset, 40, 12)) @(posedge clk);
+          seen_before = seu_done;
+          seu_target = targets[index];
+          seu_copy = int'(random_range(StreamUpset, 2));
+          seu_bit = int'(random_range(StreamUpset, 1023));
+          ->seu_fire;
+          while (seu_done == seen_before) @(posedge clk);
+          repeat (8) @(posedge clk);
+          i2c.reg_read(RegCntSeu, seu_count);
+          if (seu_count == seen_count) fail($sformatf("CNT_SEU did not count the upset in %s", seu_last_path));
+          seen_count = seu_count;
+          if (index % 50 == 49) $display("tb: %0d upsets injected and counted", index + 1);
+        end
+        done = 1;
+      end
+    join
+    sb.drain();
+    $display("tb: CNT_SEU = %0d after %0d upsets", seen_count, targets.size());
+    sb.check_reject_counters();
+  endtask
+
+  // Upsets in every queue pointer and credit counter under traffic
+  task automatic test_seu_flow_control();
+    string groups[$] = '{"u_table.g_lane", "u_packer.u_word_queue", "u_packer.u_end_queue",
+                         "u_body_fifo", "u_merger.u_output.u_out_fifo", "u_bottom_credit", "u_top_credit",
+                         "u_out_queue"};
+    int targets[$];
+    string target_paths[$];
+    int rounds;
+    int done;
+    int seu_count;
+
+    if (!$value$plusargs("seu_rounds=%d", rounds)) rounds = 2;
+    bring_up();
+
+    // Collect the queue pointers and credits among the triplicated registers, by the rank of
+    // their paths, since each simulator registers the injectors in its own order
+    foreach (seu_paths[index]) begin
+      if (text_contains(seu_paths[index], ".u_pointers.") ||
+          text_contains(seu_paths[index], "_credit.")) begin
+        targets.push_back(seu_rank(seu_paths[index]));
+        target_paths.push_back(seu_paths[index]);
+      end
+    end
+    targets.sort();
+    $display("tb: %0d of %0d triplicated registers hold queue pointers or credits", targets.size(),
+             seu_registered);
+    foreach (groups[group]) begin
+      int members = 0;
+      foreach (target_paths[index]) begin
+        if (text_contains(target_paths[index], groups[group])) members++;
+      end
+      $display("tb: %0d of them in %s", members, groups[group]);
+      if (members == 0) fail($sformatf("no triplicated queue pointer or credit in %s", groups[group]));
+    end
+
+    // Flip one bit of one copy of each, in random order, while crossings run back to back
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          int handle;
+          handle = gen_crossing(60, 15, 15, 4, 120);
+          hits.run_crossing(handle, xing_defaults(640));
+        end
+      end
+      begin
+        for (int round = 0; round < rounds; round++) begin
+          shuffle_upset_targets(targets);
+          foreach (targets[index]) begin
+            int seen_before;
+            repeat (random_range(StreamUpset, 60, 10)) @(posedge clk);
+            seen_before = seu_done;
+            seu_target = targets[index];
+            seu_copy = int'(random_range(StreamUpset, 2));
+            seu_bit = int'(random_range(StreamUpset, 1023));
+            ->seu_fire;
+            while (seu_done == seen_before) @(posedge clk);
+          end
+          $display("tb: round %0d, %0d upsets injected, last %s", round + 1, targets.size(), seu_last_path);
+        end
+        done = 1;
+      end
+    join
+    sb.drain();
+    i2c.reg_read(RegCntSeu, seu_count);
+    $display("tb: CNT_SEU = %0d after %0d upsets", seu_count, rounds * targets.size());
+    if (seu_count < rounds * targets.size()) fail("CNT_SEU counted fewer cycles than upsets");
+    sb.check_reject_counters();
+  endtask
 
   import "DPI-C" function void hm_flip_mode(input int on);
   import "DPI-C" function int hm_flip_note(input int kind, input longint cycle);
@@ -337,355 +474,13 @@
     sb.check_reject_counters();
   endtask
 
-  // Store buffer taken at the end of a crossing without clusters
-
-  // A crossing whose clusters are all out of time, so no layer stores one. A hit every four cycles
-  // up to offset 476 keeps the window open against the idle close.
-  function automatic int discarded_crossing();
-    int handle;
-    handle = hm_xing_new();
-    for (int index = 0; index < 120; index++) begin
-      int bus;
-      bus = index % 8;
-      for (int layer = 0; layer < 2; layer++) begin
-        hm_xing_push(handle, layer * 8 + bus, 4 * index, hm_hit_word(bus * 64 + 4 * (index / 8), 10 + 100 * layer,
-                                                                     200, 6));
-      end
-    end
-    return handle;
-  endfunction
-
-  // A few in-time pairs, so both layers store clusters
-  function automatic int light_crossing();
-    int handle;
-    handle = hm_xing_new();
-    hm_gen_clear();
-    void'(gen_keep(handle, 12, 0, 0, 0, 0, 0, 200));
-    return handle;
-  endfunction
-
-  // Crossing A needs over 2,048 cycles in the packer, B stores clusters in the other buffer, and C
-  // stores none, so C takes A's buffer when its window closes and stops A's correlation then. C's
-  // window closes after 512 cycles, after 64 (a resync) or after its last out-of-time hit. An earlier
-  // end must leave more of A's bottoms unprocessed.
-  task automatic test_empty_crossing_abort();
-    int         unprocessed[3];
-    string      labels[3] = '{"empty, 512-cycle window", "empty, closed by a resync after 64 cycles",
-                              "out-of-time clusters only, window open for 480 cycles"};
-    int         first;
-
-    bring_up_wide(8'hFF);
-    i2c.reg_write(RegBendWindow, 15);
-    i2c.reg_write(RegRowTolerance, 511);
-    i2c.reg_write(RegIdleClose, 8);
-    i2c.reg_write(RegStubLimit, AbortStubLimit);
-    seen_trailers.delete();
-    trailer_capture = 1'b1;
-    fork
-      capture_trailers();
-    join_none
-
-    for (int round = 0; round < 3; round++) begin
-      int         handle;
-      xing_opts_t opts;
-      first = seen_trailers.size();
-      $display("tb: round %0d: crossing C %s", round, labels[round]);
-      handle = hm_xing_new();
-      hm_gen_clear();
-      void'(hm_gen_even_grid(4, 1, 40, 0, 1));
-      void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 300));
-      hits.run_crossing(handle, xing_defaults(640));
-      hits.run_crossing(light_crossing(), xing_defaults(640));
-      opts = xing_defaults(640);
-      if (round == 1) opts.resync_at = 64;
-      hits.run_crossing(round == 2 ? discarded_crossing() : hm_xing_new(), opts);
-      sb.drain(40000);
-      @(negedge clk);
-      if (seen_trailers.size() - first != 3) begin
-        fail($sformatf("round %0d: %0d stub frames, expected 3", round, seen_trailers.size() - first));
-        unprocessed[round] = 0;
-        continue;
-      end
-      for (int index = first; index < first + 3; index++) begin
-        int bottoms;
-        int left;
-        int passed;
-        bottoms = seen_trailers[index].field[17];
-        left = seen_trailers[index].field[25];
-        passed = seen_trailers[index].field[26];
-        $display("tb: frame %0d: %0d bottoms, %0d unprocessed, %0d passed, %0d emitted, flags 0x%04h",
-                 seen_trailers[index].number, bottoms, left, passed, seen_trailers[index].field[27],
-                 seen_trailers[index].field[30]);
-        if (index == first) begin
-          unprocessed[round] = left;
-          if (left == 0) fail($sformatf("round %0d: crossing A was not aborted", round));
-          if (left > bottoms) fail($sformatf("round %0d: more bottoms unprocessed than stored", round));
-          if (passed != 2 * (bottoms - left)) begin
-            fail($sformatf("round %0d: %0d stubs passed, expected two for each of the %0d compared bottoms",
-                           round, passed, bottoms - left));
-          end
-        end else if (left != 0) begin
-          fail($sformatf("round %0d: crossing %0d aborted, although no crossing took its buffer", round,
-                         seen_trailers[index].number));
-        end
-      end
-    end
-    trailer_capture = 1'b0;
-
-    $display("tb: bottoms of A left unprocessed: %0d, %0d and %0d", unprocessed[0], unprocessed[1],
-             unprocessed[2]);
-    if (unprocessed[2] >= unprocessed[1]) begin
-      fail($sformatf("C with out-of-time clusters only, open for 480 cycles, left %0d bottoms unprocessed, %s %0d",
-                     unprocessed[2], "not fewer than the resync after 64 cycles, so it took the buffer early:",
-                     unprocessed[1]));
-    end
-    if (unprocessed[1] <= unprocessed[0]) begin
-      fail($sformatf("C closed 448 cycles earlier left %0d bottoms unprocessed, not more than the %0d %s",
-                     unprocessed[1], unprocessed[0], "of a full window, so C took no buffer at its end"));
-    end
-
-    // Normal traffic afterwards is exact again
-    i2c.reg_write(RegStubLimit, 600);
-    i2c.reg_write(RegRowTolerance, 4);
-    i2c.reg_write(RegBendWindow, 8);
-    hm_require_exact(1);
-    run_random(2);
-    sb.drain();
-    report_checks("empty_crossing_abort");
-    sb.check_reject_counters();
-  endtask
-
-  // Auto-mask clear whose outcome is free
-
-  localparam int AutomaskProbeCol0 = 90;
-  localparam int AutomaskProbeCol1 = 333;
-
-  // One hit on a layer 0 pixel and one on a layer 1 pixel, neither of them an entry
-  function automatic int automask_probe_crossing();
-    int handle;
-    handle = hm_xing_new();
-    hm_gen_clear();
-    hm_gen_pixel(0, AutomaskProbeCol0, 50, 30, 6);
-    hm_gen_pixel(1, AutomaskProbeCol1, 60, 30, 6);
-    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 100));
-    return handle;
-  endfunction
-
-  // A clear written 0 to 7 cycles before a crossing start may apply before or after that crossing.
-  // Before it, the probe pixels take a candidate slot each; after it, the clear frees them again.
-  // The first trial starts the probe crossing once the model has taken the write, which fixes the
-  // write's lead, and the others aim at the distances from 2 to 7 cycles. The model takes a crossing's
-  // settings two cycles before its start, so it cannot place a write in those two cycles.
-  task automatic test_automask_clear_free();
-    int     seen_before;
-    int     seen_after;
-    int     trials;
-    int     targets[6] = '{3, 1, 2, 4, 5, 6};
-    longint write_lead;
-
-    if (!$value$plusargs("trials=%d", trials)) trials = 6;
-    bring_up();
-    automask_setup(1'b1, 2, 2);
-    hot_add(0, 70, 40);
-    hot_add(1, 300, 100);
-    seen_before = 0;
-    seen_after = 0;
-    write_lead = -1;
-
-    for (int trial = 0; trial < trials; trial++) begin
-      int     words[$];
-      bit     acked;
-      int     undecided;
-      int     handle;
-      longint write_begin;
-      longint written;
-
-      // Two crossings make the hot pixels entries
-      am_run(2, 10, 20);
-      sb.drain();
-      am_check_run(RegAutomaskUsed0, 2, "entries before the clear");
-
-      handle = automask_probe_crossing();
-      undecided = hm_am_clear_undecided();
-      write_begin = cycle;
-      written = -1;
-      fork
-        i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
-        begin
-          while (hm_am_clear_pending() == 0) @(posedge clk);
-          written = cycle;
-        end
-        begin
-          if (write_lead < 0) wait (written >= 0);
-          else repeat (write_lead + targets[trial % 6] - 3) @(posedge clk);
-          hits.run_crossing(handle, xing_defaults(640));
-        end
-      join
-      if (write_lead < 0) write_lead = written - write_begin;
-      $display("tb: trial %0d: clear taken at cycle %0d, probe crossing started at cycle %0d", trial,
-               written, last_start_cycle);
-      if (hm_am_clear_undecided() != undecided + 1) begin
-        fail($sformatf("trial %0d: the probe crossing did not start where the clear is free", trial));
-      end
-      sb.drain();
-
-      // Both outcomes free every entry; only a clear applied first leaves the probes in their slots
-      i2c.read(RegAutomaskUsed0, 4, words, acked);
-      if (!acked || words.size() != 4) begin
-        fail("auto-mask counts not read");
-      end else begin
-        $display("tb: trial %0d: AUTOMASK_USED %0d %0d, AUTOMASK_CANDIDATES %0d %0d", trial, words[0],
-                 words[1], words[2], words[3]);
-        if (words[0] == 0 && words[1] == 0 && words[2] == 1 && words[3] == 1) begin
-          $display("tb: trial %0d: the clear applied before the probe crossing", trial);
-          seen_before++;
-        end else if (words[0] == 0 && words[1] == 0 && words[2] == 0 && words[3] == 0) begin
-          $display("tb: trial %0d: the clear applied after the probe crossing", trial);
-          seen_after++;
-        end else begin
-          fail($sformatf("trial %0d: auto-mask counts fit neither allowed outcome of the clear", trial));
-        end
-      end
-
-      // A second clear while idle brings the model and the design to the same state
-      i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
-      hits.idle_cycles(200);
-      am_check_run(RegAutomaskControl, 8, "auto-mask registers after the second clear");
-    end
-    $display("tb: %0d trials saw the clear before the probe crossing, %0d after it", seen_before, seen_after);
-
-    // The hot pixels qualify again and every frame stays equal to the model's
-    am_run(3, 10, 20);
-    sb.drain();
-    am_check_run(RegAutomaskControl, 8, "auto-mask registers at the end");
-    am_check_run(RegCntAutomask, 6, "auto-mask counters");
-    sb.check_reject_counters();
-  endtask
-
-  // Histogram clear during a counted crossing
-
-  typedef struct {
-    int layer;
-    int col;
-    int hits;
-    int offset;
-  } hist_column_t;
-
-  // Columns of one bus each: a bus adds a column's words when it moves to another column or the
-  // window closes, so a column is in the bins after the clear when that happens after the clear
-  task automatic test_hist_clear_counted();
-    hist_column_t columns[$];
-    int           expected[int];
-    int           handle;
-    int           reads[4][2] = '{'{0, 16}, '{128, 16}, '{512 + 256, 16}, '{512 + 296, 8}};
-    longint       started;
-    longint       write_begin;
-    longint       write_end;
-    int           write_cycles;
-    int           value;
-    int           mismatches;
-
-    // Before the clear: bus 0 (columns 5, 6, 7), bus 2 (130, 131, 132) and layer 1 bus 4 (260, 261).
-    // After it: bus 2 moves on to column 140, layer 1 bus 4 to column 300.
-    columns = '{'{0, 5, 3, 10}, '{0, 6, 2, 30}, '{0, 7, 4, 50}, '{0, 130, 2, 10}, '{0, 131, 3, 30},
-                '{0, 132, 2, 50}, '{0, 140, 3, 450}, '{1, 260, 2, 10}, '{1, 261, 3, 30},
-                '{1, 300, 2, 450}};
-    foreach (columns[index]) begin
-      int bin;
-      bin = columns[index].layer * 512 + columns[index].col;
-      expected[bin] = 0;
-    end
-    foreach (columns[index]) begin
-      int bin;
-      int late;
-      bin = columns[index].layer * 512 + columns[index].col;
-      late = columns[index].col == 7 || columns[index].col == 132 || columns[index].col == 140 ||
-             columns[index].col == 261 || columns[index].col == 300;
-      if (late) expected[bin] = columns[index].hits;
-    end
-
-    options_to_model();
-    bring_up();
-    i2c.reg_write(RegHistControl, HistControlEnable);
-    hits.run_crossing(hist_column_crossing(0), xing_defaults(640));
-    hist_settle();
-
-    // Time one write, so that the clear can be placed in the crossing's quiet middle
-    write_begin = cycle;
-    i2c.reg_write(RegHistControl, HistControlEnable);
-    write_cycles = int'(cycle - write_begin);
-    $display("tb: a register write takes %0d cycles", write_cycles);
-
-    handle = hm_xing_new();
-    foreach (columns[index]) begin
-      for (int hit = 0; hit < columns[index].hits; hit++) begin
-        int lane;
-        lane = columns[index].layer * 8 + columns[index].col / 64;
-        hm_xing_push(handle, lane, columns[index].offset + 4 * hit,
-                     hm_hit_word(columns[index].col, 20 + 40 * hit, 60, 5));
-      end
-    end
-    write_begin = cycle;
-    fork
-      begin
-        i2c.reg_write(RegHistControl, HistControlEnable | HistControlClear);
-        write_end = cycle;
-      end
-      begin
-        hits.idle_cycles(write_cycles - 250);
-        started = cycle + 2;
-        hits.run_crossing(handle, xing_defaults(640));
-      end
-    join
-    $display("tb: histogram clear ended %0d cycles after the start of the counted crossing",
-             write_end - started);
-    if (write_end - started < 150 || write_end - started > 400) begin
-      fail("the histogram clear did not fall between the early and the late columns");
-    end
-    sb.drain();
-    hist_wait_idle();
-
-    // HIST_COUNT stays zero for the crossing, and the bins hold the words added after the clear
-    i2c.reg_check(RegHistCount, 0, "HIST_COUNT after a clear inside a counted crossing");
-    mismatches = 0;
-    foreach (reads[group]) begin
-      int words[$];
-      bit acked;
-      i2c.reg_write(RegHistAddr, reads[group][0]);
-      i2c.read(RegHistData, reads[group][1], words, acked);
-      if (!acked || words.size() != reads[group][1]) fail("histogram read not acknowledged");
-      foreach (words[index]) begin
-        int bin;
-        int want;
-        bin = reads[group][0] + index;
-        want = expected.exists(bin) ? expected[bin] : 0;
-        if (words[index] != want) begin
-          mismatches++;
-          fail($sformatf("bin %0d (layer %0d column %0d) reads %0d, expected %0d", bin, bin >> 9, bin & 511,
-                         words[index], want));
-        end
-      end
-    end
-    $display("tb: %0d bins read after the clear, %0d mismatches", 56, mismatches);
-
-    // The next counted crossing is the first one counted
-    hits.run_crossing(light_crossing(), xing_defaults(640));
-    sb.drain();
-    hist_wait_idle();
-    i2c.reg_check(RegHistCount, 1, "HIST_COUNT after the next counted crossing");
-    i2c.reg_read(RegHistStatus, value);
-    if (value != 0) fail($sformatf("HIST_STATUS = 0x%04h, expected 0", value));
-    sb.check_reject_counters();
-  endtask
-
-  task automatic run_signoff_test(input string name, output bit found);
+  task automatic run_upset_test(input string name, output bit found);
     found = 1'b1;
     case (name)
+      "seu_every_register": test_seu_every_register();
+      "seu_flow_control": test_seu_flow_control();
       "sram_double_flips": test_sram_double_flips();
       "store_double_uncounted": test_store_double_uncounted();
-      "empty_crossing_abort": test_empty_crossing_abort();
-      "automask_clear_free": test_automask_clear_free();
-      "hist_clear_counted": test_hist_clear_counted();
       default: found = 1'b0;
     endcase
   endtask
