@@ -55,7 +55,6 @@ module hsl_correlator_lane
   localparam int unsigned EvalDepth = CompareStages + RankStages;
   localparam int unsigned OutRoomLimit = OutQueueDepth - EvalDepth;
 
-  localparam int unsigned BottomCreditWidth = $clog2(BottomQueueDepth + 1) + 1;
   localparam int unsigned TopCreditWidth = $clog2(TopQueueDepth + 1) + 1;
   localparam int unsigned CopyCreditWidth = $clog2(CopyQueueDepth + 1) + 1;
   localparam int unsigned OutQueueCountWidth = $clog2(OutQueueDepth + 1);
@@ -71,22 +70,20 @@ module hsl_correlator_lane
   lane_ctrl_t       ctrl_q;
   lane_ctrl_t       ctrl_d;
   logic             ctrl_mismatch;
-  logic       [6:0] queue_mismatch;
+  logic       [5:0] queue_mismatch;
   logic             active;
 
   assign active = ctrl_q.run && !ctrl_q.aborted && !abort_i;
 
   // Bottom read pointer: left-edge section, then body
-  logic        [  StoreCountWidth-1:0] bottom_limit;
-  logic                                bottom_at_end;
-  logic        [BottomCreditWidth-1:0] bottom_credit_q;
-  logic        [BottomCreditWidth-1:0] bottom_credit_d;
-  logic signed [                  2:0] bottom_credit_change;
-  logic                                bottom_req;
+  logic [StoreCountWidth-1:0] bottom_limit;
+  logic                       bottom_at_end;
+  logic                       bottom_room;
+  logic                       bottom_req;
 
   assign bottom_limit = ctrl_q.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
   assign bottom_at_end = (ctrl_q.bottom_index >= bottom_limit);
-  assign bottom_req = active && (ctrl_q.remaining != '0) && !bottom_at_end && (bottom_credit_q != '0);
+  assign bottom_req = active && (ctrl_q.remaining != '0) && !bottom_at_end && bottom_room;
   assign bottom_req_o = bottom_req;
   assign bottom_addr_o = ctrl_q.bottom_body ? ctrl_q.bottom_index[StoreAddrWidth-1:0] :
                                               ~ctrl_q.bottom_index[StoreAddrWidth-1:0];
@@ -237,130 +234,38 @@ module hsl_correlator_lane
     end
   end
 
-  // Prepare the bottom bounds
-  bottom_t prepare_q;
-  bottom_t prepare_d;
-  bottom_t bounds_q;
-  bottom_t bounds_d;
-  logic    prepare_valid_q;
-  logic    bounds_valid_q;
-  logic    bottom_accept;
+  // Bottom path: bounds, queue and read credit
+  logic                            bounds_valid;
+  logic signed [ColBoundWidth-1:0] bounds_reach_high;
+  logic                            bottom_queue_empty;
+  bottom_t                         next_bottom;
+  logic                            head_load;
+  logic                            head_valid_q;
+  logic                            head_ready_q;
+  bottom_t                         head_q;
 
-  assign bottom_accept = active && bottom_valid_i && !bottom_double_i;
-
-  always_comb begin
-    prepare_d = '0;
-    prepare_d.col_half = bottom_data_i.col_half;
-    prepare_d.row_half = bottom_data_i.row_half;
-    prepare_d.time_min = bottom_data_i.time_min;
-    prepare_d.width_class = bottom_data_i.width_class;
-    if (bottom_data_i.time_min >= cfg_i.rt_edge[2]) begin
-      prepare_d.rt_bin = 2'd3;
-    end else if (bottom_data_i.time_min >= cfg_i.rt_edge[1]) begin
-      prepare_d.rt_bin = 2'd2;
-    end else if (bottom_data_i.time_min >= cfg_i.rt_edge[0]) begin
-      prepare_d.rt_bin = 2'd1;
-    end else begin
-      prepare_d.rt_bin = 2'd0;
-    end
-    prepare_d.col_key = $signed({2'b00, bottom_data_i.col_half}) + ColBoundWidth'(cfg_i.offset);
-    prepare_d.row_low = $signed({2'b00, bottom_data_i.row_half}) -
-        $signed({2'b00, cfg_i.row_tolerance});
-    prepare_d.row_high = $signed({2'b00, bottom_data_i.row_half}) +
-        $signed({2'b00, cfg_i.row_tolerance});
-    prepare_d.time_low = $signed({3'b000, bottom_data_i.time_min}) + TimeBoundWidth'(cfg_i.dt_min);
-    prepare_d.time_high = $signed({3'b000, bottom_data_i.time_min}) + TimeBoundWidth'(cfg_i.dt_max);
-  end
-
-  // In scan mode the bands run from the lowest to the highest row in reach, clipped to the sensor
-  always_comb begin
-    logic [BandWidth-1:0] own_band;
-    logic [BandWidth-1:0] low_band;
-    logic [BandWidth-1:0] high_band;
-
-    own_band = prepare_q.row_half[RowHalfWidth-1-:BandWidth];
-    low_band = prepare_q.row_low[RowBoundWidth-1] ? '0 :
-                                                    prepare_q.row_low[RowHalfWidth-1-:BandWidth];
-    high_band = (prepare_q.row_high[RowBoundWidth-1:RowHalfWidth] != '0) ? '1 :
-                                                    prepare_q.row_high[RowHalfWidth-1-:BandWidth];
-
-    bounds_d = prepare_q;
-    for (int band = 0; band < NumBands; band++) begin
-      bounds_d.bands[band] = cfg_i.scan ?
-          (BandWidth'(band) >= low_band) && (BandWidth'(band) <= high_band) :
-          (BandWidth'(band) == own_band);
-    end
-    bounds_d.col_low = prepare_q.col_key - $signed({8'd0, cfg_i.bend_window});
-    bounds_d.col_high = prepare_q.col_key + $signed({8'd0, cfg_i.bend_window});
-    bounds_d.reach_low = prepare_q.col_key - $signed({7'd0, cfg_i.bend_reach});
-    bounds_d.reach_high = prepare_q.col_key + $signed({7'd0, cfg_i.bend_reach});
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prepare_valid_q <= 1'b0;
-      bounds_valid_q  <= 1'b0;
-    end else if (flush) begin
-      prepare_valid_q <= 1'b0;
-      bounds_valid_q  <= 1'b0;
-    end else begin
-      prepare_valid_q <= bottom_accept;
-      bounds_valid_q  <= prepare_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prepare_q <= prepare_d;
-    bounds_q  <= bounds_d;
-  end
-
-  // Bottom queue and the bottom at the head
-  logic                                     bottom_queue_empty;
-  logic                                     bottom_queue_full;
-  logic    [$clog2(BottomQueueDepth+1)-1:0] bottom_queue_count;
-  bottom_t                                  next_bottom;
-  logic                                     head_load;
-  logic                                     head_valid_q;
-  logic                                     head_ready_q;
-  bottom_t                                  head_q;
-
-  hsl_fifo #(
-      .Width($bits(bottom_t)),
-      .Depth(BottomQueueDepth)
-  ) u_bottom_queue (
-      .clk_i     (clk_i),
-      .rst_tmr_ni(rst_tmr_ni),
-      .clear_i   (flush),
-      .push_i    (bounds_valid_q && !flush),
-      .data_i    (bounds_q),
-      .full_o    (bottom_queue_full),
-      .pop_i     (head_load),
-      .data_o    (next_bottom),
-      .empty_o   (bottom_queue_empty),
-      .count_o   (bottom_queue_count),
-      .seu_o     (queue_mismatch[0])
-  );
-
-  // Free places for bottom reads: taken by a read, given back when a bottom leaves the queue
-  // or its read returns nothing usable
-  logic bottom_unused;
-
-  assign bottom_unused = bottom_inflight_q[StoreReadLatency-1] && !(bottom_valid_i && !bottom_double_i);
-
-  assign bottom_credit_change = credit_change(bottom_req, head_load, bottom_unused);
-  assign bottom_credit_d = start_i ? BottomCreditWidth'(BottomQueueDepth) :
-      bottom_credit_q + BottomCreditWidth'(bottom_credit_change);
-
-  hsl_tmr_reg #(
-      .Width(BottomCreditWidth),
-      .ResetValue(BottomCreditWidth'(BottomQueueDepth))
-  ) u_bottom_credit (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (bottom_credit_d),
-      .q_o       (bottom_credit_q),
-      .mismatch_o(queue_mismatch[3])
+  hsl_correlator_bottom #(
+      .QueueDepth(BottomQueueDepth)
+  ) u_bottom (
+      .clk_i          (clk_i),
+      .rst_tmr_ni     (rst_tmr_ni),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .flush_i        (flush),
+      .active_i       (active),
+      .cfg_i          (cfg_i),
+      .read_i         (bottom_req),
+      .inflight_i     (bottom_inflight_q),
+      .bottom_valid_i (bottom_valid_i),
+      .bottom_data_i  (bottom_data_i),
+      .bottom_double_i(bottom_double_i),
+      .room_o         (bottom_room),
+      .bounds_valid_o (bounds_valid),
+      .reach_high_o   (bounds_reach_high),
+      .pop_i          (head_load),
+      .empty_o        (bottom_queue_empty),
+      .head_o         (next_bottom),
+      .seu_o          (queue_mismatch[0])
   );
 
   // Top queue, with the bands each top enters
@@ -425,7 +330,7 @@ module hsl_correlator_lane
       .en_i      (1'b1),
       .d_i       (top_credit_d),
       .q_o       (top_credit_q),
-      .mismatch_o(queue_mismatch[4])
+      .mismatch_o(queue_mismatch[3])
   );
 
   // Head copy queue. An entry whose read-back found a double error is dropped like an SRAM read.
@@ -460,7 +365,7 @@ module hsl_correlator_lane
       .data_o    (copy_head),
       .empty_o   (copy_queue_empty),
       .count_o   (copy_queue_count),
-      .seu_o     (queue_mismatch[5])
+      .seu_o     (queue_mismatch[4])
   );
 
   assign copy_returned_empty = copy_inflight_q && copy_data_i.double_error;
@@ -480,7 +385,7 @@ module hsl_correlator_lane
       .en_i      (1'b1),
       .d_i       (copy_credit_d),
       .q_o       (copy_credit_q),
-      .mismatch_o(queue_mismatch[6])
+      .mismatch_o(queue_mismatch[5])
   );
 
   // Window
@@ -632,8 +537,8 @@ module hsl_correlator_lane
       admit_limit_q <= {1'b1, {(ColBoundWidth - 1) {1'b0}}};
     end else if (flush) begin
       admit_limit_q <= {1'b1, {(ColBoundWidth - 1) {1'b0}}};
-    end else if (bounds_valid_q && (bounds_q.reach_high > admit_limit_q)) begin
-      admit_limit_q <= bounds_q.reach_high;
+    end else if (bounds_valid && (bounds_reach_high > admit_limit_q)) begin
+      admit_limit_q <= bounds_reach_high;
     end
   end
 
@@ -739,25 +644,23 @@ module hsl_correlator_lane
 
   // Sink fields that this lane does not use
   logic unused_inputs;
-  assign unused_inputs = ^{bottom_data_i.tot_sum, bottom_data_i.spare, top_data_i.tot_sum,
-                           top_data_i.spare, top_data_i.width_class, bottom_marks_i.head_end,
-                           bottom_marks_i.head_closed, bottom_marks_i.tail_start,
+  assign unused_inputs = ^{top_data_i.tot_sum, top_data_i.spare, top_data_i.width_class,
+                           bottom_marks_i.head_end, bottom_marks_i.head_closed,
+                           bottom_marks_i.tail_start,
                            left_marks_i.total, left_marks_i.edge_count, left_marks_i.head_end,
                            left_marks_i.head_closed, own_marks_i.total, own_marks_i.head_end,
                            own_marks_i.head_closed, own_marks_i.tail_start, right_marks_i.total,
                            right_marks_i.body_count, right_marks_i.head_closed,
-                           right_marks_i.tail_start, bottom_queue_full, top_queue_full,
+                           right_marks_i.tail_start, top_queue_full,
                            rank_best.key.bend_abs, rank_best.key.dt_abs,
                            rank_best.key.bend_positive, rank_best.key.dt_positive,
                            rank_second.key.bend_abs, rank_second.key.dt_abs,
                            rank_second.key.bend_positive, rank_second.key.dt_positive,
-                           bottom_marks_i.body_count[0], head_q.reach_low, bottom_queue_count,
+                           bottom_marks_i.body_count[0], head_q.reach_low,
                            top_queue_count, bottom_marks_i.copied, left_marks_i.copied,
                            right_marks_i.copied, copy_queue_full, copy_queue_count};
 
   // Assertions
-  `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && bottom_queue_full && !head_load, clk_i,
-                    rst_ni)
   `HSL_ASSERT_NEVER(TopQueueOverflow, top_valid_i && active && top_queue_full && !top_pop, clk_i,
                     rst_ni)
   `HSL_ASSERT_NEVER(OutQueueOverflow, out_push && out_full, clk_i, rst_ni)
@@ -766,10 +669,6 @@ module hsl_correlator_lane
   `HSL_ASSERT(CandidatesHeld,
               (|cand_valid_o && !cand_ready_i) |=>
               (cand_valid_o == $past(cand_valid_o)) && (cand_o == $past(cand_o)), clk_i, rst_ni)
-  `HSL_ASSERT(BottomCreditKept,
-              active |-> (32'(bottom_credit_q) + 32'(bottom_queue_count) + 32'($countones
-              (bottom_inflight_q)
-              ) + 32'(prepare_valid_q) + 32'(bounds_valid_q) == BottomQueueDepth), clk_i, rst_ni)
   `HSL_ASSERT(TopCreditKept, active |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'($countones
                              (top_inflight_q)) == TopQueueDepth), clk_i, rst_ni)
   `HSL_ASSERT(
