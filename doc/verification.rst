@@ -1254,12 +1254,10 @@ one-line faults of ``dv/mutants/mutants.tsv`` as ``dv/mutants/README.rst`` descr
 Coverage
 --------
 
-
 ``make coverage`` builds every unit bench and both top-level benches in Verilator, runs every test of the suite
 and merges the results into one report, which ``dv/coverage/README.rst`` describes. It fails on a test that did
 not run, did not pass or left no data, on a line or branch figure under 90%, and on a cover property that was
-not hit. ``hsl_ram_sp_tile.sv``, which holds only a macro instance and has no point, is exempted in the
-exclusion list with that reason. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and
+not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and
 ``--report`` reports on what was collected so far.
 
 The target does not pass and is not part of CI, because the top-level tests take many times longer in the
@@ -1271,24 +1269,23 @@ instance, has no point and is exempted by name.
 Verilator builds
 ~~~~~~~~~~~~~~~~
 
-
 ``dv/run_tests.sh`` verilates with ``--unroll-count 100 --unroll-stmts 1000000``, because the loops of the
-SECDED decoders are longer than Verilator's default unroll limit of 64 and otherwise ran as loops in every
-decoder in every cycle. It passes ``--output-groups 0``, so that make compiles many small files in parallel
+SECDED decoders are longer than Verilator's default unroll limit of 64 and would otherwise run as loops in
+every decoder in every cycle. It passes ``--output-groups 0``, so that make compiles many small files in parallel
 instead of a few large ones, and reads ``dv/verilator_build.mk``. That file compiles the fast path at
 ``-O1`` and the slow path, which runs once at start-up, at ``-O0``. The file that holds the testbench's
 initial process, a single function of about 200,000 lines with every test task inlined, is also compiled at
 ``-O0``. Verilator runs without ``--build`` and make runs after it, because Verilator keeps its memory while
 its own build compiles. The coverage build has no tracing and no threads.
 
-The ``data_position`` functions of the SECDED encoder and decoder are called with constant indices only,
-but line and branch points in their loops keep Verilator from folding them, and every decoder evaluation
-would run about 130,000 counter increments. ``dv/coverage/testbench.vlt`` therefore turns coverage off in these two function bodies, and the
-exclusion list gives the reason. The report checks that the turned-off lines are exactly those bodies.
+The ``data_position`` functions of the SECDED encoder and decoder are called with constant indices only, but
+line and branch points in their loops keep Verilator from folding them, and every decoder evaluation would run
+about 130,000 counter increments. ``dv/coverage/testbench.vlt`` therefore turns coverage off in these two
+function bodies, and the exclusion list gives the reason. The report checks that the turned-off lines are
+exactly those bodies.
 
 CI run time
 -----------
-
 
 ``make ci`` starts lint, elab, formal and the tests at once, and prints each step's log whole when that step
 ends. The mutants wait for the tests and read their results as the baseline of the unchanged design, so the
