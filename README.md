@@ -107,7 +107,7 @@ word, with `IDLE_CLOSE` set to 8. The per-unit layout results are in `doc/verifi
 | Netlist from unknown state, every control output known after reset | FIGURE-PENDING | `make gate-reset` |
 | Routed netlists equal to the RTL | FIGURE-PENDING | `make pnr`, `make equiv-units` |
 | 90% of lines and branches | Not measured on the current RTL (see Known issues) | `make coverage` |
-| Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from the ninth crossing on a quiet bus, and from crossing 59 on a bus with 200 other hits per crossing | `make test` (`top/automask_hot_busy`) |
+| Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | FIGURE-PENDING | `make test` (`unit/cluster_layer`) |
 | Correlator window occupancy with 256 clusters in every region | FIGURE-PENDING | `make test` (`top/even_regions`) |
 
