@@ -50,6 +50,7 @@ rtl/back/hsl_packer.sv
 rtl/back/hsl_spy.sv
 rtl/back/hsl_spy_sender.sv
 rtl/back/hsl_table.sv
+rtl/back/hsl_table_ctrl.sv
 rtl/back/hsl_table_lane.sv
 rtl/ctrl/hsl_counter_bank.sv
 rtl/ctrl/hsl_i2c_filter.sv

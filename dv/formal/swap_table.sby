@@ -18,10 +18,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS -I common hsl_pkg.sv hsl_tmr_reg.sv hsl_secded_enc.sv hsl_secded_dec.sv hsl_fifo.sv hsl_ram_sp.sv hsl_table_lane.sv hsl_table.sv swap_table_formal.sv --unroll-limit=200000 --top swap_table_formal -G CandRegions=17
+read_slang -DSYNTHESIS -I common hsl_pkg.sv hsl_tmr_reg.sv hsl_secded_enc.sv hsl_secded_dec.sv hsl_fifo.sv hsl_ram_sp.sv hsl_table_lane.sv hsl_table_ctrl.sv hsl_table.sv swap_table_formal.sv --unroll-limit=200000 --top swap_table_formal -G CandRegions=17
 prep -top swap_table_formal
 cutpoint w:*u_ram.rdata_q w:*u_dec.data_o w:*u_dec.single_o w:*u_dec.double_o
-cutpoint w:*u_scrub_dec.data_o w:*u_scrub_dec.single_o w:*u_scrub_dec.double_o
 cutpoint w:*u_readback_dec.data_o w:*u_readback_dec.single_o w:*u_readback_dec.double_o
 opt_clean
 
@@ -34,5 +33,6 @@ rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
 rtl/back/hsl_table_lane.sv
+rtl/back/hsl_table_ctrl.sv
 rtl/back/hsl_table.sv
 dv/formal/swap_table_formal.sv

@@ -45,9 +45,9 @@ bind hsl_table swap_table_check u_swap_table_check (
     .rst_ni(rst_ni),
     .tags_i(tags_i),
     .cand_slot_i(cand_slot_i),
-    .crossing_open(bank_q.crossing_open),
-    .crossing_slot(bank_q.crossing_slot),
-    .active_bank(bank_q.active_bank),
+    .crossing_open(u_ctrl.bank_q.crossing_open),
+    .crossing_slot(u_ctrl.bank_q.crossing_slot),
+    .active_bank(u_ctrl.bank_q.active_bank),
     .lookup_req({
       g_lane[7].u_lane.lookup_req,
       g_lane[6].u_lane.lookup_req,

@@ -197,7 +197,7 @@ module swap_table_formal
     end
   end
 
-  assign shadow_bank = !u_dut.bank_q.active_bank;
+  assign shadow_bank = !u_dut.u_ctrl.bank_q.active_bank;
   // A write takes effect one cycle after its request, so compare with the crossings started before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,9 +223,9 @@ module swap_table_formal
   always_ff @(posedge clk) begin
     if (past_valid) begin
       // The active bank stays with an open crossing until its end record
-      ActiveFollowsCrossing : assert (!open_q || (u_dut.bank_q.active_bank == crossing_bank));
+      ActiveFollowsCrossing : assert (!open_q || (u_dut.u_ctrl.bank_q.active_bank == crossing_bank));
       // A shadow write never reaches the bank of a crossing started before its request
-      ShadowWriteSafe : assert (!u_dut.write_valid_q || !flight_on_shadow);
+      ShadowWriteSafe : assert (!u_dut.u_ctrl.write_valid_q || !flight_on_shadow);
       // Every lookup reads the bank of its crossing
       LookupInCrossingBank : assert ((lookup_banks & (crossing_bank ? 2'b01 : 2'b10)) == '0);
       // A lookup never shares a RAM port with maintenance

@@ -52,8 +52,8 @@ bind hsl_top swap_top_check u_swap_top_check (
     .start_i      (u_crossing_ctrl.new_start),
     .start_slot_i (u_crossing_ctrl.index_now),
     .tags_i       (crossing_tags),
-    .end_fire_i   (u_table.end_fire),
-    .end_slot_i   (u_table.end_i.slot),
-    .write_i      (u_table.write_valid_q),
-    .active_bank_i(u_table.bank_q.active_bank)
+    .end_fire_i   (u_table.u_ctrl.end_fire),
+    .end_slot_i   (u_table.u_ctrl.end_i.slot),
+    .write_i      (u_table.u_ctrl.write_valid_q),
+    .active_bank_i(u_table.u_ctrl.bank_q.active_bank)
 );

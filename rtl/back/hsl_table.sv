@@ -38,51 +38,6 @@ module hsl_table
 
   localparam int unsigned NumBanks = 2;
   localparam int unsigned NumCopies = NumTableCopies;
-  localparam int unsigned MacroWidth = TableMacroAddrWidth;
-  localparam int unsigned RamWidth = TableRamWidth;
-  localparam int unsigned ScrubPhaseWidth = 4;
-  localparam int unsigned ReadbackCountWidth = TableWordAddrWidth + 1;
-  localparam int unsigned EventWidth = 5;
-
-  // Bank and crossing state
-  typedef struct packed {
-    logic                 run_seen;
-    logic                 bank_seen;
-    logic                 active_bank;
-    logic [1:0]           outstanding;
-    logic                 crossing_open;
-    logic [SlotWidth-1:0] crossing_slot;
-  } bank_state_t;
-
-  typedef struct packed {
-    logic                  done;
-    logic [MacroWidth-1:0] word;
-  } init_state_t;
-
-  typedef struct packed {
-    logic [ScrubPhaseWidth-1:0] phase;
-    logic [MacroWidth-1:0]      word;
-  } scrub_state_t;
-
-  typedef struct packed {
-    logic                          busy;
-    logic [ReadbackCountWidth-1:0] count;
-  } readback_state_t;
-
-  typedef logic [NumCopies-1:0][NumBanks-1:0] port_bits_t;
-
-  // Triplicated control state
-  bank_state_t bank_q;
-  bank_state_t bank_d;
-  init_state_t init_q;
-  init_state_t init_d;
-  scrub_state_t scrub_q;
-  scrub_state_t scrub_d;
-  readback_state_t readback_q;
-  readback_state_t readback_d;
-  logic end_held_q;
-  logic end_held_d;
-  logic [4:0] mismatch;
 
   // Lanes
   logic [NumRegions-1:0] lane_enable;
@@ -90,480 +45,110 @@ module hsl_table
   logic [NumRegions-1:0] lane_seu;
   logic [NumRegions-1:0][1:0] lane_single;
   logic [NumRegions-1:0][1:0] lane_double;
-  logic [NumRegions-1:0] lane_fire;
-  port_bits_t [NumRegions-1:0] maint_req;
-  port_bits_t [NumRegions-1:0] maint_we;
-  logic [NumRegions-1:0][NumCopies-1:0][NumBanks-1:0][MacroWidth-1:0] maint_addr;
-  logic [NumRegions-1:0][NumCopies-1:0][NumBanks-1:0][RamWidth-1:0] maint_wdata;
-  logic [NumRegions-1:0][NumCopies-1:0][NumBanks-1:0][RamWidth-1:0] lane_rdata;
+  logic [NumSlots-1:0] slot_bank;
   logic [NumSlots-1:0][3:0] default_decision;
-  logic lookup_bank;
-  logic any_fire;
-  logic lanes_idle;
 
-  // Bank control
-  logic toggle;
-  logic immediate_swap;
-  logic end_fire;
-  logic crossing_begin;
-  logic begin_bank;
-  logic begin_switch;
-  logic retire;
-  logic bank_change;
-  logic shadow_bank;
-  logic maintenance_safe;
+  // Maintenance ports
+  logic [NumRegions-1:0][NumCopies-1:0][NumBanks-1:0] maint_req;
+  logic [NumRegions-1:0][NumCopies-1:0][NumBanks-1:0] maint_we;
+  logic [NumRegions-1:0][NumCopies-1:0][NumBanks-1:0] maint_repair;
+  logic [NumRegions-1:0][NumBanks-1:0][TableMacroAddrWidth-1:0] maint_addr;
+  logic [TableRamWidth-1:0] maint_wdata;
 
-  // Encoded words
-  logic [TableCheckWidth-1:0] zero_check;
-  logic [RamWidth-1:0] zero_word;
+  // Scrub and readback words
+  logic [NumRegions-1:0] scrub_capture;
+  logic scrub_bank;
+  logic [NumRegions-1:0] scrub_keep;
+  logic [NumRegions-1:0][NumCopies-1:0] scrub_word_single;
+  logic [NumRegions-1:0][NumCopies-1:0] scrub_word_double;
+  logic [NumRegions-1:0] readback_capture;
+  logic readback_bank;
+  logic [NumRegions-1:0][NumCopies-1:0][15:0] readback_crc;
+  logic [NumRegions-1:0][NumCopies-1:0] readback_single;
+  logic [NumRegions-1:0][NumCopies-1:0] readback_double;
 
-  // Shadow write
-  logic write_refuse;
-  logic write_valid_q;
-  logic [TableWordAddrWidth-1:0] write_addr_q;
-  logic [TableWordBits-1:0] write_data_q;
-  logic [TableCheckWidth-1:0] write_check;
-  logic refused_q;
-
-  // Scrub pipeline
-  logic scrub_read;
-  logic [RegionWidth-1:0] scrub_region;
-  logic scrub_s1_valid_q;
-  logic [RegionWidth-1:0] scrub_s1_region_q;
-  logic [MacroWidth-1:0] scrub_s1_word_q;
-  logic scrub_s1_bank_q;
-  logic scrub_s2_valid_q;
-  logic [RegionWidth-1:0] scrub_s2_region_q;
-  logic [MacroWidth-1:0] scrub_s2_word_q;
-  logic scrub_s2_bank_q;
-  logic [NumCopies-1:0][RamWidth-1:0] scrub_raw_q;
-  logic [NumCopies-1:0][TableWordBits-1:0] scrub_data;
-  logic [NumCopies-1:0] scrub_single;
-  logic [NumCopies-1:0] scrub_double;
-  logic [NumCopies-1:0] repair_valid_q;
-  logic [NumCopies-1:0][TableWordBits-1:0] repair_data_q;
-  logic [NumCopies-1:0][TableCheckWidth-1:0] repair_check;
-  logic [RegionWidth-1:0] repair_region_q;
-  logic [MacroWidth-1:0] repair_word_q;
-  logic repair_bank_q;
-  logic [NumCopies-1:0] repair_fire;
-  logic [NumCopies-1:0] scrub_single_q;
-  logic [NumCopies-1:0] scrub_double_q;
-
-  // Readback pipeline
-  logic readback_ok;
-  logic readback_issue;
-  logic readback_restart;
-  logic [TableWordAddrWidth-1:0] readback_addr;
-  logic readback_s1_valid_q;
-  logic readback_s1_last_q;
-  logic [RegionWidth-1:0] readback_s1_region_q;
-  logic readback_s1_bank_q;
-  logic readback_s2_valid_q;
-  logic readback_s2_last_q;
-  logic [NumCopies-1:0][RamWidth-1:0] readback_raw_q;
-  logic [NumCopies-1:0][TableWordBits-1:0] readback_data;
-  logic [NumCopies-1:0] readback_single;
-  logic [NumCopies-1:0] readback_double;
-  logic [NumCopies-1:0][15:0] readback_crc_q;
-  logic readback_single_q;
-  logic readback_double_q;
-
-  // Error counts
-  logic [EventWidth-1:0] lookup_single_q;
-  logic [EventWidth-1:0] lookup_double_q;
-  logic [CountWidth-1:0] crossing_double_q;
-  back_stats_t end_q;
-
-  // Add with saturation at the counter range
-  function automatic logic [CountWidth-1:0] add_sat(input logic [CountWidth-1:0] a,
-                                                    input logic [CountWidth-1:0] b);
-    logic [CountWidth:0] sum;
-    sum = {1'b0, a} + {1'b0, b};
-    return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
-  endfunction
-
-  // CRC-16 over one table word, upper half first
-  function automatic logic [15:0] crc_table_word(input logic [15:0] crc,
-                                                 input logic [TableWordBits-1:0] word);
-    return crc16_word(crc16_word(crc, word[63:32]), word[31:0]);
-  endfunction
-
-
-  // Encode the zero word written at start-up
-  hsl_secded_enc #(
-      .DataWidth(TableWordBits)
-  ) u_zero_enc (
-      .data_i (TableWordBits'(0)),
-      .check_o(zero_check)
-  );
-
-  assign zero_word = {zero_check, TableWordBits'(0)};
-
-  // Control registers
-  hsl_tmr_reg #(
-      .Width($bits(bank_state_t))
-  ) u_bank_reg (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (bank_d),
-      .q_o       (bank_q),
-      .mismatch_o(mismatch[0])
-  );
-
-  hsl_tmr_reg #(
-      .Width($bits(init_state_t))
-  ) u_init_reg (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (init_d),
-      .q_o       (init_q),
-      .mismatch_o(mismatch[1])
-  );
-
-  hsl_tmr_reg #(
-      .Width($bits(scrub_state_t))
-  ) u_scrub_reg (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (scrub_d),
-      .q_o       (scrub_q),
-      .mismatch_o(mismatch[2])
-  );
-
-  hsl_tmr_reg #(
-      .Width($bits(readback_state_t))
-  ) u_readback_reg (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (readback_d),
-      .q_o       (readback_q),
-      .mismatch_o(mismatch[3])
-  );
-
-  hsl_tmr_reg #(
-      .Width(1)
-  ) u_end_reg (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (end_held_d),
-      .q_o       (end_held_q),
-      .mismatch_o(mismatch[4])
-  );
-
-  assign seu_o = (|mismatch) || (|lane_seu);
-
-  // Step the start-up writer
-  always_comb begin
-    init_d = init_q;
-    if (!init_q.done) begin
-      init_d.word = init_q.word + 1'b1;
-      init_d.done = (init_q.word == '1);
-    end
-  end
-
-  // Track lookups in flight
-  assign lookup_bank = tags_i[cand_slot_i].bank_select;
-  assign any_fire = |lane_fire;
-  assign lanes_idle = !(|lane_busy) && (lookup_double_q == '0);
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_default
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    assign slot_bank[slot] = tags_i[slot].bank_select;
     assign default_decision[slot] = cfg_back_i[slot].default_decision;
   end
 
-  // Follow the bank of the crossing being looked up
-  // Judge a bank change by the run state of the cycle in which crossing control made it, because a
-  // crossing can start with a new bank in the last running cycle
-  assign toggle = bank_select_i != bank_q.bank_seen;
-  assign immediate_swap = toggle && !bank_q.run_seen;
-  assign end_fire = end_valid_i && end_ready_o;
-  assign crossing_begin = !bank_q.crossing_open && (any_fire || end_fire);
-  assign begin_bank = any_fire ? lookup_bank : tags_i[end_i.slot].bank_select;
-  assign begin_switch = crossing_begin && (begin_bank != bank_q.active_bank);
-  assign retire = begin_switch && (bank_q.outstanding != '0);
-
-  always_comb begin
-    bank_d = bank_q;
-    bank_d.bank_seen = bank_select_i;
-    bank_d.run_seen = run_i;
-    if (immediate_swap) begin
-      bank_d.active_bank = bank_select_i;
-      bank_d.outstanding = '0;
-    end else begin
-      if (begin_switch) begin
-        bank_d.active_bank = begin_bank;
-      end
-      if (toggle && !retire && bank_q.outstanding != '1) begin
-        bank_d.outstanding = bank_q.outstanding + 1'b1;
-      end else if (!toggle && retire) begin
-        bank_d.outstanding = bank_q.outstanding - 1'b1;
-      end
-    end
-    if (end_fire) begin
-      bank_d.crossing_open = 1'b0;
-    end else if (any_fire && !bank_q.crossing_open) begin
-      bank_d.crossing_open = 1'b1;
-      bank_d.crossing_slot = cand_slot_i;
-    end
-  end
-
-  assign bank_change = bank_d.active_bank != bank_q.active_bank;
-  assign shadow_bank = !bank_q.active_bank;
-
-  // The shadow bank is free only when every started crossing uses the active bank
-  assign maintenance_safe = init_q.done && !swap_pending_i && (bank_q.outstanding == '0) && !toggle
-      && (bank_select_i == bank_q.active_bank);
-
-  // Refuse or stage a shadow write
-  assign write_refuse = !maintenance_safe || readback_q.busy;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_valid_q <= 1'b0;
-      refused_q <= 1'b0;
-    end else begin
-      write_valid_q <= table_access_i.write && !write_refuse;
-      refused_q <= table_access_i.write && write_refuse;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (table_access_i.write) begin
-      write_addr_q <= table_access_i.addr;
-      write_data_q <= table_access_i.wdata;
-    end
-  end
-
-  hsl_secded_enc #(
-      .DataWidth(TableWordBits)
-  ) u_write_enc (
-      .data_i (write_data_q),
-      .check_o(write_check)
+  hsl_table_ctrl u_ctrl (
+      .clk_i                 (clk_i),
+      .rst_tmr_ni            (rst_tmr_ni),
+      .rst_ni                (rst_ni),
+      .run_i                 (run_i),
+      .cand_valid_i          (cand_valid_i),
+      .cand_ready_i          (cand_ready_o),
+      .cand_slot_i           (cand_slot_i),
+      .end_valid_i           (end_valid_i),
+      .end_i                 (end_i),
+      .end_ready_o           (end_ready_o),
+      .tags_i                (tags_i),
+      .bank_select_i         (bank_select_i),
+      .swap_pending_i        (swap_pending_i),
+      .table_access_i        (table_access_i),
+      .table_status_o        (table_status_o),
+      .end_valid_o           (end_valid_o),
+      .end_o                 (end_o),
+      .end_ready_i           (end_ready_i),
+      .lane_enable_o         (lane_enable),
+      .maint_req_o           (maint_req),
+      .maint_we_o            (maint_we),
+      .maint_repair_o        (maint_repair),
+      .maint_addr_o          (maint_addr),
+      .maint_wdata_o         (maint_wdata),
+      .scrub_capture_o       (scrub_capture),
+      .scrub_bank_o          (scrub_bank),
+      .scrub_keep_o          (scrub_keep),
+      .scrub_single_i        (scrub_word_single),
+      .scrub_double_i        (scrub_word_double),
+      .readback_capture_o    (readback_capture),
+      .readback_bank_o       (readback_bank),
+      .readback_crc_i        (readback_crc),
+      .readback_single_i     (readback_single),
+      .readback_double_i     (readback_double),
+      .lane_busy_i           (lane_busy),
+      .lane_single_i         (lane_single),
+      .lane_double_i         (lane_double),
+      .lane_seu_i            (lane_seu),
+      .table_single_o        (table_single_o),
+      .table_double_o        (table_double_o),
+      .scrub_single_o        (scrub_single_o),
+      .scrub_double_o        (scrub_double_o),
+      .shadow_write_refused_o(shadow_write_refused_o),
+      .seu_o                 (seu_o)
   );
 
-  assign shadow_write_refused_o = refused_q;
-
-  // Reserve one cycle in 16 per region for the scrubber, both copies at once
-  assign scrub_region = scrub_q.phase[ScrubPhaseWidth-1:1];
-  assign scrub_read = init_q.done && !scrub_q.phase[0];
-
-  always_comb begin
-    scrub_d = scrub_q;
-    if (init_q.done) begin
-      scrub_d.phase = scrub_q.phase + 1'b1;
-      if (scrub_q.phase == '1) begin
-        scrub_d.word = scrub_q.word + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_s1_valid_q <= 1'b0;
-      scrub_s2_valid_q <= 1'b0;
-      repair_valid_q   <= '0;
-      scrub_single_q   <= '0;
-      scrub_double_q   <= '0;
-    end else begin
-      scrub_s1_valid_q <= scrub_read && !bank_change;
-      scrub_s2_valid_q <= scrub_s1_valid_q && !bank_change;
-      repair_valid_q   <= (scrub_s2_valid_q && !bank_change) ? scrub_single : '0;
-      scrub_single_q   <= scrub_s2_valid_q ? scrub_single : '0;
-      scrub_double_q   <= scrub_s2_valid_q ? scrub_double : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scrub_read) begin
-      scrub_s1_region_q <= scrub_region;
-      scrub_s1_word_q   <= scrub_q.word;
-      scrub_s1_bank_q   <= bank_q.active_bank;
-    end
-    if (scrub_s1_valid_q) begin
-      scrub_s2_region_q <= scrub_s1_region_q;
-      scrub_s2_word_q   <= scrub_s1_word_q;
-      scrub_s2_bank_q   <= scrub_s1_bank_q;
-      for (int copy = 0; copy < NumCopies; copy++) begin
-        scrub_raw_q[copy] <= lane_rdata[scrub_s1_region_q][copy][scrub_s1_bank_q];
-      end
-    end
-    if (scrub_s2_valid_q) begin
-      repair_region_q <= scrub_s2_region_q;
-      repair_word_q   <= scrub_s2_word_q;
-      repair_bank_q   <= scrub_s2_bank_q;
-      repair_data_q   <= scrub_data;
-    end
-  end
-
-  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_scrub_code
-    hsl_secded_dec #(
-        .DataWidth(TableWordBits)
-    ) u_scrub_dec (
-        .data_i  (scrub_raw_q[copy][TableWordBits-1:0]),
-        .check_i (scrub_raw_q[copy][RamWidth-1:TableWordBits]),
-        .data_o  (scrub_data[copy]),
-        .single_o(scrub_single[copy]),
-        .double_o(scrub_double[copy])
-    );
-
-    hsl_secded_enc #(
-        .DataWidth(TableWordBits)
-    ) u_repair_enc (
-        .data_i (repair_data_q[copy]),
-        .check_o(repair_check[copy])
-    );
-
-    // Drop the repair if its bank is no longer active
-    assign repair_fire[copy] = repair_valid_q[copy] && (repair_bank_q == bank_q.active_bank);
-  end
-
-  assign scrub_single_o = EventWidth'(scrub_single_q[0]) + EventWidth'(scrub_single_q[1]);
-  assign scrub_double_o = EventWidth'(scrub_double_q[0]) + EventWidth'(scrub_double_q[1]);
-
-  // Read the shadow bank end to end, restarting whenever it may change
-  assign readback_ok = maintenance_safe && !write_valid_q;
-  assign readback_restart = readback_q.busy && !readback_ok;
-  assign readback_issue = readback_q.busy && readback_ok && !readback_q.count[TableWordAddrWidth];
-  assign readback_addr = readback_q.count[TableWordAddrWidth-1:0];
-
-  always_comb begin
-    readback_d = readback_q;
-    if (!readback_q.busy) begin
-      if (table_access_i.readback_start && init_q.done) begin
-        readback_d.busy  = 1'b1;
-        readback_d.count = '0;
-      end
-    end else if (readback_restart) begin
-      readback_d.count = '0;
-    end else begin
-      if (readback_issue) begin
-        readback_d.count = readback_q.count + 1'b1;
-      end
-      if (readback_s2_valid_q && readback_s2_last_q) begin
-        readback_d.busy = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      readback_s1_valid_q <= 1'b0;
-      readback_s2_valid_q <= 1'b0;
-      readback_single_q <= 1'b0;
-      readback_double_q <= 1'b0;
-      readback_crc_q <= {NumCopies{CrcInit}};
-    end else begin
-      readback_s1_valid_q <= readback_issue;
-      readback_s2_valid_q <= readback_s1_valid_q && !readback_restart;
-      if ((!readback_q.busy && readback_d.busy) || readback_restart) begin
-        readback_single_q <= 1'b0;
-        readback_double_q <= 1'b0;
-        readback_crc_q <= {NumCopies{CrcInit}};
-      end else if (readback_s2_valid_q) begin
-        readback_single_q <= readback_single_q || (|readback_single);
-        readback_double_q <= readback_double_q || (|readback_double);
-        for (int copy = 0; copy < NumCopies; copy++) begin
-          readback_crc_q[copy] <= crc_table_word(readback_crc_q[copy], readback_data[copy]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (readback_issue) begin
-      readback_s1_last_q   <= (readback_addr == '1);
-      readback_s1_region_q <= readback_addr[TableWordAddrWidth-1:MacroWidth];
-      readback_s1_bank_q   <= shadow_bank;
-    end
-    if (readback_s1_valid_q) begin
-      readback_s2_last_q <= readback_s1_last_q;
-      for (int copy = 0; copy < NumCopies; copy++) begin
-        readback_raw_q[copy] <= lane_rdata[readback_s1_region_q][copy][readback_s1_bank_q];
-      end
-    end
-  end
-
-  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_readback_dec
-    hsl_secded_dec #(
-        .DataWidth(TableWordBits)
-    ) u_readback_dec (
-        .data_i  (readback_raw_q[copy][TableWordBits-1:0]),
-        .check_i (readback_raw_q[copy][RamWidth-1:TableWordBits]),
-        .data_o  (readback_data[copy]),
-        .single_o(readback_single[copy]),
-        .double_o(readback_double[copy])
-    );
-  end
-
-  // Drive the maintenance side of every RAM port
-  always_comb begin
-    for (int region = 0; region < NumRegions; region++) begin
-      for (int copy = 0; copy < NumCopies; copy++) begin
-        for (int bank = 0; bank < NumBanks; bank++) begin
-          maint_req[region][copy][bank] = 1'b0;
-          maint_we[region][copy][bank] = 1'b0;
-          maint_addr[region][copy][bank] = '0;
-          maint_wdata[region][copy][bank] = zero_word;
-          if (!init_q.done) begin
-            maint_req[region][copy][bank]  = 1'b1;
-            maint_we[region][copy][bank]   = 1'b1;
-            maint_addr[region][copy][bank] = init_q.word;
-          end else if (bank[0] == bank_q.active_bank) begin
-            if (repair_fire[copy] && repair_region_q == region[RegionWidth-1:0]) begin
-              maint_req[region][copy][bank] = 1'b1;
-              maint_we[region][copy][bank] = 1'b1;
-              maint_addr[region][copy][bank] = repair_word_q;
-              maint_wdata[region][copy][bank] = {repair_check[copy], repair_data_q[copy]};
-            end else if (scrub_read && scrub_region == region[RegionWidth-1:0]) begin
-              maint_req[region][copy][bank]  = 1'b1;
-              maint_addr[region][copy][bank] = scrub_q.word;
-            end
-          end else begin
-            if (write_valid_q && write_addr_q[TableWordAddrWidth-1:MacroWidth] == region[RegionWidth-1:0]) begin
-              maint_req[region][copy][bank] = 1'b1;
-              maint_we[region][copy][bank] = 1'b1;
-              maint_addr[region][copy][bank] = write_addr_q[MacroWidth-1:0];
-              maint_wdata[region][copy][bank] = {write_check, write_data_q};
-            end else if (readback_issue
-                         && readback_addr[TableWordAddrWidth-1:MacroWidth] == region[RegionWidth-1:0]) begin
-              maint_req[region][copy][bank]  = 1'b1;
-              maint_addr[region][copy][bank] = readback_addr[MacroWidth-1:0];
-            end
-          end
-        end
-      end
-
-      // Lanes take lookups when no end record waits and no maintenance slot is theirs
-      lane_enable[region] = init_q.done && !end_valid_i && !end_held_q
-          && !(scrub_read && scrub_region == region[RegionWidth-1:0])
-          && !((|repair_valid_q) && repair_region_q == region[RegionWidth-1:0]);
-    end
-  end
-
+  // Regions of the upper half look up candidate 0 in copy 1
   for (genvar region = 0; region < NumRegions; region++) begin : g_lane
-    hsl_table_lane #(
-        .Region(region)
-    ) u_lane (
+    hsl_table_lane u_lane (
         .clk_i             (clk_i),
         .rst_tmr_ni        (rst_tmr_ni),
         .rst_ni            (rst_ni),
+        .first_copy_i      (region >= NumRegions / 2),
         .lookup_enable_i   (lane_enable[region]),
+        .end_valid_i       (end_valid_i),
         .cand_valid_i      (cand_valid_i[region]),
         .cand_i            (cand_i[region]),
         .cand_ready_o      (cand_ready_o[region]),
         .cand_slot_i       (cand_slot_i),
-        .cand_bank_i       (lookup_bank),
+        .slot_bank_i       (slot_bank),
         .default_decision_i(default_decision),
         .maint_req_i       (maint_req[region]),
         .maint_we_i        (maint_we[region]),
+        .maint_repair_i    (maint_repair[region]),
         .maint_addr_i      (maint_addr[region]),
-        .maint_wdata_i     (maint_wdata[region]),
-        .rdata_o           (lane_rdata[region]),
+        .maint_wdata_i     (maint_wdata),
+        .scrub_capture_i   (scrub_capture[region]),
+        .scrub_bank_i      (scrub_bank),
+        .scrub_keep_i      (scrub_keep[region]),
+        .scrub_single_o    (scrub_word_single[region]),
+        .scrub_double_o    (scrub_word_double[region]),
+        .readback_capture_i(readback_capture[region]),
+        .readback_bank_i   (readback_bank),
+        .readback_crc_o    (readback_crc[region]),
+        .readback_single_o (readback_single[region]),
+        .readback_double_o (readback_double[region]),
         .stub_valid_o      (stub_valid_o[region]),
         .stub_o            (stub_o[region]),
         .stub_ready_i      (stub_ready_i[region]),
@@ -573,60 +158,11 @@ module hsl_table
         .seu_o             (lane_seu[region])
     );
 
-    assign lane_fire[region] = cand_ready_o[region] && (|cand_valid_i[region]);
-  end
-
-  // Count lookup errors per cycle and per crossing
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_single_q   <= '0;
-      lookup_double_q   <= '0;
-      crossing_double_q <= '0;
-    end else begin
-      lookup_single_q <= EventWidth'(count_ones(OnesInputWidth'(lane_single)));
-      lookup_double_q <= EventWidth'(count_ones(OnesInputWidth'(lane_double)));
-      if (end_fire) begin
-        crossing_double_q <= '0;
-      end else begin
-        crossing_double_q <= add_sat(crossing_double_q, CountWidth'(lookup_double_q));
-      end
-    end
-  end
-
-  assign table_single_o = lookup_single_q;
-  assign table_double_o = lookup_double_q;
-
-  // Pass the end record on once every lookup before it has left
-  assign end_ready_o = init_q.done && !end_held_q && lanes_idle;
-
-  always_comb begin
-    end_held_d = end_held_q;
-    if (end_fire) begin
-      end_held_d = 1'b1;
-    end else if (end_ready_i) begin
-      end_held_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (end_fire) begin
-      end_q <= end_i;
-      end_q.table_double <= add_sat(end_i.table_double, crossing_double_q);
-    end
-  end
-
-  assign end_valid_o = end_held_q;
-  assign end_o = end_q;
-
-  // Status
-  always_comb begin
-    table_status_o = '0;
-    table_status_o.init_done = init_q.done;
-    table_status_o.write_refused = refused_q;
-    table_status_o.readback_busy = readback_q.busy;
-    table_status_o.readback_crc = readback_crc_q;
-    table_status_o.readback_single = readback_single_q;
-    table_status_o.readback_double = readback_double_q;
+    `HSL_ASSERT(CandRegion,
+                (|cand_valid_i[region]) && cand_ready_o[region] |->
+                    (cand_i[region][0].addr.region == RegionWidth'(region) || !cand_valid_i[region][0])
+                    && (cand_i[region][1].addr.region == RegionWidth'(region) || !cand_valid_i[region][1]),
+                clk_i, rst_ni)
   end
 
 `ifndef SYNTHESIS
@@ -636,28 +172,14 @@ module hsl_table
   always_comb begin
     any_lookup_shadow = 1'b0;
     for (int region = 0; region < NumRegions; region++) begin
-      if (lane_fire[region] && (maint_req[region][0][lookup_bank] || maint_req[region][1][lookup_bank])) begin
+      if (cand_ready_o[region] && (|cand_valid_i[region])
+          && (maint_req[region][0][slot_bank[cand_slot_i]] || maint_req[region][1][slot_bank[cand_slot_i]])) begin
         any_lookup_shadow = 1'b1;
       end
     end
   end
 `endif
 
-  `HSL_ASSERT(
-      OneBankPerCrossing,
-      any_fire && bank_q.crossing_open |-> (cand_slot_i == bank_q.crossing_slot) && (lookup_bank == bank_q.active_bank),
-      clk_i, rst_ni)
-  `HSL_ASSERT(EndOfOpenCrossing,
-              end_fire && bank_q.crossing_open |-> end_i.slot == bank_q.crossing_slot, clk_i,
-              rst_ni)
   `HSL_ASSERT_NEVER(LookupMeetsMaintenance, any_lookup_shadow, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(LookupBeforeInit, any_fire && !init_q.done, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(LookupWithEndPending, any_fire && end_valid_i, clk_i, rst_ni)
-  `HSL_ASSERT(EndHeld, end_valid_o && !end_ready_i |=> end_valid_o && $stable(end_o), clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(EndValidKnown, end_valid_o, clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(ReadyKnown, {cand_ready_o, end_ready_o}, clk_i, rst_ni)
-  `HSL_COVER(RepairWritten, |repair_fire, clk_i, rst_ni)
-  `HSL_COVER(RepairDropped, scrub_s2_valid_q && bank_change && (|scrub_single), clk_i, rst_ni)
-  `HSL_COVER(ReadbackRestart, readback_restart, clk_i, rst_ni)
 
 endmodule

@@ -177,7 +177,7 @@ module tb;
   task automatic shadow_write(input int unsigned addr, input logic [63:0] data,
                               input bit expect_refused);
     int unsigned shadow;
-    shadow = !u_dut.bank_q.active_bank;
+    shadow = !u_dut.u_ctrl.bank_q.active_bank;
     @(posedge clk);
     access.write <= 1'b1;
     access.addr  <= TableWordAddrWidth'(addr);
@@ -362,7 +362,7 @@ module tb;
   task automatic readback_check(input string label);
     logic [15:0] crc;
     int unsigned shadow;
-    shadow = !u_dut.bank_q.active_bank;
+    shadow = !u_dut.u_ctrl.bank_q.active_bank;
     crc = 16'hFFFF;
     for (int word = 0; word < TableWordsPerBank; word++) crc = crc_bits(crc, image[shadow][word]);
     @(posedge clk);
@@ -468,7 +468,7 @@ module tb;
     end
     bank_select = 1'b1;
     repeat (2) @(posedge clk);
-    if (u_dut.bank_q.active_bank != 1'b1) begin
+    if (u_dut.u_ctrl.bank_q.active_bank != 1'b1) begin
       errors++;
       $error("swap while stopped did not take effect");
     end
@@ -488,7 +488,7 @@ module tb;
 
     // Single errors in the active bank must be repaired within one sweep
     $display("tb: scrub repair under lookup load");
-    active = u_dut.bank_q.active_bank;
+    active = u_dut.u_ctrl.bank_q.active_bank;
     for (int index = 0; index < 4; index++) begin
       repair_region[index] = random_range(StreamMain, NumRegions - 1);
       repair_copy[index] = index % 2;
@@ -527,7 +527,7 @@ module tb;
       int unsigned number;
       int unsigned new_bank;
       number   = Crossings / 3 + 4;
-      new_bank = !u_dut.bank_q.active_bank;
+      new_bank = !u_dut.u_ctrl.bank_q.active_bank;
       fork
         run_crossing(number, 30);
         begin
@@ -548,7 +548,7 @@ module tb;
       fork
         run_crossing(number + 1, 30);
         begin
-          while (u_dut.bank_q.active_bank != 1'(new_bank)) @(posedge clk);
+          while (u_dut.u_ctrl.bank_q.active_bank != 1'(new_bank)) @(posedge clk);
           repeat (2) @(posedge clk);
           for (int word = 0; word < 64; word++)
           shadow_write(word * 32, 64'(random_bits(StreamExtra, 64)), 0);

@@ -6,6 +6,7 @@ rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_fifo.sv
 rtl/common/hsl_ram_sp.sv
+rtl/back/hsl_table_ctrl.sv
 rtl/back/hsl_table_lane.sv
 rtl/back/hsl_table.sv
 dv/tb/hsl_tb_random_pkg.sv
