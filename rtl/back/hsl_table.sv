@@ -41,6 +41,9 @@ module hsl_table
 
   // Lanes
   logic [NumRegions-1:0] lane_enable;
+  logic [NumRegions-1:0] lane_room;
+  logic end_open;
+  logic ctrl_seu;
   logic [NumRegions-1:0] lane_busy;
   logic [NumRegions-1:0] lane_seu;
   logic [NumRegions-1:0][1:0] lane_single;
@@ -59,13 +62,22 @@ module hsl_table
   logic [NumRegions-1:0] scrub_capture;
   logic scrub_bank;
   logic [NumRegions-1:0] scrub_keep;
-  logic [NumRegions-1:0][NumCopies-1:0] scrub_word_single;
-  logic [NumRegions-1:0][NumCopies-1:0] scrub_word_double;
+  logic [NumRegions-1:0][1:0] scrub_word_single;
+  logic [NumRegions-1:0][1:0] scrub_word_double;
   logic [NumRegions-1:0] readback_capture;
   logic readback_bank;
   logic [NumRegions-1:0][NumCopies-1:0][15:0] readback_crc;
   logic [NumRegions-1:0][NumCopies-1:0] readback_single;
   logic [NumRegions-1:0][NumCopies-1:0] readback_double;
+
+  // Form the handshakes and the upset flag where the units meet. The control unit and the lanes
+  // each drive their part from registers, so neither has a path from an input to an output.
+  for (genvar region = 0; region < NumRegions; region++) begin : g_ready
+    assign cand_ready_o[region] = lane_enable[region] && lane_room[region] && !end_valid_i;
+  end
+
+  assign end_ready_o = end_open && !(|lane_busy);
+  assign seu_o = ctrl_seu || (|lane_seu);
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     assign slot_bank[slot] = tags_i[slot].bank_select;
@@ -82,7 +94,7 @@ module hsl_table
       .cand_slot_i           (cand_slot_i),
       .end_valid_i           (end_valid_i),
       .end_i                 (end_i),
-      .end_ready_o           (end_ready_o),
+      .end_open_o            (end_open),
       .tags_i                (tags_i),
       .bank_select_i         (bank_select_i),
       .swap_pending_i        (swap_pending_i),
@@ -110,13 +122,12 @@ module hsl_table
       .lane_busy_i           (lane_busy),
       .lane_single_i         (lane_single),
       .lane_double_i         (lane_double),
-      .lane_seu_i            (lane_seu),
       .table_single_o        (table_single_o),
       .table_double_o        (table_double_o),
       .scrub_single_o        (scrub_single_o),
       .scrub_double_o        (scrub_double_o),
       .shadow_write_refused_o(shadow_write_refused_o),
-      .seu_o                 (seu_o)
+      .seu_o                 (ctrl_seu)
   );
 
   // Regions of the upper half look up candidate 0 in copy 1
@@ -130,7 +141,7 @@ module hsl_table
         .end_valid_i       (end_valid_i),
         .cand_valid_i      (cand_valid_i[region]),
         .cand_i            (cand_i[region]),
-        .cand_ready_o      (cand_ready_o[region]),
+        .room_o            (lane_room[region]),
         .cand_slot_i       (cand_slot_i),
         .slot_bank_i       (slot_bank),
         .default_decision_i(default_decision),

@@ -12,7 +12,7 @@ module hsl_table_ctrl
     input logic [SlotWidth-1:0] cand_slot_i,
     input logic end_valid_i,
     input back_stats_t end_i,
-    output logic end_ready_o,
+    output logic end_open_o,
     input crossing_tag_t [NumSlots-1:0] tags_i,
     input logic bank_select_i,
     input logic swap_pending_i,
@@ -30,8 +30,8 @@ module hsl_table_ctrl
     output logic [NumRegions-1:0] scrub_capture_o,
     output logic scrub_bank_o,
     output logic [NumRegions-1:0] scrub_keep_o,
-    input logic [NumRegions-1:0][NumTableCopies-1:0] scrub_single_i,
-    input logic [NumRegions-1:0][NumTableCopies-1:0] scrub_double_i,
+    input logic [NumRegions-1:0][1:0] scrub_single_i,
+    input logic [NumRegions-1:0][1:0] scrub_double_i,
     output logic [NumRegions-1:0] readback_capture_o,
     output logic readback_bank_o,
     input logic [NumRegions-1:0][NumTableCopies-1:0][15:0] readback_crc_i,
@@ -40,7 +40,6 @@ module hsl_table_ctrl
     input logic [NumRegions-1:0] lane_busy_i,
     input logic [NumRegions-1:0][1:0] lane_single_i,
     input logic [NumRegions-1:0][1:0] lane_double_i,
-    input logic [NumRegions-1:0] lane_seu_i,
     output logic [4:0] table_single_o,
     output logic [4:0] table_double_o,
     output logic [4:0] scrub_single_o,
@@ -80,6 +79,7 @@ module hsl_table_ctrl
   } scrub_state_t;
 
   typedef struct packed {
+    logic                          safe;
     logic                          busy;
     logic [ReadbackCountWidth-1:0] count;
   } readback_state_t;
@@ -102,6 +102,7 @@ module hsl_table_ctrl
   logic lookup_bank;
   logic any_fire;
   logic lanes_idle;
+  logic end_ready;
 
   // Bank control
   logic toggle;
@@ -138,6 +139,7 @@ module hsl_table_ctrl
   logic [RegionWidth-1:0] scrub_s2_region_q;
   logic [MacroWidth-1:0] scrub_s2_word_q;
   logic scrub_s2_bank_q;
+  logic scrub_upper;
   logic [NumCopies-1:0] scrub_single;
   logic [NumCopies-1:0] scrub_double;
   logic [NumCopies-1:0] repair_valid_q;
@@ -160,6 +162,9 @@ module hsl_table_ctrl
   logic readback_s2_valid_q;
   logic readback_s2_last_q;
   logic [RegionWidth-1:0] readback_s2_region_q;
+  logic readback_s3_valid_q;
+  logic readback_s3_last_q;
+  logic [RegionWidth-1:0] readback_s3_region_q;
   logic [NumCopies-1:0][15:0] readback_word_crc;
   logic [NumCopies-1:0] readback_single;
   logic [NumCopies-1:0] readback_double;
@@ -252,7 +257,7 @@ module hsl_table_ctrl
       .mismatch_o(mismatch[4])
   );
 
-  assign seu_o = (|mismatch) || (|lane_seu_i);
+  assign seu_o = |mismatch;
 
   // Step the start-up writer
   always_comb begin
@@ -277,7 +282,7 @@ module hsl_table_ctrl
   // crossing can start with a new bank in the last running cycle
   assign toggle = bank_select_i != bank_q.bank_seen;
   assign immediate_swap = toggle && !bank_q.run_seen;
-  assign end_fire = end_valid_i && end_ready_o;
+  assign end_fire = end_valid_i && end_ready;
   assign crossing_begin = !bank_q.crossing_open && (any_fire || end_fire);
   assign begin_bank = any_fire ? lookup_bank : tags_i[end_i.slot].bank_select;
   assign begin_switch = crossing_begin && (begin_bank != bank_q.active_bank);
@@ -359,8 +364,14 @@ module hsl_table_ctrl
   end
 
   // Take the decoded scrub word of the region in the read data stage
-  assign scrub_single = scrub_single_i[scrub_s2_region_q];
-  assign scrub_double = scrub_double_i[scrub_s2_region_q];
+  assign scrub_upper = 32'(scrub_s2_region_q) >= NumRegions / 2;
+
+  // Take the scrub flags of the region in the read data stage. A lane gives them by candidate, and
+  // the lanes of the upper regions read copy 1 for candidate 0.
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_scrub_copy
+    assign scrub_single[copy] = scrub_single_i[scrub_s2_region_q][1'(copy)^scrub_upper];
+    assign scrub_double[copy] = scrub_double_i[scrub_s2_region_q][1'(copy)^scrub_upper];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -402,14 +413,18 @@ module hsl_table_ctrl
   assign scrub_single_o = EventWidth'(scrub_single_q[0]) + EventWidth'(scrub_single_q[1]);
   assign scrub_double_o = EventWidth'(scrub_double_q[0]) + EventWidth'(scrub_double_q[1]);
 
-  // Read the shadow bank end to end, restarting whenever it may change
-  assign readback_ok = maintenance_safe && !write_valid_q;
+  // Read the shadow bank end to end, restarting whenever it may change. The readback follows the
+  // shadow bank's safety one cycle late, which keeps the bank and swap inputs off the RAM requests
+  // of the lanes. A read issued in the cycle of a bank change is dropped by the restart that follows
+  // it, and a crossing on the new bank looks up no earlier than two cycles after its start.
+  assign readback_ok = readback_q.safe && !write_valid_q;
   assign readback_restart = readback_q.busy && !readback_ok;
   assign readback_issue = readback_q.busy && readback_ok && !readback_q.count[TableWordAddrWidth];
   assign readback_addr = readback_q.count[TableWordAddrWidth-1:0];
 
   always_comb begin
     readback_d = readback_q;
+    readback_d.safe = maintenance_safe;
     if (!readback_q.busy) begin
       if (table_access_i.readback_start && init_q.done) begin
         readback_d.busy  = 1'b1;
@@ -421,32 +436,34 @@ module hsl_table_ctrl
       if (readback_issue) begin
         readback_d.count = readback_q.count + 1'b1;
       end
-      if (readback_s2_valid_q && readback_s2_last_q) begin
+      if (readback_s3_valid_q && readback_s3_last_q) begin
         readback_d.busy = 1'b0;
       end
     end
   end
 
-  // Take the decoded shadow word of the region in the read data stage
-  assign readback_word_crc = readback_crc_i[readback_s2_region_q];
-  assign readback_single   = readback_single_i[readback_s2_region_q];
-  assign readback_double   = readback_double_i[readback_s2_region_q];
+  // Take the CRC term and flags that the lane registered after decoding the shadow word
+  assign readback_word_crc = readback_crc_i[readback_s3_region_q];
+  assign readback_single   = readback_single_i[readback_s3_region_q];
+  assign readback_double   = readback_double_i[readback_s3_region_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       readback_s1_valid_q <= 1'b0;
       readback_s2_valid_q <= 1'b0;
+      readback_s3_valid_q <= 1'b0;
       readback_single_q <= 1'b0;
       readback_double_q <= 1'b0;
       readback_crc_q <= {NumCopies{CrcInit}};
     end else begin
       readback_s1_valid_q <= readback_issue;
       readback_s2_valid_q <= readback_s1_valid_q && !readback_restart;
+      readback_s3_valid_q <= readback_s2_valid_q && !readback_restart;
       if ((!readback_q.busy && readback_d.busy) || readback_restart) begin
         readback_single_q <= 1'b0;
         readback_double_q <= 1'b0;
         readback_crc_q <= {NumCopies{CrcInit}};
-      end else if (readback_s2_valid_q) begin
+      end else if (readback_s3_valid_q) begin
         readback_single_q <= readback_single_q || (|readback_single);
         readback_double_q <= readback_double_q || (|readback_double);
         for (int copy = 0; copy < NumCopies; copy++) begin
@@ -465,6 +482,10 @@ module hsl_table_ctrl
     if (readback_s1_valid_q) begin
       readback_s2_last_q   <= readback_s1_last_q;
       readback_s2_region_q <= readback_s1_region_q;
+    end
+    if (readback_s2_valid_q) begin
+      readback_s3_last_q   <= readback_s2_last_q;
+      readback_s3_region_q <= readback_s2_region_q;
     end
   end
 
@@ -555,8 +576,10 @@ module hsl_table_ctrl
   assign table_single_o = lookup_single_q;
   assign table_double_o = lookup_double_q;
 
-  // Pass the end record on once every lookup before it has left
-  assign end_ready_o = init_q.done && !end_held_q && lanes_idle;
+  // Pass the end record on once every lookup before it has left. The table ANDs the open state with
+  // the idle lanes at its port, so that no lane output reaches end_ready_o through this unit.
+  assign end_open_o = init_q.done && !end_held_q && (lookup_double_q == '0);
+  assign end_ready = init_q.done && !end_held_q && lanes_idle;
 
   always_comb begin
     end_held_d = end_held_q;
@@ -600,7 +623,7 @@ module hsl_table_ctrl
   `HSL_ASSERT_NEVER(RepairMeetsScrub, (|repair_valid_q) && scrub_read, clk_i, rst_ni)
   `HSL_ASSERT(EndHeld, end_valid_o && !end_ready_i |=> end_valid_o && $stable(end_o), clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EndValidKnown, end_valid_o, clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(ReadyKnown, end_ready_o, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OpenKnown, end_open_o, clk_i, rst_ni)
   `HSL_COVER(RepairWritten, |repair_fire, clk_i, rst_ni)
   `HSL_COVER(RepairDropped, scrub_s2_valid_q && bank_change && (|scrub_single), clk_i, rst_ni)
   `HSL_COVER(ReadbackRestart, readback_restart, clk_i, rst_ni)

@@ -11,7 +11,7 @@ module hsl_table_lane
     input  logic                                                     end_valid_i,
     input  logic       [               1:0]                          cand_valid_i,
     input  candidate_t [               1:0]                          cand_i,
-    output logic                                                     cand_ready_o,
+    output logic                                                     room_o,
     input  logic       [     SlotWidth-1:0]                          cand_slot_i,
     input  logic       [      NumSlots-1:0]                          slot_bank_i,
     input  logic       [      NumSlots-1:0][                    3:0] default_decision_i,
@@ -23,8 +23,8 @@ module hsl_table_lane
     input  logic                                                     scrub_capture_i,
     input  logic                                                     scrub_bank_i,
     input  logic                                                     scrub_keep_i,
-    output logic       [NumTableCopies-1:0]                          scrub_single_o,
-    output logic       [NumTableCopies-1:0]                          scrub_double_o,
+    output logic       [               1:0]                          scrub_single_o,
+    output logic       [               1:0]                          scrub_double_o,
     input  logic                                                     readback_capture_i,
     input  logic                                                     readback_bank_i,
     output logic       [NumTableCopies-1:0][                   15:0] readback_crc_o,
@@ -89,6 +89,11 @@ module hsl_table_lane
   // Readback
   logic [NumCopies-1:0][TableRamWidth-1:0] readback_raw_q;
   logic [NumCopies-1:0][TableWordBits-1:0] readback_data;
+  logic [NumCopies-1:0] readback_single;
+  logic [NumCopies-1:0] readback_double;
+  logic [NumCopies-1:0][15:0] readback_crc_q;
+  logic [NumCopies-1:0] readback_single_q;
+  logic [NumCopies-1:0] readback_double_q;
 
   // Output queue
   logic fifo_push;
@@ -119,8 +124,8 @@ module hsl_table_lane
   // any of them is gone once the words in flight have left.
   assign in_flight = FifoCountWidth'(|s1_valid_q) + FifoCountWidth'(|s2_valid_q);
   assign room = (fifo_count + in_flight) < FifoCountWidth'(FifoDepth);
-  assign cand_ready_o = lookup_enable_i && !end_valid_i && room;
-  assign fire = cand_ready_o && (|cand_valid_i);
+  assign room_o = room;
+  assign fire = lookup_enable_i && !end_valid_i && room && (|cand_valid_i);
   assign cand_bank = slot_bank_i[cand_slot_i];
 
   for (genvar cand = 0; cand < NumCands; cand++) begin : g_word
@@ -237,11 +242,12 @@ module hsl_table_lane
   assign single_o = single_q;
   assign double_o = double_q;
 
-  // Report the scrubbed words by copy and keep the corrected ones for the repair
-  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_repair
-    assign scrub_single_o[copy] = word_single[1'(copy)^first_copy_i];
-    assign scrub_double_o[copy] = word_double[1'(copy)^first_copy_i];
+  // Report the scrubbed words by candidate, which keeps first_copy_i off the output paths
+  assign scrub_single_o = word_single;
+  assign scrub_double_o = word_double;
 
+  // Keep the corrected scrub words for the repair
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_repair
     always_ff @(posedge clk_i) begin
       if (scrub_keep_i) begin
         repair_data_q[copy] <= word_data[1'(copy)^first_copy_i];
@@ -270,16 +276,28 @@ module hsl_table_lane
         .data_i  (readback_raw_q[copy][TableWordBits-1:0]),
         .check_i (readback_raw_q[copy][TableRamWidth-1:TableWordBits]),
         .data_o  (readback_data[copy]),
-        .single_o(readback_single_o[copy]),
-        .double_o(readback_double_o[copy])
+        .single_o(readback_single[copy]),
+        .double_o(readback_double[copy])
     );
-
-    assign readback_crc_o[copy] = crc_table_word(readback_data[copy]);
   end
+
+  // Register the CRC term of the decoded word, because the decoder and the CRC together leave too
+  // little of the cycle for the shared logic. The shared logic takes it one stage later.
+  always_ff @(posedge clk_i) begin
+    for (int copy = 0; copy < NumCopies; copy++) begin
+      readback_crc_q[copy] <= crc_table_word(readback_data[copy]);
+      readback_single_q[copy] <= readback_single[copy];
+      readback_double_q[copy] <= readback_double[copy];
+    end
+  end
+
+  assign readback_crc_o = readback_crc_q;
+  assign readback_single_o = readback_single_q;
+  assign readback_double_o = readback_double_q;
 
   // Queue accepted stubs
   assign fifo_push = |result.valid;
-  assign fifo_pop  = stub_ready_i && !fifo_empty;
+  assign fifo_pop = stub_ready_i && !fifo_empty;
 
   hsl_fifo #(
       .Width(PairWidth),
@@ -310,7 +328,7 @@ module hsl_table_lane
   `HSL_ASSERT(RoomKept, 32'(fifo_count) + 32'(in_flight) <= FifoDepth, clk_i, rst_ni)
   `HSL_ASSERT(StubHeld, (|stub_valid_o) && !stub_ready_i |=> $stable(stub_valid_o) && $stable
                         (stub_o), clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(ReadyKnown, cand_ready_o, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(RoomKnown, room_o, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(StubValidKnown, stub_valid_o, clk_i, rst_ni)
 
 endmodule
