@@ -2,12 +2,70 @@ Acceptance table, stub packer and framer
 ========================================
 
 This note describes how the back end of the chain is built: the acceptance table (``hsl_table`` with eight
-``hsl_table_lane`` instances), the stub packer (``hsl_packer``) and the framer (``hsl_framer``). What you see
+``hsl_table_lane`` instances and one ``hsl_table_ctrl``), the stub packer (``hsl_packer``) and the framer (``hsl_framer``). What you see
 at the chip ports is specified in the interface specification. This note adds the internal behaviour that you
 need when you integrate, debug or extend these units.
 
 Acceptance table
 ----------------
+
+The table is built from eight lanes (``hsl_table_lane``) and one control unit (``hsl_table_ctrl``).
+``hsl_table`` holds the instances, their wiring and three gates at its ports, which form ``cand_ready_o``,
+``end_ready_o`` and ``seu_o`` from register outputs of the units. Neither unit has a path from an input to an
+output, so each can be laid out alone against the unit constraints.
+
+.. list-table:: Table units
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - ``hsl_table_lane`` (one per region)
+     - The region's four RAMs, the lookup pipeline, the lane's stub queue, the SECDED decode of lookup,
+       scrub and readback words, the corrected scrub words and their encoding for the repair, and the CRC
+       term of each readback word
+   * - ``hsl_table_ctrl``
+     - Bank and crossing tracking, the start-up writer, shadow writes, the scrub and readback sequencers,
+       the address and request of every maintenance access, error counts, the readback CRC and the end
+       record
+
+Every lane has the same netlist. The copy that candidate 0 reads is the lane input ``first_copy_i``, which
+the table ties high for regions 4 to 7.
+
+Each unit is laid out alone with the unit constraints (``syn/hsl_unit.sdc``) and the default floorplan of
+``syn/pnr/config.mk``, in which the automatic macro placement places the lane's eight macros. The figures below
+are after route, with setup and hold slack in ns at the slow and fast corners. Both units have no router DRC or
+antenna violation and every net routed, and their routed netlists are proved equal to the RTL.
+
+.. list-table:: Table unit layouts
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Die (mm²)
+     - Utilisation
+     - Setup slow / fast
+     - Hold slow / fast
+     - Target
+   * - ``hsl_table_lane``
+     - 10,524
+     - 874
+     - 8
+     - 1.29
+     - 48.6%
+     - +1.125 / +3.438
+     - +0.169 / +0.108
+     - ``make pnr-unit PNR_UNIT=hsl_table_lane``
+   * - ``hsl_table_ctrl``
+     - 5,411
+     - 428
+     - 0
+     - 0.13
+     - 65.9%
+     - +0.526 / +3.226
+     - +0.213 / +0.194
+     - ``make pnr-unit PNR_UNIT=hsl_table_ctrl``
 
 Each region lane owns macro ``r`` of both copies and both banks, which is four 256 x 72 single-port RAMs
 (64 data bits and 8 SECDED check bits). A lane accepts one candidate pair per cycle. Candidate 0 is looked up in
@@ -16,7 +74,8 @@ with two candidates costs one cycle. The macro word is ``address[11:4]`` and the
 by ``address[3:0]``.
 
 A lookup takes four cycles: the RAM read, a register on the read data, the SECDED decode with entry select and
-the default decision, and the lane's stub queue. The queue holds four pairs, and ``cand_ready_o`` is low
+the default decision, and the lane's stub queue. The scrubber's read words pass through the same read data
+register and decoders, because its slot keeps lookups out of the lane in the cycle of the read. The queue holds four pairs, and ``cand_ready_o`` is low
 whenever the queue could not take every lookup in flight, so a lane whose stubs are not taken stalls its own
 lookups and no other lane. The room is worked out each cycle from the queue count and the valid bits of the two
 stages in flight, which is a 3-bit compare. No credit counter is kept, because an upset in one would change the
@@ -79,6 +138,10 @@ error is corrected and written back three cycles after the read, in a slot taken
 error is counted and not written back. A pending repair is dropped when the active bank changes. Events are
 reported per cycle on ``scrub_single_o`` and ``scrub_double_o`` (0 to 2 each).
 
+The lane decodes the scrubbed word, gives its single and double flags to the control unit and keeps the
+corrected word. The control unit decides whether the repair goes ahead and sends the lane the request with
+``maint_repair_i``, and the lane writes the kept word with fresh check bits.
+
 Readback
 ~~~~~~~~
 
@@ -90,6 +153,12 @@ that error. The readback restarts from word 0 whenever a shadow write or a bank 
 bank (the same conditions that refuse a write), and ``readback_busy`` stays set until one pass completes
 without interruption. A start while a readback runs is ignored, and so is a start before the start-up writes
 have finished, which leaves ``readback_busy`` clear.
+
+Each lane decodes its own readback words and registers, per copy, the CRC-16 of the corrected word taken from
+a zero state, with the error flags. Because the CRC is linear, the control unit adds this term to its own CRC
+shifted over 64 zero bits. The register before the control unit makes a pass end one cycle later than the
+read pipeline alone would. The readback follows the safety of the shadow bank one cycle late, so a read
+issued in the cycle of a bank change or a swap request is dropped by the restart in the next cycle.
 
 End records
 ~~~~~~~~~~~
@@ -193,7 +262,7 @@ Triplicated state
      - Triplicated registers
    * - Table
      - active bank, seen bank select and run state, pending bank changes, open crossing and its slot, start-up
-       writer, scrub phase and cursor, readback busy and cursor, end record held
+       writer, scrub phase and cursor, readback busy, cursor and shadow-bank safety, end record held
    * - Packer
      - write phase, staging base and count, fill of the word in the RAM, committed, fetch and emit pointers,
        free space, fetch in flight and the last stub of the word it fetches, crossing slot, passed, admitted,
