@@ -10,8 +10,8 @@ Acceptance table
 ----------------
 
 The table is built from eight lanes (``hsl_table_lane``) and one control unit (``hsl_table_ctrl``).
-``hsl_table`` holds the instances, their wiring and three gates at its ports, which form ``cand_ready_o``,
-``end_ready_o`` and ``seu_o`` from register outputs of the units. Neither unit has a path from an input to an
+``hsl_table`` holds the instances and their wiring, and forms ``cand_ready_o``, ``end_ready_o`` and ``seu_o``
+at its ports with one gate each from register outputs of the units. Neither unit has a path from an input to an
 output, so each can be laid out alone against the unit constraints.
 
 .. list-table:: Table units
