@@ -490,6 +490,29 @@ review.
        latency from the last hit to the last trailer word must not exceed 700 cycles. The 512-stub crossings
        take 745 cycles, so the test is listed as a known failure.
      - Latency target, boundary merge
+   * - ``edge_columns_overflow_latency``
+     - Both edge columns of every boundary full on both layers in one-row clusters, with one row in four or
+       eight in time and the others at two times that the stores discard. The first 64 rows of each right
+       side fill its open-cluster table and the other 192 leave as overflow clusters, and 64 clusters in
+       column 62 hold the table of bus 0 so that 131 of the first 132 rows of column 63 overflow as well. Four
+       crossings 1,200 cycles apart, two phases of the in-time rows, 472 stubs each. Every frame must be
+       exact, ``table_full_clusters`` and ``CNT_CLUSTER_TABLE_FULL`` must match the model, and the latency
+       must not exceed 700 cycles.
+     - Latency target, open-cluster table, boundary merge
+   * - ``edge_columns_back_to_back``
+     - Three pairs of crossings 640 cycles apart, each pair from an idle block: two of the 512-stub
+       crossings of ``edge_columns_latency``, then one of ``edge_columns_overflow_latency`` before and after
+       such a crossing. Every frame must be exact, and both crossings of each pair must meet the latency
+       target.
+     - Latency target, boundary merge at the minimum spacing
+   * - ``edge_density_random_latency``
+     - 20 crossings 640 cycles apart with ``IDLE_CLOSE`` set to 8. For each boundary and crossing the density
+       of each edge column is drawn from empty to full, as four-row clusters with alternating times and the
+       right side moved down by zero to three rows, or in one boundary of four as the one-row clusters of
+       ``edge_columns_overflow_latency``. Both layers get the same hits and the busiest bus sends at full
+       rate. Every frame must be exact, and every crossing that passes at most 512 stubs must meet the
+       latency target. ``+first`` and ``+spacing`` replay one crossing alone.
+     - Latency target, boundary merge
    * - ``stale_rows_crossings``
      - On every bus of both layers, columns of hits one to five columns apart whose rows alternate between two
        sets one row apart, so every hit sits next to a row stored two or more columns back. The same crossing

@@ -196,6 +196,267 @@
     check_latency(700);
   endtask
 
+  // Times of one row of both edge columns of a boundary in one-row clusters. In-time rows are every
+  // fourth row from phase in rows 0 to 63 and every eighth row below them, from phase on the left side
+  // and from phase + 4 on the right, so no in-time rows of the two sides lie within the row tolerance.
+  // The other rows alternate between two times that the stores discard, so no two rows of a column
+  // join. The right side repeats the left side's times in rows 0 to 63. At boundary 1 the left side
+  // keeps every eighth row in time throughout, so that band 0 of region 0 stays within the window.
+  function automatic void split_edge_times(input int boundary, input int phase, input int row,
+                                           inout int left_toa, inout int right_toa);
+    bit left_in_time;
+    bit right_in_time;
+    left_in_time = row % (row < 64 && boundary > 1 ? 4 : 8) == phase;
+    right_in_time = row < 64 ? row % 4 == phase : row % 8 == (phase + 4) % 8;
+    left_toa = left_in_time ? 20 : left_toa == 200 ? 220 : 200;
+    right_toa = right_in_time ? 20 : right_toa == 200 ? 220 : 200;
+  endfunction
+
+  // Both edge columns of every boundary full on both layers in one-row clusters. Rows 0 to 63 of the
+  // right side take all 64 entries of its open-cluster table and rows 64 to 255 leave as overflow
+  // clusters. Bus 0 also sends 64 clusters in column 62 at rows 128 to 254, which hold its table while
+  // column 63 streams, so rows 0 to 129 and row 131 of column 63 overflow too and the right side of
+  // boundary 1 finds no left run there.
+  function automatic int split_edge_columns_crossing(input int phase);
+    int handle;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int row = 128; row < 256; row += 2) hm_gen_pixel(layer, 62, row, 240, 6);
+      for (int boundary = 1; boundary < 8; boundary++) begin
+        int left_toa;
+        int right_toa;
+        left_toa = 0;
+        right_toa = 0;
+        for (int row = 0; row < 256; row++) begin
+          split_edge_times(boundary, phase, row, left_toa, right_toa);
+          hm_gen_pixel(layer, 64 * boundary - 1, row, left_toa, 6);
+          hm_gen_pixel(layer, 64 * boundary, row, right_toa, 6);
+        end
+      end
+    end
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
+    return handle;
+  endfunction
+
+  // Cycles of the header and of the last trailer word of every stub frame, by crossing number
+  longint edge_header_cycle[int];
+  longint edge_end_cycle[int];
+
+  task automatic watch_frame_ends();
+    int number;
+    int body;
+    body = -1;
+    while (trailer_capture) begin
+      @(negedge clk);
+      if (rst_n !== 1'b1 || (out_ctrl === 1'b1 && out_data === IdleWord)) continue;
+      if (out_ctrl === 1'b1 && out_data[31:24] == 8'h10) begin
+        number = int'(out_data[15:0]);
+        edge_header_cycle[number] = cycle;
+        body = -1;
+      end else if (out_ctrl === 1'b1 && out_data[31:28] == 4'h2 && edge_header_cycle.exists(number)) begin
+        body = 0;
+      end else if (out_ctrl === 1'b0 && body >= 0) begin
+        body++;
+        if (body == 16) edge_end_cycle[number] = cycle;
+      end
+    end
+  endtask
+
+  // Start keeping the trailers of every stub frame
+  task automatic edge_trailers_start();
+    seen_trailers.delete();
+    edge_header_cycle.delete();
+    edge_end_cycle.delete();
+    trailer_capture = 1'b1;
+    fork
+      capture_trailers();
+      watch_frame_ends();
+    join_none
+  endtask
+
+  // Print the boundary counts of every kept trailer; with overflow set, a frame without an overflow
+  // cluster fails, because the crossing was built to fill the tables
+  task automatic edge_trailers_report(input bit overflow);
+    trailer_capture = 1'b0;
+    foreach (seen_trailers[index]) begin
+      int number;
+      number = seen_trailers[index].number;
+      $display("tb: frame %0d: %0d stubs, %0d passed, %0d truncated, clusters %0d top %0d bottom, %0d merged, %0d overflow, header to last word %0d cycles",
+               number, seen_trailers[index].stubs, seen_trailers[index].field[26], seen_trailers[index].field[28],
+               seen_trailers[index].field[16], seen_trailers[index].field[17], seen_trailers[index].field[18],
+               seen_trailers[index].field[20], edge_end_cycle.exists(number) && edge_header_cycle.exists(number) ?
+               edge_end_cycle[number] - edge_header_cycle[number] : -1);
+      if (overflow && seen_trailers[index].field[20] == 0) begin
+        fail($sformatf("frame %0d: no overflow cluster counted", seen_trailers[index].number));
+      end
+    end
+  endtask
+
+  // Trailer latency when both edge columns of every boundary overflow the open-cluster tables
+  task automatic test_edge_columns_overflow_latency();
+    int phases[4] = '{0, 0, 2, 2};
+    bring_up();
+    hm_require_exact(1);
+    edge_trailers_start();
+    foreach (phases[index]) begin
+      int handle;
+      handle = split_edge_columns_crossing(phases[index]);
+      $display("tb: crossing %0d: edge columns in one-row clusters, rows %0d mod 4 in time, %0d words", index,
+               phases[index], hm_xing_total(handle));
+      hits.run_crossing(handle, xing_defaults(1200));
+    end
+    sb.drain();
+    edge_trailers_report(1'b1);
+    if (seen_trailers.size() != $size(phases)) begin
+      fail($sformatf("%0d frames seen, expected %0d", seen_trailers.size(), $size(phases)));
+    end
+    i2c.reg_check_model(RegCntClusterTableFull, "CNT_CLUSTER_TABLE_FULL");
+    sb.check_reject_counters();
+    report_checks("edge_columns_overflow_latency");
+    $display("tb: most stubs passed in one crossing: %0d", hm_passed_max());
+    check_latency(700);
+  endtask
+
+  // Pairs of crossings with both edge columns of every boundary full, the second starting 640 cycles
+  // after the first, each pair from an idle block
+  task automatic test_edge_columns_back_to_back();
+    string labels[2] = '{"one full column a side at every boundary", "edge columns in one-row clusters"};
+    bit    split[3][2] = '{'{1'b0, 1'b0}, '{1'b1, 1'b0}, '{1'b0, 1'b1}};
+    bring_up();
+    hm_require_exact(1);
+    edge_trailers_start();
+    foreach (split[pair]) begin
+      for (int index = 0; index < 2; index++) begin
+        int handle;
+        handle = split[pair][index] ? split_edge_columns_crossing(0) : edge_columns_stubs_crossing();
+        $display("tb: pair %0d crossing %0d: %s, %0d words", pair, index, labels[split[pair][index]],
+                 hm_xing_total(handle));
+        hits.run_crossing(handle, xing_defaults(640));
+      end
+      sb.drain();
+      $display("tb: pair %0d done, latency max so far %0d cycles", pair, hm_latency_max());
+    end
+    edge_trailers_report(1'b0);
+    if (seen_trailers.size() != 2 * $size(split)) begin
+      fail($sformatf("%0d frames seen, expected %0d", seen_trailers.size(), 2 * $size(split)));
+    end
+    i2c.reg_check_model(RegCntClusterTableFull, "CNT_CLUSTER_TABLE_FULL");
+    sb.check_reject_counters();
+    report_checks("edge_columns_back_to_back");
+    $display("tb: most stubs passed in one crossing: %0d", hm_passed_max());
+    check_latency(700);
+  endtask
+
+  // One crossing of edge columns at densities drawn per boundary and side: each row group of four, or
+  // each row in split mode, is present with a chance of level in four. Four-row groups alternate between
+  // times 20 apart and the right side is moved down by a drawn shift. Split mode takes the times of
+  // split_edge_columns_crossing. Both layers get the same hits, and the busiest bus sends at full rate.
+  function automatic int edge_density_crossing(input int index);
+    int    handle;
+    int    bus_hits[2][8];
+    int    busiest;
+    string levels;
+    handle = hm_xing_new();
+    hm_gen_clear();
+    bus_hits = '{default: 0};
+    levels = "";
+    for (int boundary = 1; boundary < 8; boundary++) begin
+      int left_level;
+      int right_level;
+      int shift;
+      int split_mode;
+      int left_toa;
+      int right_toa;
+      left_level = hm_gen_random(5);
+      right_level = hm_gen_random(5);
+      shift = hm_gen_random(4);
+      split_mode = hm_gen_random(4) == 0;
+      levels = {levels, $sformatf(" %0d%s%0d", left_level, split_mode ? "s" : "/", right_level)};
+      left_toa = 0;
+      right_toa = 0;
+      for (int row = 0; row < 256; row++) begin
+        int left_row;
+        int right_row;
+        int draw;
+        if (split_mode) begin
+          left_row = row;
+          right_row = row;
+          split_edge_times(boundary, 0, row, left_toa, right_toa);
+        end else begin
+          if (row % 4 != 0) continue;
+          left_row = row;
+          right_row = row + shift;
+          left_toa = (row / 4) % 2 ? 40 : 20;
+          right_toa = left_toa;
+        end
+        draw = hm_gen_random(4);
+        if (draw < left_level) begin
+          for (int layer = 0; layer < 2; layer++) begin
+            for (int line = 0; line < (split_mode ? 1 : 4); line++) begin
+              hm_gen_pixel(layer, 64 * boundary - 1, left_row + line, left_toa, 6);
+              bus_hits[layer][boundary-1]++;
+            end
+          end
+        end
+        draw = hm_gen_random(4);
+        if (draw < right_level) begin
+          for (int layer = 0; layer < 2; layer++) begin
+            for (int line = 0; line < (split_mode ? 1 : 4); line++) begin
+              if (right_row + line > 255) continue;
+              hm_gen_pixel(layer, 64 * boundary, right_row + line, right_toa, 6);
+              bus_hits[layer][boundary]++;
+            end
+          end
+        end
+      end
+    end
+
+    // Keep one pair in the body of bus 0 when every side came out empty, so the crossing has a last hit
+    busiest = 0;
+    foreach (bus_hits[layer, bus]) busiest = bus_hits[layer][bus] > busiest ? bus_hits[layer][bus] : busiest;
+    if (busiest == 0) begin
+      for (int layer = 0; layer < 2; layer++) hm_gen_pixel(layer, 20, 100, 30, 6);
+      busiest = 1;
+    end
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, busiest));
+    $display("tb: crossing %0d: levels left%sright by boundary:%s, busiest bus %0d words, %0d words", index,
+             "/", levels, busiest, hm_xing_total(handle));
+    return handle;
+  endfunction
+
+  // Trailer latency over crossings of random edge-column density at the minimum spacing. To replay one
+  // crossing, the crossings before +first are drawn and dropped, and +spacing sets the distance of the
+  // starts.
+  task automatic test_edge_density_random_latency();
+    int crossings;
+    int first;
+    int spacing;
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 20;
+    if (!$value$plusargs("first=%d", first)) first = 0;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 640;
+    bring_up();
+    i2c.reg_write(RegIdleClose, 8);
+    hm_require_exact(1);
+    edge_trailers_start();
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      handle = edge_density_crossing(index);
+      if (index < first) hm_xing_discard(handle, 0);
+      else hits.run_crossing(handle, xing_defaults(spacing));
+    end
+    sb.drain();
+    edge_trailers_report(1'b0);
+    if (seen_trailers.size() != crossings - first) begin
+      fail($sformatf("%0d frames seen, expected %0d", seen_trailers.size(), crossings - first));
+    end
+    i2c.reg_check_model(RegCntClusterTableFull, "CNT_CLUSTER_TABLE_FULL");
+    sb.check_reject_counters();
+    report_checks("edge_density_random_latency");
+    $display("tb: most stubs passed in one crossing: %0d", hm_passed_max());
+    check_latency(700);
+  endtask
+
   task automatic run_cluster_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -203,6 +464,9 @@
       "hot_edge_column_split": test_hot_edge_column_split();
       "stale_rows_crossings": test_stale_rows_crossings();
       "edge_columns_latency": test_edge_columns_latency();
+      "edge_columns_overflow_latency": test_edge_columns_overflow_latency();
+      "edge_columns_back_to_back": test_edge_columns_back_to_back();
+      "edge_density_random_latency": test_edge_density_random_latency();
       default: found = 1'b0;
     endcase
   endtask
