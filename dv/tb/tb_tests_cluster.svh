@@ -246,19 +246,26 @@
   task automatic watch_frame_ends();
     int number;
     int body;
+    bit in_frame;
+    in_frame = 1'b0;
     body = -1;
     while (trailer_capture) begin
       @(negedge clk);
       if (rst_n !== 1'b1 || (out_ctrl === 1'b1 && out_data === IdleWord)) continue;
-      if (out_ctrl === 1'b1 && out_data[31:24] == 8'h10) begin
+      if (out_ctrl === 1'b1 && out_data[31:28] == 4'h1) begin
+        in_frame = out_data[27:24] == 4'h0;
         number = int'(out_data[15:0]);
-        edge_header_cycle[number] = cycle;
+        if (in_frame) edge_header_cycle[number] = cycle;
         body = -1;
-      end else if (out_ctrl === 1'b1 && out_data[31:28] == 4'h2 && edge_header_cycle.exists(number)) begin
+      end else if (out_ctrl === 1'b1 && out_data[31:28] == 4'h2 && in_frame) begin
         body = 0;
       end else if (out_ctrl === 1'b0 && body >= 0) begin
         body++;
-        if (body == 16) edge_end_cycle[number] = cycle;
+        if (body == 16) begin
+          edge_end_cycle[number] = cycle;
+          in_frame = 1'b0;
+          body = -1;
+        end
       end
     end
   endtask
@@ -365,7 +372,7 @@
       int left_level;
       int right_level;
       int shift;
-      int split_mode;
+      bit split_mode;
       int left_toa;
       int right_toa;
       left_level = hm_gen_random(5);
@@ -420,8 +427,8 @@
       busiest = 1;
     end
     void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, busiest));
-    $display("tb: crossing %0d: levels left%sright by boundary:%s, busiest bus %0d words, %0d words", index,
-             "/", levels, busiest, hm_xing_total(handle));
+    $display("tb: crossing %0d: levels left/right by boundary (s for one-row clusters):%s, busiest bus %0d words, %0d words",
+             index, levels, busiest, hm_xing_total(handle));
     return handle;
   endfunction
 
