@@ -459,9 +459,10 @@ The runs are walked while the crossing streams, in the order the specification g
   already merged.
   Each side places one ``hsl_cluster_fragment_store``, which holds the SRAM with its SECDED encoder and
   decoder, the buffer of recent fragments and the read register.
-* The merged records and the lone fragments pass through three emission stages (union, sums and
-  differences, output record) into an eight-entry output queue. Both are in ``hsl_boundary_output``, which
-  also keeps the room count that lets the walk step.
+* The walk forms the union of the left run's record with the records of the first two right runs beside
+  its compares, so a pair only selects one of them. The merged records and the lone fragments pass through
+  three emission stages (record, sums and differences, output record) into an eight-entry output queue.
+  Both are in ``hsl_boundary_output``, which also keeps the room count that lets the walk step.
 
 Each walk step compares the left run at the head with the first two right runs in parallel. When the first
 right run ends before the left run and can neither pair nor leave as a lone fragment, its step would only move
@@ -473,6 +474,14 @@ fragment is kept in one flag per fragment number and side, cleared when the walk
 the crossing ends. The result therefore depends only on the hit lists, whichever bus reaches the boundary first.
 A merged pair leaves at once, and an unmerged fragment of either side leaves when its last run is passed. The
 last run is the one that ends at the largest row of the fragment in the boundary column.
+
+The walk never looks these flags up by fragment number. Each run copies the flag of its fragment when it
+enters its walk queue, and a merge or a run read with a double error sets the copy of every queued run of
+that fragment in the same cycle. The walk therefore reads the flags of the left head and of the first two
+right runs from flops. The left walk queue is a six-entry FIFO behind a head register, and a run goes
+straight into the head register when the FIFO is empty, so the walk starts from flops on both sides without
+a cycle more on the way in. The assertions ``LeftFlagStale``, ``HeadFlagStale`` and
+``NextFlagStale`` check every copy that the walk reads against the flag array.
 
 The output of boundary ``b`` goes to region ``b`` as an edge cluster when its center lies
 in region ``b``, and to region ``b - 1`` as a body cluster otherwise.
@@ -505,12 +514,12 @@ of each edge column. Only the body queues hold more than 4,096 bits, and they ar
      - 352 bits of flops
    * - Left walk queue, one per boundary
      - ``hsl_boundary_merger``
-     - 8 of 125 bits
-     - 1,000 bits of flops
+     - 7 of 125 bits (a head register and a FIFO of 6)
+     - 875 bits of flops and a merged flag
    * - Right walk queue, one per boundary
      - ``hsl_boundary_merger``
      - 6 of 116 bits
-     - 696 bits of flops
+     - 696 bits of flops and 6 merged flags
    * - Recent fragments, one per store side
      - ``hsl_cluster_fragment_store``
      - 4 of 82 bits (left) or 81 bits (right)

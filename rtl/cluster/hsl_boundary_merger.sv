@@ -97,9 +97,7 @@ module hsl_boundary_merger
 
   typedef struct packed {
     logic valid;
-    logic pair;
-    cluster_raw_t first;
-    cluster_raw_t second;
+    cluster_raw_t record;
     logic [SlotWidth-1:0] tag;
   } event_t;
 
@@ -159,7 +157,12 @@ module hsl_boundary_merger
   left_item_t                             left_head;
   logic                                   left_empty;
   logic                                   left_pop;
-  logic        [ $clog2(FifoDepth+1)-1:0] left_count;
+  logic        [         CreditWidth-1:0] left_count;
+  left_item_t                             left_fifo_head;
+  logic                                   left_fifo_empty;
+  logic                                   left_fifo_push;
+  logic                                   left_fifo_pop;
+  logic        [   $clog2(FifoDepth)-1:0] left_fifo_count;
   logic                                   right_push;
   right_item_t                            right_item;
   right_item_t                            right_head;
@@ -300,25 +303,54 @@ module hsl_boundary_merger
   assign left_push  = left_fetch_q.valid;
   assign right_push = right_fetch_q.valid;
 
+  // Left walk queue: a FIFO behind a head register, so that the walk starts from flops and not
+  // from the FIFO's read pointer. A run goes straight to the head when the FIFO is empty. The
+  // credits hold at most seven runs in both, and the FIFO holds none while the head is empty.
+  logic       left_head_valid_q;
+  left_item_t left_head_q;
+  logic       left_head_load;
+
+  assign left_head_load = !left_head_valid_q || left_pop;
+  assign left_fifo_pop  = left_head_load && !left_fifo_empty;
+  assign left_fifo_push = left_push && !(left_head_load && left_fifo_empty);
+
   hsl_fifo #(
       .Width($bits(left_item_t)),
-      .Depth(FifoDepth)
+      .Depth(FifoDepth - 2)
   ) u_left_fifo (
       .clk_i     (clk_i),
       .rst_tmr_ni(rst_tmr_ni),
       .clear_i   (1'b0),
-      .push_i    (left_push),
+      .push_i    (left_fifo_push),
       .data_i    (left_item),
       .full_o    (),
-      .pop_i     (left_pop),
-      .data_o    (left_head),
-      .empty_o   (left_empty),
-      .count_o   (left_count),
+      .pop_i     (left_fifo_pop),
+      .data_o    (left_fifo_head),
+      .empty_o   (left_fifo_empty),
+      .count_o   (left_fifo_count),
       .seu_o     (left_fifo_seu)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_head_valid_q <= 1'b0;
+      left_head_q <= '0;
+    end else if (left_head_load) begin
+      left_head_valid_q <= !left_fifo_empty || left_push;
+      left_head_q <= left_fifo_empty ? left_item : left_fifo_head;
+    end
+  end
+
+  assign left_head  = left_head_q;
+  assign left_empty = !left_head_valid_q;
+  assign left_count = CreditWidth'(left_fifo_count) + CreditWidth'(left_head_valid_q);
+
   // Right walk queue with its first two runs visible
+  logic                         walk_done;
   right_item_t [RightDepth-1:0] right_queue_q;
+  logic        [RightDepth-1:0] right_flags_q;
+  logic        [RightDepth-1:0] right_flags;
+  logic                         right_item_flag;
 
   assign right_empty = (right_count == '0);
   assign right_has_next = (32'(right_count) >= 2);
@@ -350,27 +382,44 @@ module hsl_boundary_merger
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       right_queue_q <= '0;
+      right_flags_q <= '0;
       right_count   <= '0;
     end else begin
       right_item_t [RightDepth-1:0] queue;
+      logic        [RightDepth-1:0] flags;
       queue = right_queue_q;
+      flags = right_flags;
       for (int index = 0; index < RightDepth; index++) begin
         case (right_pops)
-          2'd1: if (index + 1 < RightDepth) queue[index] = right_queue_q[index+1];
-          2'd2: if (index + 2 < RightDepth) queue[index] = right_queue_q[index+2];
-          default: queue[index] = right_queue_q[index];
+          2'd1: begin
+            if (index + 1 < RightDepth) begin
+              queue[index] = right_queue_q[index+1];
+              flags[index] = right_flags[index+1];
+            end
+          end
+          2'd2: begin
+            if (index + 2 < RightDepth) begin
+              queue[index] = right_queue_q[index+2];
+              flags[index] = right_flags[index+2];
+            end
+          end
+          default: begin
+            queue[index] = right_queue_q[index];
+            flags[index] = right_flags[index];
+          end
         endcase
       end
       if (right_push) begin
         queue[right_kept] = right_item;
+        flags[right_kept] = right_item_flag;
       end
       right_queue_q <= queue;
+      right_flags_q <= walk_done ? '0 : flags;
       right_count   <= right_push ? right_kept_plus : right_kept;
     end
   end
 
   // Fetch left runs as the left clusterer scans its last column
-  logic walk_done;
   logic left_run_is_eoc;
 
   assign left_run_is_eoc = left_run_in.eoc;
@@ -498,7 +547,6 @@ module hsl_boundary_merger
 
   assign left_ready = !left_empty && !left_head.eoc;
   assign left_at_end = !left_empty && left_head.eoc;
-  assign left_head_merged = left_merged_q[left_head.frag];
   assign right_ready = !right_empty && !right_head.eoc;
   assign right_at_end = !right_empty && right_head.eoc;
 
@@ -524,10 +572,9 @@ module hsl_boundary_merger
   // A right run that can neither pair nor leave and ends before the left run is stepped over in
   // the same cycle, because its step changes nothing but the right pointer
   assign skip = left_ready && right_ready && right_has_next && !right_next.eoc && !left_first[0] &&
-                (!candidate[0] || right_merged_q[right_head.frag]) &&
-                (!right_head.last_run || right_merged_q[right_head.frag]);
+                (!candidate[0] || right_flags_q[0]) && (!right_head.last_run || right_flags_q[0]);
   assign right_run = skip ? right_next : right_head;
-  assign right_run_merged = right_merged_q[right_run.frag];
+  assign right_run_merged = skip ? right_flags_q[1] : right_flags_q[0];
   assign pair = left_ready && right_ready && candidate[skip] && !right_run_merged;
 
   always_comb begin
@@ -551,6 +598,34 @@ module hsl_boundary_merger
     step && skip && advance_right, (step && (skip ^ advance_right)) || walk_done
   };
 
+  // Form the union with both right runs beside the compares, so that a pair only selects one. The
+  // edge-column fields are those of the left run.
+  cluster_raw_t [1:0] union_record;
+
+  always_comb begin
+    for (int option = 0; option < 2; option++) begin
+      logic [TotSumWidth:0] tot_total;
+      union_record[option] = left_head.record;
+      if (right_option[option].record.col_min < left_head.record.col_min) begin
+        union_record[option].col_min = right_option[option].record.col_min;
+      end
+      if (right_option[option].record.col_max > left_head.record.col_max) begin
+        union_record[option].col_max = right_option[option].record.col_max;
+      end
+      if (right_option[option].record.row_min < left_head.record.row_min) begin
+        union_record[option].row_min = right_option[option].record.row_min;
+      end
+      if (right_option[option].record.row_max > left_head.record.row_max) begin
+        union_record[option].row_max = right_option[option].record.row_max;
+      end
+      if (right_option[option].record.time_min < left_head.record.time_min) begin
+        union_record[option].time_min = right_option[option].record.time_min;
+      end
+      tot_total = {1'b0, left_head.record.tot_sum} + {1'b0, right_option[option].record.tot_sum};
+      union_record[option].tot_sum = tot_total[TotSumWidth] ? '1 : tot_total[TotSumWidth-1:0];
+    end
+  end
+
   always_comb begin
     logic lone_left;
     logic lone_right;
@@ -564,19 +639,17 @@ module hsl_boundary_merger
                  !right_run.lost;
     if (pair) begin
       event_now.valid  = 1'b1;
-      event_now.pair   = 1'b1;
-      event_now.first  = left_head.record;
-      event_now.second = right_run.record;
+      event_now.record = union_record[skip];
     end else if (lone_left) begin
-      event_now.valid = 1'b1;
-      event_now.first = left_head.record;
+      event_now.valid  = 1'b1;
+      event_now.record = left_head.record;
       if (lone_right) begin
-        event_extra.valid = 1'b1;
-        event_extra.first = right_run.record;
+        event_extra.valid  = 1'b1;
+        event_extra.record = right_run.record;
       end
     end else if (lone_right) begin
-      event_now.valid = 1'b1;
-      event_now.first = right_run.record;
+      event_now.valid  = 1'b1;
+      event_now.record = right_run.record;
     end
   end
 
@@ -605,6 +678,52 @@ module hsl_boundary_merger
       end
     end
   end
+
+  // Merged flags of the runs the walk can see. Each run takes the flag of its fragment when it
+  // enters a queue, and a merge marks every queued run of the fragment in the same cycle, so the
+  // walk never looks a fragment up in the merged arrays.
+  logic                  left_set;
+  logic                  right_head_set;
+  logic                  right_next_set;
+  logic                  left_head_merged_q;
+  logic                  left_load_flag;
+  logic [RightDepth-1:0] head_frag_match;
+  logic [RightDepth-1:0] next_frag_match;
+
+  assign left_set = step && (pair || (left_ready && left_head.lost));
+  assign right_head_set = step && ((pair && !skip) || (right_ready && right_head.lost));
+  assign right_next_set = step && skip && (pair || right_next.lost);
+
+  always_comb begin
+    for (int index = 0; index < RightDepth; index++) begin
+      head_frag_match[index] = (right_queue_q[index].frag == right_head.frag);
+      next_frag_match[index] = (right_queue_q[index].frag == right_next.frag);
+      right_flags[index] = right_flags_q[index] || (right_head_set && head_frag_match[index]) ||
+                           (right_next_set && next_frag_match[index]);
+    end
+  end
+
+  assign right_item_flag = right_merged_q[right_item.frag] ||
+                           (right_head_set && right_item.frag == right_head.frag) ||
+                           (right_next_set && right_item.frag == right_next.frag);
+
+  assign left_load_flag = left_fifo_empty ?
+      (left_merged_q[left_item.frag] || (left_set && left_item.frag == left_head.frag)) :
+      (left_merged_q[left_fifo_head.frag] || (left_set && left_fifo_head.frag == left_head.frag));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_head_merged_q <= 1'b0;
+    end else if (walk_done) begin
+      left_head_merged_q <= 1'b0;
+    end else if (left_head_load) begin
+      left_head_merged_q <= left_load_flag;
+    end else if (left_set) begin
+      left_head_merged_q <= 1'b1;
+    end
+  end
+
+  assign left_head_merged = left_head_merged_q;
 
   assign merged_o = step && pair;
   assign merged_tag_o = ctrl_q.walk_tag;
@@ -654,9 +773,7 @@ module hsl_boundary_merger
       .rst_tmr_ni    (rst_tmr_ni),
       .rst_ni        (rst_ni),
       .event_valid_i (emit_event.valid),
-      .event_pair_i  (emit_event.pair),
-      .event_first_i (emit_event.first),
-      .event_second_i(emit_event.second),
+      .event_record_i(emit_event.record),
       .event_tag_i   (emit_event.tag),
       .room_o        (out_room),
       .busy_o        (emit_busy),
@@ -681,6 +798,14 @@ module hsl_boundary_merger
                     clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LeftPastEnd, left_pop && left_empty, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(DoneWithRightStep, walk_done && step && (skip || advance_right), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LeftHeadEmpty, !left_head_valid_q && !left_fifo_empty, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LeftFlagStale,
+                    left_ready && left_head_merged_q != left_merged_q[left_head.frag], clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(HeadFlagStale,
+                    right_ready && right_flags_q[0] != right_merged_q[right_head.frag], clk_i,
+                    rst_ni)
+  `HSL_ASSERT_NEVER(NextFlagStale, right_ready && right_has_next && !right_next.eoc &&
+                    right_flags_q[1] != right_merged_q[right_next.frag], clk_i, rst_ni)
   `HSL_ASSERT(
       LeftCreditKept,
       32'(left_credit_q) + 32'(left_count) + 32'(left_inflight_q) + 32'(left_fetch_q.valid) == FifoDepth - 1,

@@ -9,9 +9,7 @@ module hsl_boundary_output
     input  logic         [          2:0] rst_tmr_ni,
     input  logic                         rst_ni,
     input  logic                         event_valid_i,
-    input  logic                         event_pair_i,
-    input  cluster_raw_t                 event_first_i,
-    input  cluster_raw_t                 event_second_i,
+    input  cluster_raw_t                 event_record_i,
     input  logic         [SlotWidth-1:0] event_tag_i,
     output logic                         room_o,
     output logic                         busy_o,
@@ -53,7 +51,7 @@ module hsl_boundary_output
   logic [    OutCreditWidth-1:0] out_credit_q;
   logic [$clog2(OutDepth+1)-1:0] out_count;
 
-  // Emission: union, then sums and differences, then the record
+  // Emission: the record, then sums and differences, then the output record
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m1_q <= '0;
@@ -61,27 +59,9 @@ module hsl_boundary_output
       m3_valid_q <= 1'b0;
       m3_q <= '0;
     end else begin
-      cluster_raw_t union_record;
-      logic [TotSumWidth:0] tot_total;
       cluster_t finished;
-      union_record = event_first_i;
-      if (event_pair_i) begin
-        if (event_second_i.col_min < union_record.col_min)
-          union_record.col_min = event_second_i.col_min;
-        if (event_second_i.col_max > union_record.col_max)
-          union_record.col_max = event_second_i.col_max;
-        if (event_second_i.row_min < union_record.row_min)
-          union_record.row_min = event_second_i.row_min;
-        if (event_second_i.row_max > union_record.row_max)
-          union_record.row_max = event_second_i.row_max;
-        if (event_second_i.time_min < union_record.time_min) begin
-          union_record.time_min = event_second_i.time_min;
-        end
-        tot_total = {1'b0, event_first_i.tot_sum} + {1'b0, event_second_i.tot_sum};
-        union_record.tot_sum = tot_total[TotSumWidth] ? '1 : tot_total[TotSumWidth-1:0];
-      end
       m1_q.valid <= event_valid_i;
-      m1_q.record <= union_record;
+      m1_q.record <= event_record_i;
       m1_q.tag <= event_tag_i;
 
       m2_q.valid <= m1_q.valid;
@@ -160,10 +140,10 @@ module hsl_boundary_output
   assign out_valid_o = !out_empty;
   assign {out_cluster_o, out_upper_o, out_tag_o} = out_word;
 
-  // Edge-column fields of the second record are not carried into the union
+  // Edge-column fields of the record are not carried into the cluster
   logic unused;
-  assign unused = ^{event_second_i.overflow, event_second_i.in_first, event_second_i.first_row_max,
-                    event_second_i.in_last, event_second_i.last_row_max};
+  assign unused = ^{m1_q.record.overflow, m1_q.record.in_first, m1_q.record.first_row_max,
+                    m1_q.record.in_last, m1_q.record.last_row_max};
 
   `HSL_ASSERT(
       OutCreditKept,
