@@ -50,8 +50,8 @@ every stage reads state written by the hit before it and forwards that hit, the 
 cycle through any merge pattern.
 
 The clusterer is split into the submodules below. ``hsl_clusterer`` keeps the pipeline registers of the
-read, translate, label and record stages, the open table with its emission select, and the crossing
-sequencing.
+read, translate, label and record stages and the crossing sequencing, whose group numbers and crossing tags
+the open table reads.
 
 .. list-table::
    :header-rows: 1
@@ -69,6 +69,9 @@ sequencing.
    * - ``hsl_cluster_labeller``
      - Label resolution of the four neighbours against the previous hit, the surviving label, and the absorbed
        and member flags.
+   * - ``hsl_cluster_table``
+     - Open, waiting and absorbed entries of the open table, their crossing tags and close groups, the
+       free-entry and overflow test, and the emission select with the next group numbers.
    * - ``hsl_cluster_close_keys``
      - Close key of every entry, the last-column key fold and the forwarded close compares.
    * - ``hsl_cluster_records``

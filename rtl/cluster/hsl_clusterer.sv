@@ -55,59 +55,6 @@ module hsl_clusterer
   typedef logic [LabelWidth-1:0] label_t;
   typedef logic [KeyWidth-1:0] key_t;
 
-  localparam int unsigned CountLeaves = 2 ** $clog2(NumEntries);
-
-  // Count of ones, saturated at three, added in a tree of pairs so it stays shallow
-  function automatic logic [1:0] ones_sat3(input logic [NumEntries-1:0] bits);
-    logic [CountLeaves-1:0][1:0] count;
-    count = '0;
-    for (int index = 0; index < NumEntries; index++) begin
-      count[index] = {1'b0, bits[index]};
-    end
-    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
-      for (int index = 0; index < width; index++) begin
-        logic [2:0] sum;
-        sum = count[2*index] + count[2*index+1];
-        count[index] = (sum > 3'd3) ? 2'd3 : sum[1:0];
-      end
-    end
-    return count[0];
-  endfunction
-
-  // Whether two or more bits are set, found in a tree of pairs without a count
-  function automatic logic several_set(input logic [NumEntries-1:0] bits);
-    logic [CountLeaves-1:0] any;
-    logic [CountLeaves-1:0] many;
-    any  = '0;
-    many = '0;
-    for (int index = 0; index < NumEntries; index++) any[index] = bits[index];
-    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
-      for (int index = 0; index < width; index++) begin
-        many[index] = many[2*index] || many[2*index+1] || (any[2*index] && any[2*index+1]);
-        any[index]  = any[2*index] || any[2*index+1];
-      end
-    end
-    return many[0];
-  endfunction
-
-  // Lowest set bit, found in a tree of pairs
-  function automatic label_t first_set(input logic [NumEntries-1:0] bits);
-    logic   [CountLeaves-1:0] found;
-    label_t [CountLeaves-1:0] index_at;
-    found = '0;
-    for (int index = 0; index < CountLeaves; index++) begin
-      index_at[index] = label_t'(index);
-      if (index < NumEntries) found[index] = bits[index];
-    end
-    for (int width = CountLeaves / 2; width >= 1; width = width / 2) begin
-      for (int index = 0; index < width; index++) begin
-        index_at[index] = found[2*index] ? index_at[2*index] : index_at[2*index+1];
-        found[index] = found[2*index] || found[2*index+1];
-      end
-    end
-    return found[0] ? index_at[0] : '0;
-  endfunction
-
   // Control state, triplicated
   typedef struct packed {
     logic [SlotWidth-1:0]                 in_tag;
@@ -153,14 +100,6 @@ module hsl_clusterer
       .window_i   (toa_window_i),
       .window_o   (p1_q)
   );
-
-  // Storage
-  logic [NumEntries-1:0]                                     open_q;
-  logic [NumEntries-1:0]                                     wait_q;
-  logic [NumEntries-1:0]                                     absorbed_now_q;
-  logic [NumEntries-1:0]                                     absorbed_before_q;
-  logic [NumEntries-1:0][ SlotWidth-1:0]                     tag_q;
-  logic [NumEntries-1:0][GroupWidth-1:0]                     group_q;
 
   // Record-update stage registers, also the forwarding source for the next hit
   typedef struct packed {
@@ -354,14 +293,10 @@ module hsl_clusterer
   label_t                                     survivor;
   logic   [NumNeighbours-1:0]                 member;
   logic   [   NumEntries-1:0]                 close_vec;
-  logic   [   NumEntries-1:0]                 free_vec;
-  logic                                       table_full;
-  label_t                                     alloc_label;
   logic                                       at_last_col;
 
   assign hit = p2_q.valid;
   assign at_last_col = (p2_q.x == LocalColWidth'(LastLocalCol));
-  assign close_vec = hit ? (open_q & key_passed_q) : '0;
 
   hsl_cluster_labeller #(
       .LabelWidth   (LabelWidth),
@@ -385,31 +320,47 @@ module hsl_clusterer
       .member_o            (member)
   );
 
-  // Absorbed entries still taken at this hit, from the column step that the read stage found
-  logic [NumEntries-1:0] held;
-  logic [NumEntries-1:0] absorbed_vec;
+  // Open table, free entries and emission select
+  logic [NumEntries-1:0] taken;
+  logic                  select;
+  label_t                select_label;
+  logic                  tag_waiting;
+  logic                  tag_last;
+  logic [GroupWidth-1:0] issue_group;
+  logic [GroupWidth-1:0] emit_group;
 
-  always_comb begin
-    if (p2_q.same_column) begin
-      held = absorbed_now_q | absorbed_before_q;
-    end else if (p2_q.next_column) begin
-      held = absorbed_now_q;
-    end else begin
-      held = '0;
-    end
-    absorbed_vec = '0;
-    for (int k = 0; k < NumNeighbours; k++) begin
-      if (absorbed[k]) absorbed_vec[neighbour_label[k]] = 1'b1;
-    end
-  end
-
-  // Count free entries as if the hit closes its passed clusters, so the count starts at registers
-  assign free_vec = ~(open_q | wait_q | held);
-  assign table_full = (ones_sat3(~((open_q & ~key_passed_q) | held)) < 2'd3);
-  assign overflow = hit && !any_neighbour && table_full;
-  assign alloc_label = first_set(free_vec);
-  assign new_label = any_neighbour ? survivor : alloc_label;
-  assign key_written = (hit && !overflow) ? (NumEntries'(1) << new_label) : '0;
+  hsl_cluster_table #(
+      .NumEntries   (NumEntries),
+      .NumNeighbours(NumNeighbours)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .hit_i            (hit),
+      .last_i           (p2_q.last),
+      .same_column_i    (p2_q.same_column),
+      .next_column_i    (p2_q.next_column),
+      .any_neighbour_i  (any_neighbour),
+      .survivor_i       (survivor),
+      .absorbed_i       (absorbed),
+      .neighbour_label_i(neighbour_label),
+      .key_passed_i     (key_passed_q),
+      .in_tag_i         (ctrl_q.in_tag),
+      .emit_tag_i       (ctrl_q.emit_tag),
+      .issue_group_i    (ctrl_q.issue_group),
+      .emit_group_i     (ctrl_q.emit_group),
+      .emit_ready_i     (emit_ready_i),
+      .overflow_o       (overflow),
+      .new_label_o      (new_label),
+      .key_written_o    (key_written),
+      .close_o          (close_vec),
+      .taken_o          (taken),
+      .select_o         (select),
+      .select_label_o   (select_label),
+      .tag_waiting_o    (tag_waiting),
+      .tag_last_o       (tag_last),
+      .issue_group_o    (issue_group),
+      .emit_group_o     (emit_group)
+  );
 
 
   always_comb begin
@@ -459,126 +410,6 @@ module hsl_clusterer
       .record_key_i      (p3_q.close_key),
       .key_passed_o      (key_passed_q)
   );
-
-  // Emission select, oldest close group first
-  logic   [NumEntries-1:0] emit_candidates;
-  logic   [NumEntries-1:0] tag_waiting;
-  logic   [NumEntries-1:0] group_waiting;
-  logic                    select;
-  logic                    group_last;
-  logic                    tag_last;
-  label_t                  select_label;
-  logic   [NumEntries-1:0] now_waiting;
-  logic   [NumEntries-1:0] now_flushed;
-  logic                    group_issue;
-  logic                    flush_issue;
-  logic   [GroupWidth-1:0] flush_group;
-
-  always_comb begin
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      tag_waiting[entry] = wait_q[entry] && tag_q[entry] == ctrl_q.emit_tag;
-      group_waiting[entry] = wait_q[entry] && group_q[entry] == ctrl_q.emit_group;
-      emit_candidates[entry] = tag_waiting[entry] && group_waiting[entry];
-    end
-  end
-
-  assign select = (|emit_candidates) && emit_ready_i;
-  assign select_label = first_set(emit_candidates);
-  assign group_last = select && !several_set(emit_candidates);
-  assign tag_last = select && !several_set(tag_waiting);
-
-  // Absorbed entries of this column and the one before
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      absorbed_now_q <= '0;
-      absorbed_before_q <= '0;
-    end else if (p2_q.last) begin
-      absorbed_now_q <= '0;
-      absorbed_before_q <= '0;
-    end else if (hit) begin
-      if (p2_q.same_column) begin
-        absorbed_now_q <= absorbed_now_q | absorbed_vec;
-      end else if (p2_q.next_column) begin
-        absorbed_now_q <= absorbed_vec;
-        absorbed_before_q <= absorbed_now_q;
-      end else begin
-        absorbed_now_q <= absorbed_vec;
-        absorbed_before_q <= '0;
-      end
-    end
-  end
-
-  // Table state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q  <= '0;
-      wait_q  <= '0;
-      tag_q   <= '0;
-      group_q <= '0;
-    end else begin
-      logic [NumEntries-1:0] open_next;
-      logic [NumEntries-1:0] wait_next;
-      open_next = open_q;
-      wait_next = wait_q;
-      if (select) wait_next[select_label] = 1'b0;
-      if (hit) begin
-        open_next = open_next & ~close_vec;
-        wait_next = wait_next | close_vec;
-        for (int k = 0; k < NumNeighbours; k++) begin
-          if (absorbed[k]) open_next[neighbour_label[k]] = 1'b0;
-        end
-        if (overflow) begin
-          wait_next[alloc_label] = 1'b1;
-          tag_q[alloc_label] <= ctrl_q.in_tag;
-        end else begin
-          open_next[new_label] = 1'b1;
-          tag_q[new_label] <= ctrl_q.in_tag;
-        end
-      end
-      if (p2_q.last) begin
-        wait_next = wait_next | open_next;
-        open_next = '0;
-      end
-      for (int entry = 0; entry < NumEntries; entry++) begin
-        if (now_waiting[entry]) group_q[entry] <= ctrl_q.issue_group;
-        if (now_flushed[entry]) group_q[entry] <= flush_group;
-      end
-      open_q <= open_next;
-      wait_q <= wait_next;
-    end
-  end
-
-  // The closes at a hit form one close group, and the crossing-end flush that comes with the hit
-  // forms the next, so that the hit's closes leave first
-  always_comb begin
-    now_waiting = '0;
-    now_flushed = '0;
-    if (hit) begin
-      now_waiting = close_vec;
-      if (overflow) now_waiting[alloc_label] = 1'b1;
-    end
-    if (p2_q.last) begin
-      now_flushed = open_q & ~close_vec;
-      if (hit && !overflow) now_flushed[new_label] = 1'b1;
-      for (int k = 0; k < NumNeighbours; k++) begin
-        if (absorbed[k]) now_flushed[neighbour_label[k]] = 1'b0;
-      end
-    end
-  end
-
-  // Group numbers one and two ahead are formed from the register alone, so that the late issue
-  // flags only select among them
-  logic [GroupWidth-1:0] issue_plus_one;
-  logic [GroupWidth-1:0] issue_plus_two;
-
-  logic [GroupWidth-1:0] emit_plus_one;
-
-  assign issue_plus_one = ctrl_q.issue_group + GroupWidth'(1);
-  assign emit_plus_one = ctrl_q.emit_group + GroupWidth'(1);
-  assign issue_plus_two = ctrl_q.issue_group + GroupWidth'(2);
-  assign group_issue = hit && ((|(open_q & key_passed_q)) || overflow);
-  assign flush_issue = p2_q.last && ((hit && !overflow) || (|(open_q & ~close_vec)));
-  assign flush_group = group_issue ? issue_plus_one : ctrl_q.issue_group;
 
   // Records
   logic   [RawWidth-1:0] e1_record;
@@ -700,7 +531,7 @@ module hsl_clusterer
 
   // Move on in the cycle that takes the last waiting entry, so that the next crossing's entries leave
   // without a gap. Its done then follows that entry through the emission stages.
-  assign emit_advance = ctrl_q.ended[ctrl_q.emit_tag] && (!(|tag_waiting) || tag_last);
+  assign emit_advance = ctrl_q.ended[ctrl_q.emit_tag] && (!tag_waiting || tag_last);
   assign done_direct  = emit_advance && !select && !emit_busy && !(|ctrl_q.done_stage);
   assign done_staged  = emit_advance && !done_direct;
 
@@ -795,13 +626,8 @@ module hsl_clusterer
       ctrl_d.ended[ctrl_q.in_tag] = 1'b1;
       ctrl_d.in_tag = ctrl_q.in_tag + 1'b1;
     end
-    case ({group_issue, flush_issue})
-      2'b11:   ctrl_d.issue_group = issue_plus_two;
-      2'b10:   ctrl_d.issue_group = issue_plus_one;
-      2'b01:   ctrl_d.issue_group = issue_plus_one;
-      default: ctrl_d.issue_group = ctrl_q.issue_group;
-    endcase
-    if (group_last) ctrl_d.emit_group = emit_plus_one;
+    ctrl_d.issue_group = issue_group;
+    ctrl_d.emit_group = emit_group;
     if (emit_advance) begin
       ctrl_d.ended[ctrl_q.emit_tag] = 1'b0;
       ctrl_d.emit_tag = ctrl_q.emit_tag + 1'b1;
@@ -834,8 +660,6 @@ module hsl_clusterer
   logic [NumNeighbours-1:0] stored_free;
 
   always_comb begin
-    logic [NumEntries-1:0] taken;
-    taken = open_q | absorbed_now_q | absorbed_before_q;
     for (int k = 0; k < NumNeighbours; k++) begin
       stored_free[k] = 1'b1;
       for (int entry = 0; entry < NumEntries; entry++) begin
@@ -846,31 +670,13 @@ module hsl_clusterer
 
   // Assertions
   `HSL_ASSERT(NewLabelInRange, !hit || 32'(new_label) < NumEntries, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(AllocWithoutFree, hit && !any_neighbour && !(|free_vec), clk_i, rst_ni)
-  `HSL_ASSERT(EmitWhileWaiting, !(|wait_q) || !emit_ready_i || select, clk_i, rst_ni)
-  `HSL_ASSERT(TagLastExact, tag_last == (select && ones_sat3(tag_waiting) == 2'd1), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(DoneBothWays, done_direct && ctrl_q.done_stage[DoneStages-1], clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NeighbourClosing, hit && (neighbour_valid & neighbour_closing) != '0, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(NewCrossingOverPending, p2_q.last && ctrl_q.ended[ctrl_q.in_tag], clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(OpenAndWaiting, (open_q & wait_q) != '0, clk_i, rst_ni)
-  `HSL_ASSERT(OpenWithinLimit, ones_sat3(~(open_q | absorbed_now_q | absorbed_before_q)) >= 2'd2,
-              clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(AbsorbedAndOpen, ((absorbed_now_q | absorbed_before_q) & (open_q | wait_q)) != '0,
-                    clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(AbsorbedTwice, (absorbed_now_q & absorbed_before_q) != '0, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StoredLabelFree, read_q.valid && (read_q.stored_valid & stored_free) != '0,
                     clk_i, rst_ni)
   `HSL_ASSERT(SurvivorInRange, !hit || !any_neighbour || 32'(survivor) < NumEntries, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(EmptyGroupInLine, !(|group_waiting) && ctrl_q.emit_group != ctrl_q.issue_group,
-                    clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EmitKnown, {emit_valid_o, done_o, run_valid_o, overflow_o}, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(FirstSlotAbsorbed, p3_q.absorbed[0], clk_i, rst_ni)
-  `HSL_ASSERT(GroupLastExact, group_last == (select && ones_sat3(emit_candidates) == 2'd1), clk_i,
-              rst_ni)
-  `HSL_ASSERT(GroupIssueExact, group_issue == (|now_waiting), clk_i, rst_ni)
-  `HSL_ASSERT(FlushIssueExact, flush_issue == (|now_flushed), clk_i, rst_ni)
-  `HSL_ASSERT(TableFullExact,
-              !hit || table_full == (ones_sat3(~((open_q & ~close_vec) | held)) < 2'd3), clk_i,
-              rst_ni)
 
 endmodule

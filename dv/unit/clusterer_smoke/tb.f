@@ -16,6 +16,7 @@ rtl/cluster/hsl_cluster_numbers.sv
 rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_cluster_window.sv
 rtl/cluster/hsl_cluster_labeller.sv
+rtl/cluster/hsl_cluster_table.sv
 rtl/cluster/hsl_cluster_edge_column.sv
 rtl/cluster/hsl_cluster_edge_links.sv
 rtl/cluster/hsl_cluster_edge_scan.sv
