@@ -123,9 +123,6 @@ module hsl_boundary_merger
 
   assign seu_o = ctrl_seu || left_fifo_seu || out_fifo_seu;
 
-  logic [TimeWidth-1:0] window;
-  assign window = toa_window_i[ctrl_q.walk_tag];
-
   // Fragment stores, written as fragments leave the clusterers on either side
   localparam int unsigned LeftWidth = $bits(left_word_t);
   localparam int unsigned RightWidth = $bits(right_word_t);
@@ -192,8 +189,9 @@ module hsl_boundary_merger
     cluster_run_t         run;
   } fetch_t;
 
-  fetch_t left_fetch_q;
-  fetch_t right_fetch_q;
+  fetch_t               left_fetch_q;
+  fetch_t               right_fetch_q;
+  logic [TimeWidth-1:0] left_window_q;
 
   logic left_recent_hit;
   logic recent_hit;
@@ -260,8 +258,8 @@ module hsl_boundary_merger
   always_comb begin
     logic [TimeWidth:0] low_diff;
     logic [TimeWidth:0] high_sum;
-    low_diff = {1'b0, left_fetch_q.run.time_min} - {1'b0, window};
-    high_sum = {1'b0, left_fetch_q.run.time_min} + {1'b0, window};
+    low_diff = {1'b0, left_fetch_q.run.time_min} - {1'b0, left_window_q};
+    high_sum = {1'b0, left_fetch_q.run.time_min} + {1'b0, left_window_q};
     left_item.record = left_word.record;
     left_item.wide = left_word.wide;
     left_item.silent = left_word.silent;
@@ -497,11 +495,15 @@ module hsl_boundary_merger
     end
   end
 
+  // Register the ToA window of each left run's own crossing with its fetch, since the walk of the
+  // crossing before can still be running when the run arrives
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       left_fetch_q  <= '0;
       right_fetch_q <= '0;
+      left_window_q <= '0;
     end else begin
+      left_window_q <= toa_window_i[left_run_tag_q];
       left_fetch_q <= '{
           valid: left_inflight_q,
           bypass: left_bypass_q,
