@@ -612,16 +612,27 @@ at most, while the left bus delivers its last-column runs during the last 128 cy
 
 With a full column of four-row fragments on both sides of every boundary (``top/edge_columns_latency``,
 crossing 3), the layers report done 85 cycles after ``last_i``, against 334 when each scan took one row per
-cycle and the first-column reads waited for the column to be sealed. The last bus again holds its 64
-first-column fragments until the crossing ends, and they leave at one per cycle, so its emission alone ends
-73 cycles after the last hit. Each scan now follows that emission a segment per cycle, close enough that the
-merger finds most fragments in its buffer of recent writes.
+cycle and the first-column reads waited for the column to be sealed. Buses 1 to 6 close their first-column
+fragments when their last column starts, so boundaries 1 to 6 merge while the left columns stream in and
+finish 24 cycles after ``last_i``. Bus 7 has no hit after its first column, so its 64 first-column fragments
+stay open until the crossing ends, as the close rule requires. They leave the clusterer one per cycle from 8
+to 71 cycles after ``last_i``, each scan follows that emission a segment per cycle, and the merged clusters
+reach region 6 nine cycles after their fragments, from 17 to 80 cycles after ``last_i``.
+
+The merge itself therefore adds only its pipeline depth. What sets the delay is that 64 clusters which close
+at the crossing end pass one per cycle through one emission port, one walk and one region output, and the
+store of region 6 takes one cluster per cycle. A bus whose open table is full of body clusters at the crossing
+end is limited in the same way, because its body queue and its region output also pass one cluster per cycle:
+in the unit case ``column_128_isolated`` the layer reports done 79 cycles after ``last_i``. Bringing the last
+trailer of ``top/edge_columns_latency`` within 700 cycles needs ``done_o`` within about 40 cycles of
+``last_i``, which is about four clusters per cycle from the flush through to the store. Two per cycle would
+bring ``done_o`` to about 54 cycles after ``last_i``.
 
 ``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
-apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, in four steps of the design:
-the relabelled rows of the previous design, the rows written once in flops, the rows in SRAM, and the
-reworked edge columns before the emission change. The slack is the synthesis estimate for the whole layer at
-the mapping corner.
+apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, in five steps of the design:
+the relabelled rows of the previous design, the rows written once in flops, the rows in SRAM, the reworked
+edge columns before the emission change, and the current design, whose boundary mergers walk from flops. The
+slack is the synthesis estimate for the whole layer at the mapping corner.
 
 .. list-table::
    :header-rows: 1
@@ -631,28 +642,38 @@ the mapping corner.
      - Rows written once
      - Rows in SRAM
      - Reworked edge columns
+     - Merger walk from flops
    * - Cells of one clusterer
      - 320,916
      - 285,659
      - 175,054
      - 178,132 to 178,626
+     - 178,068 to 178,586
    * - Flops of one clusterer
      - 31,261
      - 36,446
      - 22,248
      - 23,745
+     - 23,783
    * - Worst setup slack estimate of the layer
      - -2.52 ns
      - -6.17 ns
      - -2.99 ns
      - -1.80 ns
+     - -1.35 ns
 
-With the rows written once in flops, the link arrays, the masks and the numbers of the table entries added
-about 5,000 flops, and the three root look-ups of each scan, each a pick over 256 rows and two reads of a
-link array, held most of the edge logic. With the rows in SRAM, the worst paths ran from the read position of
-a last-column edge store through the pick of the next group, and from the head of an edge row queue through
-the root look-up into the link array. The rework registers the pick of the next group, splits the root
-look-up over two cycles and registers the links of a merge, and its worst layer path is in a boundary merger.
+With the rows written once in flops, the link arrays, the masks and the numbers of the table entries added about
+5,000 flops, and the three root look-ups of each scan, each a pick over 256 rows and two reads of a link array,
+held most of the edge logic. With the rows in SRAM, the worst paths ran from the read position of a last-column
+edge store through the pick of the next group, and from the head of an edge row queue through the root look-up
+into the link array. The rework registers the pick of the next group, splits the root look-up over two cycles
+and registers the links of a merge, and its worst layer path is in a boundary merger. That path ran from the
+read pointer of the left walk queue through the merged-flag look-ups, the walk and the union of the pair into
+the first output stage. With the walk started from flops, the worst layer path is at -1.35 ns in a clusterer,
+from the column flags of the label stage through the overflow test into the close groups of the open table. No
+boundary merger path is among the 200 worst endpoints of the layer, which reach down to -0.97 ns, since the
+bounds of each left run are also formed from a registered window. The clusterer of bus 0 synthesized alone meets
+the clock by +0.13 ns on its internal paths.
 
 Per-crossing counts
 -------------------

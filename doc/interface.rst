@@ -850,14 +850,16 @@ flag bits are zero. The CRC is computed as in a stub frame, over the header to t
 Latency
 -------
 
-The last trailer word of a crossing that passes at most 512 stubs leaves within 700 cycles of the crossing's last
-hit. Latency is counted from the cycle of the last hit word on ``hit_valid_i`` to the cycle of the last trailer
-body word on ``out_data_o``. The budget below holds when the last cycle of the window falls within 16 cycles of
-the last hit (through ``IDLE_CLOSE`` or the window length), no spy segment is waiting, and the stored clusters are
-spread evenly over the regions (at most 256 per region, as in `Stub formation`_), at any ``BEND_WINDOW`` and
-``ROW_TOLERANCE`` with the same ``REGION_OFFSET`` in every region. The measured column is crossing 1 of
-``even_regions_wide_latency`` (256 clusters per region and layer, ``BEND_WINDOW`` 15, ``ROW_TOLERANCE`` 511,
-512 stubs passed).
+The last trailer word of a crossing that passes at most 512 stubs leaves within 700 cycles of the crossing's
+last hit. Latency is counted from the cycle of the last hit word on ``hit_valid_i`` to the cycle of the last
+trailer body word on ``out_data_o``. The budget below holds when the last cycle of the window falls within 16
+cycles of the last hit (through ``IDLE_CLOSE`` or the window length), no spy segment is waiting, and the stored
+clusters are spread evenly over the regions (at most 256 per region, as in `Stub formation`_), at any
+``BEND_WINDOW`` and ``ROW_TOLERANCE`` with the same ``REGION_OFFSET`` in every region. The measured column is
+crossing 1 of ``even_regions_wide_latency`` (256 clusters per region and layer, ``BEND_WINDOW`` 15,
+``ROW_TOLERANCE`` 511, 512 stubs passed). Its Merge and Total rows were measured on the current design, and the
+Merge row counts from the cycle in which the crossing end closes the open clusters in the clusterers. The other
+rows are from an earlier measurement of the same crossing, which gave 678 cycles in all.
 
 .. list-table::
    :header-rows: 1
@@ -878,7 +880,7 @@ spread evenly over the regions (at most 256 per region, as in `Stub formation`_)
    * - Merge
      - last column closed in every clusterer and boundary merge, until both layers have finished the crossing
      - 30
-     - 25
+     - 27
    * - Store
      - last cluster written to the lanes' start
      - 3
@@ -908,7 +910,7 @@ spread evenly over the regions (at most 256 per region, as in `Stub formation`_)
    * - Total
      -
      - 692
-     - 678
+     - 682
 
 The window fill is the time a lane needs to take in every top cluster that its first bottom cluster can reach:
 the left neighbour's tail band, read from the SRAM, and about ten columns of its own region, most of them from
@@ -918,6 +920,21 @@ budget of the framer assumes no idle word inside the frame. Each idle word adds 
 crossing). When region offsets differ between neighbours, a region's SRAM serves a longer tail band to one
 lane while its own lane waits, and the window fill grows by up to the difference of the two bands (about 60
 cycles between a region with ``REGION_OFFSET`` 15 and a right neighbour with -16 at ``BEND_WINDOW`` 15).
+
+The Merge budget holds only while few clusters and boundary runs are left to pass after the window end. Every
+clusterer emits one cluster per cycle, every region output and store region takes one cluster per cycle, and
+each boundary merger walks at most one left run per cycle. The walk of a boundary reaches a first-column
+fragment only once that fragment has closed, and a fragment with no later hit on its bus closes only at the
+window end. The stage therefore grows with the clusters that one bus or one region passes after the window end
+and with the left runs walked after it. In ``edge_columns_latency`` (crossing 3) the 64 first-column fragments
+of bus 7 have no later hit on their bus, and their 64 merged clusters all go to region 6. The Merge stage then
+takes 81 cycles, and with 512 stubs passed the last trailer word leaves 745 cycles after the last hit, which
+misses the 700 cycles above. The window fill of that crossing takes 104 cycles, since its clusters are not
+spread evenly over the regions. The longest Merge stage measured is 203 cycles, in the cluster layer's unit case
+``boundary_dense_late``: hits on alternate rows fill both columns of every boundary, bus 7 again has hits in its
+first column only, and the 128 left runs of boundary 7 are walked after the window end. A left column of 256
+runs in that position takes the stage past 256 cycles. Fragments that close before the window end are merged
+while the left column streams in and add only a few cycles.
 
 Registers
 ---------
