@@ -198,8 +198,8 @@ Time correction
 Each layer holds 32 time-walk and 64 offset entries in triplicated registers. A write from the register bank
 waits in a one-entry register until ``window_idle_o`` is set, so the tables never change inside a window. A
 second write to the same layer while one is still waiting is an error, which an assertion reports. The register
-bank cannot produce it at I2C speed while crossings leave idle time between windows. ``tc_rdata_o`` reads the
-entry at the index of ``tc_access_i``, and a waiting write is not visible until it has been applied. In the
+bank cannot produce it at I2C speed while crossings leave idle time between windows. ``tc_rdata_o`` gives the
+entry at the index of ``tc_access_i`` one cycle later, from a register, and a waiting write is not visible until it has been applied. In the
 reduced build the time-walk table is not built and reads as zero.
 
 The correction subtracts the time-walk entry in one stage and the signed offset in the next, then clamps the

@@ -897,8 +897,8 @@ spread evenly over the regions (at most 256 per region, as in `Stub formation`_)
      - 28
      - 25
    * - Packer
-     - first accepted stub to the first stub offered to the framer
-     - 6
+     - first accepted stub to the first stub offered to the framer, through the input slice
+     - 7
      - 6
    * - Framer
      - first stub offered to the last trailer word: the header, one word per stub, the idle words inside the frame
@@ -907,8 +907,11 @@ spread evenly over the regions (at most 256 per region, as in `Stub formation`_)
      - 532
    * - Total
      -
-     - 692
+     - 693
      - 678
+
+The measured column was taken before the stub packer had its input slice, which adds one cycle. With the
+slice, crossing 1 of ``even_regions_wide_latency`` ends 684 cycles after its last hit.
 
 The window fill is the time a lane needs to take in every top cluster that its first bottom cluster can reach:
 the left neighbour's tail band, read from the SRAM, and about ten columns of its own region, most of them from
@@ -1395,8 +1398,8 @@ Where requests meet
    * - I2C read of a counter that increments during the transfer
      - The 16-bit value is sampled once, when the read of the word begins, so the two bytes belong together.
    * - Counter clear and an increment in the same cycle
-     - The clear wins. Events of the clear cycle and of the cycle before it are lost, because events are
-       registered once before they are counted, and every counter reads zero in the cycle after the clear.
+     - The clear wins. Events of the clear cycle and of the two cycles before it are lost, because events are
+       registered twice before they are counted, and every counter reads zero in the cycle after the clear.
    * - Mask write during traffic
      - The write waits until no window is open, so it never applies within a crossing.
    * - Time-correction table write during traffic
@@ -1459,9 +1462,10 @@ lanes' windows and the cluster stores' keep bounds and band marks, are also trip
 have no reset. They load from their set in every cycle, reset included, so they hold the reset values of their set
 within three clock edges after reset is asserted, and a crossing in the first cycle after reset sees them.
 Each cycle in which a
-voter sees a mismatch increments ``CNT_SEU``. A front layer and the correlation unit register their mismatch
-flags before they leave the unit, to meet timing after layout, so their mismatches are counted one cycle late,
-and a mismatch in one of them and another unit's mismatch one cycle later fall into one counted cycle. The reset synchronizer is triplicated too, so one upset in it
+voter sees a mismatch increments ``CNT_SEU``. A front layer, the correlation unit, the spy and the stub packer
+register their mismatch flags before they leave the unit, to meet timing after layout, so their mismatches are
+counted one cycle late, and a mismatch in one of them and another unit's mismatch one cycle later fall into one
+counted cycle. The reset synchronizer is triplicated too, so one upset in it
 resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 

@@ -40,6 +40,7 @@ rtl/cluster/hsl_cluster_edges.sv
 rtl/cluster/hsl_clusterer.sv
 rtl/back/hsl_cluster_store.sv
 rtl/back/hsl_cluster_store_region.sv
+rtl/back/hsl_correlation_ctrl.sv
 rtl/back/hsl_correlation.sv
 rtl/back/hsl_correlator_window.sv
 rtl/back/hsl_correlator_compare.sv
@@ -47,6 +48,8 @@ rtl/back/hsl_correlator_lane.sv
 rtl/back/hsl_correlator_rank.sv
 rtl/back/hsl_framer.sv
 rtl/back/hsl_packer.sv
+rtl/back/hsl_stub_slice.sv
+rtl/back/hsl_packer_stage.sv
 rtl/back/hsl_spy.sv
 rtl/back/hsl_spy_sender.sv
 rtl/back/hsl_table.sv
@@ -56,4 +59,5 @@ rtl/ctrl/hsl_i2c_filter.sv
 rtl/ctrl/hsl_i2c_target.sv
 rtl/ctrl/hsl_regbank.sv
 rtl/ctrl/hsl_slow_ctrl.sv
+rtl/hsl_top_ctrl.sv
 rtl/hsl_top.sv

@@ -22,7 +22,7 @@ module hsl_top
 
   `include "hsl_assert.svh"
 
-  localparam int unsigned NumSeuSources = 8;
+  localparam int unsigned NumSeuSources = 12;
 
   // Resets
   logic             [              2:0]                          rst_tmr_n;
@@ -148,7 +148,6 @@ module hsl_top
   hist_status_t                                                  hist_status;
   logic             [    NumLayers-1:0][  HistBinWidth-1:0]      hist_rdata;
   logic                                                          hist_count_enable;
-  logic             [              1:0]                          option_seu;
 
   // Synchronize reset release
   hsl_reset_sync u_reset_sync (
@@ -199,8 +198,46 @@ module hsl_top
       .hist_rdata_i     (hist_rdata)
   );
 
-  assign init_done = (&front_init_done) && table_status.init_done;
-  assign run = run_enable && init_done;
+  // Start-up flags and counter events
+  hsl_top_ctrl #(
+      .NumSeuSources(NumSeuSources)
+  ) u_top_ctrl (
+      .clk_i                 (clk_i),
+      .rst_tmr_ni            (rst_tmr_n),
+      .rst_ni                (rst_n),
+      .run_enable_i          (run_enable),
+      .front_init_done_i     (front_init_done),
+      .table_init_done_i     (table_status.init_done),
+      .init_done_o           (init_done),
+      .run_o                 (run),
+      .front_rejects_i       (front_rejects),
+      .front_mask_single_i   (front_mask_single),
+      .front_mask_double_i   (front_mask_double),
+      .cluster_table_full_i  (cluster_table_full),
+      .frag_single_i         (frag_single),
+      .frag_double_i         (frag_double),
+      .queue_single_i        (queue_single),
+      .queue_double_i        (queue_double),
+      .edge_single_i         (edge_single),
+      .edge_double_i         (edge_double),
+      .store_single_i        (store_single),
+      .store_double_i        (store_double),
+      .table_single_i        (table_single),
+      .table_double_i        (table_double),
+      .scrub_single_i        (scrub_single),
+      .scrub_double_i        (scrub_double),
+      .stub_buffer_single_i  (stub_buffer_single),
+      .stub_buffer_double_i  (stub_buffer_double),
+      .fcmd_invalid_i        (fcmd_invalid),
+      .watchdog_inserted_i   (watchdog_inserted),
+      .late_start_i          (late_start),
+      .id_mismatch_i         (id_mismatch),
+      .swap_ignored_i        (swap_ignored),
+      .shadow_write_refused_i(shadow_write_refused),
+      .frame_sent_i          (frame_sent),
+      .seu_i                 (seu),
+      .events_o              (events)
+  );
 
   // Crossing control
   hsl_crossing_ctrl u_crossing_ctrl (
@@ -230,9 +267,6 @@ module hsl_top
   );
 
   // Front end and clusterers, one per layer
-  logic [NumLayers-1:0] front_seu;
-  logic [NumLayers-1:0] cluster_seu;
-
   for (genvar layer = 0; layer < NumLayers; layer++) begin : g_layer
     hsl_front_layer #(
         .Layer          (layer),
@@ -266,7 +300,7 @@ module hsl_top
         .mask_single_o      (front_mask_single[layer]),
         .mask_double_o      (front_mask_double[layer]),
         .init_done_o        (front_init_done[layer]),
-        .seu_o              (front_seu[layer]),
+        .seu_o              (seu[2+layer]),
         .hist_cfg_i         (hist_cfg),
         .hist_count_enable_i(hist_count_enable),
         .hist_rdata_o       (hist_rdata[layer]),
@@ -299,12 +333,9 @@ module hsl_top
         .queue_double_o (queue_double[layer]),
         .edge_single_o  (edge_single[layer]),
         .edge_double_o  (edge_double[layer]),
-        .seu_o          (cluster_seu[layer])
+        .seu_o          (seu[4+layer])
     );
   end
-
-  assign seu[2] = |front_seu;
-  assign seu[3] = |cluster_seu;
 
   // Cluster stores and stub correlator
   hsl_correlation u_correlation (
@@ -328,7 +359,7 @@ module hsl_top
       .store_stats_valid_o(store_stats_valid),
       .store_single_o     (store_single),
       .store_double_o     (store_double),
-      .seu_o              (seu[4])
+      .seu_o              (seu[6])
   );
 
   // Acceptance table
@@ -361,11 +392,11 @@ module hsl_top
       .scrub_single_o        (scrub_single),
       .scrub_double_o        (scrub_double),
       .shadow_write_refused_o(shadow_write_refused),
-      .seu_o                 (seu[5])
+      .seu_o                 (seu[7])
   );
 
   // Stub packer
-  hsl_packer u_packer (
+  hsl_packer_stage u_packer (
       .clk_i          (clk_i),
       .rst_tmr_ni     (rst_tmr_n),
       .rst_ni         (rst_n),
@@ -384,7 +415,7 @@ module hsl_top
       .out_end_ready_i(packed_end_ready),
       .buffer_single_o(stub_buffer_single),
       .buffer_double_o(stub_buffer_double),
-      .seu_o          (seu[6])
+      .seu_o          (seu[8])
   );
 
   // Occupancy histogram crossing control
@@ -397,12 +428,12 @@ module hsl_top
         .cfg_i         (hist_cfg),
         .count_enable_o(hist_count_enable),
         .status_o      (hist_status),
-        .seu_o         (option_seu[0])
+        .seu_o         (seu[10])
     );
   end else begin : g_no_histogram
     assign hist_count_enable = 1'b0;
     assign hist_status = '0;
-    assign option_seu[0] = 1'b0;
+    assign seu[10] = 1'b0;
   end
 
   // Raw-hit spy readout
@@ -424,7 +455,7 @@ module hsl_top
         .word_last_o (spy_last),
         .status_o    (spy_status),
         .events_o    (spy_events),
-        .seu_o       (option_seu[1])
+        .seu_o       (seu[11])
     );
   end else begin : g_no_spy
     logic unused_spy;
@@ -436,7 +467,7 @@ module hsl_top
     assign spy_last = 1'b0;
     assign spy_status = '0;
     assign spy_events = '0;
-    assign option_seu[1] = 1'b0;
+    assign seu[11] = 1'b0;
   end
 
   // Framer
@@ -466,39 +497,8 @@ module hsl_top
       .out_data_o           (out_data_o),
       .out_ctrl_o           (out_ctrl_o),
       .frame_sent_o         (frame_sent),
-      .seu_o                (seu[7])
+      .seu_o                (seu[9])
   );
-
-  // Gather counter events
-  always_comb begin
-    events = '0;
-    events.rejects = front_rejects;
-    events.mask_single = 5'(front_mask_single[0]) + 5'(front_mask_single[1]);
-    events.mask_double = 5'(front_mask_double[0]) + 5'(front_mask_double[1]);
-    events.fcmd_invalid = fcmd_invalid;
-    events.watchdog_inserted = watchdog_inserted;
-    events.late_start = late_start;
-    events.id_mismatch = id_mismatch;
-    events.swap_ignored = swap_ignored;
-    events.shadow_write_refused = shadow_write_refused;
-    events.seu = (|seu) || (|option_seu);
-    events.frame_sent = frame_sent;
-    events.store_single = store_single;
-    events.store_double = store_double;
-    events.table_single = table_single;
-    events.table_double = table_double;
-    events.scrub_single = scrub_single;
-    events.scrub_double = scrub_double;
-    events.stub_buffer_single = stub_buffer_single;
-    events.stub_buffer_double = stub_buffer_double;
-    events.cluster_table_full = 5'(cluster_table_full[0]) + 5'(cluster_table_full[1]);
-    events.frag_single = 5'(frag_single[0]) + 5'(frag_single[1]);
-    events.frag_double = 5'(frag_double[0]) + 5'(frag_double[1]);
-    events.queue_single = 5'(queue_single[0]) + 5'(queue_single[1]);
-    events.queue_double = 5'(queue_double[0]) + 5'(queue_double[1]);
-    events.edge_single = 5'(edge_single[0]) + 5'(edge_single[1]);
-    events.edge_double = 5'(edge_double[0]) + 5'(edge_double[1]);
-  end
 
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o}, clk_i, rst_n)
   `HSL_ASSERT_KNOWN(SdaKnown, i2c_sda_oe_o, clk_i, rst_n)

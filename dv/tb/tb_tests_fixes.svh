@@ -69,7 +69,7 @@
 
   // Upsets in every queue pointer and credit counter under traffic
   task automatic test_seu_flow_control();
-    string groups[$] = '{"u_table.g_lane", "u_packer.u_word_queue", "u_packer.u_end_queue",
+    string groups[$] = '{"u_table.g_lane", "u_packer.u_pack.u_word_queue", "u_packer.u_pack.u_end_queue",
                          "u_body_fifo", "u_merger.u_output.u_out_fifo", "u_bottom_credit", "u_top_credit",
                          "u_out_queue"};
     int targets[$];

@@ -100,6 +100,73 @@ module hsl_cluster_store
       .mismatch_o(mark_mismatch[2])
   );
 
+  // Register the settings of every slot at the port, so that the bounds below are derived from
+  // flops. A slot's set changes only at its crossing start, which is more cycles ahead of the
+  // crossing's first store write than the three that the set takes to reach the bounds.
+  typedef struct packed {
+    logic [TimeWidth-1:0] edge_low;
+    logic [TimeWidth-1:0] edge_high;
+  } edge_set_t;
+
+  typedef struct packed {
+    logic [3:0]                           bend_window;
+    logic signed [TimeWidth:0]            dt_min;
+    logic [1:0]                           dt_shift;
+    logic [NumRegions-1:0][BendWidth-1:0] region_offset;
+  } reach_set_t;
+
+  edge_set_t  [NumSlots-1:0] edge_set_d;
+  edge_set_t  [NumSlots-1:0] edge_set_q;
+  reach_set_t [NumSlots-1:0] reach_set_q;
+  logic       [         1:0] set_mismatch;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_edge_set
+    assign edge_set_d[slot] = '{
+            edge_low: cfg_back_i[slot].rt_edge[0],
+            edge_high: cfg_back_i[slot].rt_edge[4]
+        };
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(edge_set_q)),
+      .HasReset(1'b0)
+  ) u_edge_sets (
+      .clk_i     (clk_i),
+      .rst_ni    ('1),
+      .en_i      (1'b1),
+      .d_i       (edge_set_d),
+      .q_o       (edge_set_q),
+      .mismatch_o(set_mismatch[0])
+  );
+
+  if (IsTop) begin : g_reach_sets
+    reach_set_t [NumSlots-1:0] reach_set_d;
+
+    for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+      assign reach_set_d[slot] = '{
+              bend_window: cfg_back_i[slot].bend_window,
+              dt_min: cfg_back_i[slot].dt_min,
+              dt_shift: cfg_back_i[slot].dt_shift,
+              region_offset: cfg_back_i[slot].region_offset
+          };
+    end
+
+    hsl_tmr_reg #(
+        .Width($bits(reach_set_q)),
+        .HasReset(1'b0)
+    ) u_reach_sets (
+        .clk_i     (clk_i),
+        .rst_ni    ('1),
+        .en_i      (1'b1),
+        .d_i       (reach_set_d),
+        .q_o       (reach_set_q),
+        .mismatch_o(set_mismatch[1])
+    );
+  end else begin : g_no_reach_sets
+    assign reach_set_q = '0;
+    assign set_mismatch[1] = 1'b0;
+  end
+
   // Time range that can still form a stub, per crossing slot. The bounds are triplicated like the
   // sets they come from, so an upset cannot change which clusters are kept. They follow the sets
   // every cycle and take no reset, so a crossing right after a reset already sees them.
@@ -120,11 +187,11 @@ module hsl_cluster_store
     logic signed [TimeBoundWidth-1:0] edge_high;
     logic signed [TimeBoundWidth-1:0] span;
 
-    assign dt_min = IsTop ? TimeBoundWidth'(cfg_back_i[slot].dt_min) : '0;
-    assign edge_low = $signed({3'b000, cfg_back_i[slot].rt_edge[0]});
-    assign edge_high = $signed({3'b000, cfg_back_i[slot].rt_edge[4]});
+    assign dt_min = IsTop ? TimeBoundWidth'(reach_set_q[slot].dt_min) : '0;
+    assign edge_low = $signed({3'b000, edge_set_q[slot].edge_low});
+    assign edge_high = $signed({3'b000, edge_set_q[slot].edge_high});
     assign span = IsTop ? $signed(
-        TimeBoundWidth'((8 << cfg_back_i[slot].dt_shift) - 2)
+        TimeBoundWidth'((8 << reach_set_q[slot].dt_shift) - 2)
     ) : $signed(
         {TimeBoundWidth{1'b1}}
     );
@@ -168,8 +235,8 @@ module hsl_cluster_store
         band_mark_t head_q;
 
         assign head_d.reach = threshold_t'($signed(
-            cfg_back_i[slot].region_offset[region-1]
-        )) + threshold_t'(cfg_back_i[slot].bend_window);
+            reach_set_q[slot].region_offset[region-1]
+        )) + threshold_t'(reach_set_q[slot].bend_window);
         assign head_d.limit = head_q.reach + threshold_t'(OrderSlack - 1);
 
         hsl_tmr_reg #(
@@ -195,8 +262,8 @@ module hsl_cluster_store
         band_mark_t tail_q;
 
         assign tail_d.reach = threshold_t'($signed(
-            cfg_back_i[slot].region_offset[region+1]
-        )) - threshold_t'(cfg_back_i[slot].bend_window);
+            reach_set_q[slot].region_offset[region+1]
+        )) - threshold_t'(reach_set_q[slot].bend_window);
         assign tail_d.limit = tail_q.reach + threshold_t'(RegionCols - OrderSlack);
 
         hsl_tmr_reg #(
@@ -304,7 +371,7 @@ module hsl_cluster_store
 
   assign any_store = |region_store;
   assign seu_o = ctrl_mismatch || (|mark_mismatch) || (|region_mismatch) || (|keep_mismatch) ||
-      (|head_mismatch) || (|tail_mismatch);
+      (|head_mismatch) || (|tail_mismatch) || (|set_mismatch);
 
   // Count discards and full drops per crossing
   logic         [           4:0] discard_step_q;
@@ -379,6 +446,18 @@ module hsl_cluster_store
   // Assertions
   `HSL_ASSERT(DoneSlotInOrder, input_mark_q.done |-> (input_mark_q.slot == ctrl_q.write_slot),
               clk_i, rst_ni)
+  // A write must see its crossing's settings through the port register and the bounds
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_check_settings
+    `HSL_ASSERT(SettingsSettled,
+                ((|in_valid_q) && (ctrl_q.write_slot == SlotWidth'(slot))) |-> ($stable(
+                    cfg_back_i[slot]
+                ) && $past(
+                    $stable(cfg_back_i[slot])
+                ) && $past(
+                    $stable(cfg_back_i[slot]), 2
+                )),
+                clk_i, rst_ni)
+  end
   `HSL_ASSERT_KNOWN(ClusterValidKnown, cluster_valid_i, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(DoneKnown, done_i, clk_i, rst_ni)
 

@@ -44,6 +44,7 @@ module hsl_framer
     FrameWait,
     FrameTrailerHeader,
     FrameTrailerBody,
+    FrameSpyGrant,
     FrameSpy
   } frame_state_e;
 
@@ -256,9 +257,14 @@ module hsl_framer
           word_data   = header;
           seq_d.state = FrameStubs;
         end else if (spy_request_i) begin
-          spy_grant_o = 1'b1;
-          seq_d.state = FrameSpy;
+          seq_d.state = FrameSpyGrant;
         end
+      end
+      // Grant from the state, one cycle after the request, so that no port of the framer
+      // answers another port in the same cycle. A stub frame that arrives meanwhile waits.
+      FrameSpyGrant: begin
+        spy_grant_o = 1'b1;
+        seq_d.state = spy_request_i ? FrameSpy : FrameIdle;
       end
       // Pass one spy segment through; a stub frame waits for its end
       FrameSpy: begin
@@ -266,14 +272,15 @@ module hsl_framer
           seq_d.state = FrameIdle;
         end
       end
+      // Stubs and the end are never offered together, so both are ready in this state
       FrameStubs: begin
+        stub_ready_o = 1'b1;
+        end_ready_o  = 1'b1;
         if (stub_valid_i) begin
-          stub_ready_o = 1'b1;
           word_valid = 1'b1;
-          word_ctrl = 1'b0;
-          word_data = stub_i;
+          word_ctrl  = 1'b0;
+          word_data  = stub_i;
         end else if (end_valid_i) begin
-          end_ready_o = 1'b1;
           if (records_complete) begin
             word_valid  = 1'b1;
             word_data   = trailer_header;

@@ -232,7 +232,20 @@ module hsl_spy
       .seu_o         (mismatch[1])
   );
 
-  assign seu_o = |mismatch;
+  // Register the voter mismatch flag
+  // The flag compares every copy of the capture and sender state, which left almost no margin as a
+  // path to the port after layout, so it leaves from a flop and is counted one cycle late.
+  logic seu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= |mismatch;
+    end
+  end
+
+  assign seu_o = seu_q;
 
   // Only the number and late mark of a crossing tag matter here
   logic unused_tag;

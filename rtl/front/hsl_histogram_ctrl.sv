@@ -67,10 +67,23 @@ module hsl_histogram_ctrl
       .mismatch_o(seu_o)
   );
 
+  // Register the limit flag for the status port
+  // The flag compares the count with the live setting, which left no margin for a path from the
+  // settings port to the status port, so it leaves from a flop one cycle late.
+  logic done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= limit_reached;
+    end
+  end
+
   assign count_enable_o = state_q.count_enable;
   assign status_o = '{
           busy: state_q.open_counted || (state_q.drain != '0),
-          done: limit_reached,
+          done: done_q,
           count: state_q.count
       };
 

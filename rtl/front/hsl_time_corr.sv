@@ -139,8 +139,21 @@ module hsl_time_corr
   end
 
   // Read back the addressed entry
-  assign rdata_o = access_i.is_offset ? offset_q[access_i.index]
-                                      : time_walk_q[access_i.index[TimeWalkIndexWidth-1:0]];
+  // The read leaves from a flop, one cycle after the address, so that the access port does not
+  // answer in the same cycle across the unit boundary. The address is held for many cycles
+  // before an I2C read, so the extra cycle is never seen.
+  logic [7:0] rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else begin
+      rdata_q <= access_i.is_offset ? offset_q[access_i.index]
+                                    : time_walk_q[access_i.index[TimeWalkIndexWidth-1:0]];
+    end
+  end
+
+  assign rdata_o = rdata_q;
 
   // Subtract the time walk, then the column-group offset, and clamp
   for (genvar bus = 0; bus < BusesPerLayer; bus++) begin : g_lane

@@ -74,6 +74,8 @@ module tb;
 
   localparam int unsigned ModelSlots = 8;
   localparam int unsigned EndTimeout = 20000;
+  // Cycles a slot's set is held before its crossing's first cluster
+  localparam int unsigned SettingsCycles = 3;
   localparam int unsigned ProgressTimeout = 50000;
 
   // Crossing kinds, as numbered by the C side
@@ -378,8 +380,9 @@ module tb;
     entry.ready_percent  = job.ready_percent;
     entry.stall_cycles   = job.stall_cycles;
     if (job.hold_until_next) tbp_set_limited(model_slot);
+    // Hold the set for the cycles the stores take to register it before the first cluster
     cfg_back[slot_of(index)] = crossing_cfg(model_slot);
-    @(posedge clk);
+    repeat (SettingsCycles) @(posedge clk);
     crossings.push_back(entry);
     by_index[index] = entry;
     prepared++;

@@ -13,5 +13,6 @@ rtl/back/hsl_correlator_rank.sv
 rtl/back/hsl_correlator_window.sv
 rtl/back/hsl_correlator_compare.sv
 rtl/back/hsl_correlator_lane.sv
+rtl/back/hsl_correlation_ctrl.sv
 rtl/back/hsl_correlation.sv
 dv/unit/correlation_dt_window/tb.sv

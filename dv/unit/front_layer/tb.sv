@@ -629,12 +629,12 @@ module tb #(
     step();
     for (int index = 0; index < 32; index++) begin
       tc_access = '{we: 1'b0, layer: 1'(Layer), is_offset: 1'b0, index: 6'(index), wdata: '0};
-      #1;
+      step();
       check(tc_rdata == (TimeWalkEnable ? time_walk_model[index] : 8'd0), "time-walk read back");
     end
     for (int index = 0; index < 64; index++) begin
       tc_access = '{we: 1'b0, layer: 1'(Layer), is_offset: 1'b1, index: 6'(index), wdata: '0};
-      #1;
+      step();
       check(tc_rdata == offset_model[index], "offset read back");
     end
     step();
