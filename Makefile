@@ -291,12 +291,16 @@ equiv-units: tools-check synth-tools-check
 
 # Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE[,NAME=VALUE]
 # with the parameters of its instance in the top. The full design is too large for the
-# layout flow on one machine, so it is laid out unit by unit. hsl_table is left
-# out because its detailed routing does not end clean (README, Known issues);
-# make pnr-unit PNR_UNIT=hsl_table still runs it.
-PNR_UNITS ?= hsl_crossing_ctrl hsl_framer hsl_packer hsl_slow_ctrl hsl_front_layer:Layer=0 \
-  hsl_front_layer:Layer=1 hsl_correlator_lane hsl_boundary_merger:NumBanks=2 \
-  hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1 hsl_clusterer:Bus=3,NumBanks=2
+# layout flow on one machine, so it is laid out unit by unit, and every module that holds
+# logic lies in one of these units (doc/correlator.rst, Layout). A parameter is given only
+# where it changes the netlist: the clusterers of the first and last bus have no
+# neighbour on one side, and the inner buses differ from each other only in constants.
+PNR_UNITS ?= hsl_reset_sync hsl_top_ctrl hsl_crossing_ctrl hsl_slow_ctrl hsl_histogram_ctrl hsl_spy \
+  hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 \
+  hsl_clusterer:Bus=0,NumBanks=2 hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=7,NumBanks=2 \
+  hsl_boundary_merger:NumBanks=2 hsl_cluster_body_queue \
+  hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1 hsl_correlation_ctrl hsl_correlator_lane \
+  hsl_packer_stage hsl_framer
 PNR_UNIT ?= $(firstword $(PNR_UNITS))
 PNR_CORES ?= 3
 PNR_SETTINGS := syn/pnr/config.mk
@@ -324,9 +328,17 @@ pnr: tools-check synth-tools-check pnr-tools-check
 	echo "pnr: unit cells flops macros die_mm2 util_pct setup_slow setup_fast hold_slow hold_fast drc antenna equal seconds"; \
 	for entry in $(PNR_UNITS); do \
 	  name=$${entry/:/-}; name=$${name//=/}; name=$${name//,/-}; \
-	  cat $(BUILD)/pnr/$$name/row.txt 2>/dev/null || echo "pnr: $$entry no result"; \
+	  row=$$(cat $(BUILD)/pnr/$$name/row.txt 2>/dev/null || true); \
+	  if [ -z "$$row" ]; then \
+	    echo "pnr: $$entry no result"; failed="$$failed $$entry"; \
+	  elif [ $$(echo "$$row" | wc -w) -ne 15 ]; then \
+	    echo "pnr: $$entry malformed row: $$row"; failed="$$failed $$entry"; \
+	  else \
+	    echo "$$row"; \
+	  fi; \
 	done; \
-	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	failed=$$(echo $$failed | tr ' ' '\n' | sort -u | xargs); \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED: $$failed"; exit 1; fi; \
 	echo "pnr: every unit closed at both corners and proved equal"
 
 # One unit (PNR_UNIT=UNIT or UNIT:NAME=VALUE[,NAME=VALUE])
@@ -360,7 +372,9 @@ pnr-unit: pnr-tools-check
 	  { value[$$1] = $$2; second[$$1] = $$3 } \
 	  END { \
 	    split("cells flops macros die_area_mm2 utilisation_pct setup_slow setup_fast hold_slow hold_fast drc antenna result", keys, " "); \
-	    for (i = 1; i <= 12; i++) if (!(keys[i] in value)) { print "pnr: " name ": summary lacks " keys[i]; exit 1 } \
+	    for (i = 1; i <= 12; i++) if (!(keys[i] in value) || value[keys[i]] == "") { print "pnr: " name ": summary lacks " keys[i]; exit 1 } \
+	    for (i = 1; i <= 11; i++) if (value[keys[i]] !~ /^-?[0-9.]+$$/) { print "pnr: " name ": " keys[i] " is not a number: " value[keys[i]]; exit 1 } \
+	    for (i = 6; i <= 9; i++) if (second[keys[i]] !~ /^-?[0-9.]+$$/) { print "pnr: " name ": " keys[i] " has no total: " second[keys[i]]; exit 1 } \
 	    printf "pnr: %s %s %s %s %s %s %s/%s %s/%s %s/%s %s/%s %s %s %s %d\n", name, value["cells"], value["flops"], \
 	      value["macros"], value["die_area_mm2"], value["utilisation_pct"], \
 	      value["setup_slow"], second["setup_slow"], value["setup_fast"], second["setup_fast"], \

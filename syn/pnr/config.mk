@@ -52,6 +52,11 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/correlation_macros.tcl
 export MACRO_PLACE_HALO = 10 10
+else ifeq ($(PNR_TOP),hsl_correlation_ctrl)
+# The sequencer passes every top store read on to its lane, so its 6,464 pins, not its cells, set
+# the die. Pin placement needs a perimeter of about 6,200 um.
+export DIE_AREA = 0 0 1700 1700
+export CORE_AREA = 19.2 18.9 1680.8 1681.1
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
