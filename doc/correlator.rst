@@ -228,6 +228,44 @@ crossing are prepared in the three cycles after the end record, so the lanes sta
 layers are done. A crossing aborted before it started counts every bottom cluster that the bottom layer stores
 for it, including those stored after the abort.
 
+Settings of a crossing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The crossing control keeps one configuration set per crossing slot and writes slot ``s`` in the cycle of the
+crossing start that takes it, so the new set is on ``cfg_back_i`` from the next cycle. Both stores and the
+sequencer (``hsl_correlation_ctrl``) register the fields they use, for every slot, in triplicated copies that
+load on every cycle. Every bound, band limit and lane setting is then derived from those copies, never from the
+port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Cycles after the set changes on the port
+   * - store keep bound, lower end
+     - 2
+   * - store keep bound, upper end, and head and tail band limits
+     - 3
+   * - lane settings of the slot being correlated
+     - 3
+
+A store uses the bounds of the slot it writes, which follows the layer's done pulses. The first cluster of a
+crossing reaches a store no earlier than the crossing start plus the front-end flush (7 cycles, see Latency in
+the specification), and it is compared with the bounds in the cycle after it arrives. The bounds of its slot have therefore held the new set for at least four cycles when it is written.
+The lanes take their settings from the sequencer's slot, which changes only when an end record is accepted and
+is then held through three setup cycles. The lanes start no earlier than the cycle in which both layers have
+finished the crossing, which is at least the flush and the merge after the crossing start. A slot's set is
+rewritten only when the crossing four starts later takes the slot, at least 2,560 cycles on, while the slot's
+own crossing holds it until its trailer has been sent. No crossing can therefore be stored or compared with
+another crossing's settings.
+
+Assertions check both ends of this argument in every simulation. ``SettingsSettled`` in each store requires
+that the set of the slot being written has not changed in the three cycles before a cluster is registered, and
+in the sequencer that the set and the slot have not changed in the three cycles before the lanes start.
+``SettingsHeld`` requires that the set does not change while its crossing is being compared. A testbench that
+drives the block alone must therefore hold a slot's set for three cycles before the first cluster of its
+crossing, as ``dv/unit/correlation`` does.
+
 Pipeline and cycle budget
 -------------------------
 
