@@ -1463,9 +1463,9 @@ have no reset. They load from their set in every cycle, reset included, so they 
 within three clock edges after reset is asserted, and a crossing in the first cycle after reset sees them.
 Each cycle in which a
 voter sees a mismatch increments ``CNT_SEU``. A front layer, the correlation unit, the spy and the stub packer
-register their mismatch flags before they leave the unit, to meet timing after layout, so their mismatches are
-counted one cycle late, and a mismatch in one of them and another unit's mismatch one cycle later fall into one
-counted cycle. The reset synchronizer is triplicated too, so one upset in it
+register their mismatch flags before they leave the unit, to meet timing after layout, and a cluster store
+registers its flag once more inside the correlation unit. Their mismatches are therefore counted one or two
+cycles late, and mismatches of different units that lie up to two cycles apart can fall into one counted cycle. The reset synchronizer is triplicated too, so one upset in it
 resets nothing. Data pipelines are not triplicated. Every SRAM word is
 SECDED protected and every corrected or detected error is counted.
 

@@ -370,8 +370,21 @@ module hsl_cluster_store
   end
 
   assign any_store = |region_store;
-  assign seu_o = ctrl_mismatch || (|mark_mismatch) || (|region_mismatch) || (|keep_mismatch) ||
-      (|head_mismatch) || (|tail_mismatch) || (|set_mismatch);
+  // Register the voter mismatch flag
+  // The flag gathers the voters of every region, bound and band limit, which missed the output
+  // budget after layout as a path to the port, so it leaves from a flop one cycle late.
+  logic seu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= ctrl_mismatch || (|mark_mismatch) || (|region_mismatch) || (|keep_mismatch) ||
+          (|head_mismatch) || (|tail_mismatch) || (|set_mismatch);
+    end
+  end
+
+  assign seu_o = seu_q;
 
   // Count discards and full drops per crossing
   logic         [           4:0] discard_step_q;
