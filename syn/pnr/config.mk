@@ -73,6 +73,7 @@ export TNS_END_PERCENT = 100
 
 # Time recovery and removal once the reset tree exists
 export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/reset_tree.tcl
+export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold_repair.tcl
 
 # Unit summary after the final extraction
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/report.tcl
