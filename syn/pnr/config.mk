@@ -57,6 +57,10 @@ else ifeq ($(PNR_TOP),hsl_correlation_ctrl)
 # the die. Pin placement needs a perimeter of about 6,200 um.
 export DIE_AREA = 0 0 1700 1700
 export CORE_AREA = 19.2 18.9 1680.8 1681.1
+else ifeq ($(PNR_TOP),hsl_reset_sync)
+# Six flops would get a core too small for the power straps, so the core is set to 112 um
+export DIE_AREA = 0 0 150 150
+export CORE_AREA = 19.2 18.9 130.8 131.1
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
