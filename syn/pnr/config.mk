@@ -52,6 +52,15 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/correlation_macros.tcl
 export MACRO_PLACE_HALO = 10 10
+else ifeq ($(PNR_TOP),hsl_correlation_ctrl)
+# The sequencer passes every top store read on to its lane, so its 6,464 pins, not its cells, set
+# the die. Pin placement needs a perimeter of about 6,200 um.
+export DIE_AREA = 0 0 1700 1700
+export CORE_AREA = 19.2 18.9 1680.8 1681.1
+else ifeq ($(PNR_TOP),hsl_reset_sync)
+# Six flops would get a core too small for the power straps, so the core is set to 112 um
+export DIE_AREA = 0 0 150 150
+export CORE_AREA = 19.2 18.9 130.8 131.1
 else
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
@@ -68,6 +77,7 @@ export TNS_END_PERCENT = 100
 
 # Time recovery and removal once the reset tree exists
 export PRE_CTS_TCL = $(PNR_SETTINGS_DIR)/reset_tree.tcl
+export POST_CTS_TCL = $(PNR_SETTINGS_DIR)/hold_repair.tcl
 
 # Unit summary after the final extraction
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)/report.tcl
