@@ -1033,12 +1033,16 @@ against the same C model where it covers the unit, or against a model of their o
      - Cluster stores and correlator lanes against the model, aborts at every phase
    * - ``table_lookup``, ``table_lookup_swap``
      - Table lookup, scrub, readback and swap
+   * - ``table_readback_swap``
+     - A swap while stopped in the last cycles of a readback pass
    * - ``packer_flow``, ``packer_flow_check``, ``framer_frames``, ``frame_checker``
      - Stub packer under backpressure, framer, and the testbench's own frame checker
    * - ``spy_readout``, ``histogram``
      - Spy capture and segments, histogram bins
    * - ``slow_ctrl``, ``slow_counters``
      - I2C target, register bank and counters
+   * - ``counter_clear_events``
+     - Counter clear beside events through the top-level event register
 
 
 The cluster storage unit test (``dv/unit/cluster_storage``) runs the cluster layer testbench on its own
