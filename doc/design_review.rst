@@ -4,8 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no part in it and were given only
 the requirements and the plan. Every later change to the architecture (the row-band window, the four-band
 comparison, the head copy, the auto-mask rule, the fragment store code, the store error counting, the clusterer
-storage and the body queues) was reviewed the same way, and the RTL was read against the specification once
-every unit ran at the top level. The table below keeps the faults that were shown, each
+storage, the body queues and the layout units) was reviewed the same way, and the RTL was read against the
+specification once every unit ran at the top level. The tables below keep the faults that were shown, each
 with its failing case. Tests are named by their folder under ``dv/unit/`` or their case file under
 ``dv/tests/cases/``, and all of them run in ``make test``.
 
@@ -403,3 +403,62 @@ with its failing case. Tests are named by their folder under ``dv/unit/`` or the
        eight-entry head in flops. Errors are counted and flagged (``queue_double``).
      - ``cluster_body_queue``, ``cluster_layer``, ``body_queue_errors``, ``body_queue_inserted_backlog``,
        ``inserted_first_column_stream``, ``sram_single_flips``
+
+Layout units and register slices
+--------------------------------
+
+The split of the design into layout units was reviewed the same way: the table lanes and control unit, the
+correlation control unit with its settings registers, the registered mismatch flags and counter events, the
+stub packer's input slice, the unit constraints, the boundary merger's walk from flops and the open-cluster
+table. Tests listed in ``dv/tests/known_failures.txt`` still fail on the current design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 33 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - L1
+     - Two units that each meet the unit constraints can fail the path between them. With the 0.25 ns
+       uncertainty an output may arrive 10.417 - 0.25 - 5.0 = 5.167 ns after the edge, and an input may take
+       5.167 ns from its 5.0 ns arrival. Joined, the path takes 10.334 ns plus the wire against 10.167 ns,
+       so it fails by 0.167 ns before any wire, where the constraints promise 0.417 ns for the wire.
+     - Medium
+     - Not fixed yet. The input and output delays must add up to at least the cycle less the uncertainty
+       plus the wire, for example 5.0 ns in and 5.5 ns out, which leaves 0.333 ns for the wire. The unit
+       layouts must then be repeated.
+     - None yet. Recomputed from the constraints.
+   * - L2
+     - While the block is stopped, a swap takes effect in the last cycle in which ``readback_busy`` is set. The pass
+       ends anyway, because the readback sees the shadow bank's safety one cycle late. ``readback_busy``
+       clears and the CRC registers hold the CRC of the bank that has just become active, where the
+       specification restarts the readback on the new shadow bank. One cycle earlier the readback restarts.
+     - Low
+     - Not fixed yet. Clear ``readback_busy`` only in a cycle in which the shadow bank is still safe, so that
+       the late restart catches a change in the last busy cycle. This is a register input, not a RAM request,
+       so the unit port rule still holds.
+     - ``table_readback_swap`` (fails)
+   * - L3
+     - An invalid fast command reaches the counter events in the cycle in which the counters are cleared, and
+       ``CNT_FCMD_INVALID`` then reads 1. The specification says that events of the clear cycle are lost.
+       Events that pass through the top-level event register are lost in the two cycles before the clear and
+       counted from the clear cycle on. Auto-mask and spy events are lost in the clear cycle and the cycle
+       before it.
+     - Low
+     - Not fixed yet. The specification should give the rule per counter group, or say only that events
+       within two cycles of the clear may be counted or lost.
+     - ``counter_clear_events`` (fails)
+   * - L4
+     - The measured column of the latency table does not add up. Its stage rows give 680 cycles, its Total row
+       682, and crossing 1 of ``even_regions_wide_latency`` ends 684 cycles after its last hit on the current
+       design. The budget column adds up to 693, which is within the 700 of the specification.
+     - Low
+     - Not fixed yet. Measure every stage on the current design.
+     - ``even_regions_wide_latency`` (passes at 684 cycles)
+
+No fault was found in the scrub words decoded in the lanes, the readback's CRC terms, the correlation unit's
+settings registers, the delayed mismatch flags, the stub packer's input slice, the boundary merger's walk from
+flops with its merged-flag copies and per-run ToA windows, or the open-cluster table in its own module.
