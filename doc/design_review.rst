@@ -432,10 +432,11 @@ table. Tests listed in ``dv/tests/known_failures.txt`` still fail on the current
        layouts must then be repeated.
      - None yet. Recomputed from the constraints.
    * - L2
-     - While the block is stopped, a swap takes effect in the last cycle in which ``readback_busy`` is set. The pass
-       ends anyway, because the readback sees the shadow bank's safety one cycle late. ``readback_busy``
-       clears and the CRC registers hold the CRC of the bank that has just become active, where the
-       specification restarts the readback on the new shadow bank. One cycle earlier the readback restarts.
+     - While the block is stopped, a swap arrives at the table in the last cycle in which ``readback_busy``
+       is set. The pass ends anyway, because the readback sees the shadow bank's safety one cycle late.
+       ``readback_busy`` clears and the CRC registers hold the CRC of the bank that has just become active,
+       where the specification restarts the readback on the new shadow bank. One cycle earlier the readback
+       restarts.
      - Low
      - Not fixed yet. Clear ``readback_busy`` only in a cycle in which the shadow bank is still safe, so that
        the late restart catches a change in the last busy cycle. This is a register input, not a RAM request,
