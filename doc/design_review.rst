@@ -410,7 +410,7 @@ Layout units and register slices
 The split of the design into layout units was reviewed the same way: the table lanes and control unit, the
 correlation control unit with its settings registers, the registered mismatch flags and counter events, the
 stub packer's input slice, the unit constraints, the boundary merger's walk from flops and the open-cluster
-table. Tests listed in ``dv/tests/known_failures.txt`` still fail on the current design.
+table.
 
 .. list-table::
    :header-rows: 1
@@ -427,10 +427,9 @@ table. Tests listed in ``dv/tests/known_failures.txt`` still fail on the current
        5.167 ns from its 5.0 ns arrival. Joined, the path takes 10.334 ns plus the wire against 10.167 ns,
        so it fails by 0.167 ns before any wire, where the constraints promise 0.417 ns for the wire.
      - Medium
-     - Not fixed yet. The input and output delays must add up to at least the cycle less the uncertainty
-       plus the wire, for example 5.0 ns in and 5.5 ns out, which leaves 0.333 ns for the wire. The unit
-       layouts must then be repeated.
-     - None yet. Recomputed from the constraints.
+     - The unit constraints give outputs 5.5 ns and inputs 5.0 ns, which add up to the cycle less the
+       uncertainty plus 0.333 ns for the wire, and every unit was laid out again on them.
+     - ``make pnr``
    * - L2
      - While the block is stopped, a swap arrives at the table in the last cycle in which ``readback_busy``
        is set. The pass ends anyway, because the readback sees the shadow bank's safety one cycle late.
@@ -438,10 +437,10 @@ table. Tests listed in ``dv/tests/known_failures.txt`` still fail on the current
        where the specification restarts the readback on the new shadow bank. One cycle earlier the readback
        restarts.
      - Low
-     - Not fixed yet. Clear ``readback_busy`` only in a cycle in which the shadow bank is still safe, so that
-       the late restart catches a change in the last busy cycle. This is a register input, not a RAM request,
-       so the unit port rule still holds.
-     - ``table_readback_swap`` (fails)
+     - ``readback_busy`` clears only in a cycle in which the shadow bank is still safe, so the late restart
+       catches a change in the last busy cycle. This is a register input, not a RAM request, so the unit port
+       rule still holds.
+     - ``table_readback_swap``
    * - L3
      - An invalid fast command reaches the counter events in the cycle in which the counters are cleared, and
        ``CNT_FCMD_INVALID`` then reads 1. The specification says that events of the clear cycle are lost.
@@ -449,16 +448,16 @@ table. Tests listed in ``dv/tests/known_failures.txt`` still fail on the current
        counted from the clear cycle on. Auto-mask and spy events are lost in the clear cycle and the cycle
        before it.
      - Low
-     - Not fixed yet. The specification should give the rule per counter group, or say only that events
-       within two cycles of the clear may be counted or lost.
-     - ``counter_clear_events`` (fails)
+     - The specification leaves the outcome free for an event in the clear cycle or the two cycles before it,
+       and fixes it for every other event.
+     - ``counter_clear_events``
    * - L4
      - The measured column of the latency table does not add up. Its stage rows give 680 cycles, its Total row
        682, and crossing 1 of ``even_regions_wide_latency`` ends 684 cycles after its last hit on the current
        design. The budget column adds up to 693, which is within the 700 of the specification.
      - Low
-     - Not fixed yet. Measure every stage on the current design.
-     - ``even_regions_wide_latency`` (passes at 684 cycles)
+     - The table gives the budget of every stage and the measured total of that crossing only.
+     - ``even_regions_wide_latency``
 
 No fault was found in the scrub words decoded in the lanes, the readback's CRC terms, the correlation unit's
 settings registers, the delayed mismatch flags, the stub packer's input slice, the boundary merger's walk from

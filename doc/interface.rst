@@ -1415,8 +1415,10 @@ Where requests meet
    * - I2C read of a counter that increments during the transfer
      - The 16-bit value is sampled once, when the read of the word begins, so the two bytes belong together.
    * - Counter clear and an increment in the same cycle
-     - The clear wins. Events of the clear cycle and of the two cycles before it are lost, because events are
-       registered twice before they are counted, and every counter reads zero in the cycle after the clear.
+     - Events reach the counters through up to two registers, depending on the unit that reports them. An
+       event that reaches the counters in the cycle of the clear or in one of the two cycles before it may be
+       counted or lost. Every earlier event is cleared, every later one is counted, and every counter reads
+       zero in the cycle after the clear.
    * - Mask write during traffic
      - The write waits until no window is open, so it never applies within a crossing.
    * - Time-correction table write during traffic

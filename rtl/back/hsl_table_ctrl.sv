@@ -436,7 +436,9 @@ module hsl_table_ctrl
       if (readback_issue) begin
         readback_d.count = readback_q.count + 1'b1;
       end
-      if (readback_s3_valid_q && readback_s3_last_q) begin
+      // End the pass only while the shadow bank is still safe, because the safety seen by the
+      // restart is one cycle old and a bank change in this cycle would otherwise go unseen
+      if (readback_s3_valid_q && readback_s3_last_q && maintenance_safe) begin
         readback_d.busy = 1'b0;
       end
     end

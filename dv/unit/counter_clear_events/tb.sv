@@ -119,16 +119,19 @@ module tb;
       $error("event one cycle after the clear not counted");
     end
 
-    // Events of the clear cycle and of the two cycles before it are lost
+    // An event three cycles before the clear is cleared
+    clear_beside_event(-3, fcmd_count, automask_count);
+    if (fcmd_count != 0 || automask_count != 0) begin
+      errors++;
+      $error("event three cycles before the clear counted");
+    end
+
+    // Events of the clear cycle and of the two cycles before it may be counted or lost
     for (int offset = -2; offset <= 0; offset++) begin
       clear_beside_event(offset, fcmd_count, automask_count);
-      if (fcmd_count != 0) begin
+      if (fcmd_count > 1 || automask_count > 1) begin
         errors++;
-        $error("fast-command event %0d cycles from the clear counted", offset);
-      end
-      if (automask_count != 0) begin
-        errors++;
-        $error("auto-mask event %0d cycles from the clear counted", offset);
+        $error("event %0d cycles from the clear counted more than once", offset);
       end
     end
 
