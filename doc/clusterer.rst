@@ -611,8 +611,7 @@ fragments stay open until the crossing ends and are walked after it. The walk al
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
 With a full column of four-row fragments on both sides of every boundary (``top/edge_columns_latency``,
-crossing 3), the layers report done 85 cycles after ``last_i``, against 334 when each scan took one row per
-cycle and the first-column reads waited for the column to be sealed. Buses 1 to 6 close their first-column
+crossing 3), the layers report done 85 cycles after ``last_i``. Buses 1 to 6 close their first-column
 fragments when their last column starts, so boundaries 1 to 6 merge while the left columns stream in and
 finish 24 cycles after ``last_i``. Bus 7 has no hit after its first column, so its 64 first-column fragments
 stay open until the crossing ends, as the close rule requires. They leave the clusterer one per cycle from 8
@@ -629,51 +628,16 @@ trailer of ``top/edge_columns_latency`` within 700 cycles needs ``done_o`` withi
 bring ``done_o`` to about 54 cycles after ``last_i``.
 
 ``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
-apart. The table gives one clusterer of buses 1 to 6, which has both edge columns, in five steps of the design:
-the relabelled rows of the previous design, the rows written once in flops, the rows in SRAM, the reworked
-edge columns before the emission change, and the current design, whose boundary mergers walk from flops. The
-slack is the synthesis estimate for the whole layer at the mapping corner.
+apart. One clusterer of buses 1 to 6, which has both edge columns, has 178,068 to 178,586 cells and 23,783
+flops, against the architecture's budget of 80,000 cells and 12,000 flops. Its worst path, estimated at
+-1.35 ns, runs from the column flags of the label stage through the overflow test into the close groups of the
+open table. The layouts of ``make pnr`` time the clusterers after route.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Relabelled rows
-     - Rows written once
-     - Rows in SRAM
-     - Reworked edge columns
-     - Merger walk from flops
-   * - Cells of one clusterer
-     - 320,916
-     - 285,659
-     - 175,054
-     - 178,132 to 178,626
-     - 178,068 to 178,586
-   * - Flops of one clusterer
-     - 31,261
-     - 36,446
-     - 22,248
-     - 23,745
-     - 23,783
-   * - Worst setup slack estimate of the layer
-     - -2.52 ns
-     - -6.17 ns
-     - -2.99 ns
-     - -1.80 ns
-     - -1.35 ns
-
-With the rows written once in flops, the link arrays, the masks and the numbers of the table entries added about
-5,000 flops, and the three root look-ups of each scan, each a pick over 256 rows and two reads of a link array,
-held most of the edge logic. With the rows in SRAM, the worst paths ran from the read position of a last-column
-edge store through the pick of the next group, and from the head of an edge row queue through the root look-up
-into the link array. The rework registers the pick of the next group, splits the root look-up over two cycles
-and registers the links of a merge, and its worst layer path is in a boundary merger. That path ran from the
-read pointer of the left walk queue through the merged-flag look-ups, the walk and the union of the pair into
-the first output stage. With the walk started from flops, the worst layer path is at -1.35 ns in a clusterer,
-from the column flags of the label stage through the overflow test into the close groups of the open table. No
-boundary merger path is among the 200 worst endpoints of the layer, which reach down to -0.97 ns, since the
-bounds of each left run are also formed from a registered window. The clusterer of bus 0 synthesized alone meets
-the clock by +0.13 ns on its internal paths.
+The link arrays, the masks and the numbers of the table entries hold about 5,000 flops of each clusterer, and
+the rows of both edge columns sit in SRAM. The pick of the next group is registered, the root look-up takes two
+cycles and the links of a merge are registered, so that no path runs from the read position of an edge store
+through the pick and the root look-up into the link array. A boundary merger starts its walk from flops and
+forms the bounds of each left run from a registered window, so no merger path is among the worst of the layer.
 
 Per-crossing counts
 -------------------
