@@ -187,26 +187,20 @@ registers it. Entries that are equal in all four fields give identical stubs. Th
 highest ``k`` with ``RT_EDGE[k] <= B.time`` for ``k`` from 1 to 3, which matches the specification when the
 edges increase.
 
-The cost of one lane in compare and add units, each of up to 12 bits, is given below. The earlier design
-compared one band per cycle, so it took up to four cycles per bottom above a row tolerance of 8.
+The cost of one lane in compare and add units, each of up to 12 bits, is given below.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - One band per cycle
-     - Four bands per cycle
+     - Count
    * - Range compares
-     - 192
      - 768
    * - Subtractions
-     - 160
      - 640
    * - Key compares in the tree
-     - 64
      - 253
    * - Pipeline flops of the comparison and tree
-     - about 3,000
      - about 8,900
 
 The eight lanes together hold 6,144 range compares, 5,120 subtractions and 2,024 key compares.
@@ -216,7 +210,9 @@ A bottom with at least one candidate gives one entry of the lane's 16-entry outp
 while the queue has room for every bottom already in the pipeline, so a stalled table stalls the lane and
 loses nothing. The bottom and top read pointers keep credit counters of the places left in their queues, taken
 by a read and given back when an entry leaves or a read returns nothing, so no request waits on a sum. The
-credit counters are triplicated and reset at each crossing start.
+credit counters are triplicated and reset at each crossing start. The bottom path of a lane (the bounds
+stages, the bottom queue and its credit) is a module of its own, ``hsl_correlator_bottom`` (instance
+``u_bottom``).
 
 End of a crossing
 ~~~~~~~~~~~~~~~~~
@@ -314,9 +310,8 @@ bend window the tops of region 0 lie outside the tail band, so the lane reads no
      - 315
 
 At any row tolerance a lane needs about the tail length plus the larger of its bottom and top counts. With 256
-tops per region, a bend window of 15 and equal region offsets, the first bottom is compared 59 cycles after the
-lanes start, against 90 without the head copy. The specification's section Latency gives the budget of every
-stage from the last hit to the trailer and the figures measured in ``even_regions_wide_latency``.
+tops per region, a bend window of 15 and equal region offsets, the head copy shortens the window fill,
+whose budget the specification's section Latency gives.
 
 Testing
 -------
