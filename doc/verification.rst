@@ -1259,11 +1259,11 @@ The table names the test aimed at each.
      - ``store_double_uncounted``
    * - ``hsl_correlation.AbortRunning``, ``AbortWaiting``
      - ``aborted_correlation``, ``correlation_abort``, ``correlation_abort_timing``
-   * - ``hsl_table.RepairWritten``
+   * - ``hsl_table_ctrl.RepairWritten``
      - ``table_scrub``
-   * - ``hsl_table.RepairDropped``
+   * - ``hsl_table_ctrl.RepairDropped``
      - ``scrub_repair_dropped``
-   * - ``hsl_table.ReadbackRestart``
+   * - ``hsl_table_ctrl.ReadbackRestart``
      - ``readback_restart``
    * - ``hsl_packer.TruncatedByLimit``
      - ``aborted_correlation``, ``packer_flow``
