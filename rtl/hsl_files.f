@@ -29,6 +29,8 @@ rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_cluster_fragment_store.sv
 rtl/cluster/hsl_boundary_output.sv
 rtl/cluster/hsl_boundary_merger.sv
+rtl/cluster/hsl_cluster_body_stage.sv
+rtl/cluster/hsl_cluster_layer_ctrl.sv
 rtl/cluster/hsl_cluster_layer.sv
 rtl/cluster/hsl_cluster_window.sv
 rtl/cluster/hsl_cluster_labeller.sv

@@ -27,5 +27,7 @@ rtl/cluster/hsl_cluster_fragment_store.sv
 rtl/cluster/hsl_boundary_output.sv
 rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_body_queue.sv
+rtl/cluster/hsl_cluster_body_stage.sv
+rtl/cluster/hsl_cluster_layer_ctrl.sv
 rtl/cluster/hsl_cluster_layer.sv
 dv/unit/clusterer_smoke/tb.sv
