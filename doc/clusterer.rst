@@ -6,6 +6,48 @@ Each layer has one ``hsl_cluster_layer``. It holds eight ``hsl_clusterer`` insta
 boundary leave through a queue of their bus, and fragments go to the merger of their boundary. A region output
 takes at most one cluster per cycle, and the clusters of one crossing leave before any of the next.
 
+Layer modules
+-------------
+
+``hsl_cluster_layer`` holds instances and the few gates that join them. Its own logic is placed in two
+modules, so that it can be laid out apart from the clusterers, mergers and body queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Contents
+   * - ``g_bus[b].u_clusterer``
+     - ``hsl_clusterer``
+     - Clusterer of bus ``b``.
+   * - ``g_body[b].u_stage``
+     - ``hsl_cluster_body_stage``
+     - Body cluster record of bus ``b`` in two stages (sums and spans, then the width class and the queue
+       entry), with the done pulse of the bus beside it.
+   * - ``g_body[b].u_body_fifo``
+     - ``hsl_cluster_body_queue``
+     - Body queue of bus ``b``.
+   * - ``g_merger[b].u_merger``
+     - ``hsl_boundary_merger``
+     - Merger of boundary ``b``, between bus ``b - 1`` and bus ``b``.
+   * - ``u_control``
+     - ``hsl_cluster_layer_ctrl``
+     - Triplicated crossing state (``u_ctrl``), region output registers, crossing completion and settle time,
+       per-crossing counts and the error sums for the counters.
+
+Every output of the two modules comes from a register or from the voter of a triplicated register, so no
+path runs from one of their inputs to one of their outputs. The logic that must pass a handshake within a
+cycle stays in ``hsl_cluster_layer``:
+
+* the routing of each emitted cluster to its body stage or to a merger, from the fragment flags of the record,
+* the stop of each clusterer, which compares the registered count of its body queue with the limit,
+* the pops of the body queues and merger outputs, from the queue heads, the crossing in front and the settle
+  flag,
+* the ToA window of the crossing being clustered, selected by its slot, and the OR of the upset flags.
+
+The control module selects each region output from the pops, so the pop rule is written once.
+
 Clusterer pipeline
 ------------------
 
