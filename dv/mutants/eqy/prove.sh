@@ -1,41 +1,63 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent to the real RTL
+# Prove surviving mutants equivalent to the real RTL
 #
-# Usage: dv/mutants/eqy/prove.sh ID
-# Plants the mutant in a copy of rtl/ and runs dv/mutants/eqy/ID.eqy on the
-# real copy (gold) and the planted one (gate), under $BUILD/mutants-eqy/ID/.
+# Usage: dv/mutants/eqy/prove.sh [ID...]
+# Without an id, proves every mutant of dv/mutants/proved.txt. For each, plants
+# the mutant in a copy of rtl/ and runs dv/mutants/eqy/ID.eqy on the real copy
+# (gold) and the planted one (gate), under $BUILD/mutants-eqy/ID/.
 set -euo pipefail
 
 cd "$(dirname "$0")/../../.."
 root=$PWD
-id=${1:?usage: prove.sh ID}
 BUILD=${BUILD:-build}
 [[ $BUILD == /* ]] || BUILD=$root/$BUILD
-work=$BUILD/mutants-eqy/$id
-config=dv/mutants/eqy/$id.eqy
+jobs=${JOBS:-$(nproc)}
 
-[[ -f $config ]] || { echo "prove: no $config"; exit 1; }
-row=$(grep -P "^$id\t" dv/mutants/mutants.tsv) || { echo "prove: $id is not in the table"; exit 1; }
-IFS=$'\t' read -r _ file line _ _ _ old new _ <<<"$row"
-
-# Copy the RTL twice and plant the mutant in the gate copy
-rm -rf "$work"
-mkdir -p "$work/gold" "$work/gate"
-cp -r rtl "$work/gold/"
-cp -r rtl "$work/gate/"
-OLD=$old NEW=$new perl -i -pe '
-  BEGIN { $found = 0 }
-  if (!$found && /^(\s*)\Q$ENV{OLD}\E\s*$/) { $_ = "$1$ENV{NEW}\n"; $found = 1 }
-  END { exit($found ? 0 : 3) }' "$work/gate/$file" \
-  || { echo "prove: $file holds the old text of $id no more"; exit 1; }
-echo "prove: $id planted in $file"
-
-cp "$config" "$work/$id.eqy"
-cd "$work"
-if eqy -f "$id.eqy" >eqy.log 2>&1 && grep -q 'Successfully proved designs equivalent' eqy.log; then
-  echo "prove: $id is equivalent to the real RTL"
-else
-  tail -20 eqy.log
-  echo "prove: $id FAILED, see $work/eqy.log"
-  exit 1
+ids=("$@")
+if ((${#ids[@]} == 0)); then
+  mapfile -t ids < <(awk '/^M[0-9]+[ \t]/ { print $1 }' dv/mutants/proved.txt)
 fi
+((${#ids[@]} > 0)) || { echo "prove: no mutant to prove"; exit 1; }
+
+prove() {
+  local id=$1 work=$BUILD/mutants-eqy/$1 config=dv/mutants/eqy/$1.eqy row file old new start=$SECONDS
+  [[ -f $config ]] || { echo "prove: no $config"; return 1; }
+  row=$(grep -P "^$id\t" dv/mutants/mutants.tsv) || { echo "prove: $id is not in the table"; return 1; }
+  IFS=$'\t' read -r _ file _ _ _ _ old new _ <<<"$row"
+
+  # Copy the RTL twice and plant the mutant in the gate copy
+  rm -rf "$work"
+  mkdir -p "$work/gold" "$work/gate"
+  cp -r rtl "$work/gold/"
+  cp -r rtl "$work/gate/"
+  OLD=$old NEW=$new perl -i -pe '
+    BEGIN { $found = 0 }
+    if (!$found && /^(\s*)\Q$ENV{OLD}\E\s*$/) { $_ = "$1$ENV{NEW}\n"; $found = 1 }
+    END { exit($found ? 0 : 3) }' "$work/gate/$file" \
+    || { echo "prove: $file holds the old text of $id no more"; return 1; }
+  echo "prove: $id planted in $file"
+
+  # A black box takes the port widths of one of its instances, so a wider
+  # connection to another instance would drop bits from the comparison
+  cp "$config" "$work/$id.eqy"
+  if (cd "$work" && eqy -j "$jobs" -f "$id.eqy" >eqy.log 2>&1) &&
+     grep -q 'Successfully proved designs equivalent' "$work/eqy.log"; then
+    if ! perl -ne '$narrow = 1 if /Resizing cell port .* from (\d+) bits to (\d+) bits/ && $1 > $2;
+        END { exit($narrow ? 1 : 0) }' "$work/eqy.log"; then
+      echo "prove: $id FAILED, a black box port is narrower than its connection, see $work/eqy.log"
+      return 1
+    fi
+    echo "prove: $id is equivalent to the real RTL ($((SECONDS - start)) s)"
+  else
+    tail -20 "$work/eqy.log"
+    echo "prove: $id FAILED, see $work/eqy.log"
+    return 1
+  fi
+}
+
+failed=()
+for id in "${ids[@]}"; do
+  prove "$id" || failed+=("$id")
+done
+((${#failed[@]} == 0)) || { echo "prove: FAILED on ${failed[*]}"; exit 1; }
+echo "prove: ${#ids[@]} proved"
