@@ -11,8 +11,8 @@ table=dv/mutants/mutants.tsv
 [[ -n ${SIM_RUN:-} ]] || { echo "mutants: SIM_RUN is not set; run through make mutants" >&2; exit 2; }
 command -v slang >/dev/null || { echo "mutants: slang is not on PATH" >&2; exit 2; }
 
-# Read waivers, pending units and known survivors, each with a reason
-declare -A waived pending known file line unit class operator old new tests seconds
+# Read proofs, waivers, pending units and known survivors, each with a reason
+declare -A proved waived pending known file line unit class operator old new tests seconds
 read_list() {
   local -n into=$1
   while read -r name reason; do
@@ -21,10 +21,15 @@ read_list() {
     into[$name]=$reason
   done <"$2"
 }
+read_list proved dv/mutants/proved.txt
 read_list waived dv/mutants/waivers.txt
 read_list pending dv/mutants/pending.txt
 read_list known dv/tests/known_failures.txt
 ((${#waived[@]} <= 2)) || { echo "mutants: ${#waived[@]} waivers, at most 2 allowed" >&2; exit 2; }
+for id in "${!proved[@]}"; do
+  [[ -f dv/mutants/eqy/$id.eqy ]] || { echo "mutants: $id is listed as proved but has no dv/mutants/eqy/$id.eqy" >&2; exit 2; }
+  [[ -z ${waived[$id]+set} ]] || { echo "mutants: $id is both proved and waived" >&2; exit 2; }
+done
 
 # Load the rows to run
 ids=() skipped=0
@@ -141,8 +146,8 @@ done | sort -k1,1nr -k2 | cut -d' ' -f2); do
 done
 wait
 
-# Only killed, waived and known survivors pass
-killed=0 survived=0 other=0 failing=()
+# Only killed, proved, waived and known survivors pass
+killed=0 survived=0 other=0 failing=() proved_count=0 waived_count=0 known_count=0
 printf '\n%-4s %-8s %-8s %-15s %-10s %s\n' id unit class operator verdict detail
 for id in "${ids[@]}"; do
   verdict="no run" detail="no verdict written" note=""
@@ -151,13 +156,16 @@ for id in "${ids[@]}"; do
     killed)
       killed=$((killed + 1))
       [[ -z ${waived[$id]+set} ]] || note=" (waived, but killed)" failing+=("$id")
+      [[ -z ${proved[$id]+set} ]] || note=" (proved equivalent, but killed)" failing+=("$id")
       ;;
     survived)
       survived=$((survived + 1))
-      if [[ -n ${waived[$id]+set} ]]; then
-        note=" (waived: ${waived[$id]})"
+      if [[ -n ${proved[$id]+set} ]]; then
+        note=" (proved: ${proved[$id]})" proved_count=$((proved_count + 1))
+      elif [[ -n ${waived[$id]+set} ]]; then
+        note=" (waived: ${waived[$id]})" waived_count=$((waived_count + 1))
       elif [[ -n ${known[mutants/$id]+set} ]]; then
-        note=" (known survivor: ${known[mutants/$id]})"
+        note=" (known survivor: ${known[mutants/$id]})" known_count=$((known_count + 1))
       else
         failing+=("$id")
       fi
@@ -167,9 +175,10 @@ for id in "${ids[@]}"; do
   printf '%-4s %-8s %-8s %-15s %-10s %s%s\n' "$id" "${unit[$id]}" "${class[$id]}" "${operator[$id]}" \
     "$verdict" "$detail" "$note"
 done
-for id in "${!waived[@]}"; do
-  grep -q "^$id"$'\t' "$table" || { echo "mutants: waiver $id names no row"; failing+=("$id"); }
+for id in "${!waived[@]}" "${!proved[@]}"; do
+  grep -q "^$id"$'\t' "$table" || { echo "mutants: waiver or proof $id names no row"; failing+=("$id"); }
 done
 echo "$killed killed, $survived survived, $other not decided, $skipped pending"
+echo "of the survivors: $proved_count proved equivalent, $waived_count waived, $known_count known"
 ((${#failing[@]} == 0)) || { echo "mutants: FAILED on ${failing[*]}"; exit 1; }
 echo "mutants: passed"
