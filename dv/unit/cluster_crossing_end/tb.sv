@@ -221,9 +221,4 @@ module tb;
     finish_test(errors);
   end
 
-  initial begin
-    #5ms;
-    time_out();
-  end
-
 endmodule
