@@ -4,6 +4,10 @@
 
 #include "../../model/hsl_model_cluster.c"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define SLOTS 4
 #define MAX_HITS 64
 #define MAX_CLUSTERS 64
@@ -82,3 +86,7 @@ int tce_compare(int slot, const char *name) {
   }
   return errors;
 }
+
+#ifdef __cplusplus
+}
+#endif
