@@ -1442,42 +1442,9 @@ word, with ``IDLE_CLOSE`` set to 8.
 Layout
 ~~~~~~
 
-Every unit is laid out by ``make pnr-unit`` with the settings of ``make pnr``. A row gives cells, flops, macros,
-die area, worst and total negative setup and hold slack in ns at the slow and fast corners, router DRC and
-antenna violations, and whether the routed netlist is proved equal to the RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Unit
-     - Result after route
-   * - ``hsl_crossing_ctrl``
-     - FIGURE-PENDING
-   * - ``hsl_framer``
-     - FIGURE-PENDING
-   * - ``hsl_packer``
-     - FIGURE-PENDING
-   * - ``hsl_slow_ctrl``
-     - FIGURE-PENDING
-   * - ``hsl_front_layer:Layer=0``
-     - FIGURE-PENDING
-   * - ``hsl_front_layer:Layer=1``
-     - FIGURE-PENDING
-   * - ``hsl_correlator_lane``
-     - FIGURE-PENDING
-   * - ``hsl_boundary_merger:NumBanks=2``
-     - FIGURE-PENDING
-   * - ``hsl_cluster_store:Layer=0``
-     - FIGURE-PENDING
-   * - ``hsl_cluster_store:Layer=1``
-     - FIGURE-PENDING
-   * - ``hsl_clusterer:Bus=3,NumBanks=2``
-     - FIGURE-PENDING
-   * - ``hsl_correlation``
-     - FIGURE-PENDING
-   * - ``hsl_table``
-     - FIGURE-PENDING
+The layout note (``doc/layout.rst``) gives the row that ``make pnr-unit`` prints for every unit of
+``PNR_UNITS``, with its setup and hold slack at both corners, router DRC and antenna violations and the result
+of the equivalence proof of its routed netlist.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
