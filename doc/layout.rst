@@ -83,3 +83,201 @@ list above. The acceptance table (``hsl_table`` and ``hsl_table_lane``) is laid 
 split into lanes and a control module. The cluster layer's own logic in ``hsl_cluster_layer`` (the done-pulse
 sequencing, the body staging registers and the statistics, about 100,000 cells over both layers) sits beside
 its clusterer, merger and body queue instances and has no unit yet.
+
+Results
+-------
+
+Each row below is the line that ``make pnr-unit`` prints for the unit, on the RTL and settings of this
+revision. Slacks are in ns, worst and total, after route with extracted parasitics, recovery and removal
+included. Every routed netlist is proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 9 8 6 8 6 11 11 11 11 5
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Die (mm²)
+     - Util. (%)
+     - Setup slow
+     - Setup fast
+     - Hold slow
+     - Hold fast
+     - DRC, antenna
+   * - ``hsl_reset_sync``
+     - 33
+     - 6
+     - 0
+     - 0.0225
+     - 5.1
+     - +2.489 / 0
+     - +4.045 / 0
+     - +0.614 / 0
+     - +0.221 / 0
+     - 0, 0
+   * - ``hsl_top_ctrl``
+     - 1,045
+     - 139
+     - 0
+     - 0.0290
+     - 100.0
+     - +2.481 / 0
+     - +4.038 / 0
+     - +0.023 / 0
+     - +0.153 / 0
+     - 0, 0
+   * - ``hsl_crossing_ctrl``
+     - 12,853
+     - 2,391
+     - 0
+     - 0.4418
+     - 56.5
+     - +0.085 / 0
+     - +3.043 / 0
+     - +0.255 / 0
+     - +0.195 / 0
+     - 0, 0
+   * - ``hsl_slow_ctrl``
+     - 14,972
+     - 2,381
+     - 0
+     - 0.4870
+     - 55.8
+     - +0.107 / 0
+     - +3.060 / 0
+     - +0.207 / 0
+     - +0.141 / 0
+     - 0, 0
+   * - ``hsl_histogram_ctrl``
+     - 462
+     - 64
+     - 0
+     - 0.0203
+     - 61.1
+     - +1.297 / 0
+     - +3.564 / 0
+     - +0.340 / 0
+     - +0.207 / 0
+     - 0, 0
+   * - ``hsl_spy``
+     - 5,631
+     - 649
+     - 2
+     - 0.8650
+     - 47.7
+     - +0.894 / 0
+     - +3.457 / 0
+     - +0.263 / 0
+     - +0.132 / 0
+     - 0, 0
+   * - ``hsl_front_layer:Layer=0``
+     - 163,351
+     - 27,745
+     - 8
+     - 7.8462
+     - 51.0
+     - +0.179 / 0
+     - +3.123 / 0
+     - +0.279 / 0
+     - +0.144 / 0
+     - 0, 0
+   * - ``hsl_front_layer:Layer=1``
+     - 166,245
+     - 27,745
+     - 8
+     - 7.8910
+     - 51.1
+     - +0.530 / 0
+     - +3.301 / 0
+     - +0.180 / 0
+     - +0.127 / 0
+     - 0, 0
+   * - ``hsl_cluster_store:Layer=0``
+     - 34,814
+     - 5,110
+     - 16
+     - 3.5392
+     - 49.5
+     - +1.921 / 0
+     - +3.821 / 0
+     - +0.093 / 0
+     - +0.100 / 0
+     - 0, 0
+   * - ``hsl_cluster_store:Layer=1``
+     - 139,284
+     - 22,818
+     - 16
+     - 6.7066
+     - 52.5
+     - +0.833 / 0
+     - +3.354 / 0
+     - +0.163 / 0
+     - +0.067 / 0
+     - 0, 0
+   * - ``hsl_correlation_ctrl``
+     - 31,931
+     - 5,281
+     - 0
+     - 2.8900
+     - 19.1
+     - -1.112 / -1303.686
+     - -0.370 / -342.173
+     - +0.241 / 0
+     - -0.030 / -0.080
+     - 0, 0
+   * - ``hsl_correlator_lane``
+     - 116,747
+     - 14,912
+     - 0
+     - 3.4430
+     - 52.4
+     - -1.002 / -5.424
+     - -0.316 / -1.586
+     - +0.346 / 0
+     - +0.005 / 0
+     - 0, 0
+   * - ``hsl_packer_stage``
+     - 21,912
+     - 2,885
+     - 3
+     - 1.1383
+     - 53.8
+     - +0.724 / 0
+     - +3.265 / 0
+     - +0.387 / 0
+     - +0.163 / 0
+     - 0, 0
+   * - ``hsl_framer``
+     - 16,413
+     - 2,587
+     - 0
+     - 0.5063
+     - 58.4
+     - +0.648 / 0
+     - +3.291 / 0
+     - +0.317 / 0
+     - +0.191 / 0
+     - 0, 0
+
+Misses
+------
+
+Two units miss setup at the slow corner. Both misses are paths through the top store read port of a lane,
+which the budget between units cannot carry as the port is built today.
+
+``hsl_correlation_ctrl`` misses by -1.112 ns, from ``read_double_i`` to ``top_data_o`` (total -1,303.686 ns).
+The arbiters grant a lane's top read in the cycle of its request, and the read data and its valid go to the
+lane in the cycle they leave the store, because the lane counts a read as returned exactly
+``StoreReadLatency`` cycles after its grant. Inside the flat correlation block these paths had the whole
+cycle. As a unit of their own they run from an input to an output and get 0.167 ns. To close them, the lane
+must take its grant from a flop and its top read data one cycle later, with its in-flight register one stage
+longer, so that the control can register both.
+
+``hsl_correlator_lane`` misses by -1.002 ns, from ``right_marks_i`` to ``top_req_o``, because the lane's top
+read request is decided from the neighbour's band marks in the same cycle. The request must come from a flop,
+or the marks must be registered in the lane ahead of its start.
+
+The clusterers, the boundary merger and the body queue are listed for the layout, and their rows follow the
+rework of the boundary merge. The acceptance table is laid out by its own units after its split.
