@@ -194,6 +194,17 @@ included. Every routed netlist is proved equal to its RTL.
      - +0.180 / 0
      - +0.127 / 0
      - 0, 0
+   * - ``hsl_cluster_body_queue``
+     - 7,420
+     - 869
+     - 2
+     - 0.4800
+     - 59.4
+     - -0.976 / -2.897
+     - -0.313 / -0.927
+     - +0.193 / 0
+     - -0.023 / -0.028
+     - 0, 0
    * - ``hsl_cluster_store:Layer=0``
      - 34,814
      - 5,110
@@ -264,8 +275,8 @@ included. Every routed netlist is proved equal to its RTL.
 Misses
 ------
 
-Two units miss setup at the slow corner. Both misses are paths through the top store read port of a lane,
-which the budget between units cannot carry as the port is built today.
+Three units miss setup at the slow corner. Two of the misses are paths through the top store read port of a
+lane, which the budget between units cannot carry as the port is built today.
 
 ``hsl_correlation_ctrl`` misses by -1.112 ns, from ``read_double_i`` to ``top_data_o`` (total -1,303.686 ns).
 The arbiters grant a lane's top read in the cycle of its request, and the read data and its valid go to the
@@ -279,5 +290,10 @@ longer, so that the control can register both.
 read request is decided from the neighbour's band marks in the same cycle. The request must come from a flop,
 or the marks must be registered in the lane ahead of its start.
 
-The clusterers, the boundary merger and the body queue are listed for the layout, and their rows follow the
-rework of the boundary merge. The acceptance table is laid out by its own units after its split.
+``hsl_cluster_body_queue`` misses by -0.976 ns, from ``out_slot_i`` to ``waiting_o``, and by -0.023 ns of hold
+at the fast corner, from a pointer copy to ``slot_empty_o``. The queue tells the region output of the cluster
+layer in the same cycle whether a cluster of the requested crossing is waiting. Its outputs must leave from
+flops, which belongs to the rework of the cluster layer's region outputs.
+
+The clusterers and the boundary merger are listed for the layout, and their rows follow the rework of the
+boundary merge. The acceptance table is laid out by its own units after its split.
