@@ -292,15 +292,15 @@ equiv-units: tools-check synth-tools-check
 # Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE[,NAME=VALUE]
 # with the parameters of its instance in the top. The full design is too large for the
 # layout flow on one machine, so it is laid out unit by unit, and every module that holds
-# logic lies in one of these units (doc/correlator.rst, Layout). A parameter is given only
+# logic lies in one of these units (doc/layout.rst). A parameter is given only
 # where it changes the netlist: the clusterers of the first and last bus have no
 # neighbour on one side, and the inner buses differ from each other only in constants.
 PNR_UNITS ?= hsl_reset_sync hsl_top_ctrl hsl_crossing_ctrl hsl_slow_ctrl hsl_histogram_ctrl hsl_spy \
   hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 \
   hsl_clusterer:Bus=0,NumBanks=2 hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=7,NumBanks=2 \
-  hsl_boundary_merger:NumBanks=2 hsl_cluster_body_queue \
+  hsl_boundary_merger:NumBanks=2 hsl_cluster_body_queue hsl_cluster_body_stage hsl_cluster_layer_ctrl \
   hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1 hsl_correlation_ctrl hsl_correlator_lane \
-  hsl_packer_stage hsl_framer
+  hsl_table_lane hsl_table_ctrl hsl_packer_stage hsl_framer
 PNR_UNIT ?= $(firstword $(PNR_UNITS))
 PNR_CORES ?= 3
 PNR_SETTINGS := syn/pnr/config.mk

@@ -26,33 +26,7 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lib/$
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_KIT_SRAM)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # Floorplan
-ifeq ($(PNR_TOP),hsl_table)
-# The table's 64 macros are placed by hand in two columns of lane bands, with
-# the lane logic in a corridor between the columns. The automatic placement
-# left pin edges facing each other across narrow gaps, and detailed routing
-# did not close there. Pins go on the side edges and on the corridor's ends.
-export DIE_AREA = 0 0 2896.32 2778.3
-export CORE_AREA = 19.2 18.9 2877.12 2759.4
-export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/table_macros.tcl
-export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks -exclude top:0-1202 \
-  -exclude top:1694-2897 -exclude bottom:0-1202 -exclude bottom:1694-2897
-# The macro placer keeps cells off every macro by its halo, which would leave
-# only the corridor to the cells, so the halo is kept narrow here
-export MACRO_PLACE_HALO = 6 6
-# Metal2 to Metal4 are closed over the macros and Metal5 runs across them, so
-# nets between the lane bands had only the corridor to cross. TopMetal1 gives
-# them vertical tracks over the macros.
-export MAX_ROUTING_LAYER = TopMetal1
-else ifeq ($(PNR_TOP),hsl_correlation)
-# The 32 store macros are placed by hand in region bands at the side edges,
-# because the automatic macro placement of the flat unit had not ended after
-# 12 minutes. The halo is narrow so that cells can use the channel between
-# the two banks of a region.
-export CORE_UTILIZATION = 45
-export CORE_ASPECT_RATIO = 1
-export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)/correlation_macros.tcl
-export MACRO_PLACE_HALO = 10 10
-else ifeq ($(PNR_TOP),hsl_correlation_ctrl)
+ifeq ($(PNR_TOP),hsl_correlation_ctrl)
 # The sequencer passes every top store read on to its lane, so its 6,464 pins, not its cells, set
 # the die. Pin placement needs a perimeter of about 6,200 um.
 export DIE_AREA = 0 0 1700 1700
