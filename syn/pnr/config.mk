@@ -35,6 +35,11 @@ else ifeq ($(PNR_TOP),hsl_reset_sync)
 # Six flops would get a core too small for the power straps, so the core is set to 112 um
 export DIE_AREA = 0 0 150 150
 export CORE_AREA = 19.2 18.9 130.8 131.1
+else ifeq ($(PNR_TOP),hsl_top_ctrl)
+# The event registers fill the core that the default utilisation gives, which leaves the hold
+# repair no room for its delay cells, so the core is set to about 200 um
+export DIE_AREA = 0 0 240 240
+export CORE_AREA = 19.2 18.9 220.8 221.1
 else ifeq ($(PNR_TOP),hsl_cluster_body_queue)
 # The queue's 256 x 64 macro is 784 um wide, wider than the square core that its few cells
 # would get, so the die is wide and flat
