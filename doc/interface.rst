@@ -1480,13 +1480,13 @@ words in flight. Copies that a unit derives from a configuration set to meet tim
 lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. These derived copies
 have no reset. They load from their set in every cycle, reset included, so they hold the reset values of their
 set within three clock edges after reset is asserted, and a crossing in the first cycle after reset sees them.
-Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. A front layer, the correlation unit, the
-spy and the stub packer register their mismatch flags before they leave the unit, to meet timing after layout,
-and a cluster store registers its flag once more inside the correlation unit. Their mismatches are therefore
-counted one or two cycles late, and mismatches of different units that lie up to two cycles apart can fall
-into one counted cycle. The reset synchronizer is triplicated too, so one upset in it resets nothing. Data
-pipelines are not triplicated. Every SRAM word is SECDED protected and every corrected or detected error is
-counted.
+Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. Crossing control, slow control, a
+front layer, the correlation unit, the spy and the stub packer register their mismatch flags before they leave
+the unit, to meet timing after layout, and a cluster store registers its flag once more inside the correlation
+unit. Their mismatches are therefore counted one or two cycles late, and mismatches of different units that
+lie up to two cycles apart can fall into one counted cycle. The reset synchronizer is triplicated too, so one
+upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is SECDED protected and every
+corrected or detected error is counted.
 
 The SRAM words below are laid out so that a testbench can plant errors in them. Instance paths are below
 ``hsl_top``, and in every word the check bits sit above the data bits.

@@ -166,7 +166,21 @@ module hsl_slow_ctrl
     end
   end
 
-  assign seu_o = |seu;
+  // Register the voter mismatch flag
+  // The shortest path from a copy flop to the port is too short for hold at the fast corner and the
+  // longest too long for the output budget, so the flag leaves from a flop. CNT_SEU then counts
+  // the mismatch one cycle later.
+  logic seu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= |seu;
+    end
+  end
+
+  assign seu_o = seu_q;
 
   `HSL_ASSERT(AddressStableWhileReading, |read_pipe_q |-> $stable(bus_addr), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(OneBankPerAddress, (|regbank_rdata) && (|counter_rdata), clk_i, rst_ni)

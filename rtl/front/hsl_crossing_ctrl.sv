@@ -376,7 +376,21 @@ module hsl_crossing_ctrl
   assign late_start_o = state_q.late_start;
   assign id_mismatch_o = state_q.id_mismatch;
   assign swap_ignored_o = state_q.swap_ignored;
-  assign seu_o = |tmr_mismatch;
+  // Register the voter mismatch flag
+  // The shortest path from a copy flop to the port is too short for hold at the fast corner and the
+  // longest too long for the output budget, so the flag leaves from a flop. CNT_SEU then counts
+  // the mismatch one cycle later.
+  logic seu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= |tmr_mismatch;
+    end
+  end
+
+  assign seu_o = seu_q;
 
   // Check the slot sequence
   `HSL_ASSERT(FirstIsOpen, slot_o.first |-> slot_o.open, clk_i, rst_ni)
