@@ -15,12 +15,11 @@ module hsl_cluster_body_queue
     input  logic [      SlotWidth-1:0] push_slot_i,
     input  logic [          Width-1:0] data_i,
     input  logic [      SlotWidth-1:0] out_slot_i,
-    output logic                       head_valid_o,
+    output logic                       head_held_o,
+    output logic [       NumSlots-1:0] slot_held_o,
     output logic [          Width-1:0] head_o,
     output logic                       head_double_o,
     input  logic                       pop_i,
-    output logic                       waiting_o,
-    output logic                       slot_empty_o,
     output logic [QueueCountWidth-1:0] count_o,
     output logic                       single_o,
     output logic                       double_o,
@@ -93,6 +92,7 @@ module hsl_cluster_body_queue
   logic                                        ram_write;
   logic                                        ram_read;
   logic                                        do_pop;
+  logic                                        head_valid;
 
   assign ram_idle = (ctrl_q.words == '0) && !ctrl_q.read_issued && !ctrl_q.read_held;
   assign head_room = (ctrl_q.head_count != HeadCountWidth'(HeadDepth));
@@ -111,7 +111,7 @@ module hsl_cluster_body_queue
   // Writes and reads take turns when both are due
   assign ram_write = write_want && (!ctrl_q.phase || !read_want);
   assign ram_read = read_want && !ram_write;
-  assign do_pop = pop_i && head_valid_o;
+  assign do_pop = pop_i && head_valid;
 
   // Encode the two oldest staged entries
   logic [         1:0][CheckWidth-1:0] write_check;
@@ -240,15 +240,19 @@ module hsl_cluster_body_queue
     ctrl_d.total = ctrl_q.total + QueueCountWidth'(push_i) - QueueCountWidth'(do_pop);
   end
 
-  // Entries of the output crossing are older than all others, so they are at the head when it holds any
-  assign head_valid_o = (ctrl_q.head_count != '0) && (ctrl_q.slot_count[out_slot_i] != '0);
-  assign waiting_o = (ctrl_q.head_count == '0) && (ctrl_q.slot_count[out_slot_i] != '0);
-  assign slot_empty_o = (ctrl_q.slot_count[out_slot_i] == '0);
+  // Entries of the output crossing are older than all others, so they are at the head when it holds any.
+  // The flags leave from the counters alone and the layer selects the output crossing, so no path runs
+  // from out_slot_i to an output.
+  assign head_held_o = (ctrl_q.head_count != '0);
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot_held
+    assign slot_held_o[slot] = (ctrl_q.slot_count[slot] != '0);
+  end
+  assign head_valid = head_held_o && slot_held_o[out_slot_i];
   assign count_o = ctrl_q.total;
 
   `HSL_ASSERT_INIT(TwoEntryWords, Capacity == 2 * Words)
   `HSL_ASSERT_NEVER(PushWhenFull, push_i && 32'(ctrl_q.total) >= Capacity, clk_i, &rst_tmr_ni)
-  `HSL_ASSERT_NEVER(PopWhenEmpty, pop_i && !head_valid_o, clk_i, &rst_tmr_ni)
+  `HSL_ASSERT_NEVER(PopWhenEmpty, pop_i && !head_valid, clk_i, &rst_tmr_ni)
   `HSL_ASSERT_NEVER(StageOverflow, 32'(ctrl_q.stage_count) + 32'(push_i && !bypass) > StageDepth,
                     clk_i, &rst_tmr_ni)
   `HSL_ASSERT_NEVER(
@@ -261,6 +265,6 @@ module hsl_cluster_body_queue
       CountsAgree,
       32'(ctrl_q.total) == 32'(ctrl_q.head_count) + 32'(ctrl_q.stage_count) + 2 * (32'(ctrl_q.words) + 32'(ctrl_q.read_issued) + 32'(ctrl_q.read_held)),
       clk_i, &rst_tmr_ni)
-  `HSL_ASSERT_KNOWN(HeadKnown, head_valid_o ? {head_o, head_double_o} : '0, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(HeadKnown, head_valid ? {head_o, head_double_o} : '0, clk_i, rst_ni)
 
 endmodule

@@ -168,6 +168,8 @@ module hsl_cluster_layer
   logic [BusesPerLayer-1:0]                     body_head_double;
   logic [BusesPerLayer-1:0]                     body_waiting;
   logic [BusesPerLayer-1:0]                     body_slot_empty;
+  logic [BusesPerLayer-1:0]                     body_head_held;
+  logic [BusesPerLayer-1:0][      NumSlots-1:0] body_slot_held;
   logic [BusesPerLayer-1:0]                     body_pop;
   logic [BusesPerLayer-1:0][BodyCountWidth-1:0] body_count;
   logic [BusesPerLayer-1:0]                     body_single;
@@ -206,17 +208,21 @@ module hsl_cluster_layer
         .push_slot_i  (body_tag[bus]),
         .data_i       (body_word[bus]),
         .out_slot_i   (front_tag),
-        .head_valid_o (body_head_valid[bus]),
+        .head_held_o  (body_head_held[bus]),
+        .slot_held_o  (body_slot_held[bus]),
         .head_o       (body_head[bus]),
         .head_double_o(body_head_double[bus]),
         .pop_i        (body_pop[bus]),
-        .waiting_o    (body_waiting[bus]),
-        .slot_empty_o (body_slot_empty[bus]),
         .count_o      (body_count[bus]),
         .single_o     (body_single[bus]),
         .double_o     (body_double[bus]),
         .seu_o        (body_seu[bus])
     );
+
+    // Select the output crossing's flags of the queue
+    assign body_head_valid[bus] = body_head_held[bus] && body_slot_held[bus][front_tag];
+    assign body_waiting[bus] = !body_head_held[bus] && body_slot_held[bus][front_tag];
+    assign body_slot_empty[bus] = !body_slot_held[bus][front_tag];
 
     // Stop selecting before the queue can overflow with the stages in flight. The compare stays
     // here, between the registered count and the clusterer, so that no unit passes it through.

@@ -32,6 +32,8 @@ module tb;
   logic                 head_double;
   logic                 waiting;
   logic                 slot_empty;
+  logic                 head_held;
+  logic [NumSlots-1:0]  slot_held;
   logic [$clog2(Capacity+16)-1:0] count;
   logic                 single;
   logic                 double;
@@ -48,17 +50,21 @@ module tb;
       .push_slot_i  (push_slot),
       .data_i       (push_data),
       .out_slot_i   (out_slot),
-      .head_valid_o (head_valid),
+      .head_held_o  (head_held),
+      .slot_held_o  (slot_held),
       .head_o       (head),
       .head_double_o(head_double),
       .pop_i        (pop),
-      .waiting_o    (waiting),
-      .slot_empty_o (slot_empty),
       .count_o      (count),
       .single_o     (single),
       .double_o     (double),
       .seu_o        (seu)
   );
+
+  // Select the output crossing's flags as the cluster layer does
+  assign head_valid = head_held && slot_held[out_slot];
+  assign waiting = !head_held && slot_held[out_slot];
+  assign slot_empty = !slot_held[out_slot];
 
   entry_t model[$];
   int     pushes = 0;
