@@ -108,6 +108,8 @@ module hsl_boundary_merger
   ctrl_t ctrl_d;
   logic  ctrl_seu;
   logic  left_fifo_seu;
+  logic  left_slice_seu;
+  logic  right_slice_seu;
   logic  out_fifo_seu;
 
   hsl_tmr_reg #(
@@ -121,7 +123,7 @@ module hsl_boundary_merger
       .mismatch_o(ctrl_seu)
   );
 
-  assign seu_o = ctrl_seu || left_fifo_seu || out_fifo_seu;
+  assign seu_o = ctrl_seu || left_fifo_seu || out_fifo_seu || left_slice_seu || right_slice_seu;
 
   // Fragment stores, written as fragments leave the clusterers on either side
   localparam int unsigned LeftWidth = $bits(left_word_t);
@@ -142,11 +144,71 @@ module hsl_boundary_merger
   logic         right_rdouble;
   cluster_run_t run_in;
 
-  assign left_run_in = cluster_run_t'(left_run_i);
   assign left_wdata = '{record: cluster_raw_t'(left_record_i), wide: left_wide_i,
                         silent: left_silent_i};
-  assign run_in = cluster_run_t'(run_i);
   assign right_wdata = '{record: cluster_raw_t'(right_record_i), wide: right_wide_i};
+
+  // Input slices: offered runs wait here, and a run is fetched as it leaves. The ready of each
+  // side comes from the slice fill level alone, so no port path runs through the fetch rules.
+  localparam int unsigned SliceDepth = 2;
+
+  typedef struct packed {
+    logic [SlotWidth-1:0] tag;
+    cluster_run_t         run;
+  } slice_t;
+
+  slice_t left_slice_in;
+  slice_t left_slice_head;
+  logic   left_slice_full;
+  logic   left_slice_empty;
+  logic   left_fetch;
+  slice_t right_slice_in;
+  slice_t right_slice_head;
+  logic   right_slice_full;
+  logic   right_slice_empty;
+  logic   right_fetch;
+
+  assign left_run_ready_o = !left_slice_full;
+  assign run_ready_o = !right_slice_full;
+  assign left_slice_in = '{tag: left_run_tag_i, run: cluster_run_t'(left_run_i)};
+  assign right_slice_in = '{tag: run_tag_i, run: cluster_run_t'(run_i)};
+
+  hsl_fifo #(
+      .Width($bits(slice_t)),
+      .Depth(SliceDepth)
+  ) u_left_slice (
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (left_run_valid_i && left_run_ready_o),
+      .data_i    (left_slice_in),
+      .full_o    (left_slice_full),
+      .pop_i     (left_fetch),
+      .data_o    (left_slice_head),
+      .empty_o   (left_slice_empty),
+      .count_o   (),
+      .seu_o     (left_slice_seu)
+  );
+
+  hsl_fifo #(
+      .Width($bits(slice_t)),
+      .Depth(SliceDepth)
+  ) u_right_slice (
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .clear_i   (1'b0),
+      .push_i    (run_valid_i && run_ready_o),
+      .data_i    (right_slice_in),
+      .full_o    (right_slice_full),
+      .pop_i     (right_fetch),
+      .data_o    (right_slice_head),
+      .empty_o   (right_slice_empty),
+      .count_o   (),
+      .seu_o     (right_slice_seu)
+  );
+
+  assign left_run_in = left_slice_head.run;
+  assign run_in = right_slice_head.run;
 
   // Walk queues
   logic                                   left_push;
@@ -207,10 +269,10 @@ module hsl_boundary_merger
       .write_tag_i  (left_tag_i),
       .write_frag_i (left_frag_i),
       .write_word_i (left_wdata),
-      .fetch_tag_i  (left_run_tag_i),
+      .fetch_tag_i  (left_slice_head.tag),
       .fetch_frag_i (left_run_in.frag),
       .recent_hit_o (left_recent_hit),
-      .fetch_i      (left_run_ready_o),
+      .fetch_i      (left_fetch),
       .read_i       (left_read),
       .load_i       (left_inflight_q),
       .load_recent_i(left_bypass_q),
@@ -231,10 +293,10 @@ module hsl_boundary_merger
       .write_tag_i  (right_tag_i),
       .write_frag_i (right_frag_i),
       .write_word_i (right_wdata),
-      .fetch_tag_i  (run_tag_i),
+      .fetch_tag_i  (right_slice_head.tag),
       .fetch_frag_i (run_in.frag),
       .recent_hit_o (recent_hit),
-      .fetch_i      (run_ready_o),
+      .fetch_i      (right_fetch),
       .read_i       (right_read),
       .load_i       (right_inflight_q),
       .load_recent_i(right_bypass_q),
@@ -417,14 +479,14 @@ module hsl_boundary_merger
     end
   end
 
-  // Fetch left runs as the left clusterer scans its last column
+  // Fetch left runs from the slice as the left clusterer scans its last column
   logic left_run_is_eoc;
 
   assign left_run_is_eoc = left_run_in.eoc;
 
-  assign left_run_ready_o = left_run_valid_i && (left_credit_q != '0) &&
-                            (left_run_is_eoc || left_recent_hit || !left_valid_i);
-  assign left_read = left_run_ready_o && !left_run_is_eoc && !left_recent_hit;
+  assign left_fetch = !left_slice_empty && (left_credit_q != '0) &&
+                      (left_run_is_eoc || left_recent_hit || !left_valid_i);
+  assign left_read = left_fetch && !left_run_is_eoc && !left_recent_hit;
 
   // Fetch right runs as the right clusterer scans them. Fragments written in the last few cycles
   // are served from flops on both sides, so runs keep flowing while fragments are still being
@@ -433,9 +495,9 @@ module hsl_boundary_merger
 
   assign run_is_eoc = run_in.eoc;
 
-  assign run_ready_o = run_valid_i && (right_credit_q != '0) &&
+  assign right_fetch = !right_slice_empty && (right_credit_q != '0) &&
                        (run_is_eoc || recent_hit || !right_valid_i);
-  assign right_read = run_ready_o && !run_is_eoc && !recent_hit;
+  assign right_read = right_fetch && !run_is_eoc && !recent_hit;
 
   // Places left in the walk queues, less one, taken by a fetch and given back by a pop
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -444,14 +506,14 @@ module hsl_boundary_merger
       right_credit_q <= CreditWidth'(RightDepth - 1);
     end else begin
       case ({
-        left_run_ready_o, left_pop
+        left_fetch, left_pop
       })
         2'b10:   left_credit_q <= left_credit_q - 1'b1;
         2'b01:   left_credit_q <= left_credit_q + 1'b1;
         default: left_credit_q <= left_credit_q;
       endcase
       case ({
-        run_ready_o, right_pops
+        right_fetch, right_pops
       })
         {1'b1, 2'd0} : right_credit_q <= right_credit_q - 1'b1;
         {1'b0, 2'd1} : right_credit_q <= right_credit_q + 1'b1;
@@ -478,19 +540,19 @@ module hsl_boundary_merger
       left_run_tag_q <= '0;
       right_run_tag_q <= '0;
     end else begin
-      left_inflight_q  <= left_run_ready_o;
-      left_bypass_q    <= left_run_ready_o && left_recent_hit;
-      right_inflight_q <= run_ready_o;
-      right_bypass_q   <= run_ready_o && recent_hit;
-      if (left_run_ready_o) begin
+      left_inflight_q  <= left_fetch;
+      left_bypass_q    <= left_fetch && left_recent_hit;
+      right_inflight_q <= right_fetch;
+      right_bypass_q   <= right_fetch && recent_hit;
+      if (left_fetch) begin
         left_run_q <= left_run_in;
         left_eoc_q <= left_run_is_eoc;
-        left_run_tag_q <= left_run_tag_i;
+        left_run_tag_q <= left_slice_head.tag;
       end
-      if (run_ready_o) begin
+      if (right_fetch) begin
         right_run_q <= run_in;
         right_eoc_q <= run_is_eoc;
-        right_run_tag_q <= run_tag_i;
+        right_run_tag_q <= right_slice_head.tag;
       end
     end
   end
@@ -818,6 +880,10 @@ module hsl_boundary_merger
       clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {out_valid_o, merged_o, done_o, run_ready_o, left_run_ready_o,
                                   store_single_o, store_double_o}, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LeftFetchEmpty, left_fetch && left_slice_empty, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(RightFetchEmpty, right_fetch && right_slice_empty, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(LeftReadOnWrite, left_read && left_valid_i, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(RightReadOnWrite, right_read && right_valid_i, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LostRunPairs, step && pair && (left_head.lost || right_run.lost), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LostOnBypass,
                     (left_lost && left_fetch_q.bypass) || (right_lost && right_fetch_q.bypass),
