@@ -496,6 +496,9 @@ The runs are walked while the crossing streams, in the order the specification g
   has left the record stage.
 * Each scan looks up one number per cycle, in two reads of the link array over two cycles and one read of the
   leave mask.
+* Each side of a merger takes its runs into a two-entry slice (an ``hsl_fifo``) and gives the clusterer a
+  ready from the slice's fill level alone. A run is fetched as it leaves the slice, where the fetch rules are
+  applied, so no path runs from a run port to a ready port and the fetch costs one cycle more.
 * Runs of either side take the record of their fragment from the store of that side, or from a four-entry
   buffer of the fragments written last, so that runs keep flowing while fragments are still being written.
   Store words carry SECDED. The word read is registered before it is decoded, so a run enters its walk
@@ -557,6 +560,10 @@ of each edge column. Only the body queues hold more than 4,096 bits, and they ar
      - ``hsl_boundary_output``
      - 8 of 44 bits
      - 352 bits of flops
+   * - Run slice, two per boundary
+     - ``hsl_boundary_merger``
+     - 2 of 35 bits
+     - 70 bits of flops
    * - Left walk queue, one per boundary
      - ``hsl_boundary_merger``
      - 7 of 125 bits (a head register and a FIFO of 6)

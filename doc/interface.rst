@@ -466,7 +466,8 @@ cluster's region is the region of its center, ``col_half >> 7``.
 
 Each merger keeps the fragments of its two sides in two SRAM stores, one SECDED-protected word per fragment,
 and reads a fragment's word once for each of its runs. The word is read when the run is fetched, not when the
-walk reaches it. Each side fetches its runs in walk order, no earlier than the write of their fragment's word,
+walk reaches it. Each side takes the runs offered by its clusterer into a two-entry input buffer, which accepts
+a run whenever it is not full, and a run is fetched as it leaves that buffer. Each side fetches its runs in walk order, no earlier than the write of their fragment's word,
 and holds at most seven fetched runs on the left and five on the right that the walk has not yet passed
 (an end-of-crossing marker counts as a run). A run whose fragment is one of the last four fragments written
 on its side when the run is fetched takes the word from the write path instead, so that read cannot see a
