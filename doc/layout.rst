@@ -12,18 +12,22 @@ Budgets between units
 ---------------------
 
 Every unit port is constrained as one end of a path between two units. An input arrives 5.0 ns after the clock
-edge and an output must be valid 5.0 ns after it, so two units that each meet the file also meet the path
-between them, with 0.417 ns of the 10.417 ns cycle left for the wire. The minimum input delay is 0.5 ns and the
-minimum output delay -0.5 ns, so every output must hold for 0.5 ns after the edge, which the receiving unit's
-hold check assumes.
+edge and an output must be valid 5.5 ns before the next edge. With the clock uncertainty of 0.25 ns, the two
+budgets add up to the cycle less the uncertainty plus 0.333 ns, which is left for the wire between the units,
+so two units that each meet the file also meet the path between them. The minimum input delay is 0.5 ns and
+the minimum output delay -0.5 ns, so every output must hold for 0.5 ns after the edge, which the receiving
+unit's hold check assumes.
 
 Two rules follow for the RTL. A unit has no combinational path from an input port to an output port, because
-such a path would get 0.167 ns. For the same reason the top and the correlation block hold only instances and
-wiring, and their own logic sits in a control module of its own (``hsl_top_ctrl`` and
-``hsl_correlation_ctrl``) whose outputs leave from flops. A valid and ready handshake between two units must
-therefore answer from flops. The framer grants a spy segment one cycle after the request and is ready for stubs
-and the end record in every cycle of a stub frame, and the stub packer takes stubs and the end record through a
-register slice (``hsl_stub_slice``) of two pairs per lane.
+such a path could never meet both budgets, and a block that holds several units keeps its own logic in a
+control module whose outputs leave from flops (``hsl_top_ctrl``, ``hsl_correlation_ctrl``, ``hsl_table_ctrl``,
+``hsl_cluster_layer_ctrl``). A valid and ready handshake between two units must therefore answer from flops.
+Where it cannot, the parent forms it with a gate or two between registered outputs of its units, and that
+path is timed in no unit: the table forms ``cand_ready_o``, ``end_ready_o`` and ``seu_o`` this way, and the
+cluster layer selects the flags of its body queues and routes the emitted clusters. The framer grants a spy
+segment one cycle after the request, the stub packer takes stubs and the end record through a register slice
+(``hsl_stub_slice``) of two pairs per lane, and the boundary merger takes runs through a slice of two entries
+per side.
 
 Units
 -----
@@ -65,24 +69,29 @@ boundary mergers differ only in the constant of their boundary.
        SECDED, ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_cluster_body_queue``
      - ``hsl_cluster_body_queue``, RAM wrappers, SECDED, ``hsl_tmr_reg``
+   * - ``hsl_cluster_body_stage``
+     - ``hsl_cluster_body_stage``
+   * - ``hsl_cluster_layer_ctrl``
+     - ``hsl_cluster_layer_ctrl``, ``hsl_tmr_reg``
    * - ``hsl_cluster_store:Layer=0``, ``hsl_cluster_store:Layer=1``
      - ``hsl_cluster_store``, ``hsl_cluster_store_region``, RAM wrappers, SECDED, ``hsl_tmr_reg``
    * - ``hsl_correlation_ctrl``
      - ``hsl_correlation_ctrl``, ``hsl_tmr_reg``
    * - ``hsl_correlator_lane``
-     - ``hsl_correlator_lane``, ``hsl_correlator_window``, ``hsl_correlator_compare``,
-       ``hsl_correlator_rank``, ``hsl_fifo``, ``hsl_tmr_reg``
+     - ``hsl_correlator_lane``, ``hsl_correlator_bottom``, ``hsl_correlator_window``,
+       ``hsl_correlator_compare``, ``hsl_correlator_rank``, ``hsl_fifo``, ``hsl_tmr_reg``
+   * - ``hsl_table_lane``
+     - ``hsl_table_lane``, RAM wrappers, SECDED
+   * - ``hsl_table_ctrl``
+     - ``hsl_table_ctrl``, SECDED, ``hsl_tmr_reg``
    * - ``hsl_packer_stage``
      - ``hsl_packer_stage``, ``hsl_stub_slice``, ``hsl_packer``, RAM wrappers, SECDED, ``hsl_fifo``,
        ``hsl_tmr_reg``
    * - ``hsl_framer``
      - ``hsl_framer``, ``hsl_tmr_reg``
 
-``hsl_top`` and ``hsl_correlation`` hold no logic of their own. Two parts of the design are not covered by the
-list above. The acceptance table (``hsl_table`` and ``hsl_table_lane``) is laid out by its own units once it is
-split into lanes and a control module. The cluster layer's own logic in ``hsl_cluster_layer`` (the done-pulse
-sequencing, the body staging registers and the statistics, about 100,000 cells over both layers) sits beside
-its clusterer, merger and body queue instances and has no unit yet.
+``hsl_top``, ``hsl_correlation``, ``hsl_table`` and ``hsl_cluster_layer`` hold only instances, wiring and
+the few gates named above, so every module that holds logic lies in one of the units of the list.
 
 Results
 -------
