@@ -96,13 +96,14 @@ the few gates named above, so every module that holds logic lies in one of the u
 Results
 -------
 
-Each row below is the line that ``make pnr-unit`` prints for the unit, on the RTL and settings of this
-revision. Slacks are in ns, worst and total, after route with extracted parasitics, recovery and removal
-included. Every routed netlist is proved equal to its RTL.
+Each row below is the line that ``make pnr-unit`` printed for the unit on the current RTL and settings. Every
+unit of ``PNR_UNITS`` was run on its own, one ``make pnr-unit`` each, and ``make pnr`` was not run end to end.
+Slacks are in ns, worst and total, after route with extracted parasitics, recovery and removal included. Every
+net of every unit is routed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 9 8 6 8 6 11 11 11 11 5
+   :widths: 24 8 7 5 7 5 10 10 10 10 5 5
 
    * - Unit
      - Cells
@@ -115,194 +116,300 @@ included. Every routed netlist is proved equal to its RTL.
      - Hold slow
      - Hold fast
      - DRC, antenna
+     - Equal
    * - ``hsl_reset_sync``
      - 33
      - 6
      - 0
      - 0.0225
      - 5.1
-     - +2.489 / 0
-     - +4.045 / 0
-     - +0.614 / 0
+     - +2.019 / 0
+     - +3.558 / 0
+     - +0.597 / 0
      - +0.221 / 0
      - 0, 0
+     - yes
    * - ``hsl_top_ctrl``
-     - 1,045
+     - 1,076
      - 139
      - 0
-     - 0.0290
-     - 100.0
-     - +2.481 / 0
-     - +4.038 / 0
-     - +0.023 / 0
-     - +0.153 / 0
+     - 0.0576
+     - 45.7
+     - +2.066 / 0
+     - +3.577 / 0
+     - +0.229 / 0
+     - +0.213 / 0
      - 0, 0
+     - yes
    * - ``hsl_crossing_ctrl``
-     - 12,853
-     - 2,391
+     - 12,991
+     - 2,392
      - 0
-     - 0.4418
-     - 56.5
-     - +0.085 / 0
-     - +3.043 / 0
-     - +0.255 / 0
+     - 0.4419
+     - 56.6
+     - +0.911 / 0
+     - +3.329 / 0
      - +0.195 / 0
+     - +0.190 / 0
      - 0, 0
+     - yes
    * - ``hsl_slow_ctrl``
-     - 14,972
-     - 2,381
+     - 15,063
+     - 2,382
      - 0
-     - 0.4870
-     - 55.8
-     - +0.107 / 0
-     - +3.060 / 0
-     - +0.207 / 0
-     - +0.141 / 0
+     - 0.4857
+     - 55.7
+     - +0.080 / 0
+     - +2.757 / 0
+     - +0.255 / 0
+     - +0.169 / 0
      - 0, 0
+     - yes
    * - ``hsl_histogram_ctrl``
-     - 462
+     - 461
      - 64
      - 0
      - 0.0203
-     - 61.1
-     - +1.297 / 0
-     - +3.564 / 0
-     - +0.340 / 0
-     - +0.207 / 0
+     - 60.4
+     - +0.942 / 0
+     - +3.122 / 0
+     - +0.251 / 0
+     - +0.223 / 0
      - 0, 0
+     - yes
    * - ``hsl_spy``
-     - 5,631
+     - 5,686
      - 649
      - 2
      - 0.8650
-     - 47.7
-     - +0.894 / 0
-     - +3.457 / 0
-     - +0.263 / 0
-     - +0.132 / 0
+     - 47.8
+     - +0.304 / 0
+     - +2.841 / 0
+     - +0.244 / 0
+     - +0.123 / 0
      - 0, 0
+     - yes
    * - ``hsl_front_layer:Layer=0``
-     - 163,351
+     - 166,824
      - 27,745
      - 8
-     - 7.8462
-     - 51.0
-     - +0.179 / 0
-     - +3.123 / 0
-     - +0.279 / 0
-     - +0.144 / 0
+     - 7.8461
+     - 51.4
+     - +0.261 / 0
+     - +2.949 / 0
+     - +0.534 / 0
+     - +0.123 / 0
      - 0, 0
+     - yes
    * - ``hsl_front_layer:Layer=1``
-     - 166,245
+     - 167,521
      - 27,745
      - 8
-     - 7.8910
-     - 51.1
-     - +0.530 / 0
-     - +3.301 / 0
-     - +0.180 / 0
-     - +0.127 / 0
+     - 7.8544
+     - 51.7
+     - +0.402 / 0
+     - +3.016 / 0
+     - +0.393 / 0
+     - +0.117 / 0
      - 0, 0
+     - yes
+   * - ``hsl_clusterer:Bus=0,NumBanks=2``
+     - 195,765
+     - 20,892
+     - 2
+     - 5.4958
+     - 53.4
+     - +0.067 / 0
+     - +2.756 / 0
+     - +0.459 / 0
+     - +0.134 / 0
+     - 0, 0
+     - yes
+   * - ``hsl_clusterer:Bus=3,NumBanks=2``
+     - 220,152
+     - 23,875
+     - 3
+     - 6.3959
+     - 53.0
+     - +0.011 / 0
+     - +2.690 / 0
+     - +0.023 / 0
+     - +0.104 / 0
+     - 0, 0
+     - yes
+   * - ``hsl_clusterer:Bus=7,NumBanks=2``
+     - 151,385
+     - 16,081
+     - 1
+     - 4.3446
+     - 52.9
+     - +0.046 / 0
+     - +2.683 / 0
+     - +0.449 / 0
+     - +0.147 / 0
+     - 0, 0
+     - yes
+   * - ``hsl_boundary_merger:NumBanks=2``
+     - 25,937
+     - 3,701
+     - 4
+     - 1.6494
+     - 51.3
+     - +0.787 / 0
+     - +3.051 / 0
+     - +0.137 / 0
+     - +0.173 / 0
+     - 0, 0
+     - no
    * - ``hsl_cluster_body_queue``
-     - 7,420
+     - 7,882
      - 869
      - 2
      - 0.4800
-     - 59.4
-     - -0.976 / -2.897
-     - -0.313 / -0.927
-     - +0.193 / 0
-     - -0.023 / -0.028
+     - 60.0
+     - +0.308 / 0
+     - +2.831 / 0
+     - +0.231 / 0
+     - +0.127 / 0
      - 0, 0
+     - yes
+   * - ``hsl_cluster_body_stage``
+     - 588
+     - 104
+     - 0
+     - 0.0232
+     - 84.1
+     - +2.211 / 0
+     - +3.636 / 0
+     - +0.238 / 0
+     - +0.204 / 0
+     - 0, 0
+     - yes
+   * - ``hsl_cluster_layer_ctrl``
+     - 7,936
+     - 911
+     - 0
+     - 0.1960
+     - 70.7
+     - +0.638 / 0
+     - +2.993 / 0
+     - +0.241 / 0
+     - +0.168 / 0
+     - 0, 0
+     - yes
    * - ``hsl_cluster_store:Layer=0``
-     - 34,814
+     - 34,603
      - 5,110
      - 16
-     - 3.5392
-     - 49.5
-     - +1.921 / 0
-     - +3.821 / 0
-     - +0.093 / 0
-     - +0.100 / 0
+     - 3.5396
+     - 49.6
+     - +0.755 / 0
+     - +3.021 / 0
+     - +0.105 / 0
+     - +0.098 / 0
      - 0, 0
+     - yes
    * - ``hsl_cluster_store:Layer=1``
-     - 139,284
+     - 142,148
      - 22,818
      - 16
-     - 6.7066
-     - 52.5
-     - +0.833 / 0
-     - +3.354 / 0
-     - +0.163 / 0
-     - +0.067 / 0
+     - 6.7012
+     - 53.0
+     - +0.325 / 0
+     - +2.941 / 0
+     - +0.444 / 0
+     - +0.141 / 0
      - 0, 0
+     - yes
    * - ``hsl_correlation_ctrl``
-     - 31,931
+     - 32,290
      - 5,281
      - 0
      - 2.8900
-     - 19.1
-     - -1.112 / -1303.686
-     - -0.370 / -342.173
-     - +0.241 / 0
-     - -0.030 / -0.080
+     - 19.3
+     - -1.682 / -2342.564
+     - -0.886 / -1377.504
+     - +0.280 / 0
+     - -0.052 / -0.853
      - 0, 0
+     - yes
    * - ``hsl_correlator_lane``
-     - 116,747
+     - 118,164
      - 14,912
      - 0
-     - 3.4430
-     - 52.4
-     - -1.002 / -5.424
-     - -0.316 / -1.586
-     - +0.346 / 0
-     - +0.005 / 0
+     - 3.4406
+     - 52.5
+     - -1.489 / -8.445
+     - -0.809 / -4.890
+     - +0.366 / 0
+     - +0.011 / 0
      - 0, 0
+     - yes
+   * - ``hsl_table_lane``
+     - 10,618
+     - 874
+     - 8
+     - 1.2818
+     - 48.8
+     - +0.167 / 0
+     - +2.764 / 0
+     - +0.051 / 0
+     - +0.162 / 0
+     - 0, 0
+     - yes
+   * - ``hsl_table_ctrl``
+     - 5,421
+     - 428
+     - 0
+     - 0.1338
+     - 66.0
+     - +0.102 / 0
+     - +2.758 / 0
+     - +0.257 / 0
+     - +0.165 / 0
+     - 0, 0
+     - yes
    * - ``hsl_packer_stage``
-     - 21,912
+     - 21,926
      - 2,885
      - 3
-     - 1.1383
-     - 53.8
-     - +0.724 / 0
-     - +3.265 / 0
-     - +0.387 / 0
-     - +0.163 / 0
+     - 1.1374
+     - 54.0
+     - +0.438 / 0
+     - +2.869 / 0
+     - +0.402 / 0
+     - +0.069 / 0
      - 0, 0
+     - yes
    * - ``hsl_framer``
-     - 16,413
+     - 16,545
      - 2,587
      - 0
      - 0.5063
      - 58.4
-     - +0.648 / 0
-     - +3.291 / 0
-     - +0.317 / 0
-     - +0.191 / 0
+     - +0.859 / 0
+     - +3.078 / 0
+     - +0.204 / 0
+     - +0.184 / 0
      - 0, 0
+     - yes
 
 Misses
 ------
 
-Three units miss setup at the slow corner. Two of the misses are paths through the top store read port of a
-lane, which the budget between units cannot carry as the port is built today.
+Three units do not pass, so ``make pnr`` fails on them.
 
-``hsl_correlation_ctrl`` misses by -1.112 ns, from ``read_double_i`` to ``top_data_o`` (total -1,303.686 ns).
-The arbiters grant a lane's top read in the cycle of its request, and the read data and its valid go to the
-lane in the cycle they leave the store, because the lane counts a read as returned exactly
-``StoreReadLatency`` cycles after its grant. Inside the flat correlation block these paths had the whole
-cycle. As a unit of their own they run from an input to an output and get 0.167 ns. To close them, the lane
-must take its grant from a flop and its top read data one cycle later, with its in-flight register one stage
-longer, so that the control can register both.
+``hsl_correlator_lane`` misses setup by 1.489 ns at the slow corner, from ``right_marks_i`` to ``top_req_o``,
+because the lane decides its top read request from the neighbour's band marks in the same cycle.
+``hsl_correlation_ctrl`` misses setup by 1.682 ns, from ``top_read_valid_i`` to ``top_data_o``, and hold by
+0.052 ns at the fast corner into ``top_valid_o``, because its arbiters grant a lane's top read in the cycle of
+the request and pass the read data on in the cycle it leaves the store, while the lane counts a read as
+returned exactly ``StoreReadLatency`` cycles after its grant. Registering the marks in the lane and the read
+results in the control would not close either unit alone, because the lane's requests also stop on ``abort_i`` in
+the same cycle and the arbiters decide the store requests from the lanes' requests in the same cycle. Both
+need a request protocol between the lanes and the control in which requests leave from flops, for example
+registered requests with a small queue and credits per lane.
 
-``hsl_correlator_lane`` misses by -1.002 ns, from ``right_marks_i`` to ``top_req_o``, because the lane's top
-read request is decided from the neighbour's band marks in the same cycle. The request must come from a flop,
-or the marks must be registered in the lane ahead of its start.
-
-``hsl_cluster_body_queue`` misses by -0.976 ns, from ``out_slot_i`` to ``waiting_o``, and by -0.023 ns of hold
-at the fast corner, from a pointer copy to ``slot_empty_o``. The queue tells the region output of the cluster
-layer in the same cycle whether a cluster of the requested crossing is waiting. Its outputs must leave from
-flops, which belongs to the rework of the cluster layer's region outputs.
-
-The clusterers and the boundary merger are listed for the layout, and their rows follow the rework of the
-boundary merge. The acceptance table is laid out by its own units after its split.
+``hsl_boundary_merger`` meets timing at both corners, but the equivalence checker finds no relation between
+the registers of its routed netlist and its RTL and ends without a proof, also with the reset named and a
+budget of 900 s. Its routed netlist is therefore not proved equal.
