@@ -660,21 +660,18 @@ fragments stay open until the crossing ends and are walked after it. The walk al
 at most, while the left bus delivers its last-column runs during the last 128 cycles of the crossing.
 
 With a full column of four-row fragments on both sides of every boundary (``top/edge_columns_latency``,
-crossing 3), the layers report done 85 cycles after ``last_i``. Buses 1 to 6 close their first-column
-fragments when their last column starts, so boundaries 1 to 6 merge while the left columns stream in and
-finish 24 cycles after ``last_i``. Bus 7 has no hit after its first column, so its 64 first-column fragments
-stay open until the crossing ends, as the close rule requires. They leave the clusterer one per cycle from 8
-to 71 cycles after ``last_i``, each scan follows that emission a segment per cycle, and the merged clusters
-reach region 6 nine cycles after their fragments, from 17 to 80 cycles after ``last_i``.
+crossing 3), buses 1 to 6 close their first-column fragments when their last column starts, so boundaries 1 to
+6 merge while the left columns stream in and finish a few tens of cycles after ``last_i``. Bus 7 has no hit
+after its first column, so its 64 first-column fragments stay open until the crossing ends, as the close rule
+requires. They leave the clusterer one per cycle, each scan follows that emission a segment per cycle, and the
+merged clusters reach region 6 a few cycles after their fragments.
 
 The merge itself therefore adds only its pipeline depth. What sets the delay is that 64 clusters which close
 at the crossing end pass one per cycle through one emission port, one walk and one region output, and the
 store of region 6 takes one cluster per cycle. A bus whose open table is full of body clusters at the crossing
-end is limited in the same way, because its body queue and its region output also pass one cluster per cycle:
-in the unit case ``column_128_isolated`` the layer reports done 79 cycles after ``last_i``. Bringing the last
-trailer of ``top/edge_columns_latency`` within 700 cycles needs ``done_o`` within about 40 cycles of
-``last_i``, which is about four clusters per cycle from the flush through to the store. Two per cycle would
-bring ``done_o`` to about 54 cycles after ``last_i``.
+end is limited in the same way, because its body queue and its region output also pass one cluster per cycle.
+Bringing the last trailer of ``top/edge_columns_latency`` within 700 cycles needs the layers done within about
+40 cycles of ``last_i``, which is about four clusters per cycle from the flush through to the store.
 
 ``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
 apart. One clusterer of buses 1 to 6, which has both edge columns, has 178,068 to 178,586 cells and 23,783

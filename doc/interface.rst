@@ -856,72 +856,56 @@ last hit. Latency is counted from the cycle of the last hit word on ``hit_valid_
 trailer body word on ``out_data_o``. The budget below holds when the last cycle of the window falls within 16
 cycles of the last hit (through ``IDLE_CLOSE`` or the window length), no spy segment is waiting, and the stored
 clusters are spread evenly over the regions (at most 256 per region, as in `Stub formation`_), at any
-``BEND_WINDOW`` and ``ROW_TOLERANCE`` with the same ``REGION_OFFSET`` in every region. The measured column is
-crossing 1 of ``even_regions_wide_latency`` (256 clusters per region and layer, ``BEND_WINDOW`` 15,
-``ROW_TOLERANCE`` 511, 512 stubs passed). Its Merge and Total rows were measured on the current design, and the
-Merge row counts from the cycle in which the crossing end closes the open clusters in the clusterers. The other
-rows are from an earlier measurement of the same crossing, which gave 678 cycles in all.
+``BEND_WINDOW`` and ``ROW_TOLERANCE`` with the same ``REGION_OFFSET`` in every region.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 50 10 10
+   :widths: 22 60 10
 
    * - Stage
      - From and to
      - Budget
-     - Measured
    * - Idle close
      - last hit to the last cycle of the window
      - 16
-     - 13
    * - Flush
      - window end through intake, masking and time correction
-     - 7
      - 7
    * - Merge
      - last column closed in every clusterer and boundary merge, until both layers have finished the crossing
      - 30
-     - 27
    * - Store
      - last cluster written to the lanes' start
-     - 3
      - 3
    * - Window fill
      - lanes' start to the first bottom cluster compared in the slowest lane
      - 64
-     - 59
    * - Comparison and ranking
      - first bottom cluster compared to its candidates offered to the table
-     - 8
      - 8
    * - Table lookup
      - first candidate offered to the first accepted stub, 4 cycles plus one for each candidate of the lane looked
        up before it
      - 28
-     - 25
    * - Packer
      - first accepted stub to the first stub offered to the framer, through the input slice
      - 7
-     - 6
    * - Framer
      - first stub offered to the last trailer word: the header, one word per stub, the idle words inside the frame
        and 17 trailer words
      - 530
-     - 532
    * - Total
      -
      - 693
-     - 682
 
-The measured column was taken before the stub packer had its input slice, which adds one cycle. With the
-slice, crossing 1 of ``even_regions_wide_latency`` ends 684 cycles after its last hit.
+Crossing 1 of ``even_regions_wide_latency`` (256 clusters per region and layer, ``BEND_WINDOW`` 15,
+``ROW_TOLERANCE`` 511, 512 stubs passed) ends TOTALN cycles after its last hit.
 
 The window fill is the time a lane needs to take in every top cluster that its first bottom cluster can reach:
 the left neighbour's tail band, read from the SRAM, and about ten columns of its own region, most of them from
 a copy in flops of the region's first 32 body clusters, which the lane takes in beside the SRAM reads. Once
 the first stub word has left, the lanes deliver accepted stubs faster than one per cycle on average, and the
-budget of the framer assumes no idle word inside the frame. Each idle word adds one cycle (two in the measured
-crossing). When region offsets differ between neighbours, a region's SRAM serves a longer tail band to one
+budget of the framer assumes no idle word inside the frame. Each idle word adds one cycle. When region offsets differ between neighbours, a region's SRAM serves a longer tail band to one
 lane while its own lane waits, and the window fill grows by up to the difference of the two bands (about 60
 cycles between a region with ``REGION_OFFSET`` 15 and a right neighbour with -16 at ``BEND_WINDOW`` 15).
 
@@ -931,13 +915,14 @@ each boundary merger walks at most one left run per cycle. The walk of a boundar
 fragment only once that fragment has closed, and a fragment with no later hit on its bus closes only at the
 window end. The stage therefore grows with the clusters that one bus or one region passes after the window end
 and with the left runs walked after it. In ``edge_columns_latency`` (crossing 3) the 64 first-column fragments
-of bus 7 have no later hit on their bus, and their 64 merged clusters all go to region 6. The Merge stage then
-takes 81 cycles, and with 512 stubs passed the last trailer word leaves 745 cycles after the last hit, which
-misses the 700 cycles above. The window fill of that crossing takes 104 cycles, since its clusters are not
-spread evenly over the regions. The longest Merge stage measured is 203 cycles, in the cluster layer's unit case
-``boundary_dense_late``: hits on alternate rows fill both columns of every boundary, bus 7 again has hits in its
-first column only, and the 128 left runs of boundary 7 are walked after the window end. A left column of 256
-runs in that position takes the stage past 256 cycles. Fragments that close before the window end are merged
+of bus 7 have no later hit on their bus, and their 64 merged clusters all go to region 6, one per cycle. The
+Merge stage then runs far past its budget, the window fill does too because the clusters are not spread evenly
+over the regions, and with 512 stubs passed the last trailer word leaves EDGEN cycles after the last hit, which
+misses the 700 cycles above. The longest Merge stage is that of the cluster layer's unit case
+``boundary_dense_late``: hits on alternate rows fill both columns of every boundary, bus 7 again has hits in
+its first column only, and the 128 left runs of boundary 7 are walked after the window end, so the layer
+finishes DENSEN cycles after its last hit. A left column of 256 runs in that position takes the stage past
+256 cycles. Fragments that close before the window end are merged
 while the left column streams in and add only a few cycles.
 
 Registers

@@ -1028,6 +1028,9 @@ against the same C model where it covers the unit, or against a model of their o
    * - ``clusterer_smoke``, ``cluster_layer``, ``cluster_storage``, ``cluster_merges``, ``cluster_body_queue``,
        ``edge_store_errors``, ``edge_store_stream``
      - Clusterer and cluster layer (described below)
+   * - ``cluster_crossing_end``
+     - Back-to-back crossings in the cluster layer: each crossing's hits touch the rows that the one before
+       left in the line buffer, and it starts one to three cycles after the crossing end of the one before
    * - ``corr_smoke``, ``correlation``, ``correlation_abort``, ``correlation_abort_timing``,
        ``correlation_dt_window``
      - Cluster stores and correlator lanes against the model, aborts at every phase
@@ -1042,8 +1045,8 @@ against the same C model where it covers the unit, or against a model of their o
    * - ``slow_ctrl``, ``slow_counters``
      - I2C target, register bank and counters
    * - ``counter_clear_events``
-     - Counter clear beside events through the top-level event register
-
+     - Counter clear beside events: an event three cycles before the clear is cleared, one after it is counted,
+       and one in the cycles between is counted at most once
 
 The cluster storage unit test (``dv/unit/cluster_storage``) runs the cluster layer testbench on its own
 crossings, which probe stored line-buffer rows, labels and the open-cluster table of the clusterer. Every

@@ -43,6 +43,7 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 |---|---|
 | `doc/interface.rst` | Specification of the ports, crossings, data rules, frame, registers and reset |
 | `doc/front_end.rst`, `doc/clusterer.rst`, `doc/correlator.rst`, `doc/table_and_frame.rst`, `doc/slow_control.rst` | Design notes of the units |
+| `doc/layout.rst` | Layout units, their budgets and the layout result of every unit |
 | `doc/verification.rst` | Test plan, testbench and results |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
 | `sw/hsl_regs.h` | Register header for software |
@@ -86,7 +87,7 @@ These targets run on their own, outside CI:
 `make gate-seu` and `make gate-reset` take the netlist of `make synth`, or with `GATE_UNITS="UNIT[:NAME=VALUE]..."`
 the routed netlists of the named units in place of their RTL. The design is too large for the layout flow on
 one machine, so `make pnr` lays it out unit by unit from one configuration and one SDC (`syn/pnr/`,
-`syn/hsl_unit.sdc`).
+`syn/hsl_unit.sdc`), and every module that holds logic lies in one of its units (`doc/layout.rst`).
 
 ## Measured results
 
