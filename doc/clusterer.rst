@@ -648,7 +648,7 @@ The figures below come from the cluster layer unit test (seeds 1 to 3).
    * - Figure
      - Value
    * - Throughput under full load
-     - 8.00 hits per cycle per layer (16,384 hits in 2,048 cycles)
+     - 8.00 hits per cycle per layer (24,576 hits in 3,072 cycles)
    * - Largest open-cluster count under full load
      - 34 (model, seeds 1 and 3)
    * - Largest delay from ``last_i`` to ``done_o``

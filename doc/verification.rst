@@ -1422,25 +1422,29 @@ word, with ``IDLE_CLOSE`` set to 8.
    * - Test
      - Worst latency and stubs passed
    * - ``latency``
-     - FIGURE-PENDING
+     - 618 cycles, 504 stubs
    * - ``full_load``
-     - FIGURE-PENDING
+     - 511 cycles, 27 stubs
    * - ``cluster_rate``
-     - FIGURE-PENDING
+     - 574 cycles, 480 stubs
    * - ``even_regions`` (row tolerance 8)
-     - FIGURE-PENDING
+     - 669 cycles, 505 stubs
    * - ``even_regions_wide_latency`` (row tolerance 511)
-     - FIGURE-PENDING
+     - 686 cycles, 512 stubs
    * - ``spy_latency``
-     - FIGURE-PENDING
+     - 640 cycles, 504 stubs
    * - ``spy_full_load``
-     - FIGURE-PENDING
+     - 522 cycles, 25 stubs
    * - ``hot_right_column_latency``
-     - FIGURE-PENDING
+     - 422 cycles, 189 stubs
    * - ``edge_columns_latency``
-     - FIGURE-PENDING
-   * - ``slot_reuse_overload`` (from the crossing start, against the 2,560 cycles of four crossings)
-     - FIGURE-PENDING
+     - 748 cycles, 512 stubs (known failure)
+   * - ``edge_columns_overflow_latency``
+     - 902 cycles, 472 stubs (known failure)
+   * - ``edge_columns_back_to_back``
+     - 902 cycles, 472 stubs, and 792 cycles with 512 stubs (known failure)
+   * - ``edge_density_random_latency``
+     - 885 cycles, 254 stubs (known failure)
 
 Layout
 ~~~~~~

@@ -35,6 +35,10 @@ for entry in "${unit_entries[@]}"; do
 done
 if ((${#unit_modules[@]} > 0)); then
   label=$(IFS=-; echo "${unit_labels[*]}")
+  # Name a long set of units by a checksum of its labels, to keep within the file name limit
+  if ((${#label} > 200)); then
+    label=set-$(echo "$label" | cksum | cut -d' ' -f1)
+  fi
   out_dir=$BUILD/gate/units/$label
 else
   out_dir=$BUILD/gate

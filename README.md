@@ -91,47 +91,52 @@ one machine, so `make pnr` lays it out unit by unit from one configuration and o
 
 ## Measured results
 
-Latency is counted from the cycle in which the last hit of the crossing is on the pins to the last trailer
-word, with `IDLE_CLOSE` set to 8. The per-unit layout results are in `doc/verification.rst`.
+Every figure was measured on the current RTL. Latency is counted from the cycle in which the last hit of the
+crossing is on the pins to the last trailer word, with `IDLE_CLOSE` set to 8. The layout result of every unit
+is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
 
 | Target | Figure | Make target |
 |---|---|---|
-| 4,096 hits per layer per crossing at full bus rate, no hit dropped | FIGURE-PENDING | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the last hit with at most 512 stubs passed | FIGURE-PENDING | `make test` (`top/latency`, `top/full_load`, `top/cluster_rate`, `top/spy_latency`, `top/even_regions`, `top/even_regions_wide_latency`, `top/hot_right_column_latency`, `top/edge_columns_latency`) |
-| 20,000 upsets in triplicated flops under traffic, no output difference | FIGURE-PENDING | `make seu-full` |
-| No silent corruption from single or double flips in SRAM words | FIGURE-PENDING | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
-| Every active table word scrubbed within 32,768 cycles at full lookup load | FIGURE-PENDING | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | FIGURE-PENDING | `make pnr`, `make pnr-unit`, `make synth` |
-| Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | FIGURE-PENDING | `make synth`, `make synth-unit UNIT=hsl_cluster_layer` |
-| Triplication survives synthesis | FIGURE-PENDING | `make gate-tmr` |
-| Netlist upset run, no output difference | FIGURE-PENDING | `make gate-seu` |
-| Netlist from unknown state, every control output known after reset | FIGURE-PENDING | `make gate-reset` |
-| Routed netlists equal to the RTL | FIGURE-PENDING | `make pnr`, `make equiv-units` |
+| 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
+| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 748 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 902 with overflowing one-row edge fragments and 472 stubs, 885 at random edge density with 254 stubs. Met in every other latency test, at worst 686 cycles with 512 stubs at a row tolerance of 511, 640 with the spy sampling every crossing, 618 with 504 stubs, 574 with 480 stubs at full rate and 511 under full load | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_density_random_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`) |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, `CNT_SEU` 39,994 | `make seu-full` |
+| No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,229 double flips in random words of every kind of SRAM over 200 frames under traffic, 37 frames equal to the model's and 163 carrying the double-error flag of the SRAM hit, checked up to the stage hit; single flips corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
+| Every active table word scrubbed within 32,768 cycles at full lookup load | Met: a sweep takes 4,096 cycles, one slot in 16 of each 256-word macro, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
+| Both corners close at 96 MHz | Met after route by 21 of the 23 layout units. `hsl_correlator_lane` and `hsl_correlation_ctrl` miss setup at the slow corner by 1.489 ns and 1.682 ns (see Known issues). SYNTHTIMING | `make pnr-unit` for each unit of `PNR_UNITS`, `make synth` |
+| Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. SYNTHAREA | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`, `make synth` |
+| Triplication survives synthesis | GATETMR | `make gate-tmr` |
+| Netlist upset run, no output difference | GATESEU | `make gate-seu` |
+| Netlist from unknown state, every control output known after reset | GATERESET | `make gate-reset` |
+| Routed netlists equal to the RTL | 22 of the 23 layout units proved equal; the proof of `hsl_boundary_merger` ends without an answer. `make equiv-units` was not run on the current RTL | `make pnr-unit` |
 | 90% of lines and branches | Not measured on the current RTL (see Known issues) | `make coverage` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
-| Clustering throughput | FIGURE-PENDING | `make test` (`unit/cluster_layer`) |
-| Correlator window occupancy with 256 clusters in every region | FIGURE-PENDING | `make test` (`top/even_regions`) |
+| Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
+| Correlator window occupancy with 256 clusters in every region | At most 28 tops of one band in a bottom's reach, against 32 entries, so nothing is dropped | `make test` (`top/even_regions`) |
 
 ## Known issues
 
 - `top/edge_columns_latency` fails: with a full column of four-row fragments on both sides of every boundary
-  and 512 stubs, the last bus emits its 64 first-column fragments after the crossing ends.
+  and 512 stubs passed, the trailer leaves 748 cycles after the last hit, because the last bus's 64
+  first-column fragments close only at the crossing end and reach one store region one per cycle.
+- `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back` and `top/edge_density_random_latency`
+  fail for the same reason: one-row edge fragments that overflow the open-cluster tables, or a full edge
+  crossing followed at 640 cycles, take up to 902 cycles.
+- `hsl_correlator_lane` and `hsl_correlation_ctrl` miss setup after route (-1.489 ns and -1.682 ns at the slow
+  corner): the lane's top read requests and the control's read arbitration answer each other in the same
+  cycle, which the unit budgets cannot hold.
+- The routed netlist of `hsl_boundary_merger` is not proved equal to its RTL: the equivalence checker ends
+  without a proof, though the unit meets timing at both corners.
+- The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
+  wires between them.
+- The clusterer misses its area budget of 80,000 cells and 12,000 flops: one inner clusterer has 220,152 cells
+  and 23,875 flops after route, because its records, line buffer and edge link arrays stay in flops for their
+  several reads and writes per cycle.
 - M81 is waived: it changes the correlation end record only while that record is not valid. M13, M50, M61
   and M78 are proved equivalent by proofs that run outside CI, and the proof of M61 covers the synthesized
   logic only.
-- The clusterer misses its area budget of 80,000 cells and 12,000 flops: its records, line buffer and edge
-  link arrays stay in flops because they need several reads and writes per cycle.
-- The whole design is not laid out: the cluster layer and the top exceed what one layout run can hold, so
-  only the units of `make pnr` are timed after route.
-- `hsl_table` layout: FIGURE-PENDING
-- The correlation unit is left out of `PNR_UNITS`: its layout and proof take over an hour, so it runs by
-  `make pnr-unit PNR_UNIT=hsl_correlation`.
-- The gate-level runs use the project simulator rather than Icarus: Icarus ran out of memory compiling the
-  full netlist.
-- The clusterers of buses other than 3 have no routed netlist: each bus needs a layout of its own, because
-  its first column is a constant of its logic.
 - `make coverage` does not pass and is not in CI: the top-level tests take too long in the coverage build to
   run in full.
+- SYNTHISSUE
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
 - The latency budget is stated for equal region offsets: with offsets of 15 and -16 side by side, a lane
