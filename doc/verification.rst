@@ -1400,13 +1400,14 @@ unit.
      - Result
      - Make target
    * - Every unit and top-level test on the default and reduced builds
-     - FIGURE-PENDING
+     - 163 passed, and the 4 tests of ``dv/tests/known_failures.txt`` failed on latency as listed there
      - ``make test``
    * - Proofs
-     - FIGURE-PENDING
+     - 14 of 14 passed
      - ``make formal``
    * - Mutants
-     - FIGURE-PENDING
+     - 66 rows: 61 killed, 4 survivors proved equivalent by proofs run outside CI (``dv/mutants/eqy/prove.sh``)
+       and 1 waived
      - ``make mutants``
 
 Latency
@@ -1480,7 +1481,8 @@ Equivalence
    * - Unit
      - Result
    * - Every unit of ``make equiv-units``
-     - FIGURE-PENDING
+     - Not run on the current RTL. The routed netlists of the layout units are proved by ``make pnr-unit``
+       (``doc/layout.rst``)
 
 
 Not covered

@@ -102,8 +102,8 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, `CNT_SEU` 39,994 | `make seu-full` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,229 double flips in random words of every kind of SRAM over 200 frames under traffic, 37 frames equal to the model's and 163 carrying the double-error flag of the SRAM hit, checked up to the stage hit; single flips corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: a sweep takes 4,096 cycles, one slot in 16 of each 256-word macro, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route by 21 of the 23 layout units. `hsl_correlator_lane` and `hsl_correlation_ctrl` miss setup at the slow corner by 1.489 ns and 1.682 ns (see Known issues). SYNTHTIMING | `make pnr-unit` for each unit of `PNR_UNITS`, `make synth` |
-| Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. SYNTHAREA | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`, `make synth` |
+| Both corners close at 96 MHz | Met after route by 21 of the 23 layout units. `hsl_correlator_lane` and `hsl_correlation_ctrl` miss setup at the slow corner by 1.489 ns and 1.682 ns (see Known issues). The whole design is timed only before placement, with ideal clocks: worst setup slack +1.082 ns at the slow corner and +4.722 ns at the fast corner | `make pnr-unit` for each unit of `PNR_UNITS`, `make synth` |
+| Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,315,509 cells, 656,122 flops and 247 SRAM macros (85.8 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,838 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`, `make synth` |
 | Triplication survives synthesis | GATETMR | `make gate-tmr` |
 | Netlist upset run, no output difference | GATESEU | `make gate-seu` |
 | Netlist from unknown state, every control output known after reset | GATERESET | `make gate-reset` |
@@ -128,15 +128,18 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
   without a proof, though the unit meets timing at both corners.
 - The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
   wires between them.
-- The clusterer misses its area budget of 80,000 cells and 12,000 flops: one inner clusterer has 220,152 cells
-  and 23,875 flops after route, because its records, line buffer and edge link arrays stay in flops for their
-  several reads and writes per cycle.
+- The design misses the architecture's area budget: 4,315,509 cells before placement against 2.5 million, and
+  one inner clusterer has 220,152 cells and 23,875 flops after route against 80,000 and 12,000, because the
+  clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
+  cycle.
 - M81 is waived: it changes the correlation end record only while that record is not valid. M13, M50, M61
   and M78 are proved equivalent by proofs that run outside CI, and the proof of M61 covers the synthesized
   logic only.
 - `make coverage` does not pass and is not in CI: the top-level tests take too long in the coverage build to
   run in full.
-- SYNTHISSUE
+- The whole design meets hold only unit by unit: before placement `make synth` shows negative hold at SRAM
+  inputs, output ports and short register paths (worst -0.998 ns at the slow corner), which the router's
+  repair of each unit removes.
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
 - The latency budget is stated for equal region offsets: with offsets of 15 and -16 side by side, a lane
