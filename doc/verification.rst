@@ -1470,8 +1470,8 @@ their own, the result of the upset replay and the result of the replay from unkn
      - 729 registers and 69,288 of 69,288 copy bits with a flop of their own, 200 upsets over 48,757 cycles with
        no difference in 106 frame words and 3 trailers, every control output known after reset
    * - ``GATE_UNITS`` of the 20 layout units that hold triplicated registers, all at once (every unit of
-       ``PNR_UNITS`` but ``hsl_reset_sync``, ``hsl_cluster_body_stage`` and ``hsl_table_lane``), in 40
-       instances with the rest in RTL
+       ``PNR_UNITS`` but ``hsl_reset_sync``, ``hsl_cluster_body_stage`` and ``hsl_table_lane``, which hold none
+       and which the check of the copy bits refuses), in 40 instances with the rest in RTL
      - 545 registers and 59,610 of 59,610 copy bits with a flop of their own, 200 upsets with no difference in
        106 frame words and 3 trailers, every control output known after reset
 
