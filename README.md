@@ -135,8 +135,8 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
 - M81 is waived: it changes the correlation end record only while that record is not valid. M13, M50, M61
   and M78 are proved equivalent by proofs that run outside CI, and the proof of M61 covers the synthesized
   logic only.
-- The netlist upset run uses the project simulator, not Icarus as the requirements name: Icarus was not run
-  on the current netlist of 4.3 million cells (`GATE_SIMULATOR=icarus` selects it).
+- The netlist upset run uses the project simulator, not Icarus as the requirements name: Icarus 13 was killed
+  for lack of memory while it compiled the netlist of 4.3 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
 - `make coverage` does not pass and is not in CI: the top-level tests take too long in the coverage build to
   run in full.
 - The whole design meets hold only unit by unit: before placement `make synth` shows negative hold at SRAM
