@@ -511,6 +511,9 @@ The runs are walked while the crossing streams, in the order the specification g
   its compares, so a pair only selects one of them. The merged records and the lone fragments pass through
   three emission stages (record, sums and differences, output record) into an eight-entry output queue.
   Both are in ``hsl_boundary_output``, which also keeps the room count that lets the walk step.
+* The walk itself (the compares, the step and skip decisions, the unions and the merged flags) is placed in
+  ``hsl_boundary_walk`` (``u_walk``). The merger keeps the input slices, the stores, the reads in flight and
+  the two walk queues.
 
 Each walk step compares the left run at the head with the first two right runs in parallel. When the first
 right run ends before the left run and can neither pair nor leave as a lone fragment, its step would only move

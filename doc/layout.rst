@@ -65,8 +65,8 @@ boundary mergers differ only in the constant of their boundary.
        store, emitter, labeller, line buffer, numbers, records, roots, window, close keys), RAM wrappers,
        SECDED, ``hsl_tmr_reg``
    * - ``hsl_boundary_merger:NumBanks=2``
-     - ``hsl_boundary_merger``, ``hsl_boundary_output``, ``hsl_cluster_fragment_store``, RAM wrappers,
-       SECDED, ``hsl_fifo``, ``hsl_tmr_reg``
+     - ``hsl_boundary_merger``, ``hsl_boundary_walk``, ``hsl_boundary_output``,
+       ``hsl_cluster_fragment_store``, RAM wrappers, SECDED, ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_cluster_body_queue``
      - ``hsl_cluster_body_queue``, RAM wrappers, SECDED, ``hsl_tmr_reg``
    * - ``hsl_cluster_body_stage``

@@ -28,6 +28,7 @@ rtl/cluster/hsl_cluster_numbers.sv
 rtl/cluster/hsl_cluster_records.sv
 rtl/cluster/hsl_cluster_fragment_store.sv
 rtl/cluster/hsl_boundary_output.sv
+rtl/cluster/hsl_boundary_walk.sv
 rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_body_stage.sv
 rtl/cluster/hsl_cluster_layer_ctrl.sv

@@ -66,41 +66,6 @@ module hsl_boundary_merger
     logic wide;
   } right_word_t;
 
-  // Walk entries: runs with their bounds prepared for one-compare tests
-  typedef struct packed {
-    cluster_raw_t         record;
-    logic                 wide;
-    logic                 silent;
-    logic                 lost;
-    logic                 eoc;
-    logic                 last_run;
-    logic [RowWidth-1:0]  frag;
-    logic [RowWidth:0]    first;
-    logic [RowWidth:0]    last;
-    logic [RowWidth:0]    last_plus;
-    logic [TimeWidth-1:0] low;
-    logic [TimeWidth-1:0] high;
-  } left_item_t;
-
-  typedef struct packed {
-    cluster_raw_t         record;
-    logic                 wide;
-    logic                 lost;
-    logic                 eoc;
-    logic                 last_run;
-    logic [RowWidth-1:0]  frag;
-    logic [RowWidth:0]    first;
-    logic [RowWidth:0]    last;
-    logic [RowWidth:0]    last_plus;
-    logic [TimeWidth-1:0] time_min;
-  } right_item_t;
-
-  typedef struct packed {
-    logic valid;
-    cluster_raw_t record;
-    logic [SlotWidth-1:0] tag;
-  } event_t;
-
   // Control state, triplicated
   typedef struct packed {logic [SlotWidth-1:0] walk_tag;} ctrl_t;
 
@@ -212,23 +177,23 @@ module hsl_boundary_merger
 
   // Walk queues
   logic                                   left_push;
-  left_item_t                             left_item;
-  left_item_t                             left_head;
+  merge_left_item_t                       left_item;
+  merge_left_item_t                       left_head;
   logic                                   left_empty;
   logic                                   left_pop;
   logic        [         CreditWidth-1:0] left_count;
-  left_item_t                             left_fifo_head;
+  merge_left_item_t                       left_fifo_head;
   logic                                   left_fifo_empty;
   logic                                   left_fifo_push;
   logic                                   left_fifo_pop;
   logic        [   $clog2(FifoDepth)-1:0] left_fifo_count;
   logic                                   right_push;
-  right_item_t                            right_item;
-  right_item_t                            right_head;
+  merge_right_item_t                      right_item;
+  merge_right_item_t                      right_head;
   logic                                   right_empty;
   logic        [                     1:0] right_pops;
   logic        [$clog2(RightDepth+1)-1:0] right_count;
-  right_item_t                            right_next;
+  merge_right_item_t                      right_next;
   logic                                   right_has_next;
   logic                                   right_eoc_q;
   logic                                   left_eoc_q;
@@ -367,7 +332,7 @@ module hsl_boundary_merger
   // from the FIFO's read pointer. A run goes straight to the head when the FIFO is empty. The
   // credits hold at most seven runs in both, and the FIFO holds none while the head is empty.
   logic       left_head_valid_q;
-  left_item_t left_head_q;
+  merge_left_item_t left_head_q;
   logic       left_head_load;
 
   assign left_head_load = !left_head_valid_q || left_pop;
@@ -375,7 +340,7 @@ module hsl_boundary_merger
   assign left_fifo_push = left_push && !(left_head_load && left_fifo_empty);
 
   hsl_fifo #(
-      .Width($bits(left_item_t)),
+      .Width($bits(merge_left_item_t)),
       .Depth(FifoDepth - 2)
   ) u_left_fifo (
       .clk_i     (clk_i),
@@ -407,7 +372,7 @@ module hsl_boundary_merger
 
   // Right walk queue with its first two runs visible
   logic                         walk_done;
-  right_item_t [RightDepth-1:0] right_queue_q;
+  merge_right_item_t [RightDepth-1:0] right_queue_q;
   logic        [RightDepth-1:0] right_flags_q;
   logic        [RightDepth-1:0] right_flags;
   logic                         right_item_flag;
@@ -445,7 +410,7 @@ module hsl_boundary_merger
       right_flags_q <= '0;
       right_count   <= '0;
     end else begin
-      right_item_t [RightDepth-1:0] queue;
+      merge_right_item_t [RightDepth-1:0] queue;
       logic        [RightDepth-1:0] flags;
       queue = right_queue_q;
       flags = right_flags;
@@ -584,179 +549,43 @@ module hsl_boundary_merger
   end
 
   // Walk
-  logic        [           NumRows-1:0] right_merged_q;
-  event_t                               second_q;
-  event_t                               event_now;
-  event_t                               event_extra;
-  logic                                 step;
-  logic                                 out_room;
-  logic                                 left_at_end;
-  logic                                 left_ready;
-  logic        [           NumRows-1:0] left_merged_q;
-  logic                                 left_head_merged;
-  logic                                 right_ready;
-  logic                                 right_at_end;
-  logic                                 skip;
-  right_item_t                          right_run;
-  logic                                 right_run_merged;
-  logic                                 pair;
-  logic                                 advance_left;
-  logic                                 advance_right;
-  logic        [                   1:0] rows_match;
-  logic        [                   1:0] time_match;
-  logic        [                   1:0] left_first;
-  logic        [                   1:0] right_first;
-  logic        [                   1:0] candidate;
-  logic                                 pipe_busy;
+  logic         out_room;
+  logic         emit_busy;
+  logic         right_head_set;
+  logic         right_next_set;
+  merge_event_t emit_event;
 
-  assign left_ready = !left_empty && !left_head.eoc;
-  assign left_at_end = !left_empty && left_head.eoc;
-  assign right_ready = !right_empty && !right_head.eoc;
-  assign right_at_end = !right_empty && right_head.eoc;
+  hsl_boundary_walk u_walk (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .walk_tag_i       (ctrl_q.walk_tag),
+      .left_head_i      (left_head),
+      .left_empty_i     (left_empty),
+      .left_head_load_i (left_head_load),
+      .left_fifo_empty_i(left_fifo_empty),
+      .left_item_frag_i (left_item.frag),
+      .left_fifo_frag_i (left_fifo_head.frag),
+      .left_pop_o       (left_pop),
+      .right_head_i     (right_head),
+      .right_next_i     (right_next),
+      .right_empty_i    (right_empty),
+      .right_has_next_i (right_has_next),
+      .right_flags_i    (right_flags_q[1:0]),
+      .right_item_frag_i(right_item.frag),
+      .right_item_flag_o(right_item_flag),
+      .right_head_set_o (right_head_set),
+      .right_next_set_o (right_next_set),
+      .right_pops_o     (right_pops),
+      .walk_done_o      (walk_done),
+      .out_room_i       (out_room),
+      .emit_busy_i      (emit_busy),
+      .event_o          (emit_event),
+      .merged_o         (merged_o)
+  );
 
-  // Compare the left head with the first two right runs in parallel
-  right_item_t [1:0] right_option;
-
-  assign right_option = {right_next, right_head};
-
-  always_comb begin
-    for (int option = 0; option < 2; option++) begin
-      rows_match[option] = (left_head.first <= right_option[option].last_plus) &&
-                           (right_option[option].first <= left_head.last_plus);
-      time_match[option] = (right_option[option].time_min >= left_head.low) &&
-                           (right_option[option].time_min <= left_head.high);
-      left_first[option] = (left_head.last <= right_option[option].last);
-      right_first[option] = (right_option[option].last <= left_head.last);
-      candidate[option] = rows_match[option] && time_match[option] && !left_head.wide &&
-                          !right_option[option].wide && !left_head.lost &&
-                          !right_option[option].lost && !left_head_merged;
-    end
-  end
-
-  // A right run that can neither pair nor leave and ends before the left run is stepped over in
-  // the same cycle, because its step changes nothing but the right pointer
-  assign skip = left_ready && right_ready && right_has_next && !right_next.eoc && !left_first[0] &&
-                (!candidate[0] || right_flags_q[0]) && (!right_head.last_run || right_flags_q[0]);
-  assign right_run = skip ? right_next : right_head;
-  assign right_run_merged = skip ? right_flags_q[1] : right_flags_q[0];
-  assign pair = left_ready && right_ready && candidate[skip] && !right_run_merged;
-
-  always_comb begin
-    advance_left  = 1'b0;
-    advance_right = 1'b0;
-    if (left_ready && right_ready) begin
-      advance_left  = left_first[skip];
-      advance_right = right_first[skip];
-    end else if (left_ready && right_at_end) begin
-      advance_left = 1'b1;
-    end else if (left_at_end && right_ready) begin
-      advance_right = 1'b1;
-    end
-  end
-
-  assign step = out_room && !second_q.valid;
-  assign walk_done = step && left_at_end && right_at_end && !pipe_busy;
-  assign left_pop = (step && advance_left) || walk_done;
-  // The end of a walk never meets a skip or a right advance, which both need a ready right run
-  assign right_pops = {
-    step && skip && advance_right, (step && (skip ^ advance_right)) || walk_done
-  };
-
-  // Form the union with both right runs beside the compares, so that a pair only selects one. The
-  // edge-column fields are those of the left run.
-  cluster_raw_t [1:0] union_record;
-
-  always_comb begin
-    for (int option = 0; option < 2; option++) begin
-      logic [TotSumWidth:0] tot_total;
-      union_record[option] = left_head.record;
-      if (right_option[option].record.col_min < left_head.record.col_min) begin
-        union_record[option].col_min = right_option[option].record.col_min;
-      end
-      if (right_option[option].record.col_max > left_head.record.col_max) begin
-        union_record[option].col_max = right_option[option].record.col_max;
-      end
-      if (right_option[option].record.row_min < left_head.record.row_min) begin
-        union_record[option].row_min = right_option[option].record.row_min;
-      end
-      if (right_option[option].record.row_max > left_head.record.row_max) begin
-        union_record[option].row_max = right_option[option].record.row_max;
-      end
-      if (right_option[option].record.time_min < left_head.record.time_min) begin
-        union_record[option].time_min = right_option[option].record.time_min;
-      end
-      tot_total = {1'b0, left_head.record.tot_sum} + {1'b0, right_option[option].record.tot_sum};
-      union_record[option].tot_sum = tot_total[TotSumWidth] ? '1 : tot_total[TotSumWidth-1:0];
-    end
-  end
-
-  always_comb begin
-    logic lone_left;
-    logic lone_right;
-    event_now = '0;
-    event_extra = '0;
-    event_now.tag = ctrl_q.walk_tag;
-    event_extra.tag = ctrl_q.walk_tag;
-    lone_left = advance_left && left_head.last_run && !pair && !left_head_merged &&
-                !left_head.silent && !left_head.lost;
-    lone_right = advance_right && right_run.last_run && !pair && !right_run_merged &&
-                 !right_run.lost;
-    if (pair) begin
-      event_now.valid  = 1'b1;
-      event_now.record = union_record[skip];
-    end else if (lone_left) begin
-      event_now.valid  = 1'b1;
-      event_now.record = left_head.record;
-      if (lone_right) begin
-        event_extra.valid  = 1'b1;
-        event_extra.record = right_run.record;
-      end
-    end else if (lone_right) begin
-      event_now.valid  = 1'b1;
-      event_now.record = right_run.record;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      right_merged_q <= '0;
-      left_merged_q <= '0;
-      second_q <= '0;
-    end else begin
-      if (second_q.valid && out_room) begin
-        second_q.valid <= 1'b0;
-      end
-      if (step) begin
-        second_q <= event_extra;
-        if (pair) right_merged_q[right_run.frag] <= 1'b1;
-        if (pair) left_merged_q[left_head.frag] <= 1'b1;
-
-        // A run read with a double error closes its fragment at this boundary, as a merge would
-        if (left_ready && left_head.lost) left_merged_q[left_head.frag] <= 1'b1;
-        if (right_ready && right_head.lost) right_merged_q[right_head.frag] <= 1'b1;
-        if (right_ready && right_run.lost) right_merged_q[right_run.frag] <= 1'b1;
-      end
-      if (walk_done) begin
-        right_merged_q <= '0;
-        left_merged_q  <= '0;
-      end
-    end
-  end
-
-  // Merged flags of the runs the walk can see. Each run takes the flag of its fragment when it
-  // enters a queue, and a merge marks every queued run of the fragment in the same cycle, so the
-  // walk never looks a fragment up in the merged arrays.
-  logic                  left_set;
-  logic                  right_head_set;
-  logic                  right_next_set;
-  logic                  left_head_merged_q;
-  logic                  left_load_flag;
+  // Merged flags of the queued right runs
   logic [RightDepth-1:0] head_frag_match;
   logic [RightDepth-1:0] next_frag_match;
-
-  assign left_set = step && (pair || (left_ready && left_head.lost));
-  assign right_head_set = step && ((pair && !skip) || (right_ready && right_head.lost));
-  assign right_next_set = step && skip && (pair || right_next.lost);
 
   always_comb begin
     for (int index = 0; index < RightDepth; index++) begin
@@ -767,29 +596,6 @@ module hsl_boundary_merger
     end
   end
 
-  assign right_item_flag = right_merged_q[right_item.frag] ||
-                           (right_head_set && right_item.frag == right_head.frag) ||
-                           (right_next_set && right_item.frag == right_next.frag);
-
-  assign left_load_flag = left_fifo_empty ?
-      (left_merged_q[left_item.frag] || (left_set && left_item.frag == left_head.frag)) :
-      (left_merged_q[left_fifo_head.frag] || (left_set && left_fifo_head.frag == left_head.frag));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      left_head_merged_q <= 1'b0;
-    end else if (walk_done) begin
-      left_head_merged_q <= 1'b0;
-    end else if (left_head_load) begin
-      left_head_merged_q <= left_load_flag;
-    end else if (left_set) begin
-      left_head_merged_q <= 1'b1;
-    end
-  end
-
-  assign left_head_merged = left_head_merged_q;
-
-  assign merged_o = step && pair;
   assign merged_tag_o = ctrl_q.walk_tag;
 
   // Store error reports, one per side
@@ -824,12 +630,7 @@ module hsl_boundary_merger
     end
   end
 
-  // Emission and output queue
-  event_t emit_event;
-  logic   emit_busy;
-
-  assign emit_event = (second_q.valid && out_room) ? second_q : (step ? event_now : '0);
-
+  // Output queue
   hsl_boundary_output #(
       .Boundary(Boundary)
   ) u_output (
@@ -849,10 +650,8 @@ module hsl_boundary_merger
       .seu_o         (out_fifo_seu)
   );
 
-  assign pipe_busy = emit_busy || second_q.valid;
-
   logic unused;
-  assign unused = ^{right_fetch_q.run.eoc, left_fetch_q.run.eoc, right_run, right_next};
+  assign unused = ^{right_fetch_q.run.eoc, left_fetch_q.run.eoc};
 
   `HSL_ASSERT_NEVER(LeftStoreBusy,
                     left_valid_i && 32'(SlotWidth'(left_tag_i - ctrl_q.walk_tag)) >= NumBanks,
@@ -860,16 +659,7 @@ module hsl_boundary_merger
   `HSL_ASSERT_NEVER(RightStoreBusy,
                     right_valid_i && 32'(SlotWidth'(right_tag_i - ctrl_q.walk_tag)) >= NumBanks,
                     clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(LeftPastEnd, left_pop && left_empty, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(DoneWithRightStep, walk_done && step && (skip || advance_right), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LeftHeadEmpty, !left_head_valid_q && !left_fifo_empty, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(LeftFlagStale,
-                    left_ready && left_head_merged_q != left_merged_q[left_head.frag], clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(HeadFlagStale,
-                    right_ready && right_flags_q[0] != right_merged_q[right_head.frag], clk_i,
-                    rst_ni)
-  `HSL_ASSERT_NEVER(NextFlagStale, right_ready && right_has_next && !right_next.eoc &&
-                    right_flags_q[1] != right_merged_q[right_next.frag], clk_i, rst_ni)
   `HSL_ASSERT(
       LeftCreditKept,
       32'(left_credit_q) + 32'(left_count) + 32'(left_inflight_q) + 32'(left_fetch_q.valid) == FifoDepth - 1,
@@ -884,7 +674,6 @@ module hsl_boundary_merger
   `HSL_ASSERT_NEVER(RightFetchEmpty, right_fetch && right_slice_empty, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LeftReadOnWrite, left_read && left_valid_i, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(RightReadOnWrite, right_read && right_valid_i, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(LostRunPairs, step && pair && (left_head.lost || right_run.lost), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(LostOnBypass,
                     (left_lost && left_fetch_q.bypass) || (right_lost && right_fetch_q.bypass),
                     clk_i, rst_ni)

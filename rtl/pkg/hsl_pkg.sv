@@ -221,6 +221,42 @@ package hsl_pkg;
     logic [RowWidth-1:0]  frag;
   } cluster_run_t;
 
+  // Walk entries of a boundary merger: runs with their bounds prepared for one-compare tests
+  typedef struct packed {
+    cluster_raw_t         record;
+    logic                 wide;
+    logic                 silent;
+    logic                 lost;
+    logic                 eoc;
+    logic                 last_run;
+    logic [RowWidth-1:0]  frag;
+    logic [RowWidth:0]    first;
+    logic [RowWidth:0]    last;
+    logic [RowWidth:0]    last_plus;
+    logic [TimeWidth-1:0] low;
+    logic [TimeWidth-1:0] high;
+  } merge_left_item_t;
+
+  typedef struct packed {
+    cluster_raw_t         record;
+    logic                 wide;
+    logic                 lost;
+    logic                 eoc;
+    logic                 last_run;
+    logic [RowWidth-1:0]  frag;
+    logic [RowWidth:0]    first;
+    logic [RowWidth:0]    last;
+    logic [RowWidth:0]    last_plus;
+    logic [TimeWidth-1:0] time_min;
+  } merge_right_item_t;
+
+  // Cluster event of a boundary merger walk
+  typedef struct packed {
+    logic                 valid;
+    cluster_raw_t         record;
+    logic [SlotWidth-1:0] tag;
+  } merge_event_t;
+
   // Clusterer input stage: a hit with its neighbour rows, time window and table keys
   localparam int unsigned ClusterKeyWidth = LocalColWidth + 1 + RowWidth + 1;
 

@@ -25,6 +25,7 @@ rtl/cluster/hsl_cluster_edges.sv
 rtl/cluster/hsl_clusterer.sv
 rtl/cluster/hsl_cluster_fragment_store.sv
 rtl/cluster/hsl_boundary_output.sv
+rtl/cluster/hsl_boundary_walk.sv
 rtl/cluster/hsl_boundary_merger.sv
 rtl/cluster/hsl_cluster_body_queue.sv
 rtl/cluster/hsl_cluster_body_stage.sv
