@@ -250,15 +250,15 @@ net of every unit is routed.
      - 0, 0
      - yes
    * - ``hsl_boundary_merger:NumBanks=2``
-     - 25,937
+     - 25,570
      - 3,701
      - 4
      - 1.6494
-     - 51.3
-     - +0.787 / 0
-     - +3.051 / 0
-     - +0.137 / 0
-     - +0.173 / 0
+     - 51.2
+     - +0.879 / 0
+     - +3.072 / 0
+     - +0.184 / 0
+     - +0.166 / 0
      - 0, 0
      - no
    * - ``hsl_cluster_body_queue``
