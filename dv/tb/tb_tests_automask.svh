@@ -574,6 +574,176 @@
     sb.check_reject_counters();
   endtask
 
+  // Clear written in every cycle around a crossing start
+
+  localparam int ClearSweepFirst = -4;
+  localparam int ClearSweepLast = 56;
+  // SCL rise of the last data bit of a one-word write
+  localparam int WriteLastBitRise = 44;
+
+  // Wait for the given number of SCL rises and return the cycle in which the design samples the last
+  task automatic wait_scl_rises(input int count, output longint seen);
+    int   rises;
+    logic previous;
+    rises = 0;
+    previous = scl;
+    while (rises < count) begin
+      @(posedge clk);
+      if (scl === 1'b1 && previous !== 1'b1) rises++;
+      previous = scl;
+    end
+    seen = cycle;
+  endtask
+
+  // The probe crossing of each trial starts a given number of cycles after the design first samples SCL
+  // high for the last data bit of the clear. The clear cannot be taken before that edge, so a start at or
+  // before it must see the clear after the crossing. A start at least 8 cycles after the write as the model
+  // takes it, at the end of the acknowledge, must see it before. Every start between them may see either,
+  // because the cycle of the write within the word is not specified.
+  task automatic test_automask_clear_sweep();
+    int first;
+    int last;
+    int forced_after;
+    int forced_before;
+    int free_after;
+    int free_before;
+    int lowest_before;
+    int highest_after;
+    int model_lead;
+
+    if (!$value$plusargs("sweep_first=%d", first)) first = ClearSweepFirst;
+    if (!$value$plusargs("sweep_last=%d", last)) last = ClearSweepLast;
+    if (2 * i2c.half + first - 3 < 0) fail($sformatf("offset %0d cannot be placed with SCL half period %0d", first,
+                                                     i2c.half));
+    bring_up();
+    automask_setup(1'b1, 2, 2);
+    hot_add(0, 70, 40);
+    hot_add(1, 300, 100);
+    forced_after = 0;
+    forced_before = 0;
+    free_after = 0;
+    free_before = 0;
+    lowest_before = 1 << 30;
+    highest_after = -(1 << 30);
+    model_lead = -1;
+
+    for (int offset = first; offset <= last; offset++) begin
+      int     words[$];
+      bit     acked;
+      int     undecided;
+      int     handle;
+      int     seen_offset;
+      bit     model_applied;
+      bit     model_free;
+      bit     cleared_before;
+      longint before_last_rise;
+      longint last_rise;
+      longint written;
+
+      // Two crossings make the hot pixels entries
+      am_run(2, 10, 20);
+      sb.drain();
+      am_check_run(RegAutomaskUsed0, 2, "entries before the clear");
+
+      // Start the probe crossing at the offset from the last data bit of the clear
+      handle = automask_probe_crossing();
+      undecided = hm_am_clear_undecided();
+      written = -1;
+      last_rise = -1;
+      fork
+        i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+        begin
+          wait_scl_rises(WriteLastBitRise - 1, before_last_rise);
+          fork
+            begin
+              repeat (2 * i2c.half + offset - 3) @(posedge clk);
+              hits.run_crossing(handle, xing_defaults(640));
+            end
+            wait_scl_rises(1, last_rise);
+          join
+        end
+        begin
+          while (hm_am_clear_pending() == 0) @(posedge clk);
+          written = cycle;
+        end
+      join
+      seen_offset = int'(last_start_cycle - last_rise);
+      model_applied = hm_am_clear_pending() == 0;
+      model_free = hm_am_clear_undecided() != undecided;
+      if (model_lead < 0) model_lead = int'(written - last_rise);
+      if (seen_offset != offset) begin
+        fail($sformatf("probe crossing started %0d cycles after the last data bit of the clear, aimed at %0d",
+                       seen_offset, offset));
+      end
+      sb.drain();
+
+      // Only a clear applied first leaves the probes in their candidate slots
+      i2c.read(RegAutomaskUsed0, 4, words, acked);
+      if (!acked || words.size() != 4) begin
+        fail("auto-mask counts not read");
+        continue;
+      end
+      if (words[0] == 0 && words[1] == 0 && words[2] == 1 && words[3] == 1) begin
+        cleared_before = 1'b1;
+      end else if (words[0] == 0 && words[1] == 0 && words[2] == 0 && words[3] == 0) begin
+        cleared_before = 1'b0;
+      end else begin
+        fail($sformatf("offset %0d: AUTOMASK_USED %0d %0d, AUTOMASK_CANDIDATES %0d %0d fit neither outcome",
+                       seen_offset, words[0], words[1], words[2], words[3]));
+        continue;
+      end
+      $display("tb: offset %0d: clear applied %s the probe crossing (%s)", seen_offset,
+               cleared_before ? "before" : "after",
+               model_applied ? "must be before" : (seen_offset <= 0 ? "must be after" : "free"));
+
+      // Check the outcome against the rule that holds at this offset
+      if (model_applied) begin
+        forced_before++;
+        if (!cleared_before) begin
+          fail($sformatf("offset %0d: the clear applied after a crossing %0d cycles after the model's write",
+                         seen_offset, int'(last_start_cycle - written)));
+        end
+      end else if (seen_offset <= 0) begin
+        forced_after++;
+        if (cleared_before) begin
+          fail($sformatf("offset %0d: the clear applied before a crossing that started before its last bit",
+                         seen_offset));
+        end
+      end else if (cleared_before) begin
+        free_before++;
+      end else begin
+        free_after++;
+      end
+      if (model_free && (model_applied || seen_offset <= 0)) begin
+        fail($sformatf("offset %0d: the model leaves a start free that the sweep forces", seen_offset));
+      end
+      if (cleared_before && seen_offset < lowest_before) lowest_before = seen_offset;
+      if (!cleared_before && seen_offset > highest_after) highest_after = seen_offset;
+
+      // A second clear while idle brings the model and the design to the same state
+      i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+      hits.idle_cycles(200);
+      am_check_run(RegAutomaskUsed0, 4, "auto-mask counts after the second clear");
+    end
+
+    // Both outcomes must appear where the specification leaves the order free
+    $display("tb: the model takes the clear %0d cycles after its last data bit", model_lead);
+    $display("tb: %0d starts forced after, %0d forced before, %0d free seen after, %0d free seen before",
+             forced_after, forced_before, free_after, free_before);
+    $display("tb: lowest offset seen before %0d, highest seen after %0d", lowest_before, highest_after);
+    if (free_after == 0) fail("no free start saw the clear after the probe crossing");
+    if (free_before == 0) fail("no free start saw the clear before the probe crossing");
+    if (forced_after == 0 || forced_before == 0) fail("the sweep did not reach both forced ends");
+
+    // The hot pixels qualify again and every frame stays equal to the model's
+    am_run(3, 10, 20);
+    sb.drain();
+    am_check_run(RegAutomaskControl, 8, "auto-mask registers at the end");
+    am_check_run(RegCntAutomask, 6, "auto-mask counters");
+    am_check_all_entries();
+    sb.check_reject_counters();
+  endtask
+
   task automatic run_automask_test(input string name);
     case (name)
       "automask_hot_busy": test_automask_hot_busy();
@@ -584,6 +754,7 @@
       "automask_intake": test_automask_intake();
       "automask_seu": test_automask_seu();
       "automask_clear_free": test_automask_clear_free();
+      "automask_clear_sweep": test_automask_clear_sweep();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
