@@ -366,6 +366,13 @@ Hit intake, masking and readout window
        word), a second error in each (the word masks nothing and ``mask_double`` is set), then the words
        rewritten. ``CNT_MASK_SINGLE`` and ``CNT_MASK_DOUBLE`` after every crossing.
      - Pixel masking, no silent corruption
+   * - ``mask_fetch_refused``
+     - One transfer from ``MASK_DATA`` writes a mask word 55 cycles after a crossing start and then
+       ``MASK_CMD``, whose fetch arrives 18 SCL periods later while the window still holds the write. The fetch
+       must be refused: ``STATUS.mask_refused`` set, ``MASK_ADDR`` advanced by the write alone, the flag cleared
+       by writing one, the written word fetched back and masking from the next crossing. The same transfer while
+       no window is open writes one word and fetches the next without a refusal.
+     - Mask refusal
 
 Fast commands, crossings and watchdog
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -864,6 +871,14 @@ Auto-mask
        outcomes: cleared before the crossing (no entry, one candidate per layer) or after it (no entry, no
        candidate). A second clear while idle then brings the model and the design together, and every frame
        and auto-mask register must match the model.
+     - Auto-mask clear whose outcome is free
+   * - ``automask_clear_sweep``
+     - With entries in use, a crossing with one hit on a new pixel in each layer starts at every offset from 4
+       cycles before to 56 cycles after the cycle in which SCL rises for the last data bit of an
+       ``AUTOMASK_CONTROL.clear`` write. A start at or before that rise must see the clear after the crossing,
+       and a start that the model places at least 8 cycles after the write must see it before. A start between
+       them may see either outcome, and both must be seen there. A second clear while idle brings the model and
+       the design together after each start.
      - Auto-mask clear whose outcome is free
 
 Spy readout
