@@ -164,10 +164,11 @@
     mask_check(RefusedLayer, RefusedBus, (address & 1023) + 1, 0);
 
     // The same transfer while no window is open writes two words on and fetches the third
+    mask_write(RefusedLayer, RefusedBus, (address & 1023) + 3, 'h3C3C);
     i2c.reg_write(RegMaskAddr, address + 2);
     burst_write(RegMaskData, '{RefusedData ^ 'hFFFF, 1});
     i2c.wait_status_bit(StatusMaskBusy, 1'b0);
-    i2c.reg_check(RegMaskData, 0, "MASK_DATA fetched behind an applied write");
+    i2c.reg_check(RegMaskData, 'h3C3C, "MASK_DATA fetched behind an applied write");
     i2c.reg_read(RegStatus, status);
     if (status[StatusMaskRefused]) fail($sformatf("a fetch while idle set STATUS.mask_refused (0x%04h)", status));
     mask_check(RefusedLayer, RefusedBus, (address & 1023) + 2, RefusedData ^ 'hFFFF);
