@@ -611,8 +611,8 @@
     int highest_after;
     int model_lead;
 
-    if (!$value$plusargs("sweep_first=%d", first)) first = ClearSweepFirst;
-    if (!$value$plusargs("sweep_last=%d", last)) last = ClearSweepLast;
+    first = ClearSweepFirst;
+    last = ClearSweepLast;
     if (2 * i2c.half + first - 3 < 0) fail($sformatf("offset %0d cannot be placed with SCL half period %0d", first,
                                                      i2c.half));
     bring_up();
@@ -744,6 +744,164 @@
     sb.check_reject_counters();
   endtask
 
+  // Clear held over a window that ends just before a crossing start
+
+  localparam int AfterWindowGuard = 200;
+  localparam int AfterWindowFirst = 12;
+  localparam int AfterWindowLast = 28;
+  localparam int AfterWindowClearAt = 60;
+  localparam int WatchdogLimit = 960 + 16 + 1;
+
+  // Only the exception to the 640-cycle spacing lets a start follow a window this closely: a real start
+  // just after the guard interval of an inserted crossing. The clear is written inside the inserted
+  // window, and the window length sets how many cycles after its last cycle the real start comes. A start
+  // up to 16 cycles after it must see the clear after the crossing, one from 24 cycles on before it, and
+  // one from 17 to 23 cycles may see either. A resync after each real crossing disarms the watchdog, so that
+  // the register reads between trials need no crossings.
+  task automatic test_automask_clear_after_window();
+    int     forced_after;
+    int     forced_before;
+    int     free_after;
+    int     free_before;
+    int     lead;
+    longint call;
+    longint rise;
+    logic [7:0] resync[$];
+
+    resync = {fcmd_word(FcmdResync, 4'd0)};
+    bring_up();
+    automask_setup(1'b1, 2, 2);
+
+    // Time a one-word write from its call to the last data bit
+    call = cycle;
+    fork
+      i2c.reg_write(RegWdGuard, AfterWindowGuard);
+      wait_scl_rises(WriteLastBitRise, rise);
+    join
+    lead = int'(rise - call);
+    $display("tb: a one-word write reaches its last data bit %0d cycles after the call", lead);
+    set_control(1'b1, 1'b1);
+    forced_after = 0;
+    forced_before = 0;
+    free_after = 0;
+    free_before = 0;
+
+    for (int distance = AfterWindowFirst; distance <= AfterWindowLast; distance++) begin
+      int     words[$];
+      bit     acked;
+      int     undecided;
+      int     length;
+      int     seen_distance;
+      int     clear_offset;
+      bit     model_applied;
+      bit     model_free;
+      bit     cleared_before;
+      longint inserted;
+      longint probe;
+      longint clear_rise;
+
+      // The real start comes one cycle after the guard interval
+      length = AfterWindowGuard + 2 - distance;
+      i2c.reg_write(RegWindowLength, length);
+      undecided = hm_am_clear_undecided();
+      clear_rise = -1;
+      fork
+        begin
+          xing_opts_t opts;
+          repeat (100) @(posedge clk);
+          hits.run_crossing(hm_xing_new(), xing_defaults(WatchdogLimit));
+          opts = xing_defaults(AfterWindowGuard + 1);
+          opts.send_start = 1'b0;
+          opts.inserted = 1'b1;
+          hits.run_crossing(hm_xing_new(), opts);
+          inserted = last_start_cycle;
+          opts = xing_defaults(640);
+          opts.follows = 1'b0;
+          hits.run_crossing(automask_probe_crossing(), opts);
+          probe = last_start_cycle;
+          fcmd.send(resync, 1'b0);
+          hm_fcmd_resync();
+        end
+        begin
+          if (100 + 3 + WatchdogLimit + AfterWindowClearAt < lead) fail("the clear cannot be placed");
+          repeat (100 + 3 + WatchdogLimit + AfterWindowClearAt - lead) @(posedge clk);
+          fork
+            i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+            wait_scl_rises(WriteLastBitRise, clear_rise);
+          join
+        end
+      join
+      seen_distance = int'(probe - (inserted + length - 1));
+      clear_offset = int'(clear_rise - inserted);
+      model_applied = hm_am_clear_pending() == 0;
+      model_free = hm_am_clear_undecided() != undecided;
+      if (probe != inserted + AfterWindowGuard + 1 || seen_distance != distance) begin
+        fail($sformatf("real start %0d cycles after the inserted one and %0d after its window, aimed at %0d and %0d",
+                       probe - inserted, seen_distance, AfterWindowGuard + 1, distance));
+      end
+      if (clear_offset < 48 || clear_offset + 48 > length) begin
+        fail($sformatf("the last data bit of the clear came %0d cycles into a window of %0d", clear_offset,
+                       length));
+      end
+      sb.drain();
+
+      // Only a clear applied first leaves the probes in their candidate slots
+      i2c.read(RegAutomaskUsed0, 4, words, acked);
+      if (!acked || words.size() != 4) begin
+        fail("auto-mask counts not read");
+        continue;
+      end
+      if (words[0] == 0 && words[1] == 0 && words[2] == 1 && words[3] == 1) begin
+        cleared_before = 1'b1;
+      end else if (words[0] == 0 && words[1] == 0 && words[2] == 0 && words[3] == 0) begin
+        cleared_before = 1'b0;
+      end else begin
+        fail($sformatf("distance %0d: AUTOMASK_USED %0d %0d, AUTOMASK_CANDIDATES %0d %0d fit neither outcome",
+                       seen_distance, words[0], words[1], words[2], words[3]));
+        continue;
+      end
+      $display("tb: start %0d cycles after the window: clear applied %s the crossing (%s)", seen_distance,
+               cleared_before ? "before" : "after",
+               seen_distance <= 16 ? "must be after" : (seen_distance >= 24 ? "must be before" : "free"));
+
+      // Check the outcome against the rule, and the model's view of the start against the same rule
+      if (seen_distance <= 16) begin
+        forced_after++;
+        if (cleared_before) fail($sformatf("distance %0d: the clear applied before the crossing", seen_distance));
+      end else if (seen_distance >= 24) begin
+        forced_before++;
+        if (!cleared_before) fail($sformatf("distance %0d: the clear applied after the crossing", seen_distance));
+      end else if (cleared_before) begin
+        free_before++;
+      end else begin
+        free_after++;
+      end
+      if (model_applied != (seen_distance >= 24) || model_free != (seen_distance >= 17 && seen_distance <= 23)) begin
+        fail($sformatf("distance %0d: the model applied the clear %0d and left it free %0d", seen_distance,
+                       model_applied, model_free));
+      end
+
+      // A second clear while idle brings the model and the design to the same state
+      i2c.reg_write(RegAutomaskControl, AutomaskEnable | AutomaskClear);
+      hits.idle_cycles(200);
+      am_check_run(RegAutomaskUsed0, 4, "auto-mask counts after the second clear");
+    end
+    $display("tb: %0d starts forced after, %0d forced before, %0d free seen after, %0d free seen before",
+             forced_after, forced_before, free_after, free_before);
+
+    // Frames and registers stay equal to the model's
+    i2c.reg_write(RegWindowLength, 512);
+    am_run(2, 10, 20);
+    hits.idle_cycles(10);
+    fcmd.send(resync, 1'b0);
+    hm_fcmd_resync();
+    sb.drain();
+    am_check_run(RegAutomaskControl, 8, "auto-mask registers at the end");
+    am_check_run(RegCntAutomask, 6, "auto-mask counters");
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    sb.check_reject_counters();
+  endtask
+
   task automatic run_automask_test(input string name);
     case (name)
       "automask_hot_busy": test_automask_hot_busy();
@@ -755,6 +913,7 @@
       "automask_seu": test_automask_seu();
       "automask_clear_free": test_automask_clear_free();
       "automask_clear_sweep": test_automask_clear_sweep();
+      "automask_clear_after_window": test_automask_clear_after_window();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
