@@ -371,7 +371,8 @@ Hit intake, masking and readout window
        ``MASK_CMD``, whose fetch arrives 18 SCL periods later while the window still holds the write. The fetch
        must be refused: ``STATUS.mask_refused`` set, ``MASK_ADDR`` advanced by the write alone, the flag cleared
        by writing one, the written word fetched back and masking from the next crossing. The same transfer while
-       no window is open writes one word and fetches the next without a refusal.
+       no window is open writes one word and fetches the next without a refusal, and the fetch returns that
+       word.
      - Mask refusal
 
 Fast commands, crossings and watchdog
@@ -880,6 +881,13 @@ Auto-mask
        them may see either outcome, and both must be seen there. A second clear while idle brings the model and
        the design together after each start.
      - Auto-mask clear whose outcome is free
+   * - ``automask_clear_after_window``
+     - With the watchdog on and ``WD_GUARD`` of 200, an auto-mask clear is written 60 cycles into an inserted
+       window, and a real start follows one cycle after the guard interval. ``WINDOW_LENGTH`` places that start
+       12 to 28 cycles after the last cycle of the inserted window. A start up to 16 cycles after it must see
+       the clear after the crossing and one from 24 cycles on before it, and the model must leave exactly the
+       starts from 17 to 23 cycles free. A resync after each real crossing disarms the watchdog.
+     - Auto-mask clear held over a window
 
 Spy readout
 ~~~~~~~~~~~
@@ -1509,15 +1517,11 @@ Not covered
 
 The following are not checked by the top-level tests:
 
-* ``STATUS.mask_busy`` and ``STATUS.mask_refused`` set, at the top level. A mask write is held for at most
-  783 cycles (a window restarted by a late start), and a ``STATUS`` read or a second ``MASK_DATA`` write
-  takes effect about 930 cycles after the write, so the top level sees both bits clear. ``unit/slow_ctrl``
-  holds a lane busy and sees ``mask_busy`` set, a refused write and a refused fetch set ``mask_refused``,
-  ``MASK_ADDR`` unchanged and no request issued, and the write-one clear.
-* An auto-mask clear in the two cycles before a crossing start, which the model cannot place because it takes a
-  crossing's settings two cycles early, and a start 17 to 23 cycles after the window before it. That start
-  cannot be reached with starts 640 cycles apart, because a window is at most 512 cycles long and the window
-  before a start therefore ends at least 129 cycles earlier.
+* ``STATUS.mask_busy`` set, and a refused ``MASK_DATA`` write, at the top level. A mask access is held for at
+  most 783 cycles (a window restarted by a late start). A ``STATUS`` read needs a register address of its
+  own, so its word is sampled about 39 SCL periods (over 900 cycles at the shortest half period) after the
+  access, and a second ``MASK_DATA`` write needs a transfer of its own. ``unit/slow_ctrl`` holds a lane busy
+  and sees ``mask_busy`` set and a refused write. ``mask_fetch_refused`` sees a refused fetch at the top.
 * Upsets in the lane registers that carry a hit to the auto-mask compare, which are not triplicated.
 * A histogram read while a crossing is being counted.
 * Writes of the spy and histogram registers within three cycles after a crossing-start command, where the order
