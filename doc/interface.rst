@@ -265,10 +265,11 @@ After reset the block writes every mask word as all zeros (nothing masked). You 
 ``MASK_ADDR`` and ``MASK_DATA``. A write is held in a one-word register of the target lane and applied only
 while no window is open, and ``STATUS.mask_busy`` is set until it has been applied. A write to ``MASK_DATA``
 while any lane of the same layer still has an access waiting is refused, sets ``STATUS.mask_refused``, leaves the
-mask unchanged and does not advance ``MASK_ADDR``. A waiting access is applied within about 530 cycles, which
-is shorter than one I2C transfer, so a refusal cannot happen at the supported I2C rates and is kept as a
-safeguard. A read works the same way: writing ``MASK_CMD`` fetches the
-word at ``MASK_ADDR`` while no window is open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A
+mask unchanged and does not advance ``MASK_ADDR``. A waiting access is held at most as long as a held table
+write (see Time correction). Two ``MASK_DATA`` writes are a whole transfer apart, which is longer, so a second
+write is not refused at the supported I2C rates. A ``MASK_CMD`` write that follows a ``MASK_DATA`` write in the
+same transfer arrives 18 SCL periods after it, and its fetch is refused while the write still waits. A read
+works the same way: writing ``MASK_CMD`` fetches the word at ``MASK_ADDR`` while no window is open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A
 fetch returns the corrected word and counts single and double errors as a hit's read does. ``MASK_ADDR``
 advances as one 14-bit value, so a run of writes continues into the next bus and layer. Because the register
 address of a transfer also advances after each word, a write to ``MASK_DATA`` needs a transfer of its own.
