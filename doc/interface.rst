@@ -269,7 +269,8 @@ mask unchanged and does not advance ``MASK_ADDR``. A waiting access is held at m
 write (see Time correction). Two ``MASK_DATA`` writes are a whole transfer apart, which is longer, so a second
 write is not refused at the supported I2C rates. A ``MASK_CMD`` write that follows a ``MASK_DATA`` write in the
 same transfer arrives 18 SCL periods after it, and its fetch is refused while the write still waits. A read
-works the same way: writing ``MASK_CMD`` fetches the word at ``MASK_ADDR`` while no window is open, and ``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A
+works the same way: writing ``MASK_CMD`` fetches the word at ``MASK_ADDR`` while no window is open, and
+``MASK_DATA`` returns it once ``STATUS.mask_busy`` is clear. A
 fetch returns the corrected word and counts single and double errors as a hit's read does. ``MASK_ADDR``
 advances as one 14-bit value, so a run of writes continues into the next bus and layer. Because the register
 address of a transfer also advances after each word, a write to ``MASK_DATA`` needs a transfer of its own.
