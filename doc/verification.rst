@@ -452,6 +452,17 @@ Throughput and latency
    * - ``even_regions_wide_latency``
      - The same crossings, and the two at a row tolerance of 511 must also meet the latency target.
      - Latency target
+   * - ``even_regions_offset_low_latency``
+     - The even grid of ``even_regions`` at a bend window of 15 with every ``REGION_OFFSET`` at -16, so that
+       the tops at bend 0 lie eight columns left of their bottoms and every lane reads the tail band of its
+       left neighbour. The table accepts bends -2, 0 and 2. One crossing at a row tolerance of 8 passes 504
+       stubs and one at 511 passes 512. Every frame must be exact, and each crossing must meet the latency
+       target on its own.
+     - Latency target at the lowest region offset
+   * - ``even_regions_offset_high_latency``
+     - The same with every ``REGION_OFFSET`` at 15 and a table of bends -3 and -1, so that the best tops lie
+       seven and eight columns right of their bottoms. The crossings pass 505 and 512 stubs.
+     - Latency target at the highest region offset
    * - ``slot_reuse_overload``
      - Eight crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024 and every
        crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
@@ -1432,6 +1443,14 @@ word, with ``IDLE_CLOSE`` set to 8.
      - 669 cycles, 505 stubs
    * - ``even_regions_wide_latency`` (row tolerance 511)
      - 686 cycles, 512 stubs
+   * - ``even_regions_offset_low_latency`` (row tolerance 8)
+     - 681 cycles, 504 stubs
+   * - ``even_regions_offset_low_latency`` (row tolerance 511)
+     - 692 cycles, 512 stubs
+   * - ``even_regions_offset_high_latency`` (row tolerance 8)
+     - 662 cycles, 505 stubs
+   * - ``even_regions_offset_high_latency`` (row tolerance 511)
+     - 671 cycles, 512 stubs
    * - ``spy_latency``
      - 640 cycles, 504 stubs
    * - ``spy_full_load``
