@@ -8,14 +8,6 @@
   import "DPI-C" function int hm_am_clear_undecided();
   import "DPI-C" function void hm_gen_fill_bus(input int layer, input int bus, input int count);
 
-  localparam int RegAutomaskControl = 'h0500;
-  localparam int RegAutomaskStatus = 'h0501;
-  localparam int RegAutomaskN = 'h0502;
-  localparam int RegAutomaskT = 'h0503;
-  localparam int RegAutomaskUsed0 = 'h0504;
-  localparam int RegAutomaskCandidates0 = 'h0506;
-  localparam int RegAutomaskEntry0 = 'h0580;
-  localparam int RegCntAutomask = 'h0830;
   localparam int AutomaskEnable = 1;
   localparam int AutomaskClear = 2;
 

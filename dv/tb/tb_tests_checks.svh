@@ -5,13 +5,6 @@
   import "DPI-C" function void hm_frag_error(input int layer, input int boundary, input int side,
                                              input int row, input int kind);
 
-  localparam int RegCntFragSingle = 'h082B;
-  localparam int RegCntFragDouble = 'h082C;
-  localparam int RegCntQueueSingle = 'h082D;
-  localparam int RegCntQueueDouble = 'h082E;
-  localparam int RegCntEdgeSingle = 'h0836;
-  localparam int RegCntEdgeDouble = 'h0837;
-
   localparam int HistLayer0First = 96;
   localparam int HistLayer1First = 512 + 352;
   localparam int HistColumns = 64;
@@ -182,7 +175,6 @@
     hist_read_columns("after a histogram clear");
     sb.check_reject_counters();
   endtask
-
 
   // Readback
 

@@ -423,8 +423,6 @@
 
   // Single flips in random SRAM words
 
-  localparam int RegCntSpyDouble = 'h083D;
-
   typedef struct {
     int ram;
     int word;

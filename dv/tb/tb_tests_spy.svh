@@ -17,17 +17,6 @@
   import "DPI-C" function int hm_hist_data_read();
   import "DPI-C" function int hm_hist_counted();
 
-  localparam int RegHistControl = 'h0600;
-  localparam int RegHistCrossings = 'h0601;
-  localparam int RegHistCount = 'h0602;
-  localparam int RegHistStatus = 'h0603;
-  localparam int RegHistAddr = 'h0604;
-  localparam int RegHistData = 'h0680;
-  localparam int RegSpyControl = 'h0700;
-  localparam int RegSpySelect = 'h0701;
-  localparam int RegSpyRatio = 'h0702;
-  localparam int RegSpyStatus = 'h0703;
-  localparam int RegCntSpy = 'h0838;
   localparam int HistControlEnable = 1;
   localparam int HistControlClear = 2;
   localparam int HistStatusBusy = 0;
