@@ -284,6 +284,7 @@ equiv-units: tools-check synth-tools-check
 	@failed=""; \
 	for entry in $(EQUIV_UNITS); do \
 	  unit=$${entry%%:*}; param=$${entry#$$unit}; param=$${param#:}; \
+	  echo "equiv: $$entry"; \
 	  x_dont_care=0; \
 	  case " $(EQUIV_X_DONT_CARE) " in *" $$unit "*) x_dont_care=1 ;; esac; \
 	  EQ_X_DONT_CARE=$$x_dont_care EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
