@@ -98,7 +98,7 @@ done pulse if nothing is stored. If crossing ``k - 2`` still holds that buffer, 
 
 A crossing whose end record reports ``bottoms_unprocessed`` above zero has lost bottom clusters, and the
 downstream ``correlation_aborted`` flag should follow from that count. The write takes the SRAM port from a
-read in the cycle of the claim, and no lane reads the buffer after that cycle.
+read in the cycle of the claim, and no read reaches the buffer after that cycle (see Abort under Lane reads).
 
 Correlator lanes
 ----------------
@@ -112,13 +112,13 @@ takes its top clusters from two streams at once. The copy stream holds region ``
 #. region ``r + 1`` left-edge section and head band.
 
 Lane 0 has no left source and lane 7 no right source. The search never wraps. The bottom store region is read
-only by its own lane. Each top store region is read by up to three lanes through an arbiter that grants one
-word per cycle. The lane reading the region's tail band is granted first, because its reads come before any
-comparison in that lane, and the other two alternate. While the window fills, the own lane takes its first
-body clusters from the copy, so the arbiter serves only the tail band and both streams run at one top per
-cycle. A lane requests one word at a time, so it never waits on one SRAM while holding another. The head copy
-is served by a port of its own, so no lane can wait on another for it. A word read with a double error is
-dropped by the lane that read it.
+only by its own lane. Each top store region is read by up to three lanes through an arbiter in the control
+that grants one word per cycle. The lane reading the region's tail band is granted first, because its reads
+come before any comparison in that lane, and the other two alternate. While the window fills, the own lane
+takes its first body clusters from the copy, so the arbiter serves only the tail band and both streams run at
+one top per cycle. Each lane offers the arbiters only its oldest request, which names one region, so it never
+waits on one SRAM while holding another. The head copy is served by a port of its own, so no lane can wait on
+another for it. A word read with a double error is dropped by the lane that read it.
 
 Every read counts its single and double errors, whichever lane it serves: the bottom reads, the top reads from
 the SRAM and the own lane's head copy reads. A word is therefore counted once by each lane that reads it, and a
@@ -128,6 +128,119 @@ the end record and the register counters add the same sums, so ``store_double`` 
 together. A lane reads only while it has bottom clusters left. A bottom is compared only once each top stream
 has passed its widened reach, so the lane reads every top within the bend window of a bottom that it compares,
 and up to a queue of tops beyond the reach of its last one.
+
+Lane reads
+~~~~~~~~~~
+
+The lanes and the control are separate units of the layout, and every signal between them leaves a flop. The
+receiver uses it only in logic that ends in a flop of its own, so no path runs from a unit input to a unit
+output. A read is therefore never granted in the cycle in which it is asked for. Instead, a lane holds one
+credit for every place of each of its read queues and sends a request only against a credit. It counts a read
+as returned when the word, or the news that there is none, comes back, however many cycles that took. No
+signal between a lane and the control waits for a ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 12 53
+
+   * - Signal
+     - Source
+     - Meaning
+   * - ``start``
+     - control
+     - one-cycle pulse, every lane starts on the crossing in ``read_buffer``
+   * - ``abort``
+     - control
+     - one-cycle pulse, every lane stops the running crossing
+   * - ``bottom_marks``, ``left_marks``, ``own_marks``, ``right_marks``
+     - control
+     - section counts and band marks of the buffer being correlated, registered from the stores
+   * - ``top_req``, ``top_source``, ``top_addr``
+     - lane
+     - one top read of the left, own or right region
+   * - ``top_valid``, ``top_data``
+     - control
+     - the lane's oldest top read returned a usable word
+   * - ``top_empty``
+     - control
+     - the lane's oldest top read returned no usable word (a double error, or a store write took the port)
+   * - ``read_hold``
+     - control
+     - the buffer being correlated has been claimed, so the block stops every store read of the lanes
+   * - ``done``, ``remaining``, ``drop``, ``copy_single``, ``copy_double``
+     - lane
+     - progress of the lane and its event counts
+
+A top read takes the cycles below, counted from the cycle in which the lane decides it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step
+   * - 0
+     - The lane has a credit and a word left in its current section. It takes the credit, advances its read
+       pointer and registers the request.
+   * - 1
+     - The control receives the request. If the lane's request queue in the control is empty, the request goes
+       to the arbiter of its region at once, otherwise it joins the queue and the queue's oldest request goes to
+       the arbiter. A granted request is registered as the region's SRAM read, together with the lane it serves.
+       A request that is not granted waits in the queue.
+   * - 2
+     - The read reaches the store.
+   * - 5
+     - The store returns the word with its error flags, and the control registers it for the lane that the
+       read serves.
+   * - 6
+     - The lane receives ``top_valid`` or ``top_empty``. A usable word enters the lane's top queue, and an
+       empty return gives its credit back.
+   * - 7
+     - The word is at the head of the top queue. Once it enters the window or is skipped, its credit can be
+       taken again in cycle 8.
+
+A credit therefore comes back eight cycles after it was taken when nothing waits. The top queue has 12 places,
+so the SRAM stream runs at one top per cycle with four reads in hand for arbiter delays. The control holds a
+request queue of 12 entries per lane. A lane never has more than 12 reads outstanding, so that queue cannot
+overflow and needs no flow control of its own. A lane's requests leave its queue in order and every store
+region has the same read latency, so the words come back in the order in which they were asked for, also when
+the stream moves on to the next region.
+
+The head copy and bottom reads go from the lane to the store, through registers in the lane. A head copy entry
+arrives two cycles after the decision and is at the head of the copy queue in the third, so the six places of
+that queue keep it at one entry per cycle. A bottom word arrives four cycles after the decision and passes the
+two bounds stages before it is queued, and the ten places of the bottom queue cover that loop. The lane counts
+these returns on ``copy_valid`` and ``bottom_valid`` of the stores.
+
+In the cycle of ``start``, a lane takes the first request of each stream from the marks that it receives in
+that cycle. Its first top read reaches the store two cycles after ``start``, and the word reaches the window
+six cycles after that.
+
+A lane that has no credit left for a stream sends nothing on it until a word leaves the queue. The top queue
+fills up when it holds tops beyond the reach of every bottom read so far, and the stream then waits for the
+bottoms, as described under Window. A full output queue stops the comparisons, then the window, the top queue
+and the requests in turn, so a stalled table costs time and loses nothing.
+
+Abort
+.....
+
+A store claims a buffer in cycle ``C`` (see Buffers and abort) and gives its write the SRAM port in that
+cycle. The control sees the claim in the same cycle, and when it names the crossing being correlated, the block
+stops its reads as follows:
+
+* From cycle ``C + 1`` the control sends no top read to the stores. It empties its request queues and drops
+  any request that arrives.
+* From cycle ``C + 1`` ``read_hold`` is set, and the block clears the lanes' bottom and head copy requests
+  with it before they reach the stores. The lanes decide those requests in cycles ``C`` and ``C + 1`` without
+  knowing of the claim.
+* In cycle ``C + 2`` ``abort`` reaches the lanes. From then on a lane sends no request and takes no returned
+  word. It is done as soon as its comparison, ranking and output queue are empty, without waiting for the
+  reads in flight.
+
+No read therefore reaches the claimed buffer after cycle ``C``, and the words that return after the abort are
+dropped. The last of them returns in cycle ``C + 4``, while the next ``start`` follows cycle ``C + 12`` at the
+earliest, after the drain, the end record and the setup cycles. A lane resets its credits and its counts of
+reads in flight at ``start``. ``read_hold`` is cleared when the control starts the next crossing.
 
 Window
 ~~~~~~
@@ -219,12 +332,16 @@ stages, the bottom queue and its credit) is a module of its own, ``hsl_correlato
 End of a crossing
 ~~~~~~~~~~~~~~~~~
 
-All lanes start together. When every lane has compared or dropped all its bottom clusters and its queue is
-empty, the block waits four cycles for its counters to settle and then offers the end record, holding it
-until ``end_ready_i``. No lane starts the next crossing before that handshake. The lanes' settings for the next
-crossing are prepared in the three cycles after the end record, so the lanes start in the cycle in which both
-layers are done. A crossing aborted before it started counts every bottom cluster that the bottom layer stores
-for it, including those stored after the abort.
+A lane is done when it has compared or dropped all its bottom clusters, none of its top or head copy reads is
+in flight and its output queue is empty. When every lane is done, the block waits four cycles for its counters
+to settle and then offers the end record, holding it until ``end_ready_i``. No lane starts the next crossing
+before that handshake. The lanes' settings for the next crossing are prepared in the three cycles after the end
+record. The control registers ``start`` in the cycle in which both layers are done, and it reads the lanes'
+``done`` only from the second cycle after ``start``, when it belongs to the new crossing. The control starts
+every lane in the same cycle, but nothing depends on it: each lane has its own request queue and return path,
+a region's SRAM keeps serving its neighbours after its own lane is done, and the control waits for every lane.
+A crossing aborted before it started counts every bottom cluster that the bottom layer stores for it,
+including those stored after the abort.
 
 Settings of a crossing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -276,9 +393,15 @@ Pipeline and cycle budget
      - 2
    * - crossing start to first read (settings are registered and derived)
      - 4
+   * - both layers done to ``start`` at the lanes
+     - 1
+   * - ``start`` to the first top read at the store
+     - 2
    * - SRAM read, output register, SECDED decode
      - 3
-   * - head copy read
+   * - top word through the control to the lane
+     - 1
+   * - head copy read, from the lane's request register
      - 1
    * - read-back from SRAM into the head copy
      - 3
