@@ -91,11 +91,14 @@ module hsl_correlation
   store_marks_t [NumRegions-1:0]                      right_marks;
   logic                                               start_lanes;
   logic                                               abort_lanes;
+  logic                                               read_hold;
+  logic         [NumRegions-1:0]                      bottom_req;
+  logic         [NumRegions-1:0]                      lane_copy_req;
   logic         [NumRegions-1:0]                      top_req;
   top_source_e  [NumRegions-1:0]                      top_source;
   logic         [NumRegions-1:0][ StoreAddrWidth-1:0] top_addr;
-  logic         [NumRegions-1:0]                      top_grant;
   logic         [NumRegions-1:0]                      top_valid;
+  logic         [NumRegions-1:0]                      top_empty;
   store_data_t  [NumRegions-1:0]                      top_data;
   logic         [NumRegions-1:0]                      lane_done;
   logic         [NumRegions-1:0][StoreCountWidth-1:0] lane_remaining;
@@ -118,7 +121,7 @@ module hsl_correlation
         .left_marks_i   (left_marks[region]),
         .own_marks_i    (own_marks[region]),
         .right_marks_i  (right_marks[region]),
-        .bottom_req_o   (read_req[LayerBottom][region]),
+        .bottom_req_o   (bottom_req[region]),
         .bottom_addr_o  (read_addr[LayerBottom][region]),
         .bottom_valid_i (read_valid[LayerBottom][region]),
         .bottom_data_i  (read_data[LayerBottom][region]),
@@ -126,10 +129,10 @@ module hsl_correlation
         .top_req_o      (top_req[region]),
         .top_source_o   (top_source[region]),
         .top_addr_o     (top_addr[region]),
-        .top_grant_i    (top_grant[region]),
         .top_valid_i    (top_valid[region]),
+        .top_empty_i    (top_empty[region]),
         .top_data_i     (top_data[region]),
-        .copy_req_o     (copy_req[LayerTop][region]),
+        .copy_req_o     (lane_copy_req[region]),
         .copy_index_o   (copy_index[LayerTop][region]),
         .copy_valid_i   (copy_valid[LayerTop][region]),
         .copy_data_i    (copy_data[LayerTop][region]),
@@ -144,6 +147,12 @@ module hsl_correlation
         .seu_o          (lane_mismatch[region])
     );
   end
+
+  // Stop the lanes' own store reads once the buffer being correlated is claimed. The lanes
+  // decided the reads of that cycle and the next one before they could see the abort, and the
+  // gate sits between registered outputs of the lanes and the control.
+  assign read_req[LayerBottom] = bottom_req & ~{NumRegions{read_hold}};
+  assign copy_req[LayerTop]    = lane_copy_req & ~{NumRegions{read_hold}};
 
   // The bottom store keeps no head copy
   assign copy_req[LayerBottom]   = '0;
@@ -175,11 +184,12 @@ module hsl_correlation
       .right_marks_o   (right_marks),
       .start_o         (start_lanes),
       .abort_o         (abort_lanes),
+      .read_hold_o     (read_hold),
       .top_req_i       (top_req),
       .top_source_i    (top_source),
       .top_addr_i      (top_addr),
-      .top_grant_o     (top_grant),
       .top_valid_o     (top_valid),
+      .top_empty_o     (top_empty),
       .top_data_o      (top_data),
       .copy_single_i   (copy_single),
       .copy_double_i   (copy_double),

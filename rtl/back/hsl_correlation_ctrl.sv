@@ -28,11 +28,12 @@ module hsl_correlation_ctrl
     output store_marks_t [NumRegions-1:0]                                        right_marks_o,
     output logic                                                                 start_o,
     output logic                                                                 abort_o,
+    output logic                                                                 read_hold_o,
     input  logic         [NumRegions-1:0]                                        top_req_i,
     input  top_source_e  [NumRegions-1:0]                                        top_source_i,
     input  logic         [NumRegions-1:0][    StoreAddrWidth-1:0]                top_addr_i,
-    output logic         [NumRegions-1:0]                                        top_grant_o,
     output logic         [NumRegions-1:0]                                        top_valid_o,
+    output logic         [NumRegions-1:0]                                        top_empty_o,
     output store_data_t  [NumRegions-1:0]                                        top_data_o,
     input  logic         [NumRegions-1:0]                                        copy_single_i,
     input  logic         [NumRegions-1:0]                                        copy_double_i,
@@ -54,8 +55,8 @@ module hsl_correlation_ctrl
 
   // Settings of the next crossing are derived while it is still being stored
   localparam int unsigned SetupCycles = 3;
-  // A lane is done at least one cycle after its last bottom read, and its last top read
-  // and error count reach the end record three cycles after that
+  // A lane is done one cycle after its last read has returned, and the error count of a head copy
+  // read reaches the end record three cycles after that
   localparam int unsigned DrainCycles = 4;
 
   // Sequencer state
@@ -68,20 +69,43 @@ module hsl_correlation_ctrl
 
   assign buffer = seq_q.crossing[0];
   assign read_buffer_o = buffer;
-  assign start_o = start_lanes;
-  assign abort_o = abort_lanes;
+  assign start_o = seq_q.start_lanes;
+  assign abort_o = seq_q.abort_lanes;
+  assign read_hold_o = seq_q.read_hold;
 
-  // Marks of the buffer being correlated
+  // Register the marks of the buffer being correlated. A crossing's marks are final in the cycle in
+  // which its layer is done, and the lanes start one cycle later.
+  store_marks_t [NumLayers-1:0][NumRegions-1:0] marks_d;
+  store_marks_t [NumLayers-1:0][NumRegions-1:0] marks_q;
+  logic                                         marks_mismatch;
+
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_marks_d
+    for (genvar region = 0; region < NumRegions; region++) begin : g_region
+      assign marks_d[layer][region] = marks_i[layer][region][buffer];
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(marks_q))
+  ) u_marks (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (marks_d),
+      .q_o       (marks_q),
+      .mismatch_o(marks_mismatch)
+  );
+
   for (genvar region = 0; region < NumRegions; region++) begin : g_marks
-    assign bottom_marks_o[region] = marks_i[LayerBottom][region][buffer];
-    assign own_marks_o[region] = marks_i[LayerTop][region][buffer];
+    assign bottom_marks_o[region] = marks_q[LayerBottom][region];
+    assign own_marks_o[region] = marks_q[LayerTop][region];
     if (region > 0) begin : g_left
-      assign left_marks_o[region] = marks_i[LayerTop][region-1][buffer];
+      assign left_marks_o[region] = marks_q[LayerTop][region-1];
     end else begin : g_no_left
       assign left_marks_o[region] = '0;
     end
     if (region < NumRegions - 1) begin : g_right
-      assign right_marks_o[region] = marks_i[LayerTop][region+1][buffer];
+      assign right_marks_o[region] = marks_q[LayerTop][region+1];
     end else begin : g_no_right
       assign right_marks_o[region] = '0;
     end
@@ -194,11 +218,59 @@ module hsl_correlation_ctrl
 
   assign lane_cfg_o = lane_cfg_q;
 
+  // Top read requests of each lane. A request goes to the arbiter in the cycle it arrives when the
+  // lane's queue is empty, and waits in the queue otherwise. A lane has at most TopReadCredits
+  // reads outstanding, so the queue never overflows.
+  localparam int unsigned RequestCountWidth = $clog2(TopReadCredits + 1);
+
+  logic                                         reads_closed;
+  top_request_t [NumRegions-1:0]                request_in;
+  top_request_t [NumRegions-1:0]                request_head;
+  top_request_t [NumRegions-1:0]                offer;
+  logic         [NumRegions-1:0]                offer_valid;
+  logic         [NumRegions-1:0]                offer_granted;
+  logic         [NumRegions-1:0]                request_push;
+  logic         [NumRegions-1:0]                request_pop;
+  logic         [NumRegions-1:0]                request_empty;
+  logic         [NumRegions-1:0]                request_full;
+  logic         [NumRegions-1:0][RequestCountWidth-1:0] request_count;
+  logic         [NumRegions-1:0]                request_mismatch;
+
+  for (genvar lane = 0; lane < NumRegions; lane++) begin : g_request
+    assign request_in[lane] = '{source: top_source_i[lane], addr: top_addr_i[lane]};
+    assign offer_valid[lane] = !reads_closed && (!request_empty[lane] || top_req_i[lane]);
+    assign offer[lane] = request_empty[lane] ? request_in[lane] : request_head[lane];
+    assign request_pop[lane] = !reads_closed && !request_empty[lane] && offer_granted[lane];
+    assign request_push[lane] = !reads_closed && top_req_i[lane] &&
+                                !(request_empty[lane] && offer_granted[lane]);
+
+    hsl_fifo #(
+        .Width($bits(top_request_t)),
+        .Depth(TopReadCredits)
+    ) u_request_queue (
+        .clk_i     (clk_i),
+        .rst_tmr_ni(rst_tmr_ni),
+        .clear_i   (seq_q.read_hold),
+        .push_i    (request_push[lane]),
+        .data_i    (request_in[lane]),
+        .full_o    (request_full[lane]),
+        .pop_i     (request_pop[lane]),
+        .data_o    (request_head[lane]),
+        .empty_o   (request_empty[lane]),
+        .count_o   (request_count[lane]),
+        .seu_o     (request_mismatch[lane])
+    );
+  end
+
   // Top read arbitration per store region: requester 0 is the left lane, 1 the own, 2 the right
-  logic [NumRegions-1:0][                 2:0]      region_req;
-  logic [NumRegions-1:0][                 2:0]      region_grant;
-  logic [NumRegions-1:0][                 1:0]      last_grant_q;
-  logic [NumRegions-1:0][StoreReadLatency-1:0][1:0] read_owner_q;
+  logic         [NumRegions-1:0][2:0]                 region_req;
+  logic         [NumRegions-1:0][2:0]                 region_grant;
+  logic         [NumRegions-1:0][1:0]                 last_grant_q;
+  read_record_t [NumRegions-1:0][StoreReadLatency:0] record_d;
+  read_record_t [NumRegions-1:0][StoreReadLatency:0] record_q;
+  logic                                               record_mismatch;
+  logic         [NumRegions-1:0][StoreAddrWidth-1:0] read_addr_d;
+  logic         [NumRegions-1:0][StoreAddrWidth-1:0] read_addr_q;
 
   // The right lane reads this region's tail band before it can compare anything, so it goes
   // first. The left lane's head band and the own lane's sections share the rest in turn.
@@ -218,13 +290,15 @@ module hsl_correlation_ctrl
     logic [1:0] owner;
 
     if (region > 0) begin : g_from_left
-      assign region_req[region][0] = top_req_i[region-1] && (top_source_i[region-1] == SourceRight);
+      assign region_req[region][0] = offer_valid[region-1] &&
+                                     (offer[region-1].source == SourceRight);
     end else begin : g_no_left
       assign region_req[region][0] = 1'b0;
     end
-    assign region_req[region][1] = top_req_i[region] && (top_source_i[region] == SourceOwn);
+    assign region_req[region][1] = offer_valid[region] && (offer[region].source == SourceOwn);
     if (region < NumRegions - 1) begin : g_from_right
-      assign region_req[region][2] = top_req_i[region+1] && (top_source_i[region+1] == SourceLeft);
+      assign region_req[region][2] = offer_valid[region+1] &&
+                                     (offer[region+1].source == SourceLeft);
     end else begin : g_no_right
       assign region_req[region][2] = 1'b0;
     end
@@ -232,73 +306,132 @@ module hsl_correlation_ctrl
     assign region_grant[region] = pick_next(region_req[region], last_grant_q[region]);
     assign owner = region_grant[region][0] ? 2'd0 : (region_grant[region][1] ? 2'd1 : 2'd2);
 
-    assign top_read_req_o[region] = |region_req[region];
+    // Register the read with the requester it serves, and follow it through the store
     always_comb begin
+      record_d[region] = '0;
+      record_d[region][0] = '{valid: |region_req[region], owner: owner};
+      for (int stage = 1; stage <= StoreReadLatency; stage++) begin
+        record_d[region][stage] = record_q[region][stage-1];
+      end
       case (owner)
-        2'd0: top_read_addr_o[region] = top_addr_i[(region+NumRegions-1)%NumRegions];
-        2'd1: top_read_addr_o[region] = top_addr_i[region];
-        default: top_read_addr_o[region] = top_addr_i[(region+1)%NumRegions];
+        2'd0: read_addr_d[region] = offer[(region+NumRegions-1)%NumRegions].addr;
+        2'd1: read_addr_d[region] = offer[region].addr;
+        default: read_addr_d[region] = offer[(region+1)%NumRegions].addr;
       endcase
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         last_grant_q[region] <= 2'd0;
-        read_owner_q[region] <= '0;
       end else begin
         if (|region_req[region]) begin
           last_grant_q[region] <= owner;
         end
-        read_owner_q[region] <= {read_owner_q[region][StoreReadLatency-2:0], owner};
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      read_addr_q[region] <= read_addr_d[region];
+    end
+
+    assign top_read_req_o[region]  = record_q[region][0].valid;
+    assign top_read_addr_o[region] = read_addr_q[region];
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(record_q))
+  ) u_records (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (record_d),
+      .q_o       (record_q),
+      .mismatch_o(record_mismatch)
+  );
+
+  // Grants to the lanes' offers
+  for (genvar lane = 0; lane < NumRegions; lane++) begin : g_granted
+    always_comb begin
+      case (offer[lane].source)
+        SourceLeft: begin
+          offer_granted[lane] = region_grant[(lane+NumRegions-1)%NumRegions][2] && (lane > 0);
+        end
+        SourceRight: begin
+          offer_granted[lane] = region_grant[(lane+1)%NumRegions][0] && (lane < NumRegions - 1);
+        end
+        default: begin
+          offer_granted[lane] = region_grant[lane][1];
+        end
+      endcase
     end
   end
 
-  // Route read results and grants back to the lanes
-  for (genvar region = 0; region < NumRegions; region++) begin : g_route
+  // Route the read results back to the lanes, each with a flag for a read that returned nothing
+  top_return_t [NumRegions-1:0] return_d;
+  top_return_t [NumRegions-1:0] return_q;
+  logic                         return_mismatch;
+  store_data_t [NumRegions-1:0] return_data_d;
+  store_data_t [NumRegions-1:0] return_data_q;
+  logic        [NumRegions-1:0][2:0] returning;
+
+  for (genvar lane = 0; lane < NumRegions; lane++) begin : g_route
     logic from_left;
     logic from_own;
     logic from_right;
+    logic usable;
 
-    if (region > 0) begin : g_left
-      assign from_left = top_read_valid_i[region-1] && !read_double_i[LayerTop][region-1] &&
-                         (read_owner_q[region-1][StoreReadLatency-1] == 2'd2);
+    if (lane > 0) begin : g_left
+      assign from_left = record_q[lane-1][StoreReadLatency].valid &&
+                         (record_q[lane-1][StoreReadLatency].owner == 2'd2);
     end else begin : g_no_left
       assign from_left = 1'b0;
     end
-    assign from_own = top_read_valid_i[region] && !read_double_i[LayerTop][region] &&
-                      (read_owner_q[region][StoreReadLatency-1] == 2'd1);
-    if (region < NumRegions - 1) begin : g_right
-      assign from_right = top_read_valid_i[region+1] && !read_double_i[LayerTop][region+1] &&
-                          (read_owner_q[region+1][StoreReadLatency-1] == 2'd0);
+    assign from_own = record_q[lane][StoreReadLatency].valid &&
+                      (record_q[lane][StoreReadLatency].owner == 2'd1);
+    if (lane < NumRegions - 1) begin : g_right
+      assign from_right = record_q[lane+1][StoreReadLatency].valid &&
+                          (record_q[lane+1][StoreReadLatency].owner == 2'd0);
     end else begin : g_no_right
       assign from_right = 1'b0;
     end
 
-    assign top_valid_o[region] = from_left || from_own || from_right;
-    always_comb begin
-      if (from_left) begin
-        top_data_o[region] = top_read_data_i[(region+NumRegions-1)%NumRegions];
-      end else if (from_right) begin
-        top_data_o[region] = top_read_data_i[(region+1)%NumRegions];
-      end else begin
-        top_data_o[region] = top_read_data_i[region];
-      end
-    end
+    assign returning[lane] = {from_right, from_own, from_left};
 
     always_comb begin
-      case (top_source_i[region])
-        SourceLeft: begin
-          top_grant_o[region] = region_grant[(region+NumRegions-1)%NumRegions][2] && (region > 0);
-        end
-        SourceRight: begin
-          top_grant_o[region] = region_grant[(region+1)%NumRegions][0] && (region < NumRegions - 1);
-        end
-        default: begin
-          top_grant_o[region] = region_grant[region][1];
-        end
-      endcase
+      if (from_left) begin
+        usable = top_read_valid_i[(lane+NumRegions-1)%NumRegions] &&
+                 !read_double_i[LayerTop][(lane+NumRegions-1)%NumRegions];
+        return_data_d[lane] = top_read_data_i[(lane+NumRegions-1)%NumRegions];
+      end else if (from_right) begin
+        usable = top_read_valid_i[(lane+1)%NumRegions] &&
+                 !read_double_i[LayerTop][(lane+1)%NumRegions];
+        return_data_d[lane] = top_read_data_i[(lane+1)%NumRegions];
+      end else begin
+        usable = top_read_valid_i[lane] && !read_double_i[LayerTop][lane];
+        return_data_d[lane] = top_read_data_i[lane];
+      end
+      return_d[lane].valid = (|returning[lane]) && usable;
+      return_d[lane].empty = (|returning[lane]) && !usable;
     end
+
+    assign top_valid_o[lane] = return_q[lane].valid;
+    assign top_empty_o[lane] = return_q[lane].empty;
+    assign top_data_o[lane]  = return_data_q[lane];
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(return_q))
+  ) u_returns (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (return_d),
+      .q_o       (return_q),
+      .mismatch_o(return_mismatch)
+  );
+
+  always_ff @(posedge clk_i) begin
+    return_data_q <= return_data_d;
   end
 
   // Conflicts between store writes and held buffers. A claim names the crossing that last held
@@ -334,6 +467,21 @@ module hsl_correlation_ctrl
       .q_o       (conflict_q),
       .mismatch_o(conflict_mismatch)
   );
+
+  // A claim of the buffer being correlated closes its reads from the next cycle on: the control
+  // sends no top read, and the block stops the lanes' bottom and head copy reads with the hold.
+  logic claim_hit;
+
+  always_comb begin
+    claim_hit = 1'b0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (conflict_d[layer].valid && (conflict_d[layer].victim == seq_q.crossing)) begin
+        claim_hit = 1'b1;
+      end
+    end
+  end
+
+  assign reads_closed = claim_hit || seq_q.read_hold;
 
   always_comb begin
     conflict_current = 1'b0;
@@ -388,10 +536,18 @@ module hsl_correlation_ctrl
             seq_d.timer   = 4'(DrainCycles - 1);
             seq_d.skipped = 1'b1;
           end else begin
-            seq_d.state = SeqRun;
+            seq_d.state = SeqLaunch;
             start_lanes = 1'b1;
           end
         end
+      end
+      // The lanes take start in this cycle, so their done flags belong to the crossing from the next
+      SeqLaunch: begin
+        if (conflict_current) begin
+          seq_d.aborted[buffer] = 1'b1;
+          abort_lanes = 1'b1;
+        end
+        seq_d.state = SeqRun;
       end
       SeqRun: begin
         if (conflict_current) begin
@@ -424,6 +580,11 @@ module hsl_correlation_ctrl
         seq_d.state = SeqIdle;
       end
     endcase
+
+    // Start, abort and hold leave from this register
+    seq_d.start_lanes = start_lanes;
+    seq_d.abort_lanes = abort_lanes;
+    seq_d.read_hold = claim_hit || (seq_q.read_hold && !start_lanes);
   end
 
   hsl_tmr_reg #(
@@ -578,7 +739,8 @@ module hsl_correlation_ctrl
   logic seu_d;
   logic seu_q;
 
-  assign seu_d = seq_mismatch || conflict_mismatch || final_mismatch || (|store_mismatch_i) ||
+  assign seu_d = seq_mismatch || conflict_mismatch || final_mismatch || marks_mismatch ||
+      record_mismatch || return_mismatch || (|request_mismatch) || (|store_mismatch_i) ||
       (|lane_mismatch_i) || (|cfg_mismatch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,7 +763,7 @@ module hsl_correlation_ctrl
                                     cfg_back_i[slot].stub_limit};
   end
 
-  assign unused_inputs = ^{unused_settings, done_slot_i[LayerTop], cand_valid_i};
+  assign unused_inputs = ^{unused_settings, done_slot_i[LayerTop], cand_valid_i, request_count};
 
   // Assertions
   `HSL_ASSERT(EndHeld, (end_valid_o && !end_ready_i) |=> (end_valid_o && $stable(end_o)), clk_i,
@@ -623,13 +785,16 @@ module hsl_correlation_ctrl
   end
   for (genvar region = 0; region < NumRegions; region++) begin : g_check_region
     `HSL_ASSERT(OneGrant, $onehot0(region_grant[region]), clk_i, rst_ni)
-    `HSL_ASSERT(TopReadGranted,
-                top_read_valid_i[region] |-> $past(|region_grant[region], StoreReadLatency), clk_i,
-                rst_ni)
-    `HSL_COVER(
-        NeighbourReadDouble,
-        read_double_i[LayerTop][region] && (read_owner_q[region][StoreReadLatency-1] != 2'd1),
-        clk_i, rst_ni)
+    `HSL_ASSERT(TopReadIssued, top_read_valid_i[region] |-> record_q[region][StoreReadLatency].valid,
+                clk_i, rst_ni)
+    `HSL_COVER(NeighbourReadDouble,
+               read_double_i[LayerTop][region] &&
+               (record_q[region][StoreReadLatency].owner != 2'd1), clk_i, rst_ni)
+    `HSL_ASSERT_NEVER(RequestOverflow, request_push[region] && request_full[region] &&
+                      !request_pop[region], clk_i, rst_ni)
+    `HSL_ASSERT(OneReturn, $onehot0(returning[region]), clk_i, rst_ni)
+    `HSL_ASSERT_NEVER(ReadWhileClosed, seq_q.read_hold && top_read_req_o[region], clk_i, rst_ni)
+    `HSL_COVER(RequestQueued, request_push[region], clk_i, rst_ni)
     `HSL_ASSERT(NoCandidateOutsideRun,
                 |cand_valid_i[region] |-> ((seq_q.state == SeqRun) ||
                 (seq_q.state == SeqDrain) || (seq_q.state == SeqSetup)),
@@ -652,7 +817,8 @@ module hsl_correlation_ctrl
                 clk_i, rst_ni)
     `HSL_ASSERT(
         SettingsHeld,
-        ((seq_q.state == SeqRun) && (seq_q.slot == SlotWidth'(slot))) |-> $stable(cfg_back_i[slot]),
+        (((seq_q.state == SeqLaunch) || (seq_q.state == SeqRun)) &&
+         (seq_q.slot == SlotWidth'(slot))) |-> $stable(cfg_back_i[slot]),
         clk_i, rst_ni)
   end
   `HSL_COVER(AbortRunning, abort_lanes, clk_i, rst_ni)

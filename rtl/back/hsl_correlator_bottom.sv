@@ -14,7 +14,6 @@ module hsl_correlator_bottom
     input  logic                               active_i,
     input  lane_cfg_t                          cfg_i,
     input  logic                               read_i,
-    input  logic        [StoreReadLatency-1:0] inflight_i,
     input  logic                               bottom_valid_i,
     input  store_data_t                        bottom_data_i,
     input  logic                               bottom_double_i,
@@ -142,10 +141,11 @@ module hsl_correlator_bottom
   logic        [CreditWidth-1:0] credit_d;
   logic                          credit_mismatch;
 
-  assign bottom_unused = inflight_i[StoreReadLatency-1] && !(bottom_valid_i && !bottom_double_i);
+  assign bottom_unused = bottom_valid_i && bottom_double_i;
 
   assign credit_change = $signed(3'(pop_i) + 3'(bottom_unused) - 3'(read_i));
-  assign credit_d = start_i ? CreditWidth'(QueueDepth) : credit_q + CreditWidth'(credit_change);
+  assign credit_d = start_i ? CreditWidth'(QueueDepth) - CreditWidth'(read_i) :
+      credit_q + CreditWidth'(credit_change);
 
   hsl_tmr_reg #(
       .Width(CreditWidth),
@@ -159,7 +159,8 @@ module hsl_correlator_bottom
       .mismatch_o(credit_mismatch)
   );
 
-  assign room_o = (credit_q != '0);
+  // The credits are full again in the cycle of start_i
+  assign room_o = start_i || (credit_q != '0);
   assign seu_o  = queue_mismatch || credit_mismatch;
 
   // Sink fields that this path does not use
@@ -170,8 +171,8 @@ module hsl_correlator_bottom
   // Assertions
   `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && queue_full && !pop_i, clk_i, rst_ni)
   `HSL_ASSERT(BottomCreditKept,
-              active_i |-> (32'(credit_q) + 32'(queue_count) + 32'($countones(inflight_i)) +
-                            32'(prepare_valid_q) + 32'(bounds_valid_q) == QueueDepth),
+              (active_i && !start_i) |-> (32'(credit_q) + 32'(queue_count) +
+                                          32'(prepare_valid_q) + 32'(bounds_valid_q) <= QueueDepth),
               clk_i, rst_ni)
 
 endmodule

@@ -24,8 +24,8 @@ module hsl_correlator_lane
     output logic                                  top_req_o,
     output top_source_e                           top_source_o,
     output logic         [    StoreAddrWidth-1:0] top_addr_o,
-    input  logic                                  top_grant_i,
     input  logic                                  top_valid_i,
+    input  logic                                  top_empty_i,
     input  store_data_t                           top_data_i,
     output logic                                  copy_req_o,
     output logic         [HeadCopyIndexWidth-1:0] copy_index_o,
@@ -48,15 +48,17 @@ module hsl_correlator_lane
   localparam logic HasRight = (Region < NumRegions - 1);
   localparam top_phase_e FirstPhase = HasLeft ? TopTail : TopOwnEdge;
 
-  localparam int unsigned BottomQueueDepth = 8;
-  localparam int unsigned TopQueueDepth = 8;
-  localparam int unsigned CopyQueueDepth = 4;
+  localparam int unsigned BottomQueueDepth = 10;
+  localparam int unsigned TopQueueDepth = TopReadCredits;
+  localparam int unsigned CopyQueueDepth = 6;
   localparam int unsigned OutQueueDepth = 16;
   localparam int unsigned EvalDepth = CompareStages + RankStages;
   localparam int unsigned OutRoomLimit = OutQueueDepth - EvalDepth;
 
   localparam int unsigned TopCreditWidth = $clog2(TopQueueDepth + 1) + 1;
   localparam int unsigned CopyCreditWidth = $clog2(CopyQueueDepth + 1) + 1;
+  localparam int unsigned TopOutstandingWidth = $clog2(TopQueueDepth + 1);
+  localparam int unsigned CopyOutstandingWidth = $clog2(CopyQueueDepth + 1);
   localparam int unsigned OutQueueCountWidth = $clog2(OutQueueDepth + 1);
 
   // Change of a credit count: a read takes a place, and an entry that leaves its queue or a read
@@ -69,11 +71,27 @@ module hsl_correlator_lane
   // Control state
   lane_ctrl_t       ctrl_q;
   lane_ctrl_t       ctrl_d;
+  lane_ctrl_t       state;
   logic             ctrl_mismatch;
-  logic       [5:0] queue_mismatch;
+  logic       [8:0] queue_mismatch;
   logic             active;
 
-  assign active = ctrl_q.run && !ctrl_q.aborted && !abort_i;
+  // Take the start values in the cycle of start_i, so that the first reads leave in the next cycle
+  always_comb begin
+    state = ctrl_q;
+    if (start_i) begin
+      state.run = 1'b1;
+      state.aborted = 1'b0;
+      state.bottom_body = 1'b0;
+      state.bottom_index = '0;
+      state.top_phase = FirstPhase;
+      state.top_index = HasLeft ? left_marks_i.tail_start : '0;
+      state.copy_index = '0;
+      state.remaining = bottom_marks_i.total;
+    end
+  end
+
+  assign active = state.run && !state.aborted && !abort_i;
 
   // Bottom read pointer: left-edge section, then body
   logic [StoreCountWidth-1:0] bottom_limit;
@@ -81,75 +99,74 @@ module hsl_correlator_lane
   logic                       bottom_room;
   logic                       bottom_req;
 
-  assign bottom_limit = ctrl_q.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
-  assign bottom_at_end = (ctrl_q.bottom_index >= bottom_limit);
-  assign bottom_req = active && (ctrl_q.remaining != '0) && !bottom_at_end && bottom_room;
-  assign bottom_req_o = bottom_req;
-  assign bottom_addr_o = ctrl_q.bottom_body ? ctrl_q.bottom_index[StoreAddrWidth-1:0] :
-                                              ~ctrl_q.bottom_index[StoreAddrWidth-1:0];
+  assign bottom_limit = state.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
+  assign bottom_at_end = (state.bottom_index >= bottom_limit);
+  assign bottom_req = active && (state.remaining != '0) && !bottom_at_end && bottom_room;
 
   // Top read pointer: left tail band, own sections, right edge section and head band
-  logic        [StoreCountWidth-1:0] top_limit;
-  logic                              top_at_end;
-  logic        [ TopCreditWidth-1:0] top_credit_q;
-  logic        [ TopCreditWidth-1:0] top_credit_d;
-  logic signed [                2:0] top_credit_change;
-  logic                              top_req;
-  top_phase_e                        top_next_phase;
+  logic        [     StoreCountWidth-1:0] top_limit;
+  logic                                   top_at_end;
+  logic        [      TopCreditWidth-1:0] top_credit_q;
+  logic        [      TopCreditWidth-1:0] top_credit_d;
+  logic signed [                     2:0] top_credit_change;
+  logic        [TopOutstandingWidth-1:0] top_outstanding_q;
+  logic        [TopOutstandingWidth-1:0] top_outstanding_d;
+  logic                                   top_returned;
+  logic                                   top_req;
+  top_phase_e                             top_next_phase;
+  top_source_e                            top_source;
 
   always_comb begin
-    case (ctrl_q.top_phase)
+    case (state.top_phase)
       TopTail: begin
         top_limit = left_marks_i.body_count;
         top_next_phase = TopOwnEdge;
-        top_source_o = SourceLeft;
+        top_source = SourceLeft;
       end
       TopOwnEdge: begin
         top_limit = own_marks_i.edge_count;
         top_next_phase = TopOwnBody;
-        top_source_o = SourceOwn;
+        top_source = SourceOwn;
       end
       TopOwnBody: begin
         top_limit = own_marks_i.body_count;
         top_next_phase = HasRight ? TopRightEdge : TopDone;
-        top_source_o = SourceOwn;
+        top_source = SourceOwn;
       end
       TopRightEdge: begin
         top_limit = right_marks_i.edge_count;
         top_next_phase = TopRightHead;
-        top_source_o = SourceRight;
+        top_source = SourceRight;
       end
       TopRightHead: begin
         top_limit = right_marks_i.head_end;
         top_next_phase = TopDone;
-        top_source_o = SourceRight;
+        top_source = SourceRight;
       end
       default: begin
         top_limit = '0;
         top_next_phase = TopDone;
-        top_source_o = SourceOwn;
+        top_source = SourceOwn;
       end
     endcase
   end
 
-  assign top_at_end = (ctrl_q.top_index >= top_limit);
-  assign top_req = active && (ctrl_q.remaining != '0) && (ctrl_q.top_phase != TopDone) &&
-                   !top_at_end && (top_credit_q != '0);
-  assign top_req_o = top_req;
-  assign top_addr_o = ((ctrl_q.top_phase == TopOwnEdge) || (ctrl_q.top_phase == TopRightEdge)) ?
-                      ~ctrl_q.top_index[StoreAddrWidth-1:0] : ctrl_q.top_index[StoreAddrWidth-1:0];
+  assign top_at_end = (state.top_index >= top_limit);
+  assign top_req = active && (state.remaining != '0) && (state.top_phase != TopDone) &&
+                   !top_at_end && (start_i || (top_credit_q != '0));
 
   // Head copy pointer: the first body words of the own region, beside the SRAM reads
-  logic                              copy_at_end;
-  logic        [CopyCreditWidth-1:0] copy_credit_q;
-  logic        [CopyCreditWidth-1:0] copy_credit_d;
-  logic signed [                2:0] copy_credit_change;
-  logic                              copy_req;
+  logic                                    copy_at_end;
+  logic        [       CopyCreditWidth-1:0] copy_credit_q;
+  logic        [       CopyCreditWidth-1:0] copy_credit_d;
+  logic signed [                       2:0] copy_credit_change;
+  logic        [CopyOutstandingWidth-1:0] copy_outstanding_q;
+  logic        [CopyOutstandingWidth-1:0] copy_outstanding_d;
+  logic                                     copy_req;
 
-  assign copy_at_end = (ctrl_q.copy_index >= own_marks_i.copied);
-  assign copy_req = active && (ctrl_q.remaining != '0) && !copy_at_end && (copy_credit_q != '0);
-  assign copy_req_o = copy_req;
-  assign copy_index_o = ctrl_q.copy_index[HeadCopyIndexWidth-1:0];
+  assign copy_at_end = (state.copy_index >= own_marks_i.copied);
+  assign copy_req = active && (state.remaining != '0) && !copy_at_end &&
+                    (start_i || (copy_credit_q != '0));
 
   // Bottoms finished this cycle
   logic       head_done;
@@ -160,44 +177,33 @@ module hsl_correlator_lane
   assign consumed = 2'(head_done) + 2'(bottom_dropped);
 
   always_comb begin
-    ctrl_d = ctrl_q;
-    if (start_i) begin
-      ctrl_d.run = 1'b1;
-      ctrl_d.aborted = 1'b0;
-      ctrl_d.bottom_body = 1'b0;
-      ctrl_d.bottom_index = '0;
-      ctrl_d.top_phase = FirstPhase;
-      ctrl_d.top_index = HasLeft ? left_marks_i.tail_start : '0;
-      ctrl_d.copy_index = '0;
-      ctrl_d.remaining = bottom_marks_i.total;
-    end else begin
-      if (abort_i && ctrl_q.run) begin
-        ctrl_d.aborted = 1'b1;
-      end
-
-      // Advance the bottom pointer
-      if (!ctrl_q.bottom_body && bottom_at_end) begin
-        ctrl_d.bottom_body  = 1'b1;
-        ctrl_d.bottom_index = '0;
-      end else if (bottom_req) begin
-        ctrl_d.bottom_index = ctrl_q.bottom_index + 1'b1;
-      end
-
-      // Advance the top pointer
-      // The own body continues after the words that the head copy holds
-      if ((ctrl_q.top_phase != TopDone) && top_at_end) begin
-        ctrl_d.top_phase = top_next_phase;
-        ctrl_d.top_index = (top_next_phase == TopOwnBody) ? own_marks_i.copied : '0;
-      end else if (top_req && top_grant_i) begin
-        ctrl_d.top_index = ctrl_q.top_index + 1'b1;
-      end
-
-      if (copy_req) begin
-        ctrl_d.copy_index = ctrl_q.copy_index + 1'b1;
-      end
-
-      ctrl_d.remaining = ctrl_q.remaining - StoreCountWidth'(consumed);
+    ctrl_d = state;
+    if (abort_i && state.run) begin
+      ctrl_d.aborted = 1'b1;
     end
+
+    // Advance the bottom pointer
+    if (!state.bottom_body && bottom_at_end) begin
+      ctrl_d.bottom_body  = 1'b1;
+      ctrl_d.bottom_index = '0;
+    end else if (bottom_req) begin
+      ctrl_d.bottom_index = state.bottom_index + 1'b1;
+    end
+
+    // Advance the top pointer
+    // The own body continues after the words that the head copy holds
+    if ((state.top_phase != TopDone) && top_at_end) begin
+      ctrl_d.top_phase = top_next_phase;
+      ctrl_d.top_index = (top_next_phase == TopOwnBody) ? own_marks_i.copied : '0;
+    end else if (top_req) begin
+      ctrl_d.top_index = state.top_index + 1'b1;
+    end
+
+    if (copy_req) begin
+      ctrl_d.copy_index = state.copy_index + 1'b1;
+    end
+
+    ctrl_d.remaining = state.remaining - StoreCountWidth'(consumed);
   end
 
   hsl_tmr_reg #(
@@ -214,25 +220,47 @@ module hsl_correlator_lane
   assign seu_o = ctrl_mismatch || (|queue_mismatch);
   assign remaining_o = ctrl_q.remaining;
 
-  // Reads in flight
-  logic                        flush;
-  logic [StoreReadLatency-1:0] bottom_inflight_q;
-  logic [StoreReadLatency-1:0] top_inflight_q;
-  logic                        copy_inflight_q;
+  // Register the reads
+  lane_reads_t reads_d;
+  lane_reads_t reads_q;
+
+  always_comb begin
+    reads_d = '0;
+    reads_d.bottom = bottom_req;
+    reads_d.bottom_addr = state.bottom_body ? state.bottom_index[StoreAddrWidth-1:0] :
+                                              ~state.bottom_index[StoreAddrWidth-1:0];
+    reads_d.top = top_req;
+    reads_d.top_request.source = top_source;
+    reads_d.top_request.addr = ((state.top_phase == TopOwnEdge) ||
+                                (state.top_phase == TopRightEdge)) ?
+                               ~state.top_index[StoreAddrWidth-1:0] :
+                               state.top_index[StoreAddrWidth-1:0];
+    reads_d.copy = copy_req;
+    reads_d.copy_index = state.copy_index[HeadCopyIndexWidth-1:0];
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(lane_reads_t))
+  ) u_reads (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (reads_d),
+      .q_o       (reads_q),
+      .mismatch_o(queue_mismatch[6])
+  );
+
+  assign bottom_req_o  = reads_q.bottom;
+  assign bottom_addr_o = reads_q.bottom_addr;
+  assign top_req_o     = reads_q.top;
+  assign top_source_o  = reads_q.top_request.source;
+  assign top_addr_o    = reads_q.top_request.addr;
+  assign copy_req_o    = reads_q.copy;
+  assign copy_index_o  = reads_q.copy_index;
+
+  logic flush;
 
   assign flush = start_i || abort_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bottom_inflight_q <= '0;
-      top_inflight_q <= '0;
-      copy_inflight_q <= 1'b0;
-    end else begin
-      bottom_inflight_q <= {bottom_inflight_q[StoreReadLatency-2:0], bottom_req};
-      top_inflight_q <= {top_inflight_q[StoreReadLatency-2:0], top_req && top_grant_i};
-      copy_inflight_q <= copy_req;
-    end
-  end
 
   // Bottom path: bounds, queue and read credit
   logic                            bounds_valid;
@@ -255,7 +283,6 @@ module hsl_correlator_lane
       .active_i       (active),
       .cfg_i          (cfg_i),
       .read_i         (bottom_req),
-      .inflight_i     (bottom_inflight_q),
       .bottom_valid_i (bottom_valid_i),
       .bottom_data_i  (bottom_data_i),
       .bottom_double_i(bottom_double_i),
@@ -314,11 +341,13 @@ module hsl_correlator_lane
       .seu_o     (queue_mismatch[1])
   );
 
-  // A granted read that returns nothing (a double error) gives its place back
-  assign top_returned_empty = top_inflight_q[StoreReadLatency-1] && !top_valid_i;
+  // A read that returns nothing (a double error, or a store write that took the port) gives its
+  // place back
+  assign top_returned_empty = top_empty_i;
+  assign top_returned = top_valid_i || top_empty_i;
 
-  assign top_credit_change = credit_change(top_req && top_grant_i, top_pop, top_returned_empty);
-  assign top_credit_d = start_i ? TopCreditWidth'(TopQueueDepth) :
+  assign top_credit_change = credit_change(top_req, top_pop, top_returned_empty);
+  assign top_credit_d = start_i ? TopCreditWidth'(TopQueueDepth) - TopCreditWidth'(top_req) :
       top_credit_q + TopCreditWidth'(top_credit_change);
 
   hsl_tmr_reg #(
@@ -331,6 +360,21 @@ module hsl_correlator_lane
       .d_i       (top_credit_d),
       .q_o       (top_credit_q),
       .mismatch_o(queue_mismatch[3])
+  );
+
+  // Top reads in flight, counted until their word or empty return comes back
+  assign top_outstanding_d = start_i ? TopOutstandingWidth'(top_req) :
+      top_outstanding_q + TopOutstandingWidth'(top_req) - TopOutstandingWidth'(top_returned);
+
+  hsl_tmr_reg #(
+      .Width(TopOutstandingWidth)
+  ) u_top_outstanding (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (top_outstanding_d),
+      .q_o       (top_outstanding_q),
+      .mismatch_o(queue_mismatch[7])
   );
 
   // Head copy queue. An entry whose read-back found a double error is dropped like an SRAM read.
@@ -368,12 +412,10 @@ module hsl_correlator_lane
       .seu_o     (queue_mismatch[4])
   );
 
-  assign copy_returned_empty = copy_inflight_q && copy_data_i.double_error;
-  assign copy_single_o = copy_valid_i && copy_data_i.single_error;
-  assign copy_double_o = copy_valid_i && copy_data_i.double_error;
+  assign copy_returned_empty = copy_valid_i && copy_data_i.double_error;
 
   assign copy_credit_change = credit_change(copy_req, copy_pop, copy_returned_empty);
-  assign copy_credit_d = start_i ? CopyCreditWidth'(CopyQueueDepth) :
+  assign copy_credit_d = start_i ? CopyCreditWidth'(CopyQueueDepth) - CopyCreditWidth'(copy_req) :
       copy_credit_q + CopyCreditWidth'(copy_credit_change);
 
   hsl_tmr_reg #(
@@ -386,6 +428,21 @@ module hsl_correlator_lane
       .d_i       (copy_credit_d),
       .q_o       (copy_credit_q),
       .mismatch_o(queue_mismatch[5])
+  );
+
+  // Head copy reads in flight
+  assign copy_outstanding_d = start_i ? CopyOutstandingWidth'(copy_req) :
+      copy_outstanding_q + CopyOutstandingWidth'(copy_req) - CopyOutstandingWidth'(copy_valid_i);
+
+  hsl_tmr_reg #(
+      .Width(CopyOutstandingWidth)
+  ) u_copy_outstanding (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (copy_outstanding_d),
+      .q_o       (copy_outstanding_q),
+      .mismatch_o(queue_mismatch[8])
   );
 
   // Window
@@ -463,8 +520,9 @@ module hsl_correlator_lane
   assign copy_behind = (copy_col < evict_below);
   assign top_in_limit = (top_col <= admit_limit_q);
   assign copy_in_limit = (copy_col <= admit_limit_q);
-  assign tops_exhausted = (ctrl_q.top_phase == TopDone) && (top_inflight_q == '0) && top_queue_empty;
-  assign copy_exhausted = copy_at_end && !copy_inflight_q && copy_queue_empty;
+  assign tops_exhausted = (state.top_phase == TopDone) && (top_outstanding_q == '0) &&
+                          top_queue_empty;
+  assign copy_exhausted = copy_at_end && (copy_outstanding_q == '0) && copy_queue_empty;
   assign out_room = (out_queue_count < OutQueueCountWidth'(OutRoomLimit));
 
   // A stream has passed the head once it has ended or its next top lies beyond the head's reach.
@@ -505,7 +563,27 @@ module hsl_correlator_lane
   assign drop = top_ready && !top_behind && head_needs_top && !top_bands_free && window_settled;
   assign top_pop = top_ready && (top_behind || admit || drop);
   assign window_write = admit || drop;
-  assign drop_o = {drop, copy_drop};
+
+  // Register the events for the control
+  logic [1:0] drop_q;
+  logic       copy_single_q;
+  logic       copy_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= '0;
+      copy_single_q <= 1'b0;
+      copy_double_q <= 1'b0;
+    end else begin
+      drop_q <= {drop, copy_drop};
+      copy_single_q <= copy_valid_i && copy_data_i.single_error;
+      copy_double_q <= copy_valid_i && copy_data_i.double_error;
+    end
+  end
+
+  assign drop_o = drop_q;
+  assign copy_single_o = copy_single_q;
+  assign copy_double_o = copy_double_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -638,8 +716,10 @@ module hsl_correlator_lane
   assign cand_valid_o = out_empty ? 2'b00 : {out_head.second_valid, 1'b1};
   assign cand_o = out_empty ? '0 : out_head.cand;
 
-  // Lane is done once its last candidates are accepted
-  assign done_o = ctrl_q.run && (ctrl_q.aborted || (ctrl_q.remaining == '0)) &&
+  // Lane is done once its last candidates are accepted and no read of the crossing is in flight.
+  // After an abort the reads in flight are dropped instead, so it does not wait for them.
+  assign done_o = ctrl_q.run && (ctrl_q.aborted || ((ctrl_q.remaining == '0) &&
+                  (top_outstanding_q == '0) && (copy_outstanding_q == '0))) &&
                   !compare_busy && !rank_busy && out_empty;
 
   // Sink fields that this lane does not use
@@ -669,12 +749,21 @@ module hsl_correlator_lane
   `HSL_ASSERT(CandidatesHeld,
               (|cand_valid_o && !cand_ready_i) |=>
               (cand_valid_o == $past(cand_valid_o)) && (cand_o == $past(cand_o)), clk_i, rst_ni)
-  `HSL_ASSERT(TopCreditKept, active |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'($countones
-                             (top_inflight_q)) == TopQueueDepth), clk_i, rst_ni)
-  `HSL_ASSERT(
-      CopyCreditKept,
-      active |-> (32'(copy_credit_q) + 32'(copy_queue_count) + 32'(copy_inflight_q) == CopyQueueDepth),
-      clk_i, rst_ni)
+  `HSL_ASSERT(TopCreditKept,
+              (active && !start_i) |-> (32'(top_credit_q) + 32'(top_queue_count) +
+                                        32'(top_outstanding_q) == TopQueueDepth),
+              clk_i, rst_ni)
+  `HSL_ASSERT(CopyCreditKept,
+              (active && !start_i) |-> (32'(copy_credit_q) + 32'(copy_queue_count) +
+                                        32'(copy_outstanding_q) == CopyQueueDepth),
+              clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(TopReturnBoth, top_valid_i && top_empty_i, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(TopReturnUnasked, top_returned && active && (top_outstanding_q == '0), clk_i,
+                    rst_ni)
+  `HSL_ASSERT_NEVER(CopyReturnUnasked, copy_valid_i && active && (copy_outstanding_q == '0),
+                    clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(ReadsAfterAbort, (state.aborted || abort_i) && (reads_d.bottom ||
+                    reads_d.top || reads_d.copy), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(CopyQueueOverflow, copy_valid_i && active && copy_queue_full && !copy_pop,
                     clk_i, rst_ni)
   `HSL_ASSERT(DropBehindHead, drop |-> ((evict_below >= head_q.reach_low) && !top_beyond_head),

@@ -38,6 +38,10 @@ package hsl_correlator_pkg;
   localparam int unsigned DtOffsetWidth = 6;
   localparam int unsigned BandThresholdWidth = 9;
 
+  // Top reads a lane can have outstanding, which sizes both its top queue and its request queue in
+  // the control. A credit comes back eight cycles after it was taken.
+  localparam int unsigned TopReadCredits = 12;
+
   // Pipeline depths
   localparam int unsigned StoreReadLatency = 3;
   localparam int unsigned CopyReadLatency = 1;
@@ -169,6 +173,34 @@ package hsl_correlator_pkg;
     SourceRight = 2'd2
   } top_source_e;
 
+  // Top read request of a lane
+  typedef struct packed {
+    top_source_e               source;
+    logic [StoreAddrWidth-1:0] addr;
+  } top_request_t;
+
+  // Store reads that a lane sends, each from a register
+  typedef struct packed {
+    logic                          bottom;
+    logic [StoreAddrWidth-1:0]     bottom_addr;
+    logic                          top;
+    top_request_t                  top_request;
+    logic                          copy;
+    logic [HeadCopyIndexWidth-1:0] copy_index;
+  } lane_reads_t;
+
+  // Top read of one store region in flight, with the requester it serves
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] owner;
+  } read_record_t;
+
+  // Returned top read of one lane
+  typedef struct packed {
+    logic valid;
+    logic empty;
+  } top_return_t;
+
   // Lane control state
   typedef struct packed {
     logic                       run;
@@ -183,11 +215,12 @@ package hsl_correlator_pkg;
 
   // Crossing sequencer
   typedef enum logic [2:0] {
-    SeqIdle  = 3'd0,
-    SeqSetup = 3'd1,
-    SeqRun   = 3'd2,
-    SeqDrain = 3'd3,
-    SeqEnd   = 3'd4
+    SeqIdle   = 3'd0,
+    SeqSetup  = 3'd1,
+    SeqRun    = 3'd2,
+    SeqDrain  = 3'd3,
+    SeqEnd    = 3'd4,
+    SeqLaunch = 3'd5
   } seq_state_e;
 
   typedef struct packed {
@@ -197,6 +230,9 @@ package hsl_correlator_pkg;
     logic [SlotWidth-1:0]          slot;
     logic [1:0]                    aborted;
     logic                          skipped;
+    logic                          start_lanes;
+    logic                          abort_lanes;
+    logic                          read_hold;
   } seq_ctrl_t;
 
   // Store write sequencing of one layer
