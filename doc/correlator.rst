@@ -430,13 +430,14 @@ bend window the tops of region 0 lie outside the tail band, so the lane reads no
    * - Figure
      - Cycles after the crossing starts
    * - first candidate offered
-     - 35
+     - 37
    * - end record offered
-     - 315
+     - 298
 
 At any row tolerance a lane needs about the tail length plus the larger of its bottom and top counts. With 256
 tops per region, a bend window of 15 and equal region offsets, the head copy shortens the window fill,
-whose budget the specification's section Latency gives.
+whose budget the specification's section Latency gives. In crossing 1 of ``even_regions_wide_latency`` the
+slowest lane compares its first bottom cluster 61 cycles after it receives ``start`` (``make test``).
 
 Testing
 -------
