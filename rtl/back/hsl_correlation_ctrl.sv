@@ -223,18 +223,18 @@ module hsl_correlation_ctrl
   // reads outstanding, so the queue never overflows.
   localparam int unsigned RequestCountWidth = $clog2(TopReadCredits + 1);
 
-  logic                                         reads_closed;
-  top_request_t [NumRegions-1:0]                request_in;
-  top_request_t [NumRegions-1:0]                request_head;
-  top_request_t [NumRegions-1:0]                offer;
-  logic         [NumRegions-1:0]                offer_valid;
-  logic         [NumRegions-1:0]                offer_granted;
-  logic         [NumRegions-1:0]                request_push;
-  logic         [NumRegions-1:0]                request_pop;
-  logic         [NumRegions-1:0]                request_empty;
-  logic         [NumRegions-1:0]                request_full;
+  logic                                                 reads_closed;
+  top_request_t [NumRegions-1:0]                        request_in;
+  top_request_t [NumRegions-1:0]                        request_head;
+  top_request_t [NumRegions-1:0]                        offer;
+  logic         [NumRegions-1:0]                        offer_valid;
+  logic         [NumRegions-1:0]                        offer_granted;
+  logic         [NumRegions-1:0]                        request_push;
+  logic         [NumRegions-1:0]                        request_pop;
+  logic         [NumRegions-1:0]                        request_empty;
+  logic         [NumRegions-1:0]                        request_full;
   logic         [NumRegions-1:0][RequestCountWidth-1:0] request_count;
-  logic         [NumRegions-1:0]                request_mismatch;
+  logic         [NumRegions-1:0]                        request_mismatch;
 
   for (genvar lane = 0; lane < NumRegions; lane++) begin : g_request
     assign request_in[lane] = '{source: top_source_i[lane], addr: top_addr_i[lane]};
@@ -263,12 +263,12 @@ module hsl_correlation_ctrl
   end
 
   // Top read arbitration per store region: requester 0 is the left lane, 1 the own, 2 the right
-  logic         [NumRegions-1:0][2:0]                 region_req;
-  logic         [NumRegions-1:0][2:0]                 region_grant;
-  logic         [NumRegions-1:0][1:0]                 last_grant_q;
+  logic         [NumRegions-1:0][               2:0] region_req;
+  logic         [NumRegions-1:0][               2:0] region_grant;
+  logic         [NumRegions-1:0][               1:0] last_grant_q;
   read_record_t [NumRegions-1:0][StoreReadLatency:0] record_d;
   read_record_t [NumRegions-1:0][StoreReadLatency:0] record_q;
-  logic                                               record_mismatch;
+  logic                                              record_mismatch;
   logic         [NumRegions-1:0][StoreAddrWidth-1:0] read_addr_d;
   logic         [NumRegions-1:0][StoreAddrWidth-1:0] read_addr_q;
 
@@ -367,11 +367,11 @@ module hsl_correlation_ctrl
   end
 
   // Route the read results back to the lanes, each with a flag for a read that returned nothing
-  top_return_t [NumRegions-1:0] return_d;
-  top_return_t [NumRegions-1:0] return_q;
-  logic                         return_mismatch;
-  store_data_t [NumRegions-1:0] return_data_d;
-  store_data_t [NumRegions-1:0] return_data_q;
+  top_return_t [NumRegions-1:0]      return_d;
+  top_return_t [NumRegions-1:0]      return_q;
+  logic                              return_mismatch;
+  store_data_t [NumRegions-1:0]      return_data_d;
+  store_data_t [NumRegions-1:0]      return_data_q;
   logic        [NumRegions-1:0][2:0] returning;
 
   for (genvar lane = 0; lane < NumRegions; lane++) begin : g_route
@@ -584,7 +584,7 @@ module hsl_correlation_ctrl
     // Start, abort and hold leave from this register
     seq_d.start_lanes = start_lanes;
     seq_d.abort_lanes = abort_lanes;
-    seq_d.read_hold = claim_hit || (seq_q.read_hold && !start_lanes);
+    seq_d.read_hold   = claim_hit || (seq_q.read_hold && !start_lanes);
   end
 
   hsl_tmr_reg #(
@@ -785,13 +785,16 @@ module hsl_correlation_ctrl
   end
   for (genvar region = 0; region < NumRegions; region++) begin : g_check_region
     `HSL_ASSERT(OneGrant, $onehot0(region_grant[region]), clk_i, rst_ni)
-    `HSL_ASSERT(TopReadIssued, top_read_valid_i[region] |-> record_q[region][StoreReadLatency].valid,
-                clk_i, rst_ni)
-    `HSL_COVER(NeighbourReadDouble,
-               read_double_i[LayerTop][region] &&
-               (record_q[region][StoreReadLatency].owner != 2'd1), clk_i, rst_ni)
-    `HSL_ASSERT_NEVER(RequestOverflow, request_push[region] && request_full[region] &&
-                      !request_pop[region], clk_i, rst_ni)
+    `HSL_ASSERT(TopReadIssued,
+                top_read_valid_i[region] |-> record_q[region][StoreReadLatency].valid, clk_i,
+                rst_ni)
+    `HSL_COVER(
+        NeighbourReadDouble,
+        read_double_i[LayerTop][region] && (record_q[region][StoreReadLatency].owner != 2'd1),
+        clk_i, rst_ni)
+    `HSL_ASSERT_NEVER(RequestOverflow,
+                      request_push[region] && request_full[region] && !request_pop[region], clk_i,
+                      rst_ni)
     `HSL_ASSERT(OneReturn, $onehot0(returning[region]), clk_i, rst_ni)
     `HSL_ASSERT_NEVER(ReadWhileClosed, seq_q.read_hold && top_read_req_o[region], clk_i, rst_ni)
     `HSL_COVER(RequestQueued, request_push[region], clk_i, rst_ni)
@@ -815,11 +818,12 @@ module hsl_correlation_ctrl
                     seq_q.slot, 2
                 ) == SlotWidth'(slot))),
                 clk_i, rst_ni)
-    `HSL_ASSERT(
-        SettingsHeld,
-        (((seq_q.state == SeqLaunch) || (seq_q.state == SeqRun)) &&
-         (seq_q.slot == SlotWidth'(slot))) |-> $stable(cfg_back_i[slot]),
-        clk_i, rst_ni)
+    `HSL_ASSERT(SettingsHeld,
+                (((seq_q.state == SeqLaunch) || (seq_q.state == SeqRun)) &&
+         (seq_q.slot == SlotWidth'(slot))) |-> $stable(
+                    cfg_back_i[slot]
+                ),
+                clk_i, rst_ni)
   end
   `HSL_COVER(AbortRunning, abort_lanes, clk_i, rst_ni)
   `HSL_COVER(AbortWaiting, conflict_next, clk_i, rst_ni)

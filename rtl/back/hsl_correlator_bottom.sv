@@ -6,24 +6,24 @@ module hsl_correlator_bottom
 #(
     parameter int unsigned QueueDepth = 8
 ) (
-    input  logic                               clk_i,
-    input  logic        [                 2:0] rst_tmr_ni,
-    input  logic                               rst_ni,
-    input  logic                               start_i,
-    input  logic                               flush_i,
-    input  logic                               active_i,
-    input  lane_cfg_t                          cfg_i,
-    input  logic                               read_i,
-    input  logic                               bottom_valid_i,
-    input  store_data_t                        bottom_data_i,
-    input  logic                               bottom_double_i,
-    output logic                               room_o,
-    output logic                               bounds_valid_o,
-    output logic signed [   ColBoundWidth-1:0] reach_high_o,
-    input  logic                               pop_i,
-    output logic                               empty_o,
-    output bottom_t                            head_o,
-    output logic                               seu_o
+    input  logic                            clk_i,
+    input  logic        [              2:0] rst_tmr_ni,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  logic                            flush_i,
+    input  logic                            active_i,
+    input  lane_cfg_t                       cfg_i,
+    input  logic                            read_i,
+    input  logic                            bottom_valid_i,
+    input  store_data_t                     bottom_data_i,
+    input  logic                            bottom_double_i,
+    output logic                            room_o,
+    output logic                            bounds_valid_o,
+    output logic signed [ColBoundWidth-1:0] reach_high_o,
+    input  logic                            pop_i,
+    output logic                            empty_o,
+    output bottom_t                         head_o,
+    output logic                            seu_o
 );
 
   `include "hsl_assert.svh"
@@ -170,9 +170,9 @@ module hsl_correlator_bottom
 
   // Assertions
   `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && queue_full && !pop_i, clk_i, rst_ni)
-  `HSL_ASSERT(BottomCreditKept,
-              (active_i && !start_i) |-> (32'(credit_q) + 32'(queue_count) +
-                                          32'(prepare_valid_q) + 32'(bounds_valid_q) <= QueueDepth),
-              clk_i, rst_ni)
+  `HSL_ASSERT(
+      BottomCreditBounded,
+      (active_i && !start_i) |-> (32'(credit_q) + 32'(queue_count) + 32'(prepare_valid_q) + 32'(bounds_valid_q) <= QueueDepth),
+      clk_i, rst_ni)
 
 endmodule

@@ -104,17 +104,17 @@ module hsl_correlator_lane
   assign bottom_req = active && (state.remaining != '0) && !bottom_at_end && bottom_room;
 
   // Top read pointer: left tail band, own sections, right edge section and head band
-  logic        [     StoreCountWidth-1:0] top_limit;
-  logic                                   top_at_end;
-  logic        [      TopCreditWidth-1:0] top_credit_q;
-  logic        [      TopCreditWidth-1:0] top_credit_d;
-  logic signed [                     2:0] top_credit_change;
+  logic        [    StoreCountWidth-1:0] top_limit;
+  logic                                  top_at_end;
+  logic        [     TopCreditWidth-1:0] top_credit_q;
+  logic        [     TopCreditWidth-1:0] top_credit_d;
+  logic signed [                    2:0] top_credit_change;
   logic        [TopOutstandingWidth-1:0] top_outstanding_q;
   logic        [TopOutstandingWidth-1:0] top_outstanding_d;
-  logic                                   top_returned;
-  logic                                   top_req;
-  top_phase_e                             top_next_phase;
-  top_source_e                            top_source;
+  logic                                  top_returned;
+  logic                                  top_req;
+  top_phase_e                            top_next_phase;
+  top_source_e                           top_source;
 
   always_comb begin
     case (state.top_phase)
@@ -156,13 +156,13 @@ module hsl_correlator_lane
                    !top_at_end && (start_i || (top_credit_q != '0));
 
   // Head copy pointer: the first body words of the own region, beside the SRAM reads
-  logic                                    copy_at_end;
-  logic        [       CopyCreditWidth-1:0] copy_credit_q;
-  logic        [       CopyCreditWidth-1:0] copy_credit_d;
-  logic signed [                       2:0] copy_credit_change;
+  logic                                   copy_at_end;
+  logic        [     CopyCreditWidth-1:0] copy_credit_q;
+  logic        [     CopyCreditWidth-1:0] copy_credit_d;
+  logic signed [                     2:0] copy_credit_change;
   logic        [CopyOutstandingWidth-1:0] copy_outstanding_q;
   logic        [CopyOutstandingWidth-1:0] copy_outstanding_d;
-  logic                                     copy_req;
+  logic                                   copy_req;
 
   assign copy_at_end = (state.copy_index >= own_marks_i.copied);
   assign copy_req = active && (state.remaining != '0) && !copy_at_end &&
@@ -746,24 +746,24 @@ module hsl_correlator_lane
   `HSL_ASSERT_NEVER(OutQueueOverflow, out_push && out_full, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(RemainingUnderflow, (32'(consumed) > 32'(ctrl_q.remaining)) && ctrl_q.run,
                     clk_i, rst_ni)
-  `HSL_ASSERT(CandidatesHeld,
-              (|cand_valid_o && !cand_ready_i) |=>
-              (cand_valid_o == $past(cand_valid_o)) && (cand_o == $past(cand_o)), clk_i, rst_ni)
-  `HSL_ASSERT(TopCreditKept,
-              (active && !start_i) |-> (32'(top_credit_q) + 32'(top_queue_count) +
-                                        32'(top_outstanding_q) == TopQueueDepth),
-              clk_i, rst_ni)
-  `HSL_ASSERT(CopyCreditKept,
-              (active && !start_i) |-> (32'(copy_credit_q) + 32'(copy_queue_count) +
-                                        32'(copy_outstanding_q) == CopyQueueDepth),
-              clk_i, rst_ni)
+  `HSL_ASSERT(CandidatesHeld, (|cand_valid_o && !cand_ready_i) |=> (cand_valid_o == $past
+                              (cand_valid_o)) && (cand_o == $past(cand_o)), clk_i, rst_ni)
+  `HSL_ASSERT(
+      TopCreditKept,
+      (active && !start_i) |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'(top_outstanding_q) == TopQueueDepth),
+      clk_i, rst_ni)
+  `HSL_ASSERT(
+      CopyCreditKept,
+      (active && !start_i) |-> (32'(copy_credit_q) + 32'(copy_queue_count) + 32'(copy_outstanding_q) == CopyQueueDepth),
+      clk_i, rst_ni)
   `HSL_ASSERT_NEVER(TopReturnBoth, top_valid_i && top_empty_i, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(TopReturnUnasked, top_returned && active && (top_outstanding_q == '0), clk_i,
                     rst_ni)
-  `HSL_ASSERT_NEVER(CopyReturnUnasked, copy_valid_i && active && (copy_outstanding_q == '0),
+  `HSL_ASSERT_NEVER(CopyReturnUnasked, copy_valid_i && active && (copy_outstanding_q == '0), clk_i,
+                    rst_ni)
+  `HSL_ASSERT_NEVER(ReadsAfterAbort,
+                    (state.aborted || abort_i) && (reads_d.bottom || reads_d.top || reads_d.copy),
                     clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(ReadsAfterAbort, (state.aborted || abort_i) && (reads_d.bottom ||
-                    reads_d.top || reads_d.copy), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(CopyQueueOverflow, copy_valid_i && active && copy_queue_full && !copy_pop,
                     clk_i, rst_ni)
   `HSL_ASSERT(DropBehindHead, drop |-> ((evict_below >= head_q.reach_low) && !top_beyond_head),
