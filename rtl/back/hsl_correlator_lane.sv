@@ -48,9 +48,9 @@ module hsl_correlator_lane
   localparam logic HasRight = (Region < NumRegions - 1);
   localparam top_phase_e FirstPhase = HasLeft ? TopTail : TopOwnEdge;
 
-  localparam int unsigned BottomQueueDepth = 10;
+  localparam int unsigned BottomQueueDepth = 16;
   localparam int unsigned TopQueueDepth = TopReadCredits;
-  localparam int unsigned CopyQueueDepth = 6;
+  localparam int unsigned CopyQueueDepth = 8;
   localparam int unsigned OutQueueDepth = 16;
   localparam int unsigned EvalDepth = CompareStages + RankStages;
   localparam int unsigned OutRoomLimit = OutQueueDepth - EvalDepth;

@@ -40,7 +40,7 @@ package hsl_correlator_pkg;
 
   // Top reads a lane can have outstanding, which sizes both its top queue and its request queue in
   // the control. A credit comes back eight cycles after it was taken.
-  localparam int unsigned TopReadCredits = 12;
+  localparam int unsigned TopReadCredits = 16;
 
   // Pipeline depths
   localparam int unsigned StoreReadLatency = 3;
