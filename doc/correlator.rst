@@ -199,17 +199,18 @@ A top read takes the cycles below, counted from the cycle in which the lane deci
      - The word is at the head of the top queue. Once it enters the window or is skipped, its credit can be
        taken again in cycle 8.
 
-A credit therefore comes back eight cycles after it was taken when nothing waits. The top queue has 12 places,
-so the SRAM stream runs at one top per cycle with four reads in hand for arbiter delays. The control holds a
-request queue of 12 entries per lane. A lane never has more than 12 reads outstanding, so that queue cannot
+A credit therefore comes back eight cycles after it was taken when nothing waits. The top queue has 16 places,
+so the SRAM stream runs at one top per cycle with eight reads in hand for arbiter delays. The control holds a
+request queue of 16 entries per lane. A lane never has more than 16 reads outstanding, so that queue cannot
 overflow and needs no flow control of its own. A lane's requests leave its queue in order and every store
 region has the same read latency, so the words come back in the order in which they were asked for, also when
 the stream moves on to the next region.
 
 The head copy and bottom reads go from the lane to the store, through registers in the lane. A head copy entry
-arrives two cycles after the decision and is at the head of the copy queue in the third, so the six places of
+arrives two cycles after the decision and is at the head of the copy queue in the third, so the eight places of
 that queue keep it at one entry per cycle. A bottom word arrives four cycles after the decision and passes the
-two bounds stages before it is queued, and the ten places of the bottom queue cover that loop. The lane counts
+two bounds stages before it is queued, so a bottom credit comes back after eight cycles. The bottom queue has
+16 places, because a loop that only just keeps one bottom per cycle leaves idle words in a full frame. The lane counts
 these returns on ``copy_valid`` and ``bottom_valid`` of the stores.
 
 In the cycle of ``start``, a lane takes the first request of each stream from the marks that it receives in
