@@ -44,6 +44,7 @@ rtl/cluster/hsl_cluster_edges.sv
 rtl/cluster/hsl_clusterer.sv
 rtl/back/hsl_cluster_store.sv
 rtl/back/hsl_cluster_store_region.sv
+rtl/back/hsl_correlation_reads.sv
 rtl/back/hsl_correlation_ctrl.sv
 rtl/back/hsl_correlation.sv
 rtl/back/hsl_correlator_window.sv
