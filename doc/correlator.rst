@@ -5,7 +5,7 @@ The correlation block (``hsl_correlation``) holds the clusters of each crossing 
 per layer, and runs eight correlator lanes, one per column region, that pair bottom clusters with top
 clusters and hand the best two candidates of every bottom cluster to the acceptance table. The block holds
 only these instances and a control module (``hsl_correlation_ctrl``) with the sequencer, the lane settings, the
-top read arbiters and the event counts. This note
+top read arbiters (``hsl_correlation_reads``) and the event counts. This note
 describes how the block meets the rules of the interface specification (sections Cluster stores, Stub
 formation and Acceptance table) and what you can expect from it in cycles.
 
