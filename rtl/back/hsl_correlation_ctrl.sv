@@ -28,11 +28,12 @@ module hsl_correlation_ctrl
     output store_marks_t [NumRegions-1:0]                                        right_marks_o,
     output logic                                                                 start_o,
     output logic                                                                 abort_o,
+    output logic                                                                 read_hold_o,
     input  logic         [NumRegions-1:0]                                        top_req_i,
     input  top_source_e  [NumRegions-1:0]                                        top_source_i,
     input  logic         [NumRegions-1:0][    StoreAddrWidth-1:0]                top_addr_i,
-    output logic         [NumRegions-1:0]                                        top_grant_o,
     output logic         [NumRegions-1:0]                                        top_valid_o,
+    output logic         [NumRegions-1:0]                                        top_empty_o,
     output store_data_t  [NumRegions-1:0]                                        top_data_o,
     input  logic         [NumRegions-1:0]                                        copy_single_i,
     input  logic         [NumRegions-1:0]                                        copy_double_i,
@@ -54,8 +55,8 @@ module hsl_correlation_ctrl
 
   // Settings of the next crossing are derived while it is still being stored
   localparam int unsigned SetupCycles = 3;
-  // A lane is done at least one cycle after its last bottom read, and its last top read
-  // and error count reach the end record three cycles after that
+  // A lane is done one cycle after its last read has returned, and the error count of a head copy
+  // read reaches the end record three cycles after that
   localparam int unsigned DrainCycles = 4;
 
   // Sequencer state
@@ -68,20 +69,43 @@ module hsl_correlation_ctrl
 
   assign buffer = seq_q.crossing[0];
   assign read_buffer_o = buffer;
-  assign start_o = start_lanes;
-  assign abort_o = abort_lanes;
+  assign start_o = seq_q.start_lanes;
+  assign abort_o = seq_q.abort_lanes;
+  assign read_hold_o = seq_q.read_hold;
 
-  // Marks of the buffer being correlated
+  // Register the marks of the buffer being correlated. A crossing's marks are final in the cycle in
+  // which its layer is done, and the lanes start one cycle later.
+  store_marks_t [NumLayers-1:0][NumRegions-1:0] marks_d;
+  store_marks_t [NumLayers-1:0][NumRegions-1:0] marks_q;
+  logic                                         marks_mismatch;
+
+  for (genvar layer = 0; layer < NumLayers; layer++) begin : g_marks_d
+    for (genvar region = 0; region < NumRegions; region++) begin : g_region
+      assign marks_d[layer][region] = marks_i[layer][region][buffer];
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(marks_q))
+  ) u_marks (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (marks_d),
+      .q_o       (marks_q),
+      .mismatch_o(marks_mismatch)
+  );
+
   for (genvar region = 0; region < NumRegions; region++) begin : g_marks
-    assign bottom_marks_o[region] = marks_i[LayerBottom][region][buffer];
-    assign own_marks_o[region] = marks_i[LayerTop][region][buffer];
+    assign bottom_marks_o[region] = marks_q[LayerBottom][region];
+    assign own_marks_o[region] = marks_q[LayerTop][region];
     if (region > 0) begin : g_left
-      assign left_marks_o[region] = marks_i[LayerTop][region-1][buffer];
+      assign left_marks_o[region] = marks_q[LayerTop][region-1];
     end else begin : g_no_left
       assign left_marks_o[region] = '0;
     end
     if (region < NumRegions - 1) begin : g_right
-      assign right_marks_o[region] = marks_i[LayerTop][region+1][buffer];
+      assign right_marks_o[region] = marks_q[LayerTop][region+1];
     end else begin : g_no_right
       assign right_marks_o[region] = '0;
     end
@@ -194,112 +218,29 @@ module hsl_correlation_ctrl
 
   assign lane_cfg_o = lane_cfg_q;
 
-  // Top read arbitration per store region: requester 0 is the left lane, 1 the own, 2 the right
-  logic [NumRegions-1:0][                 2:0]      region_req;
-  logic [NumRegions-1:0][                 2:0]      region_grant;
-  logic [NumRegions-1:0][                 1:0]      last_grant_q;
-  logic [NumRegions-1:0][StoreReadLatency-1:0][1:0] read_owner_q;
+  // Top read requests, arbitration and returns
+  logic reads_closed;
+  logic reads_mismatch;
 
-  // The right lane reads this region's tail band before it can compare anything, so it goes
-  // first. The left lane's head band and the own lane's sections share the rest in turn.
-  function automatic logic [2:0] pick_next(input logic [2:0] req, input logic [1:0] last);
-    logic [2:0] grant;
-    if (req[2]) begin
-      grant = 3'b100;
-    end else if (last == 2'd0) begin
-      grant = req[1] ? 3'b010 : (req[0] ? 3'b001 : 3'b000);
-    end else begin
-      grant = req[0] ? 3'b001 : (req[1] ? 3'b010 : 3'b000);
-    end
-    return grant;
-  endfunction
-
-  for (genvar region = 0; region < NumRegions; region++) begin : g_arbiter
-    logic [1:0] owner;
-
-    if (region > 0) begin : g_from_left
-      assign region_req[region][0] = top_req_i[region-1] && (top_source_i[region-1] == SourceRight);
-    end else begin : g_no_left
-      assign region_req[region][0] = 1'b0;
-    end
-    assign region_req[region][1] = top_req_i[region] && (top_source_i[region] == SourceOwn);
-    if (region < NumRegions - 1) begin : g_from_right
-      assign region_req[region][2] = top_req_i[region+1] && (top_source_i[region+1] == SourceLeft);
-    end else begin : g_no_right
-      assign region_req[region][2] = 1'b0;
-    end
-
-    assign region_grant[region] = pick_next(region_req[region], last_grant_q[region]);
-    assign owner = region_grant[region][0] ? 2'd0 : (region_grant[region][1] ? 2'd1 : 2'd2);
-
-    assign top_read_req_o[region] = |region_req[region];
-    always_comb begin
-      case (owner)
-        2'd0: top_read_addr_o[region] = top_addr_i[(region+NumRegions-1)%NumRegions];
-        2'd1: top_read_addr_o[region] = top_addr_i[region];
-        default: top_read_addr_o[region] = top_addr_i[(region+1)%NumRegions];
-      endcase
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        last_grant_q[region] <= 2'd0;
-        read_owner_q[region] <= '0;
-      end else begin
-        if (|region_req[region]) begin
-          last_grant_q[region] <= owner;
-        end
-        read_owner_q[region] <= {read_owner_q[region][StoreReadLatency-2:0], owner};
-      end
-    end
-  end
-
-  // Route read results and grants back to the lanes
-  for (genvar region = 0; region < NumRegions; region++) begin : g_route
-    logic from_left;
-    logic from_own;
-    logic from_right;
-
-    if (region > 0) begin : g_left
-      assign from_left = top_read_valid_i[region-1] && !read_double_i[LayerTop][region-1] &&
-                         (read_owner_q[region-1][StoreReadLatency-1] == 2'd2);
-    end else begin : g_no_left
-      assign from_left = 1'b0;
-    end
-    assign from_own = top_read_valid_i[region] && !read_double_i[LayerTop][region] &&
-                      (read_owner_q[region][StoreReadLatency-1] == 2'd1);
-    if (region < NumRegions - 1) begin : g_right
-      assign from_right = top_read_valid_i[region+1] && !read_double_i[LayerTop][region+1] &&
-                          (read_owner_q[region+1][StoreReadLatency-1] == 2'd0);
-    end else begin : g_no_right
-      assign from_right = 1'b0;
-    end
-
-    assign top_valid_o[region] = from_left || from_own || from_right;
-    always_comb begin
-      if (from_left) begin
-        top_data_o[region] = top_read_data_i[(region+NumRegions-1)%NumRegions];
-      end else if (from_right) begin
-        top_data_o[region] = top_read_data_i[(region+1)%NumRegions];
-      end else begin
-        top_data_o[region] = top_read_data_i[region];
-      end
-    end
-
-    always_comb begin
-      case (top_source_i[region])
-        SourceLeft: begin
-          top_grant_o[region] = region_grant[(region+NumRegions-1)%NumRegions][2] && (region > 0);
-        end
-        SourceRight: begin
-          top_grant_o[region] = region_grant[(region+1)%NumRegions][0] && (region < NumRegions - 1);
-        end
-        default: begin
-          top_grant_o[region] = region_grant[region][1];
-        end
-      endcase
-    end
-  end
+  hsl_correlation_reads u_reads (
+      .clk_i            (clk_i),
+      .rst_tmr_ni       (rst_tmr_ni),
+      .rst_ni           (rst_ni),
+      .closed_i         (reads_closed),
+      .clear_i          (seq_q.read_hold),
+      .top_req_i        (top_req_i),
+      .top_source_i     (top_source_i),
+      .top_addr_i       (top_addr_i),
+      .top_read_req_o   (top_read_req_o),
+      .top_read_addr_o  (top_read_addr_o),
+      .top_read_valid_i (top_read_valid_i),
+      .top_read_data_i  (top_read_data_i),
+      .top_read_double_i(read_double_i[LayerTop]),
+      .top_valid_o      (top_valid_o),
+      .top_empty_o      (top_empty_o),
+      .top_data_o       (top_data_o),
+      .seu_o            (reads_mismatch)
+  );
 
   // Conflicts between store writes and held buffers. A claim names the crossing that last held
   // the buffer, and it is matched against the sequencer one cycle later, so that a claim in the
@@ -334,6 +275,21 @@ module hsl_correlation_ctrl
       .q_o       (conflict_q),
       .mismatch_o(conflict_mismatch)
   );
+
+  // A claim of the buffer being correlated closes its reads from the next cycle on: the control
+  // sends no top read, and the block stops the lanes' bottom and head copy reads with the hold.
+  logic claim_hit;
+
+  always_comb begin
+    claim_hit = 1'b0;
+    for (int layer = 0; layer < NumLayers; layer++) begin
+      if (conflict_d[layer].valid && (conflict_d[layer].victim == seq_q.crossing)) begin
+        claim_hit = 1'b1;
+      end
+    end
+  end
+
+  assign reads_closed = claim_hit || seq_q.read_hold;
 
   always_comb begin
     conflict_current = 1'b0;
@@ -388,10 +344,18 @@ module hsl_correlation_ctrl
             seq_d.timer   = 4'(DrainCycles - 1);
             seq_d.skipped = 1'b1;
           end else begin
-            seq_d.state = SeqRun;
+            seq_d.state = SeqLaunch;
             start_lanes = 1'b1;
           end
         end
+      end
+      // The lanes take start in this cycle, so their done flags belong to the crossing from the next
+      SeqLaunch: begin
+        if (conflict_current) begin
+          seq_d.aborted[buffer] = 1'b1;
+          abort_lanes = 1'b1;
+        end
+        seq_d.state = SeqRun;
       end
       SeqRun: begin
         if (conflict_current) begin
@@ -424,6 +388,11 @@ module hsl_correlation_ctrl
         seq_d.state = SeqIdle;
       end
     endcase
+
+    // Start, abort and hold leave from this register
+    seq_d.start_lanes = start_lanes;
+    seq_d.abort_lanes = abort_lanes;
+    seq_d.read_hold   = claim_hit || (seq_q.read_hold && !start_lanes);
   end
 
   hsl_tmr_reg #(
@@ -578,7 +547,8 @@ module hsl_correlation_ctrl
   logic seu_d;
   logic seu_q;
 
-  assign seu_d = seq_mismatch || conflict_mismatch || final_mismatch || (|store_mismatch_i) ||
+  assign seu_d = seq_mismatch || conflict_mismatch || final_mismatch || marks_mismatch ||
+      reads_mismatch || (|store_mismatch_i) ||
       (|lane_mismatch_i) || (|cfg_mismatch);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -622,14 +592,7 @@ module hsl_correlation_ctrl
                 clk_i, rst_ni)
   end
   for (genvar region = 0; region < NumRegions; region++) begin : g_check_region
-    `HSL_ASSERT(OneGrant, $onehot0(region_grant[region]), clk_i, rst_ni)
-    `HSL_ASSERT(TopReadGranted,
-                top_read_valid_i[region] |-> $past(|region_grant[region], StoreReadLatency), clk_i,
-                rst_ni)
-    `HSL_COVER(
-        NeighbourReadDouble,
-        read_double_i[LayerTop][region] && (read_owner_q[region][StoreReadLatency-1] != 2'd1),
-        clk_i, rst_ni)
+    `HSL_ASSERT_NEVER(ReadWhileClosed, seq_q.read_hold && top_read_req_o[region], clk_i, rst_ni)
     `HSL_ASSERT(NoCandidateOutsideRun,
                 |cand_valid_i[region] |-> ((seq_q.state == SeqRun) ||
                 (seq_q.state == SeqDrain) || (seq_q.state == SeqSetup)),
@@ -650,10 +613,12 @@ module hsl_correlation_ctrl
                     seq_q.slot, 2
                 ) == SlotWidth'(slot))),
                 clk_i, rst_ni)
-    `HSL_ASSERT(
-        SettingsHeld,
-        ((seq_q.state == SeqRun) && (seq_q.slot == SlotWidth'(slot))) |-> $stable(cfg_back_i[slot]),
-        clk_i, rst_ni)
+    `HSL_ASSERT(SettingsHeld,
+                (((seq_q.state == SeqLaunch) || (seq_q.state == SeqRun)) &&
+         (seq_q.slot == SlotWidth'(slot))) |-> $stable(
+                    cfg_back_i[slot]
+                ),
+                clk_i, rst_ni)
   end
   `HSL_COVER(AbortRunning, abort_lanes, clk_i, rst_ni)
   `HSL_COVER(AbortWaiting, conflict_next, clk_i, rst_ni)
