@@ -523,8 +523,10 @@ The store is double-buffered by crossing. If a crossing's first cluster needs th
 still being correlated, the correlation of the older crossing stops at once. A crossing in which a layer stores
 no cluster takes the buffer when that layer has finished clustering it, with the same effect. Its bottom clusters not yet
 processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set exactly when
-that count is not zero. A bottom cluster counts as processed once it has been compared, so the stored bottom
-clusters of an aborted crossing equal the processed ones plus ``bottoms_unprocessed``. Bottom clusters already
+that count is not zero. A bottom cluster counts as processed once it has been compared, or once its word was
+read back with a double error and dropped, so the stored bottom clusters of an aborted crossing equal the
+processed ones plus ``bottoms_unprocessed``. A bottom cluster whose read was still in flight at the abort is not
+processed. Bottom clusters already
 compared still give their stubs. An abort that comes after every bottom cluster has been compared counts zero
 and never affects the next crossing. Both layers end a crossing within a few hundred cycles of each other, so
 one layer never runs two crossings ahead of the other. A lane compares at most one bottom cluster per cycle.
