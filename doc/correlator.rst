@@ -239,9 +239,19 @@ stops its reads as follows:
   reads in flight.
 
 No read therefore reaches the claimed buffer after cycle ``C``, and the words that return after the abort are
-dropped. The last of them returns in cycle ``C + 4``, while the next ``start`` follows cycle ``C + 12`` at the
-earliest, after the drain, the end record and the setup cycles. A lane resets its credits and its counts of
-reads in flight at ``start``. ``read_hold`` is cleared when the control starts the next crossing.
+dropped. A read that a write displaces returns nothing and counts no error. The last word returns in cycle
+``C + 4``, while the next ``start`` follows cycle ``C + 12`` at the earliest, after the drain, the end record and
+the setup cycles. ``read_hold`` is cleared when the control starts the next crossing.
+
+The crossing being correlated is the one after the last end record that was taken, from that handshake to its
+own. A claim in the cycle in which the control decides ``start`` does not stop the start: the lanes start in
+``C + 1`` with ``read_hold`` already set, so none of their reads reaches the store, and ``abort`` follows in
+``C + 2``. A claim of a crossing whose end record has been taken names no crossing being correlated and
+stops nothing.
+
+Both ``start`` and ``abort`` empty every queue of the lane (bottom, head copy, top and output queues, the
+bounds stages and the window), and ``start`` also resets its credits and its counts of reads in flight, so no
+word of one crossing reaches the next.
 
 Window
 ~~~~~~
