@@ -249,9 +249,10 @@ own. A claim in the cycle in which the control decides ``start`` does not stop t
 ``C + 2``. A claim of a crossing whose end record has been taken names no crossing being correlated and
 stops nothing.
 
-Both ``start`` and ``abort`` empty every queue of the lane (bottom, head copy, top and output queues, the
-bounds stages and the window), and ``start`` also resets its credits and its counts of reads in flight, so no
-word of one crossing reaches the next.
+Both ``start`` and ``abort`` empty the lane's bottom, head copy and top queues, its bounds stages, its head
+register and its window, and ``start`` also resets its credits and its counts of reads in flight. The output
+queue keeps the stubs of the bottom clusters already compared, and a lane is done only once it is empty, so
+no word of one crossing reaches the next.
 
 Window
 ~~~~~~
