@@ -462,3 +462,59 @@ table.
 No fault was found in the scrub words decoded in the lanes, the readback's CRC terms, the correlation unit's
 settings registers, the delayed mismatch flags, the stub packer's input slice, the boundary merger's walk from
 flops with its merged-flag copies and per-run ToA windows, or the open-cluster table in its own module.
+
+Correlator read protocol
+------------------------
+
+The registered read protocol between the correlator lanes and the correlation control, with credits, request
+queues in the control and returns counted by arrival, was reviewed the same way from its design note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 33 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - R1
+     - A crossing ends with twelve tops beyond the reach of every bottom in a lane's top queue, and the next
+       crossing starts. The note reset only the credits at ``start``, so the old tops would overflow the queue
+       and enter the next crossing's window as false candidates.
+     - High
+     - None needed in the design: ``start`` and ``abort`` empty the bottom, head copy and top queues, the
+       bounds stages, the head register and the window. The note now says so.
+     - ``correlation``, ``aborted_correlation``, every top-level test of consecutive crossings
+   * - R2
+     - A claim arrives in the cycle in which the control decides ``start`` for the claimed crossing, or two
+       cycles after that crossing's end record was taken. The note neither stopped the start nor said which
+       crossing a claim stops, so reads could reach the claimed buffer or the abort could hit the next
+       crossing.
+     - High
+     - None needed in the design: ``read_hold`` is set from the claim in the next cycle whatever the start
+       does, so the lanes start with their reads held and ``abort`` follows a cycle later. A claim of a
+       crossing whose end record was taken stops nothing. The note now defines the crossing being correlated.
+     - ``correlation_abort_timing``
+   * - R3
+     - With ``REGION_OFFSET`` -16 in every region and ``BEND_WINDOW`` 15 a lane reads the whole tail band of its
+       left neighbour from one SRAM before its first comparison, estimated at 85 cycles against the Window
+       fill budget of 64, so the trailer could land near 710 cycles.
+     - Medium
+     - None. Measured at 692 cycles with 512 stubs at -16 and 671 at 15.
+     - ``even_regions_offset_low_latency``, ``even_regions_offset_high_latency``
+   * - R4
+     - A bottom cluster read with a double error is dropped, and an abort comes while other bottom reads are in
+       flight. The specification counted a bottom as processed only once compared, so
+       ``bottoms_unprocessed`` was not defined for either.
+     - Low
+     - The specification counts a dropped bottom as processed and one in flight at the abort as not.
+     - ``correlation_abort``
+   * - R5
+     - The gate that applies ``read_hold`` to the lanes' bottom and head copy requests sits in the parent and was
+       not named among the gates that no unit times, and a read that a write displaces had no stated error
+       count.
+     - Low
+     - The layout note names the gate. A displaced read returns nothing and counts no error, which the note
+       now says.
+     - ``correlation_abort``, ``make pnr``
