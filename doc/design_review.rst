@@ -509,7 +509,7 @@ queues in the control and returns counted by arrival, was reviewed the same way 
        ``bottoms_unprocessed`` was not defined for either.
      - Low
      - The specification counts a dropped bottom as processed and one in flight at the abort as not.
-     - ``correlation_abort``
+     - ``correlation_abort`` for reads in flight. No test combines an abort with a double error.
    * - R5
      - The gate that applies ``read_hold`` to the lanes' bottom and head copy requests sits in the parent and was
        not named among the gates that no unit times, and a read that a write displaces had no stated error
@@ -517,4 +517,4 @@ queues in the control and returns counted by arrival, was reviewed the same way 
      - Low
      - The layout note names the gate. A displaced read returns nothing and counts no error, which the note
        now says.
-     - ``correlation_abort``, ``make pnr``
+     - ``make pnr`` for the gate. No test checks the error counts of a displaced read.
