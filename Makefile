@@ -318,13 +318,24 @@ PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_RESULTS := $(PNR_DIR)/flow/results/ihp-sg13g2/$(PNR_TOP)/base
 PNR_SUMMARY := $(PNR_DIR)/flow/reports/ihp-sg13g2/$(PNR_TOP)/base/unit_summary.rpt
 
-# Synthesis, layout, summary and equivalence of every unit in turn. Every unit
-# is run, and a unit that misses timing, DRC or the proof fails the target.
+# Units that make pnr starts first, largest first, so that the long runs
+# overlap when PNR_JOBS units are laid out side by side
+PNR_FIRST ?= hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=0,NumBanks=2 \
+  hsl_front_layer:Layer=1 hsl_front_layer:Layer=0 hsl_clusterer:Bus=7,NumBanks=2 \
+  hsl_cluster_store:Layer=1 hsl_correlator_lane
+PNR_JOBS ?= 1
+
+# Synthesis, layout, summary and equivalence of every unit, PNR_JOBS at a
+# time. Every unit is run, and a unit that misses timing, DRC or the proof
+# fails the target.
 pnr: tools-check synth-tools-check pnr-tools-check
-	@failed=""; \
-	for entry in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$entry || failed="$$failed $$entry"; \
-	done; \
+	@start=$$SECONDS; \
+	mkdir -p $(BUILD)/pnr; \
+	rm -f $(BUILD)/pnr/failed.txt; \
+	printf '%s\n' $(filter $(PNR_UNITS),$(PNR_FIRST)) $(filter-out $(PNR_FIRST),$(PNR_UNITS)) \
+	  | xargs -P $(PNR_JOBS) -I {} bash -c '$(MAKE) --no-print-directory pnr-unit PNR_UNIT={} \
+	  || echo {} >>$(BUILD)/pnr/failed.txt'; \
+	failed=$$(cat $(BUILD)/pnr/failed.txt 2>/dev/null || true); \
 	echo "pnr: unit cells flops macros die_mm2 util_pct setup_slow setup_fast hold_slow hold_fast drc antenna equal seconds"; \
 	for entry in $(PNR_UNITS); do \
 	  name=$${entry/:/-}; name=$${name//=/}; name=$${name//,/-}; \
@@ -338,6 +349,7 @@ pnr: tools-check synth-tools-check pnr-tools-check
 	  fi; \
 	done; \
 	failed=$$(echo $$failed | tr ' ' '\n' | sort -u | xargs); \
+	echo "pnr: $(words $(PNR_UNITS)) units in $$((SECONDS - start)) s"; \
 	if [ -n "$$failed" ]; then echo "pnr: FAILED: $$failed"; exit 1; fi; \
 	echo "pnr: every unit closed at both corners and proved equal"
 
