@@ -8,6 +8,11 @@ slow and fast corners with the same settings (``syn/pnr/config.mk``) and the sam
 routed, the router reports no DRC or antenna violation, setup and hold slack are not negative at either corner
 and the proof holds. You can run one unit with ``make pnr-unit PNR_UNIT=UNIT[:NAME=VALUE,...]``.
 
+``make pnr`` runs every unit even after one has failed, prints the rows of all units at the end and fails if
+any unit misses or has no complete row. ``PNR_JOBS`` units are laid out side by side (default 1), each on
+``PNR_CORES`` cores, and the largest units (``PNR_FIRST``) are started first, so that they overlap. Two units at
+a time on two cores each took about 5 GB together at their peak.
+
 Budgets between units
 ---------------------
 
@@ -96,14 +101,14 @@ the few gates named above, so every module that holds logic lies in one of the u
 Results
 -------
 
-Each row below is the line that ``make pnr-unit`` printed for the unit on the current RTL and settings. Every
-unit of ``PNR_UNITS`` was run on its own, one ``make pnr-unit`` each, and ``make pnr`` was not run end to end.
-Slacks are in ns, worst and total, after route with extracted parasitics, recovery and removal included. Every
-net of every unit is routed.
+The table gives the rows that ``make pnr PNR_JOBS=2 PNR_CORES=2`` printed on the current RTL and settings. The
+whole run took 4,031 s on eight cores. Slacks are in ns, worst and total, after route with extracted
+parasitics, recovery and removal included. Time is the wall time of the unit from synthesis to the end of the
+proof, with another unit running beside it. Every net of every unit is routed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 8 7 5 7 5 10 10 10 10 5 5
+   :widths: 24 8 7 5 7 5 10 10 10 10 5 5 6
 
    * - Unit
      - Cells
@@ -117,6 +122,7 @@ net of every unit is routed.
      - Hold fast
      - DRC, antenna
      - Equal
+     - Time (s)
    * - ``hsl_reset_sync``
      - 33
      - 6
@@ -129,6 +135,7 @@ net of every unit is routed.
      - +0.221 / 0
      - 0, 0
      - yes
+     - 98
    * - ``hsl_top_ctrl``
      - 1,076
      - 139
@@ -141,6 +148,7 @@ net of every unit is routed.
      - +0.213 / 0
      - 0, 0
      - yes
+     - 91
    * - ``hsl_crossing_ctrl``
      - 12,991
      - 2,392
@@ -153,6 +161,7 @@ net of every unit is routed.
      - +0.190 / 0
      - 0, 0
      - yes
+     - 72
    * - ``hsl_slow_ctrl``
      - 15,063
      - 2,382
@@ -165,6 +174,7 @@ net of every unit is routed.
      - +0.169 / 0
      - 0, 0
      - yes
+     - 110
    * - ``hsl_histogram_ctrl``
      - 461
      - 64
@@ -177,6 +187,7 @@ net of every unit is routed.
      - +0.223 / 0
      - 0, 0
      - yes
+     - 96
    * - ``hsl_spy``
      - 5,686
      - 649
@@ -189,6 +200,7 @@ net of every unit is routed.
      - +0.123 / 0
      - 0, 0
      - yes
+     - 135
    * - ``hsl_front_layer:Layer=0``
      - 166,824
      - 27,745
@@ -201,6 +213,7 @@ net of every unit is routed.
      - +0.123 / 0
      - 0, 0
      - yes
+     - 689
    * - ``hsl_front_layer:Layer=1``
      - 167,521
      - 27,745
@@ -213,6 +226,7 @@ net of every unit is routed.
      - +0.117 / 0
      - 0, 0
      - yes
+     - 936
    * - ``hsl_clusterer:Bus=0,NumBanks=2``
      - 195,765
      - 20,892
@@ -225,6 +239,7 @@ net of every unit is routed.
      - +0.134 / 0
      - 0, 0
      - yes
+     - 773
    * - ``hsl_clusterer:Bus=3,NumBanks=2``
      - 220,152
      - 23,875
@@ -237,6 +252,7 @@ net of every unit is routed.
      - +0.104 / 0
      - 0, 0
      - yes
+     - 1,102
    * - ``hsl_clusterer:Bus=7,NumBanks=2``
      - 151,385
      - 16,081
@@ -249,6 +265,7 @@ net of every unit is routed.
      - +0.147 / 0
      - 0, 0
      - yes
+     - 705
    * - ``hsl_boundary_merger:NumBanks=2``
      - 25,570
      - 3,701
@@ -261,6 +278,7 @@ net of every unit is routed.
      - +0.166 / 0
      - 0, 0
      - no
+     - 417
    * - ``hsl_cluster_body_queue``
      - 7,882
      - 869
@@ -273,6 +291,7 @@ net of every unit is routed.
      - +0.127 / 0
      - 0, 0
      - yes
+     - 122
    * - ``hsl_cluster_body_stage``
      - 588
      - 104
@@ -285,6 +304,7 @@ net of every unit is routed.
      - +0.204 / 0
      - 0, 0
      - yes
+     - 88
    * - ``hsl_cluster_layer_ctrl``
      - 7,936
      - 911
@@ -297,6 +317,7 @@ net of every unit is routed.
      - +0.168 / 0
      - 0, 0
      - yes
+     - 181
    * - ``hsl_cluster_store:Layer=0``
      - 34,603
      - 5,110
@@ -309,6 +330,7 @@ net of every unit is routed.
      - +0.098 / 0
      - 0, 0
      - yes
+     - 703
    * - ``hsl_cluster_store:Layer=1``
      - 142,148
      - 22,818
@@ -321,6 +343,7 @@ net of every unit is routed.
      - +0.141 / 0
      - 0, 0
      - yes
+     - 662
    * - ``hsl_correlation_ctrl``
      - 32,290
      - 5,281
@@ -333,6 +356,7 @@ net of every unit is routed.
      - -0.052 / -0.853
      - 0, 0
      - yes
+     - 168
    * - ``hsl_correlator_lane``
      - 118,164
      - 14,912
@@ -345,6 +369,7 @@ net of every unit is routed.
      - +0.011 / 0
      - 0, 0
      - yes
+     - 399
    * - ``hsl_table_lane``
      - 10,618
      - 874
@@ -357,6 +382,7 @@ net of every unit is routed.
      - +0.162 / 0
      - 0, 0
      - yes
+     - 117
    * - ``hsl_table_ctrl``
      - 5,421
      - 428
@@ -369,6 +395,7 @@ net of every unit is routed.
      - +0.165 / 0
      - 0, 0
      - yes
+     - 81
    * - ``hsl_packer_stage``
      - 21,926
      - 2,885
@@ -381,6 +408,7 @@ net of every unit is routed.
      - +0.069 / 0
      - 0, 0
      - yes
+     - 114
    * - ``hsl_framer``
      - 16,545
      - 2,587
@@ -393,15 +421,18 @@ net of every unit is routed.
      - +0.184 / 0
      - 0, 0
      - yes
+     - 92
 
 Misses
 ------
 
 Three units do not pass, so ``make pnr`` fails on them.
 
-``hsl_correlator_lane`` misses setup by 1.489 ns at the slow corner, from ``right_marks_i`` to ``top_req_o``,
+``hsl_correlator_lane`` misses setup by 1.489 ns at the slow corner and 0.809 ns at the fast corner, from
+``right_marks_i`` to ``top_req_o``,
 because the lane decides its top read request from the neighbour's band marks in the same cycle.
-``hsl_correlation_ctrl`` misses setup by 1.682 ns, from ``top_read_valid_i`` to ``top_data_o``, and hold by
+``hsl_correlation_ctrl`` misses setup by 1.682 ns (slow) and 0.886 ns (fast), from ``top_read_valid_i`` to
+``top_data_o``, and hold by
 0.052 ns at the fast corner into ``top_valid_o``, because its arbiters grant a lane's top read in the cycle of
 the request and pass the read data on in the cycle it leaves the store, while the lane counts a read as
 returned exactly ``StoreReadLatency`` cycles after its grant. Registering the marks in the lane and the read
@@ -411,5 +442,5 @@ need a request protocol between the lanes and the control in which requests leav
 registered requests with a small queue and credits per lane.
 
 ``hsl_boundary_merger`` meets timing at both corners, but the equivalence checker finds no relation between
-the registers of its routed netlist and its RTL and ends without a proof, also with the reset named and a
-budget of 900 s. Its routed netlist is therefore not proved equal.
+the registers of its routed netlist and its RTL, leaves 350 registers without a partner and ends without a
+proof. It does so also with the reset named and a budget of 900 s. Its routed netlist is therefore not proved equal.
