@@ -28,8 +28,9 @@ such a path could never meet both budgets, and a block that holds several units 
 control module whose outputs leave from flops (``hsl_top_ctrl``, ``hsl_correlation_ctrl``, ``hsl_table_ctrl``,
 ``hsl_cluster_layer_ctrl``). A valid and ready handshake between two units must therefore answer from flops.
 Where it cannot, the parent forms it with a gate or two between registered outputs of its units, and that
-path is timed in no unit: the table forms ``cand_ready_o``, ``end_ready_o`` and ``seu_o`` this way, and the
-cluster layer selects the flags of its body queues and routes the emitted clusters. The framer grants a spy
+path is timed in no unit: the table forms ``cand_ready_o``, ``end_ready_o`` and ``seu_o`` this way, the
+cluster layer selects the flags of its body queues and routes the emitted clusters, and the correlation unit
+clears the lanes' bottom and head copy requests with the control's registered ``read_hold``. The framer grants a spy
 segment one cycle after the request, the stub packer takes stubs and the end record through a register slice
 (``hsl_stub_slice``) of two pairs per lane, and the boundary merger takes runs through a slice of two entries
 per side.
@@ -81,7 +82,7 @@ boundary mergers differ only in the constant of their boundary.
    * - ``hsl_cluster_store:Layer=0``, ``hsl_cluster_store:Layer=1``
      - ``hsl_cluster_store``, ``hsl_cluster_store_region``, RAM wrappers, SECDED, ``hsl_tmr_reg``
    * - ``hsl_correlation_ctrl``
-     - ``hsl_correlation_ctrl``, ``hsl_tmr_reg``
+     - ``hsl_correlation_ctrl``, ``hsl_correlation_reads``, ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_correlator_lane``
      - ``hsl_correlator_lane``, ``hsl_correlator_bottom``, ``hsl_correlator_window``,
        ``hsl_correlator_compare``, ``hsl_correlator_rank``, ``hsl_fifo``, ``hsl_tmr_reg``
