@@ -903,7 +903,7 @@ clusters are spread evenly over the regions (at most 256 per region, as in `Stub
      - 693
 
 Crossing 1 of ``even_regions_wide_latency`` (256 clusters per region and layer, ``BEND_WINDOW`` 15,
-``ROW_TOLERANCE`` 511, 512 stubs passed) ends 686 cycles after its last hit (``make test``).
+``ROW_TOLERANCE`` 511, 512 stubs passed) ends 686 cycles after its last hit, and with ``REGION_OFFSET`` -16 in every region 694 cycles (``make test``, ``even_regions_offset_low_latency``).
 
 The window fill is the time a lane needs to take in every top cluster that its first bottom cluster can reach:
 the left neighbour's tail band, read from the SRAM, and about ten columns of its own region, most of them from
@@ -921,7 +921,7 @@ window end. The stage therefore grows with the clusters that one bus or one regi
 and with the left runs walked after it. In ``edge_columns_latency`` (crossing 3) the 64 first-column fragments
 of bus 7 have no later hit on their bus, and their 64 merged clusters all go to region 6, one per cycle. The
 Merge stage then runs far past its budget, the window fill does too because the clusters are not spread evenly
-over the regions, and with 512 stubs passed the last trailer word leaves 748 cycles after the last hit, which
+over the regions, and with 512 stubs passed the last trailer word leaves 749 cycles after the last hit, which
 misses the 700 cycles above. The longest Merge stage is that of the cluster layer's unit case
 ``boundary_dense_late``: hits on alternate rows fill both columns of every boundary, bus 7 again has hits in
 its first column only, and the 128 left runs of boundary 7 are walked after the window end, so the layer is

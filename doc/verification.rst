@@ -1457,37 +1457,37 @@ word, with ``IDLE_CLOSE`` set to 8.
    * - Test
      - Worst latency and stubs passed
    * - ``latency``
-     - 618 cycles, 504 stubs
+     - 621 cycles, 504 stubs
    * - ``full_load``
-     - 511 cycles, 27 stubs
+     - 445 cycles, 21 stubs
    * - ``cluster_rate``
-     - 574 cycles, 480 stubs
+     - 576 cycles, 480 stubs
    * - ``even_regions`` (row tolerance 8)
-     - 669 cycles, 505 stubs
+     - 671 cycles, 505 stubs
    * - ``even_regions_wide_latency`` (row tolerance 511)
      - 686 cycles, 512 stubs
    * - ``even_regions_offset_low_latency`` (row tolerance 8)
-     - 681 cycles, 504 stubs
+     - 683 cycles, 504 stubs
    * - ``even_regions_offset_low_latency`` (row tolerance 511)
-     - 692 cycles, 512 stubs
+     - 694 cycles, 512 stubs
    * - ``even_regions_offset_high_latency`` (row tolerance 8)
-     - 662 cycles, 505 stubs
+     - 663 cycles, 505 stubs
    * - ``even_regions_offset_high_latency`` (row tolerance 511)
-     - 671 cycles, 512 stubs
+     - 673 cycles, 512 stubs
    * - ``spy_latency``
-     - 640 cycles, 504 stubs
+     - 639 cycles, 504 stubs
    * - ``spy_full_load``
-     - 522 cycles, 25 stubs
+     - 460 cycles, 23 stubs
    * - ``hot_right_column_latency``
-     - 422 cycles, 189 stubs
+     - 420 cycles, 189 stubs
    * - ``edge_columns_latency``
-     - 748 cycles, 512 stubs (known failure)
+     - 749 cycles, 512 stubs (known failure)
    * - ``edge_columns_overflow_latency``
-     - 902 cycles, 472 stubs (known failure)
+     - 904 cycles, 472 stubs (known failure)
    * - ``edge_columns_back_to_back``
      - 902 cycles, 472 stubs, and 792 cycles with 512 stubs (known failure)
    * - ``edge_density_random_latency``
-     - 885 cycles, 254 stubs (known failure)
+     - 889 cycles, 254 stubs (known failure)
 
 Layout
 ~~~~~~
