@@ -98,13 +98,13 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
 | Target | Figure | Make target |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 748 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 902 with overflowing one-row edge fragments and 472 stubs, 885 at random edge density with 254 stubs. Met in every other latency test, at worst 686 cycles with 512 stubs at a row tolerance of 511, 640 with the spy sampling every crossing, 618 with 504 stubs, 574 with 480 stubs at full rate and 511 under full load | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_density_random_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`) |
-| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, `CNT_SEU` 39,994 | `make seu-full` |
-| No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,229 double flips in random words of every kind of SRAM over 200 frames under traffic, 37 frames equal to the model's and 163 carrying the double-error flag of the SRAM hit, checked up to the stage hit; single flips corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
+| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 639 with the spy sampling every crossing, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`) |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, `CNT_SEU` 39,998 | `make seu-full` |
+| No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic, 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit; single flips corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: a sweep takes 4,096 cycles, one slot in 16 of each 256-word macro, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Met after route by 21 of the 23 layout units. `hsl_correlator_lane` and `hsl_correlation_ctrl` miss setup at the slow corner by 1.489 ns and 1.682 ns (see Known issues). The whole design is timed only before placement, with ideal clocks: worst setup slack +1.082 ns at the slow corner and +4.722 ns at the fast corner | `make pnr-unit` for each unit of `PNR_UNITS`, `make synth` |
 | Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,315,509 cells, 656,122 flops and 247 SRAM macros (85.8 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,838 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`, `make synth` |
-| Triplication survives synthesis | Met: 729 triplicated registers, 69,288 of 69,288 copy bits with a flop of their own in the synthesized netlist | `make gate-seu`, which runs the check of `make gate-tmr` first |
+| Triplication survives synthesis | Met: 764 triplicated registers, 73,713 of 73,713 copy bits with a flop of their own in the synthesized netlist | `make gate-seu`, which runs the check of `make gate-tmr` first |
 | Netlist upset run, no output difference | Met: 200 upsets in triplicated flops of the synthesized netlist over a recorded case of 48,757 cycles, 106 frame words and 3 trailers, no difference. The same with the routed netlists of 20 layout units in their 40 instances and the rest in RTL | `make gate-seu`, `make gate-seu GATE_UNITS=...` |
 | Netlist from unknown state, every control output known after reset | Met: from unknown state every control output is known from the release of reset on and equal to the recording, for the synthesized netlist and for the 20 routed units | `make gate-reset`, `make gate-reset GATE_UNITS=...` |
 | Routed netlists equal to the RTL | 22 of the 23 layout units proved equal; the proof of `hsl_boundary_merger` ends without an answer. `make equiv-units` was not run on the current RTL | `make pnr-unit` |
