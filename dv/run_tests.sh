@@ -170,8 +170,12 @@ compile() {
 
 verilator_build() {
   local start=$SECONDS
-  verilate "$1" || { echo "build: $1 FAILED (see $out/$1.build.log)" && return; }
-  compile "$1" 2 "$start"
+  if verilate "$1"; then
+    compile "$1" 2 "$start"
+  else
+    echo "build: $1 FAILED (see $out/$1.build.log)"
+  fi
+  touch "$out/$1.built"
 }
 
 # A top-level testbench takes about 8 GB while it verilates, so the top
@@ -182,9 +186,10 @@ top_builds() {
   for bench in "$@"; do
     start=$SECONDS
     if verilate "$bench"; then
-      compile "$bench" "${JOBS:-$(nproc)}" "$start" &
+      { compile "$bench" "${JOBS:-$(nproc)}" "$start"; touch "$out/$bench.built"; } &
     else
       echo "build: $bench FAILED (see $out/$bench.build.log)"
+      touch "$out/$bench.built"
     fi
   done
   wait
@@ -205,15 +210,46 @@ pool() {
   wait
 }
 
+# Run the Verilator tests, at most JOBS at a time and in the given order, each
+# as soon as its testbench is built. The builds run in the background meanwhile
+# and take no test slot, so the top-level tests start while the reduced bench
+# and the unit benches still build.
+ready_pool() {
+  local pending=("$@") waiting name running pid
+  while ((${#pending[@]} > 0)); do
+    waiting=()
+    running=$(jobs -rp | wc -l)
+    for pid in $builds; do
+      ! kill -0 "$pid" 2>/dev/null || running=$((running - 1))
+    done
+    for name in "${pending[@]}"; do
+      if ((running >= ${JOBS:-$(nproc)})) || [[ ! -f $out/${test_bench[$name]}.built ]]; then
+        waiting+=("$name")
+      elif [[ ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result; then
+        :
+      else
+        run_test "$name" &
+        running=$((running + 1))
+      fi
+    done
+    pending=("${waiting[@]}")
+    ((${#pending[@]} == 0)) || sleep 2
+  done
+  wait
+}
+
 # Known failures: a test, or a unit test for every seed, then a reason
 while read -r name reason; do
   [[ -z $name || $name == \#* ]] || known[$name]=$reason
 done <dv/tests/known_failures.txt
 
 echo "run_tests: ${#names[@]} tests on $(wc -w <<<"$benches") testbenches, ${JOBS:-$(nproc)} at a time"
+builds=""
 if ((verilator)); then
   top_builds $(grep '^top_' <<<"$benches" || true) &
-  pool verilator_build $(grep -v '^top_' <<<"$benches" || true)
+  builds="$builds $!"
+  pool verilator_build $(grep -v '^top_' <<<"$benches" || true) &
+  builds="$builds $!"
 fi
 
 # Start the longest tests first, from the measured times, so that none of them
@@ -222,7 +258,11 @@ mapfile -t names < <(for name in "${names[@]}"; do
   seconds=$(awk -v name="$name" '$1 == name { print $2 }' dv/tests/run_times.txt 2>/dev/null || true)
   echo "${seconds:-$([[ $name == top/* ]] && echo 100 || echo 5)} $name"
 done | sort -k1,1nr -k2 | cut -d' ' -f2)
-pool run_test "${names[@]}"
+if ((verilator)); then
+  ready_pool "${names[@]}"
+else
+  pool run_test "${names[@]}"
+fi
 
 # Summarize, and keep the times for the next ordering
 passed=0 failed=0 known_failed=()
