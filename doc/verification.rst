@@ -328,6 +328,16 @@ Start-up, reset and random traffic
      - A ``STATUS`` read that starts in the first cycle after reset release is sampled about 920 cycles later
        and must show ``init_done`` clear, because the 1,024 words of a mask RAM cannot be written sooner.
      - Reset and start-up
+   * - ``register_map``
+     - Every configuration register that is not clamped, the first and last entries of the time-walk and offset
+       tables, ``TABLE_ADDR`` and the spy selection written with all ones, all zeros and alternating bits, each
+       read back against the model. Writes to the read-only registers and to unlisted addresses, which read as
+       zero, and a ``STATUS`` write that clears refusal flags that were clear. Traffic after a reset.
+     - Register map
+   * - ``register_clamp``
+     - ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` written with the same patterns, in range, at their
+       limits and past them, each read back against the model.
+     - Register map
    * - ``reset_mid``
      - Reset asserted asynchronously in mid-crossing while hits arrive, an I2C read in the first cycle after
        release, then a full restart.

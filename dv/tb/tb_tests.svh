@@ -795,6 +795,7 @@
   `include "tb_tests_corners.svh"
   `include "tb_tests_cluster.svh"
   `include "tb_tests_edge.svh"
+  `include "tb_tests_registers.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -830,6 +831,7 @@
         if (!found) run_corner_test(name, found);
         if (!found) run_cluster_test(name, found);
         if (!found) run_edge_test(name, found);
+        if (!found) run_register_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end

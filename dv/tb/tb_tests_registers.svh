@@ -1,0 +1,121 @@
+// Register map tests, included in module tb
+
+  // Write one value and compare the readback with the model's mirror
+  task automatic register_write_check(input int addr, input int value, input string name);
+    i2c.reg_write(addr, value);
+    i2c.reg_check_model(addr, $sformatf("%s after writing 0x%04h", name, value));
+  endtask
+
+  // Every configuration register that is not clamped with all ones, all zeros and alternating
+  // bits, then the read-only and unlisted addresses, which ignore writes
+  task automatic test_register_map();
+    int    patterns[$];
+    int    addresses[$];
+    string names[$];
+    int    unlisted[$];
+    int    table_ends[$];
+    int    read_only[$];
+    bit    acked;
+    int    words[$];
+    int    status;
+
+    table_ends = {RegTimewalk0, RegTimewalk0 + 31, RegTimewalk0 + 32, RegTimewalk0 + 63, RegOffset0,
+                  RegOffset0 + 63, RegOffset0 + 64, RegOffset0 + 127};
+    read_only = {RegChipId, RegVersion, RegOptions};
+    apply_reset();
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
+
+    // Collect the configuration registers that the model mirrors
+    addresses = {RegIdleClose, RegToaWindow, RegWdPeriod, RegWdTolerance, RegWdGuard, RegBendWindow,
+                 RegRowTolerance, RegDtMin, RegDtShift, RegDefaultDecision, RegTableAddr};
+    names = {"IDLE_CLOSE", "TOA_WINDOW", "WD_PERIOD", "WD_TOLERANCE", "WD_GUARD", "BEND_WINDOW",
+             "ROW_TOLERANCE", "DT_MIN", "DT_SHIFT", "DEFAULT_DECISION", "TABLE_ADDR"};
+    for (int index = 0; index < 5; index++) begin
+      addresses.push_back(RegRtEdge0 + index);
+      names.push_back($sformatf("RT_EDGE%0d", index));
+    end
+    for (int index = 0; index < 8; index++) begin
+      addresses.push_back(RegRegionOffset0 + index);
+      names.push_back($sformatf("REGION_OFFSET%0d", index));
+    end
+    foreach (table_ends[index]) begin
+      addresses.push_back(table_ends[index]);
+      names.push_back($sformatf("table entry 0x%04h", table_ends[index]));
+    end
+    if (SpyEnable) begin
+      addresses.push_back(RegSpySelect);
+      names.push_back("SPY_SELECT");
+      addresses.push_back(RegSpyRatio);
+      names.push_back("SPY_RATIO");
+    end
+
+    // Write the patterns into every register
+    patterns = {'hFFFF, 'h0000, 'hA5A5, 'h5A5A};
+    $display("tb: %0d registers with %0d patterns each", addresses.size(), patterns.size());
+    foreach (addresses[index]) begin
+      foreach (patterns[pattern]) register_write_check(addresses[index], patterns[pattern], names[index]);
+    end
+
+    // Write the ends of the signed Δt range
+    register_write_check(RegDtMin, 'h0100, "DT_MIN");
+    register_write_check(RegDtMin, 'h00FF, "DT_MIN");
+
+    // Write the read-only registers, which keep their values
+    $display("tb: read-only registers ignore writes");
+    words = {'hFFFF};
+    foreach (read_only[index]) i2c.write(read_only[index], words, acked, 1'b0);
+    i2c.reg_check(RegChipId, 'h4842, "CHIP_ID");
+    i2c.reg_check(RegVersion, 'h0100, "VERSION");
+    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+
+    // Clear both refusal flags while neither is set
+    i2c.reg_read(RegStatus, status);
+    i2c.reg_write(RegStatus, (1 << StatusShadowRefused) | (1 << StatusMaskRefused));
+    i2c.reg_check(RegStatus, status, "STATUS after clearing refusal flags that were clear");
+
+    // Write the unlisted addresses, which read as zero
+    $display("tb: unlisted addresses read as zero");
+    unlisted = {'h0005, 'h000F, 'h0017, 'h0029, 'h003A, 'h0140, 'h0280, 'h0303, 'h0407};
+    foreach (unlisted[index]) begin
+      words = {'hFFFF};
+      i2c.write(unlisted[index], words, acked, 1'b0);
+      if (!acked) fail($sformatf("I2C write to unlisted 0x%04h not acknowledged", unlisted[index]));
+      i2c.reg_check(unlisted[index], 0, $sformatf("unlisted 0x%04h", unlisted[index]));
+    end
+
+    // Leave the registers at their reset values and run traffic through them
+    $display("tb: traffic after reset");
+    bring_up();
+    run_random(2);
+    sb.drain();
+  endtask
+
+  // The clamped registers written in range, at their limits and past them
+  task automatic test_register_clamp();
+    int window_values[$];
+    int stub_values[$];
+
+    window_values = {'hFFFF, 'h0000, 'hA5A5, 'h5A5A, 1, 511, 512, 513, 'h3FF};
+    stub_values = {'hFFFF, 'h0000, 'hA5A5, 'h5A5A, 1023, 1024, 1025, 'h7FF};
+    apply_reset();
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
+    foreach (window_values[index]) begin
+      register_write_check(RegWindowLength, window_values[index], "WINDOW_LENGTH");
+      register_write_check(RegHitCap, window_values[index], "HIT_CAP");
+    end
+    foreach (stub_values[index]) register_write_check(RegStubLimit, stub_values[index], "STUB_LIMIT");
+
+    // Leave the registers at their reset values and run traffic through them
+    bring_up();
+    run_random(1);
+    sb.drain();
+  endtask
+
+  task automatic run_register_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "register_map": test_register_map();
+      "register_clamp": test_register_clamp();
+      default: found = 1'b0;
+    endcase
+  endtask
