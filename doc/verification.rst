@@ -1297,14 +1297,64 @@ Coverage
 ``make coverage`` builds every unit bench and both top-level benches in Verilator, runs every test of the suite
 and merges the results into one report, which ``dv/coverage/README.rst`` describes. It fails on a test that did
 not run, did not pass or left no data, on a line or branch figure under 90%, and on a cover property that was
-not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and
-``--report`` reports on what was collected so far.
+not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and ``--report`` reports on what was
+collected so far. The target runs outside CI, because a full run takes several hours with 3 simulations at
+once.
 
-The target does not pass and is not part of CI, because the top-level tests take many times longer in the
-coverage build than in the simulator. It has not been run in full on the current RTL. Every exclusion in
-``dv/coverage/exclusions.txt`` gives its reason. The excluded points are the checkers inside ```ifndef SYNTHESIS``
-and the constant functions that size the SRAM macros, and ``hsl_ram_sp_tile.sv``, which holds only a macro
-instance, has no point and is exempted by name.
+Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The excluded points are the checkers inside
+```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros. Five files hold no point at all and
+are exempted by name: ``hsl_ram_sp_tile.sv``, which holds only a macro instance, and ``hsl_top.sv``,
+``hsl_correlation.sv``, ``hsl_cluster_edges.sv`` and ``hsl_cluster_edge_column.sv``, which hold only instances
+and continuous assignments.
+
+The last run of ``make coverage`` on the current RTL, with 8 cores that other runs shared, ran 132 of the 169
+tests of the suite: every unit test, the 5 tests of the reduced build and 54 of the 91 tests of the default
+build. It took 1 hour 48 minutes of wall time with 3 simulations at once, 31 minutes of it in the first
+top-level build. 130 tests passed. The merged figures of the tests that ran are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Lines
+     - Branches
+   * - ``rtl/back/``
+     - 100.0% (266 of 266)
+     - 99.6% (450 of 452)
+   * - ``rtl/cluster/``
+     - 100.0% (337 of 337)
+     - 99.6% (512 of 514)
+   * - ``rtl/common/``
+     - 100.0% (23 of 23)
+     - 100.0% (38 of 38)
+   * - ``rtl/ctrl/``
+     - 99.3% (147 of 148)
+     - 100.0% (104 of 104)
+   * - ``rtl/front/``
+     - 98.3% (114 of 116)
+     - 98.6% (146 of 148)
+   * - Total, with ``rtl/hsl_top_ctrl.sv``
+     - 99.7% (889 of 892)
+     - 99.5% (1,252 of 1,258)
+
+All 22 cover properties were hit. The 9 points not reached are three saturating counts that never reached their
+limit (``hsl_table_ctrl``, ``hsl_cluster_layer_ctrl`` and ``hsl_hit_stats``), the clear and forward arms of one
+``hsl_histogram`` register, the ``default`` arm of the I2C target's state machine, the arm of
+``hsl_crossing_ctrl`` where the watchdog timer has saturated, one ``hsl_correlation_ctrl`` conflict arm and one
+link test of ``hsl_cluster_edge_links``.
+
+The target did not pass. Two tests failed in the coverage build and pass in the simulator:
+
+* ``spy_resync`` (seed 45): the header of frame 0 reads ``0x10210000`` at cycle 16,921, with
+  ``id_mismatch`` set, where the model expects ``0x10200000``. It fails the same way with every Verilator
+  random-reset seed tried and with reset values of zero.
+* ``edge_store_errors`` (seed 37): the RAM probe sees no write to the edge store of layer 1, bus 4, last
+  column, so the planted errors are never applied.
+
+The other 37 tests did not run in the time available. They are 35 further tests of the default build, among
+them ``random_a``, ``full_load``, ``seu`` and the edge-column latency tests, and the two
+register map tests, which were added after the top-level bench was built.
+
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
@@ -1316,7 +1366,9 @@ instead of a few large ones, and reads ``dv/verilator_build.mk``. That file comp
 ``-O1`` and the slow path, which runs once at start-up, at ``-O0``. The file that holds the testbench's
 initial process, a single function of about 200,000 lines with every test task inlined, is also compiled at
 ``-O0``. Verilator runs without ``--build`` and make runs after it, because Verilator keeps its memory while
-its own build compiles. The coverage build has no tracing and no threads.
+its own build compiles. The coverage build has no tracing and no threads. Each test starts as soon as its own
+bench is built, so the tests of the default top-level bench run while the reduced bench and the unit benches
+still build.
 
 The ``data_position`` functions of the SECDED encoder and decoder are called with constant indices only, but
 line and branch points in their loops keep Verilator from folding them, and every decoder evaluation would run
