@@ -935,7 +935,9 @@ Registers
 
 Registers have 16-bit addresses and 16 bits of data. Unlisted addresses read as zero and ignore writes. Every
 configuration register is triplicated and corrects itself. Access types: RW read-write, RO read-only, W1
-write one to trigger (reads as zero), W1C write one to clear.
+write one to trigger (reads as zero), W1C write one to clear. A read of an RW register returns its fields as
+written. Where a field says that a value is taken as another (``WINDOW_LENGTH`` 0 as 1, for example), the
+change applies only where the value is used, and the read still returns the value written.
 
 .. list-table::
    :header-rows: 1

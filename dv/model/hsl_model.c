@@ -59,6 +59,10 @@ typedef struct {
 
 /* Register mirror and carried state */
 static hm_config_t live;
+/* Fields as written, which a read returns; live holds them as the crossings take them */
+static int written_window_length;
+static int written_hit_cap;
+static int written_stub_limit;
 static int time_walk_enable = 1;
 static int run_enable, watchdog_enable;
 static int wd_period, wd_tolerance, wd_guard;
@@ -168,6 +172,9 @@ void hm_model_reset(int twe) {
   memset(queue, 0, sizeof(queue));
   queue_head = queue_count = 0;
   config_defaults(&live);
+  written_window_length = live.window_length;
+  written_hit_cap = live.hit_cap;
+  written_stub_limit = live.stub_limit;
   time_walk_enable = twe;
   run_enable = watchdog_enable = 0;
   wd_period = 960;
@@ -231,11 +238,13 @@ void hm_reg_write(int addr, int data) {
     }
   } else if (addr == 0x0010) {
     int value = data & 0x3FF;
+    written_window_length = value;
     live.window_length = value == 0 ? 1 : (value > 512 ? 512 : value);
   } else if (addr == 0x0011) {
     live.idle_close = data & 0xFF;
   } else if (addr == 0x0012) {
     int value = data & 0x3FF;
+    written_hit_cap = value;
     live.hit_cap = value > 512 ? 512 : value;
   } else if (addr == 0x0013) {
     live.toa_window = data & 0xFF;
@@ -261,6 +270,7 @@ void hm_reg_write(int addr, int data) {
     live.back.default_decision = data & 0xF;
   } else if (addr == 0x0039) {
     int value = data & 0x7FF;
+    written_stub_limit = value;
     live.stub_limit = value > 1024 ? 1024 : value;
   } else if (addr >= 0x0100 && addr <= 0x013F) {
     if (time_walk_enable) live.timewalk[(addr >> 5) & 1][addr & 31] = data & 0xFF;
@@ -300,9 +310,9 @@ int hm_reg_expect(int addr) {
   switch (addr) {
     case 0x0000: return 0x4842;
     case 0x0001: return 0x0100;
-    case 0x0010: return live.window_length;
+    case 0x0010: return written_window_length;
     case 0x0011: return live.idle_close;
-    case 0x0012: return live.hit_cap;
+    case 0x0012: return written_hit_cap;
     case 0x0013: return live.toa_window;
     case 0x0014: return wd_period;
     case 0x0015: return wd_tolerance;
@@ -312,7 +322,7 @@ int hm_reg_expect(int addr) {
     case 0x0022: return live.back.dt_min & 0x1FF;
     case 0x0023: return live.back.dt_shift;
     case 0x0038: return live.back.default_decision;
-    case 0x0039: return live.stub_limit;
+    case 0x0039: return written_stub_limit;
     case 0x0400: return table_addr;
     default: break;
   }
