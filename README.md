@@ -115,43 +115,43 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
 
 ## Known issues
 
-- `top/edge_columns_latency` fails: with a full column of four-row fragments on both sides of every boundary
-  and 512 stubs passed, the trailer leaves 748 cycles after the last hit, because the last bus's 64
-  first-column fragments close only at the crossing end and reach one store region one per cycle.
-- `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back` and `top/edge_density_random_latency`
-  fail for the same reason: one-row edge fragments that overflow the open-cluster tables, or a full edge
-  crossing followed at 640 cycles, take up to 902 cycles.
-- `hsl_correlator_lane` and `hsl_correlation_ctrl` miss setup after route (-1.489 ns and -1.682 ns at the slow
-  corner): the lane's top read requests and the control's read arbitration answer each other in the same
-  cycle, which the unit budgets cannot hold.
-- The routed netlist of `hsl_boundary_merger` is not proved equal to its RTL: the equivalence checker ends
-  without a proof, though the unit meets timing at both corners.
-- The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
-  wires between them.
-- The design misses the architecture's area budget: 4,315,509 cells before placement against 2.5 million, and
+- The trailer misses 700 cycles when boundary columns are dense. `top/edge_columns_latency` takes 749 cycles
+  with a full column of four-row fragments on both sides of every boundary and 512 stubs passed, because the
+  last bus's 64 first-column fragments close only at the crossing end and pass the flush, the merge and one
+  store region one per cycle. `top/edge_columns_overflow_latency` (904 cycles), `top/edge_columns_back_to_back`
+  (902) and `top/edge_density_random_latency` (889) fail for the same reason and are listed known failures.
+  Meeting 700 needs about four clusters per cycle from the flush into the store, which is not built.
+- The design misses the architecture's area budget: 4,388,332 cells before placement against 2.5 million, and
   one inner clusterer has 220,152 cells and 23,875 flops after route against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
   cycle.
-- M81 is waived: it changes the correlation end record only while that record is not valid. M13, M50, M61
-  and M78 are proved equivalent by proofs that run outside CI, and the proof of M61 covers the synthesized
-  logic only.
+- The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
+  wires between them. Before placement `make synth` shows negative hold at SRAM inputs, output ports and short
+  register paths (worst -0.998 ns at the slow corner), which the router's repair of each unit removes.
+- The routed boundary merger is proved equal to its RTL with an X of the RTL taken as a don't care, because the
+  read of its six-entry walk queue gives X at pointer values that reset never reaches.
+- M81 is waived: its proof ends without an answer on the end record. A bounded check of the sequencer alone
+  found that the waiting end record follows the kept bottom total, which would change the reported
+  `bottoms_unprocessed` if the bottom layer finished four crossings while one record waits. No test reaches
+  that case, and it is not shown whether the design can. M13, M50, M61 and M78 are proved equivalent by proofs
+  that run outside CI, and the proof of M61 covers the synthesized logic only.
+- `top/spy_resync` and `unit/edge_store_errors` fail in the Verilator build of `make coverage` and pass in the
+  project simulator: the first sees `id_mismatch` set in the header of its first frame, and in the second the RAM
+  probe sees no write to one edge store. The cause is not known.
 - The netlist upset run uses the project simulator, not Icarus as the requirements name: Icarus 13 was killed
   for lack of memory while it compiled the netlist of 4.3 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
-- `make coverage` does not pass and is not in CI: the top-level tests take too long in the coverage build to
-  run in full.
-- The whole design meets hold only unit by unit: before placement `make synth` shows negative hold at SRAM
-  inputs, output ports and short register paths (worst -0.998 ns at the slow corner), which the router's
-  repair of each unit removes.
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
 - The latency budget is stated for equal region offsets: with offsets of 15 and -16 side by side, a lane
   starts comparing late, though every crossing of `top/even_regions` stays within 700 cycles.
 - The body queue depth of 512 rests on the longest merge found, not on a proof.
-- `STATUS.mask_busy` and `STATUS.mask_refused` are seen set only in `unit/slow_ctrl`, because a `STATUS` read
-  over I2C takes longer than a held mask write.
-- `top/automask_clear_free` saw only one of the two outcomes that the specification allows.
+- `STATUS.mask_busy` and a refused `MASK_DATA` write are seen only in `unit/slow_ctrl`, because a `STATUS` read
+  or a second `MASK_DATA` write over I2C comes later than a held mask write is applied. A refused fetch is seen
+  at the top (`top/mask_fetch_refused`).
 - `top/sram_double_flips` checks a frame flagged by a fragment-store, cluster-store or table flip only up to
   the stage that was hit.
+- `hsl_correlator_lane` has about 660 lines of logic, over the house limit of about 600, and its setup slack
+  after route is +0.012 ns at the slow corner, on the OR of its voters' mismatch flags.
 
 ## Layout
 
