@@ -102,12 +102,12 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, `CNT_SEU` 39,998 | `make seu-full` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic, 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit; single flips corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: a sweep takes 4,096 cycles, one slot in 16 of each 256-word macro, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route by 21 of the 23 layout units. `hsl_correlator_lane` and `hsl_correlation_ctrl` miss setup at the slow corner by 1.489 ns and 1.682 ns (see Known issues). The whole design is timed only before placement, with ideal clocks: worst setup slack +1.082 ns at the slow corner and +4.722 ns at the fast corner | `make pnr-unit` for each unit of `PNR_UNITS`, `make synth` |
-| Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,315,509 cells, 656,122 flops and 247 SRAM macros (85.8 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,838 | `make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`, `make synth` |
+| Both corners close at 96 MHz | Met after route by every one of the 23 layout units, at worst +0.011 ns setup and +0.023 ns hold at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +1.128 ns at the slow corner and +4.725 ns at the fast corner | `make pnr PNR_JOBS=3`, `make synth` |
+| Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,388,332 cells, 673,075 flops and 247 SRAM macros (87.2 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,844 | `make pnr`, `make synth` |
 | Triplication survives synthesis | Met: 764 triplicated registers, 73,713 of 73,713 copy bits with a flop of their own in the synthesized netlist | `make gate-seu`, which runs the check of `make gate-tmr` first |
 | Netlist upset run, no output difference | Met: 200 upsets in triplicated flops of the synthesized netlist over a recorded case of 48,757 cycles, 106 frame words and 3 trailers, no difference. The same with the routed netlists of 20 layout units in their 40 instances and the rest in RTL | `make gate-seu`, `make gate-seu GATE_UNITS=...` |
 | Netlist from unknown state, every control output known after reset | Met: from unknown state every control output is known from the release of reset on and equal to the recording, for the synthesized netlist and for the 20 routed units | `make gate-reset`, `make gate-reset GATE_UNITS=...` |
-| Routed netlists equal to the RTL | 22 of the 23 layout units proved equal; the proof of `hsl_boundary_merger` ends without an answer. `make equiv-units` was not run on the current RTL | `make pnr-unit` |
+| Routed netlists equal to the RTL | Met: all 23 layout units proved equal, the boundary merger with an X of its RTL taken as a don't care (see Known issues). The nine synthesized units of `make equiv-units` proved equal | `make pnr`, `make equiv-units` |
 | 90% of lines and branches | Not measured on the current RTL (see Known issues) | `make coverage` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
