@@ -1502,7 +1502,7 @@ unit.
      - Result
      - Make target
    * - Every unit and top-level test on the default and reduced builds
-     - 163 passed, and the 4 tests of ``dv/tests/known_failures.txt`` failed on latency as listed there
+     - 170 passed, and the 4 tests of ``dv/tests/known_failures.txt`` failed on latency as listed there
      - ``make test``
    * - Proofs
      - 14 of 14 passed
