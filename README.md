@@ -135,9 +135,10 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
   `bottoms_unprocessed` if the bottom layer finished four crossings while one record waits. No test reaches
   that case, and it is not shown whether the design can. M13, M50, M61 and M78 are proved equivalent by proofs
   that run outside CI, and the proof of M61 covers the synthesized logic only.
-- `top/spy_resync` and `unit/edge_store_errors` fail in the Verilator build of `make coverage` and pass in the
-  project simulator: the first sees `id_mismatch` set in the header of its first frame, and in the second the RAM
-  probe sees no write to one edge store. The cause is not known.
+- `top/spy_resync` fails in the Verilator build of `make coverage` and passes in the project simulator. In the
+  first crossing after a resync that arrives while a spy segment is sent and no window is open, the design sets
+  `id_mismatch` in the frame header (`0x10210000` against the model's `0x10200000`). The cause is not known,
+  so it is not shown whether the design or the testbench is at fault.
 - The netlist upset run uses the project simulator, not Icarus as the requirements name: Icarus 13 was killed
   for lack of memory while it compiled the netlist of 4.3 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
