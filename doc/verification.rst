@@ -1341,10 +1341,13 @@ are exempted by name: ``hsl_ram_sp_tile.sv``, which holds only a macro instance,
 ``hsl_correlation.sv``, ``hsl_cluster_edges.sv`` and ``hsl_cluster_edge_column.sv``, which hold only instances
 and continuous assignments.
 
-The last run of ``make coverage`` on the current RTL, with 8 cores that other runs shared, ran 132 of the 169
-tests of the suite: every unit test, the 5 tests of the reduced build and 54 of the 91 tests of the default
-build. It took 1 hour 48 minutes of wall time with 3 simulations at once, 31 minutes of it in the first
-top-level build. 130 tests passed. The merged figures of the tests that ran are:
+``make coverage`` has not completed on the current RTL. The run that measured the figures below built every
+unit bench and the default top-level bench, but not the reduced one, and ran 140 of the 174 tests of the suite
+before it was stopped: every unit test and 67 top-level tests of the default build. 134 of them left data. The
+four known latency failures and two tests that fail only in this build stop with an error and leave none. The
+34 tests that did not run are the 5 tests of the reduced build and 29 of the default build, among them
+``spy_latency``, ``spy_resync``, ``register_map`` and ``swap_mid``. The merged figures of the tests with data
+are:
 
 .. list-table::
    :header-rows: 1
@@ -1353,8 +1356,8 @@ top-level build. 130 tests passed. The merged figures of the tests that ran are:
      - Lines
      - Branches
    * - ``rtl/back/``
-     - 100.0% (266 of 266)
-     - 99.6% (450 of 452)
+     - 100.0% (274 of 274)
+     - 99.8% (461 of 462)
    * - ``rtl/cluster/``
      - 100.0% (337 of 337)
      - 99.6% (512 of 514)
@@ -1363,32 +1366,27 @@ top-level build. 130 tests passed. The merged figures of the tests that ran are:
      - 100.0% (38 of 38)
    * - ``rtl/ctrl/``
      - 99.3% (147 of 148)
-     - 100.0% (104 of 104)
+     - 96.2% (100 of 104)
    * - ``rtl/front/``
      - 98.3% (114 of 116)
      - 98.6% (146 of 148)
    * - Total, with ``rtl/hsl_top_ctrl.sv``
-     - 99.7% (889 of 892)
-     - 99.5% (1,252 of 1,258)
+     - 99.7% (897 of 900)
+     - 99.3% (1,259 of 1,268)
 
-All 22 cover properties were hit. The 9 points not reached are three saturating counts that never reached their
-limit (``hsl_table_ctrl``, ``hsl_cluster_layer_ctrl`` and ``hsl_hit_stats``), the clear and forward arms of one
-``hsl_histogram`` register, the ``default`` arm of the I2C target's state machine, the arm of
-``hsl_crossing_ctrl`` where the watchdog timer has saturated, one ``hsl_correlation_ctrl`` conflict arm and one
-link test of ``hsl_cluster_edge_links``.
+All 24 cover properties were hit, ``ReadbackRestart`` and ``RepairDropped`` included. The 12 points not
+reached are three saturating counts that never reached their limit (``hsl_table_ctrl``,
+``hsl_cluster_layer_ctrl`` and ``hsl_hit_stats``), four arms of ``hsl_regbank`` that only the reduced build
+takes, the clear and forward arms of one ``hsl_histogram`` register, the ``default`` arm of the I2C target's
+state machine, the arm of ``hsl_crossing_ctrl`` where the watchdog timer has saturated and one link test of
+``hsl_cluster_edge_links``.
 
-The target did not pass. Two tests failed in the coverage build and pass in the simulator:
-
-* ``spy_resync`` (seed 45): the header of frame 0 reads ``0x10210000`` at cycle 16,921, with
-  ``id_mismatch`` set, where the model expects ``0x10200000``. It fails the same way with every Verilator
-  random-reset seed tried and with reset values of zero.
-* ``edge_store_errors`` (seed 37): the RAM probe sees no write to the edge store of layer 1, bus 4, last
-  column, so the planted errors are never applied.
-
-The other 37 tests did not run in the time available. They are 35 further tests of the default build, among
-them ``random_a``, ``full_load``, ``seu`` and the edge-column latency tests, and the two
-register map tests, which were added after the top-level bench was built.
-
+Two top-level tests fail in this build and pass in the simulator. In ``edge_store_errors`` the RAM probe sees
+no write to the edge store of layer 1, bus 4, last column, so the planted errors are never applied. In
+``edge_double_reuse`` three of the model's five stubs of frame 0 are missing with no drop counted. That test
+plants its errors through the same probe. ``spy_resync``, run alone in the same build, fails as well: the
+header of its first frame after a resync sent while a spy segment is sent reads ``0x10210000`` with
+``id_mismatch`` set, where the model expects ``0x10200000``.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
