@@ -135,7 +135,7 @@ is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
   `bottoms_unprocessed` if the bottom layer finished four crossings while one record waits. No test reaches
   that case, and it is not shown whether the design can. M13, M50, M61 and M78 are proved equivalent by proofs
   that run outside CI, and the proof of M61 covers the synthesized logic only.
-- `make coverage` has not completed on the final RTL: a full run takes about two and a half hours with three
+- `make coverage` has not completed on the final RTL: a full run is estimated at two to two and a half hours with three
   simulations at once, and 34 tests, the reduced build's among them, did not run. It is not in CI.
 - Three top-level tests fail in the Verilator build of `make coverage` and pass in the project simulator.
   `top/spy_resync` sets `id_mismatch` in the first frame after a resync sent while a spy segment is sent
