@@ -495,7 +495,8 @@ queues in the control and returns counted by arrival, was reviewed the same way 
      - None needed in the design: ``read_hold`` is set from the claim in the next cycle whatever the start
        does, so the lanes start with their reads held and ``abort`` follows a cycle later. A claim of a
        crossing whose end record was taken stops nothing. The note now defines the crossing being correlated.
-     - ``correlation_abort_timing``
+     - ``correlation_abort_timing`` for claims before the start and across the end record. No test places a
+       claim in the start cycle itself.
    * - R3
      - With ``REGION_OFFSET`` -16 in every region and ``BEND_WINDOW`` 15 a lane reads the whole tail band of its
        left neighbour from one SRAM before its first comparison, estimated at 85 cycles against the Window
