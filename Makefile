@@ -137,7 +137,7 @@ test: tools-check
 
 # The same tests built in Verilator, which also measures coverage
 test-verilator: tools-check
-	@dv/run_tests.sh --verilator
+	@dv/run_tests.sh --verilator $(TESTS)
 
 .PHONY: coverage
 

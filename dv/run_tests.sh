@@ -104,7 +104,9 @@ run_test() {
     if [[ -z $reason ]]; then
       take_slot
       start=$SECONDS
-      timeout "${SIM_TIMEOUT:-600}" "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+      # Let a failing check count and go on, as in the project simulator, so that the test reaches its
+      # verdict and a known failure still leaves coverage data
+      timeout "${SIM_TIMEOUT:-600}" "$binary" +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+1000 \
         "${extra[@]}" "${plusargs[@]}" >"$log" 2>&1 || status=$?
     fi
   elif [[ -f $out/$bench.args ]]; then

@@ -50,12 +50,13 @@
   // whose address gives the slot. A deeper group's word is then awaited by its address.
   task automatic edge_plant(input edge_error_t error, inout int slot, output bit planted);
     string path;
+    string side;
     logic [511:0] mask;
     int bus;
 
     bus = error.last ? EdgeBoundary - 1 : EdgeBoundary;
-    path = $sformatf("g_layer[%0d].,g_bus[%0d].,u_edges.,%s.u_column.u_rows.", error.layer, bus,
-                     error.last ? "g_last" : "g_first");
+    side = error.last ? string'("g_last") : string'("g_first");
+    path = $sformatf("g_layer[%0d].,g_bus[%0d].,u_edges.,%s.u_column.u_rows.", error.layer, bus, side);
     mask = error.kind == 1 ? 512'(1) << (5 + error.group) : (512'(1) << 3) | (512'(1) << (20 + error.group));
     planted = 1'b0;
 
