@@ -39,15 +39,19 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 
 ## Documents
 
-| Document | Content |
-|---|---|
-| `doc/interface.rst` | Specification of the ports, crossings, data rules, frame, registers and reset |
-| `doc/front_end.rst`, `doc/clusterer.rst`, `doc/correlator.rst`, `doc/table_and_frame.rst`, `doc/slow_control.rst` | Design notes of the units |
-| `doc/layout.rst` | Layout units, their budgets and the layout result of every unit |
-| `doc/verification.rst` | Test plan, testbench and results |
-| `doc/design_review.rst` | Review findings and the tests that cover them |
-| `sw/hsl_regs.h` | Register header for software |
-| `tools/README.rst` | The tools that run each step, and their versions |
+| Document | File | Content |
+|---|---|---|
+| Herschel-BIB interface specification | `doc/interface.rst` | Ports, crossings, data rules, frame, registers and reset |
+| Front end | `doc/front_end.rst` | Design note of crossing control, intake, masking, time correction and histograms |
+| Clusterer design note | `doc/clusterer.rst` | Design note of the clusterers and boundary mergers |
+| Cluster stores and stub correlator | `doc/correlator.rst` | Design note of the stores and correlator lanes |
+| Acceptance table, stub packer and framer | `doc/table_and_frame.rst` | Design note of the table, packer, framer and spy readout |
+| Slow control | `doc/slow_control.rst` | Design note of the I2C target, registers and counters |
+| Layout by units | `doc/layout.rst` | Layout units, their budgets and the layout result of every unit |
+| Verification plan | `doc/verification.rst` | Test plan, testbench and results |
+| Design review | `doc/design_review.rst` | Review findings, their fixes and the tests named for them |
+| Register header | `sw/hsl_regs.h` | Register addresses and fields for software |
+| Tools | `tools/README.rst` | The tools that run each step, and their versions |
 
 ## Building and testing
 
@@ -87,13 +91,13 @@ These targets run on their own, outside CI:
 `make gate-seu` and `make gate-reset` take the netlist of `make synth`, or with `GATE_UNITS="UNIT[:NAME=VALUE]..."`
 the routed netlists of the named units in place of their RTL. The design is too large for the layout flow on
 one machine, so `make pnr` lays it out unit by unit from one configuration and one SDC (`syn/pnr/`,
-`syn/hsl_unit.sdc`), and every module that holds logic lies in one of its units (`doc/layout.rst`).
+`syn/hsl_unit.sdc`), and every module that holds logic lies in one of its units (see Units in Layout by units).
 
 ## Measured results
 
 Every figure was measured on the current RTL. Latency is counted from the cycle in which the last hit of the
 crossing is on the pins to the last trailer word, with `IDLE_CLOSE` set to 8. The layout result of every unit
-is in `doc/layout.rst`, and the results by test in `doc/verification.rst`.
+is in Layout by units under Results, and the results by test in the Verification plan under Results.
 
 | Target | Figure | Make target |
 |---|---|---|
