@@ -50,8 +50,8 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 | Layout by units | `doc/layout.rst` | Layout units, their budgets and the layout result of every unit |
 | Verification plan | `doc/verification.rst` | Test plan, testbench and results |
 | Design review | `doc/design_review.rst` | Review findings, their fixes and the tests named for them |
-| Register header | `sw/hsl_regs.h` | Register addresses and fields for software |
-| Tools | `tools/README.rst` | The tools that run each step, and their versions |
+| Herschel-BIB register map | `sw/hsl_regs.h` | Register addresses and fields for software |
+| Tool bindings | `tools/README.rst` | The tools that run each step, and their versions |
 
 ## Building and testing
 
@@ -102,12 +102,12 @@ is in Layout by units under Results, and the results by test in the Verification
 | Target | Figure | Make target |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 639 with the spy sampling every crossing, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`) |
+| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 902 with 472 stubs in back-to-back crossings of that kind, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 639 with the spy sampling every crossing, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load. `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles (see Known issues) | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, `CNT_SEU` 39,998 | `make seu-full` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic, 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit; single flips corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
-| Every active table word scrubbed within 32,768 cycles at full lookup load | Met: a sweep takes 4,096 cycles, one slot in 16 of each 256-word macro, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
+| Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Met after route by every one of the 23 layout units, at worst +0.011 ns setup and +0.023 ns hold at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +1.128 ns at the slow corner and +4.725 ns at the fast corner | `make pnr PNR_JOBS=3`, `make synth` |
-| Area within the architecture's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,388,332 cells, 673,075 flops and 247 SRAM macros (87.2 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,844 | `make pnr`, `make synth` |
+| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,388,332 cells, 673,075 flops and 247 SRAM macros (87.2 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,844 | `make pnr`, `make synth` |
 | Triplication survives synthesis | Met: 764 triplicated registers, 73,713 of 73,713 copy bits with a flop of their own in the synthesized netlist | `make gate-seu`, which runs the check of `make gate-tmr` first |
 | Netlist upset run, no output difference | Met: 200 upsets in triplicated flops of the synthesized netlist over a recorded case of 48,757 cycles, 106 frame words and 3 trailers, no difference. The same with the routed netlists of 20 layout units in their 40 instances and the rest in RTL | `make gate-seu`, `make gate-seu GATE_UNITS=...` |
 | Netlist from unknown state, every control output known after reset | Met: from unknown state every control output is known from the release of reset on and equal to the recording, for the synthesized netlist and for the 20 routed units | `make gate-reset`, `make gate-reset GATE_UNITS=...` |
@@ -125,7 +125,7 @@ is in Layout by units under Results, and the results by test in the Verification
   store region one per cycle. `top/edge_columns_overflow_latency` (904 cycles), `top/edge_columns_back_to_back`
   (902) and `top/edge_density_random_latency` (889) fail for the same reason and are listed known failures.
   Meeting 700 needs about four clusters per cycle from the flush into the store, which is not built.
-- The design misses the architecture's area budget: 4,388,332 cells before placement against 2.5 million, and
+- The design misses the specification's area budget: 4,388,332 cells before placement against 2.5 million, and
   one inner clusterer has 220,152 cells and 23,875 flops after route against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
   cycle.
@@ -147,7 +147,7 @@ is in Layout by units under Results, and the results by test in the Verification
   edge store, and `top/edge_double_reuse`, which plants its errors through the same probe, misses three stubs
   with no drop counted. The causes are not known, so it is not shown whether the design or the testbench is at
   fault.
-- The netlist upset run uses the project simulator, not Icarus as the requirements name: Icarus 13 was killed
+- The netlist upset run uses the project simulator, not Icarus Verilog as specified: Icarus 13 was killed
   for lack of memory while it compiled the netlist of 4.3 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
@@ -159,6 +159,9 @@ is in Layout by units under Results, and the results by test in the Verification
   at the top (`top/mask_fetch_refused`).
 - `top/sram_double_flips` checks a frame flagged by a fragment-store, cluster-store or table flip only up to
   the stage that was hit.
+- Some cases have no test: those listed under Not covered in the Verification plan, a correlator claim in
+  the cycle of the crossing's start itself, an abort that meets a bottom double error and the error counts of a
+  displaced read (Design review, Correlator read protocol, R2, R4 and R5), and I2C fast mode plus.
 - `hsl_correlator_lane` has about 660 lines of logic, over the house limit of about 600, and its setup slack
   after route is +0.012 ns at the slow corner, on the OR of its voters' mismatch flags.
 
