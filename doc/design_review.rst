@@ -288,7 +288,8 @@ with its failing case. Tests are named by their folder under ``dv/unit/`` or the
        flow on a 24 GB machine.
      - High
      - Plain line-buffer storage, merges in the open-cluster table, edge stores and body queues in SRAM, and a
-       budget of 80,000 cells and 12,000 flops per clusterer. The budget is still missed (see the README).
+       budget of 80,000 cells and 12,000 flops per clusterer. The budget is missed, as the README's Known
+       issues state.
      - ``make synth-unit UNIT=hsl_cluster_layer``
    * - P2
      - With one column-parity bit per stored row, a row two columns back looks current, so a hit joins a
@@ -428,7 +429,7 @@ table.
        so it fails by 0.167 ns before any wire, where the constraints promise 0.417 ns for the wire.
      - Medium
      - The unit constraints give outputs 5.5 ns and inputs 5.0 ns, which add up to the cycle less the
-       uncertainty plus 0.333 ns for the wire, and every unit was laid out again on them.
+       uncertainty plus 0.333 ns for the wire, and every unit is laid out on them.
      - ``make pnr``
    * - L2
      - While the block is stopped, a swap arrives at the table in the last cycle in which ``readback_busy``
@@ -453,8 +454,8 @@ table.
      - ``counter_clear_events``
    * - L4
      - The measured column of the latency table does not add up. Its stage rows give 680 cycles, its Total row
-       682, and crossing 1 of ``even_regions_wide_latency`` ends 684 cycles after its last hit on the current
-       design. The budget column adds up to 693, which is within the 700 of the specification.
+       682, and crossing 1 of ``even_regions_wide_latency`` ends 684 cycles after its last hit.
+       The budget column adds up to 693, which is within the 700 of the specification.
      - Low
      - The table gives the budget of every stage and the measured total of that crossing only.
      - ``even_regions_wide_latency``
@@ -467,7 +468,8 @@ Correlator read protocol
 ------------------------
 
 The registered read protocol between the correlator lanes and the correlation control, with credits, request
-queues in the control and returns counted by arrival, was reviewed the same way from its design note.
+queues in the control and returns counted by arrival, was reviewed the same way from its description in Cluster stores and
+stub correlator.
 
 .. list-table::
    :header-rows: 1
@@ -484,7 +486,8 @@ queues in the control and returns counted by arrival, was reviewed the same way 
        and enter the next crossing's window as false candidates.
      - High
      - None needed in the design: ``start`` and ``abort`` empty the bottom, head copy and top queues, the
-       bounds stages, the head register and the window. The note now says so.
+       bounds stages, the head register and the window. Cluster stores and stub correlator
+       says so.
      - ``correlation``, ``aborted_correlation``, every top-level test of consecutive crossings
    * - R2
      - A claim arrives in the cycle in which the control decides ``start`` for the claimed crossing, or two
@@ -494,7 +497,8 @@ queues in the control and returns counted by arrival, was reviewed the same way 
      - High
      - None needed in the design: ``read_hold`` is set from the claim in the next cycle whatever the start
        does, so the lanes start with their reads held and ``abort`` follows a cycle later. A claim of a
-       crossing whose end record was taken stops nothing. The note now defines the crossing being correlated.
+       crossing whose end record was taken stops nothing. Cluster stores and stub correlator defines the
+       crossing being correlated.
      - ``correlation_abort_timing`` for claims before the start and across the end record. No test places a
        claim in the start cycle itself.
    * - R3
@@ -516,6 +520,6 @@ queues in the control and returns counted by arrival, was reviewed the same way 
        not named among the gates that no unit times, and a read that a write displaces had no stated error
        count.
      - Low
-     - The layout note names the gate. A displaced read returns nothing and counts no error, which the note
-       now says.
+     - Layout by units names the gate. A displaced read returns nothing and counts no error, as Cluster stores
+       and stub correlator states.
      - ``make pnr`` for the gate. No test checks the error counts of a displaced read.
