@@ -305,7 +305,7 @@ Tests
 -----
 
 Each top-level test is a file in ``dv/tests/cases`` with a fixed seed, and ``make test`` runs every one. ``R``
-and the other letters with numbers refer to the findings of ``doc/design_review.rst``.
+and the other letters with numbers refer to the findings in Design review.
 
 
 Start-up, reset and random traffic
@@ -1269,8 +1269,8 @@ several bands. Its window crossings place 32 and 33 tops of one band in one bott
 once on its two ends with as many tops one half-pixel outside, so a reach wider than the specification's shows
 up as a drop in a crossing that is not window limited.
 
-The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see
-``dv/tests/README.rst``).
+The full upset run of 20,000 flips is the ``seu`` test with ``+seu_count=20000``. It runs outside CI (see the Tests
+guide in ``dv/tests/``).
 
 Cover points
 ------------
@@ -1320,16 +1320,16 @@ The table names the test aimed at each.
 Proofs and mutants
 ------------------
 
-``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/README.rst``: SECDED correction and detection at
+``make formal`` runs the SymbiYosys proofs listed in the Formal proofs guide in ``dv/formal/``: SECDED correction and detection at
 every data width in use, voter self-correction, swap only at a crossing boundary and packer conservation. Each
 property is also written as a concurrent assertion and checked in simulation. ``make mutants`` runs the
-one-line faults of ``dv/mutants/mutants.tsv`` as ``dv/mutants/README.rst`` describes.
+one-line faults of ``dv/mutants/mutants.tsv`` as the Mutation tests guide in ``dv/mutants/`` describes.
 
 Coverage
 --------
 
 ``make coverage`` builds every unit bench and both top-level benches in Verilator, runs every test of the suite
-and merges the results into one report, which ``dv/coverage/README.rst`` describes. It fails on a test that did
+and merges the results into one report, which the Coverage guide in ``dv/coverage/`` describes. It fails on a test that did
 not run, did not pass or left no data, on a line or branch figure under 90%, and on a cover property that was
 not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and ``--report`` reports on what was
 collected so far. The target runs outside CI, because a full run takes several hours with 3 simulations at
@@ -1489,7 +1489,7 @@ which lets the netlist hold any value wherever the RTL holds X.
 Results
 -------
 
-The figures of the requirements' targets are in the README. This section gives the results by test and by
+The figures of the specification's targets are in the README under Measured results. This section gives the results by test and by
 unit.
 
 .. list-table::
@@ -1514,7 +1514,7 @@ Latency
 ~~~~~~~
 
 Latency is counted from the cycle in which the last hit of a crossing is on the pins to its last trailer
-word, with ``IDLE_CLOSE`` set to 8.
+word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1558,7 +1558,7 @@ word, with ``IDLE_CLOSE`` set to 8.
 Layout
 ~~~~~~
 
-The layout note (``doc/layout.rst``) gives the row that ``make pnr-unit`` prints for every unit of
+Layout by units gives, under Results, the row that ``make pnr-unit`` prints for every unit of
 ``PNR_UNITS``, with its setup and hold slack at both corners, router DRC and antenna violations and the result
 of the equivalence proof of its routed netlist.
 
@@ -1595,7 +1595,7 @@ Equivalence
    * - Every unit of ``make equiv-units``
      - 9 of 9 proved equal, in 4 minutes 10 seconds
    * - Every unit of ``make pnr``
-     - 23 of 23 routed netlists proved equal (``doc/layout.rst``)
+     - 23 of 23 routed netlists proved equal (Layout by units, Results)
 
 
 Not covered
