@@ -11,7 +11,7 @@ and the proof holds. You can run one unit with ``make pnr-unit PNR_UNIT=UNIT[:NA
 ``make pnr`` runs every unit even after one has failed, prints the rows of all units at the end and fails if
 any unit misses or has no complete row. ``PNR_JOBS`` units are laid out side by side (default 1), each on
 ``PNR_CORES`` cores, and the largest units (``PNR_FIRST``) are started first, so that they overlap. Two units at
-a time on two cores each took about 5 GB together at their peak.
+a time on two cores each take about 5 GB together at their peak.
 
 Budgets between units
 ---------------------
@@ -124,305 +124,6 @@ the end of the proof, with two other units running beside it. Every net of every
      - DRC, antenna
      - Equal
      - Time (s)
-   * - ``hsl_front_layer:Layer=1``
-     - 167,521
-     - 27,745
-     - 8
-     - 7.8544
-     - 51.7
-     - +0.402 / 0
-     - +3.016 / 0
-     - +0.393 / 0
-     - +0.117 / 0
-     - 0, 0
-     - yes
-     - 300
-   * - ``hsl_clusterer:Bus=0,NumBanks=2``
-     - 195,765
-     - 20,892
-     - 2
-     - 5.4958
-     - 53.4
-     - +0.067 / 0
-     - +2.756 / 0
-     - +0.459 / 0
-     - +0.134 / 0
-     - 0, 0
-     - yes
-     - 469
-   * - ``hsl_clusterer:Bus=3,NumBanks=2``
-     - 220,152
-     - 23,875
-     - 3
-     - 6.3959
-     - 53.0
-     - +0.011 / 0
-     - +2.690 / 0
-     - +0.023 / 0
-     - +0.104 / 0
-     - 0, 0
-     - yes
-     - 507
-   * - ``hsl_front_layer:Layer=0``
-     - 166,824
-     - 27,745
-     - 8
-     - 7.8461
-     - 51.4
-     - +0.261 / 0
-     - +2.949 / 0
-     - +0.534 / 0
-     - +0.123 / 0
-     - 0, 0
-     - yes
-     - 312
-   * - ``hsl_clusterer:Bus=7,NumBanks=2``
-     - 151,385
-     - 16,081
-     - 1
-     - 4.3446
-     - 52.9
-     - +0.046 / 0
-     - +2.683 / 0
-     - +0.449 / 0
-     - +0.147 / 0
-     - 0, 0
-     - yes
-     - 358
-   * - ``hsl_cluster_store:Layer=1``
-     - 142,148
-     - 22,818
-     - 16
-     - 6.7012
-     - 53.0
-     - +0.325 / 0
-     - +2.941 / 0
-     - +0.444 / 0
-     - +0.141 / 0
-     - 0, 0
-     - yes
-     - 329
-   * - ``hsl_reset_sync``
-     - 33
-     - 6
-     - 0
-     - 0.0225
-     - 5.1
-     - +2.019 / 0
-     - +3.558 / 0
-     - +0.597 / 0
-     - +0.221 / 0
-     - 0, 0
-     - yes
-     - 45
-   * - ``hsl_top_ctrl``
-     - 1,076
-     - 139
-     - 0
-     - 0.0576
-     - 45.7
-     - +2.066 / 0
-     - +3.577 / 0
-     - +0.229 / 0
-     - +0.213 / 0
-     - 0, 0
-     - yes
-     - 43
-   * - ``hsl_correlator_lane``
-     - 126,049
-     - 16,430
-     - 0
-     - 3.6749
-     - 53.2
-     - +0.012 / 0
-     - +2.716 / 0
-     - +0.293 / 0
-     - +0.116 / 0
-     - 0, 0
-     - yes
-     - 278
-   * - ``hsl_crossing_ctrl``
-     - 12,991
-     - 2,392
-     - 0
-     - 0.4419
-     - 56.6
-     - +0.911 / 0
-     - +3.329 / 0
-     - +0.195 / 0
-     - +0.190 / 0
-     - 0, 0
-     - yes
-     - 57
-   * - ``hsl_histogram_ctrl``
-     - 461
-     - 64
-     - 0
-     - 0.0203
-     - 60.4
-     - +0.942 / 0
-     - +3.122 / 0
-     - +0.251 / 0
-     - +0.223 / 0
-     - 0, 0
-     - yes
-     - 43
-   * - ``hsl_slow_ctrl``
-     - 15,063
-     - 2,382
-     - 0
-     - 0.4857
-     - 55.7
-     - +0.080 / 0
-     - +2.757 / 0
-     - +0.255 / 0
-     - +0.169 / 0
-     - 0, 0
-     - yes
-     - 64
-   * - ``hsl_spy``
-     - 5,686
-     - 649
-     - 2
-     - 0.8650
-     - 47.8
-     - +0.304 / 0
-     - +2.841 / 0
-     - +0.244 / 0
-     - +0.123 / 0
-     - 0, 0
-     - yes
-     - 67
-   * - ``hsl_cluster_body_queue``
-     - 7,882
-     - 869
-     - 2
-     - 0.4800
-     - 60.0
-     - +0.308 / 0
-     - +2.831 / 0
-     - +0.231 / 0
-     - +0.127 / 0
-     - 0, 0
-     - yes
-     - 61
-   * - ``hsl_cluster_body_stage``
-     - 588
-     - 104
-     - 0
-     - 0.0232
-     - 84.1
-     - +2.211 / 0
-     - +3.636 / 0
-     - +0.238 / 0
-     - +0.204 / 0
-     - 0, 0
-     - yes
-     - 53
-   * - ``hsl_boundary_merger:NumBanks=2``
-     - 25,570
-     - 3,701
-     - 4
-     - 1.6494
-     - 51.2
-     - +0.879 / 0
-     - +3.072 / 0
-     - +0.184 / 0
-     - +0.166 / 0
-     - 0, 0
-     - yes
-     - 129
-   * - ``hsl_cluster_layer_ctrl``
-     - 7,936
-     - 911
-     - 0
-     - 0.1960
-     - 70.7
-     - +0.638 / 0
-     - +2.993 / 0
-     - +0.241 / 0
-     - +0.168 / 0
-     - 0, 0
-     - yes
-     - 60
-   * - ``hsl_table_lane``
-     - 10,618
-     - 874
-     - 8
-     - 1.2818
-     - 48.8
-     - +0.167 / 0
-     - +2.764 / 0
-     - +0.051 / 0
-     - +0.162 / 0
-     - 0, 0
-     - yes
-     - 81
-   * - ``hsl_table_ctrl``
-     - 5,421
-     - 428
-     - 0
-     - 0.1338
-     - 66.0
-     - +0.102 / 0
-     - +2.758 / 0
-     - +0.257 / 0
-     - +0.165 / 0
-     - 0, 0
-     - yes
-     - 75
-   * - ``hsl_correlation_ctrl``
-     - 56,165
-     - 10,202
-     - 0
-     - 2.8900
-     - 34.9
-     - +0.340 / 0
-     - +2.928 / 0
-     - +0.233 / 0
-     - +0.092 / 0
-     - 0, 0
-     - yes
-     - 165
-   * - ``hsl_framer``
-     - 16,545
-     - 2,587
-     - 0
-     - 0.5063
-     - 58.4
-     - +0.859 / 0
-     - +3.078 / 0
-     - +0.204 / 0
-     - +0.184 / 0
-     - 0, 0
-     - yes
-     - 88
-   * - ``hsl_packer_stage``
-     - 21,926
-     - 2,885
-     - 3
-     - 1.1374
-     - 54.0
-     - +0.438 / 0
-     - +2.869 / 0
-     - +0.402 / 0
-     - +0.069 / 0
-     - 0, 0
-     - yes
-     - 102
-   * - ``hsl_cluster_store:Layer=0``
-     - 34,603
-     - 5,110
-     - 16
-     - 3.5396
-     - 49.6
-     - +0.755 / 0
-     - +3.021 / 0
-     - +0.105 / 0
-     - +0.098 / 0
-     - 0, 0
-     - yes
-     - 565
    * - ``hsl_reset_sync``
      - 33
      - 6
@@ -730,9 +431,9 @@ Margins
 Every unit meets setup and hold at both corners. The thinnest setup margins at the slow corner are those of the
 inner clusterer (+0.011 ns, ``hsl_clusterer:Bus=3,NumBanks=2``) and the correlator lane (+0.012 ns, on the OR of
 its voters' mismatch flags). The lanes and the correlation control exchange requests, marks, start, abort and
-read results only from flops, as the correlator's design note describes under Lane reads, so no path crosses
+read results only from flops, as Cluster stores and stub correlator describes under Lane reads, so no path crosses
 between the two units within a cycle.
 
 The routed boundary merger is proved with an X of its RTL taken as a don't care, for the reason given in the
-test plan under Equivalence of unit netlists. Every other unit is proved with the X of its RTL matched by any
+Verification plan under Equivalence of unit netlists. Every other unit is proved with the X of its RTL matched by any
 value.
