@@ -643,7 +643,8 @@ Rules settled in the design
 Measured figures
 ----------------
 
-The figures below come from the cluster layer unit test (seeds 1 to 3).
+The figures below are measured by ``make test`` in the cluster layer unit test (``unit/cluster_layer``, seeds 1
+to 3).
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +679,7 @@ Bringing the last trailer of ``top/edge_columns_latency`` within 700 cycles need
 
 ``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
 apart. One clusterer of buses 1 to 6, which has both edge columns, has 178,068 to 178,586 cells and 23,783
-flops, against the architecture's budget of 80,000 cells and 12,000 flops. Its worst path, estimated at
+flops, against the specification's budget of 80,000 cells and 12,000 flops. Its worst path, estimated at
 -1.35 ns, runs from the column flags of the label stage through the overflow test into the close groups of the
 open table. The layouts of ``make pnr`` time the clusterers after route.
 
@@ -715,8 +716,7 @@ held segment, and the second step of the held segment. The writes of the array c
 and the scan's own write-back, so no path runs from the record stage into the array.
 
 A row of the open group waits in the write buffer until a later group starts or the column is sealed, so the
-last-column scan can end a run only once the column has moved one group past it. The delays from ``last_i`` to
-``done_o`` measured below did not change.
+last-column scan can end a run only once the column has moved one group past it.
 
 The first-column and last-column rows of each clusterer and the two stores of each merger (256 words per
 bank) are kept per crossing bank. A right store uses only its first 64 words per bank, since first-column
