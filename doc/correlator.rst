@@ -434,7 +434,8 @@ before the first comparison. The own lane's first 32 body clusters come from the
 stream reads the tail band, so the window fill lasts about as long as the longer of the two. The smoke test runs
 a dense lane with 256 tops near the right edge of region 0, then 192 tops and 256 bottom clusters in region 1,
 each bottom with two candidates, a bend window of 2, a row tolerance of 511 and the table always ready. At that
-bend window the tops of region 0 lie outside the tail band, so the lane reads none of them:
+bend window the tops of region 0 lie outside the tail band, so the lane reads none of them. ``make test``
+measures these figures in ``unit/corr_smoke``:
 
 .. list-table::
    :header-rows: 1

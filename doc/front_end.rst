@@ -259,7 +259,7 @@ one cycle later.
 Tests
 -----
 
-Four unit testbenches cover the front end. ``front_crossing`` drives the crossing controller with directed
+The front end has four unit testbenches. ``front_crossing`` drives the crossing controller with directed
 fast-command sequences and checks every slot, tag and event against the rules of the specification.
 ``front_layer`` drives one front layer through the crossing controller with random crossings and directed
 cases, and compares every hit, end marker and accounting record with a reference model inside the

@@ -28,7 +28,7 @@ before them, far more than 12 cycles.
 
 The target samples SDA at the filtered SCL rising edge and changes its own SDA output only after a
 filtered SCL falling edge, about seven cycles (75 ns) after the edge on the pin. Standard mode and fast
-mode are both covered. Fast mode plus has not been tested.
+mode are both run in ``unit/slow_ctrl``. Fast mode plus has not been tested.
 
 You address a register as the specification describes. The following points complete it.
 
@@ -131,7 +131,7 @@ delay are single flops. An upset there lasts one cycle, which the glitch filter 
 Verification
 ------------
 
-Two unit testbenches cover the block. ``dv/unit/slow_ctrl`` drives a default build at address 0x48 and
+The block has two unit testbenches. ``dv/unit/slow_ctrl`` drives a default build at address 0x48 and
 a reduced build at 0x49 on one bus, with an I2C controller model and models of the mask lanes and
 time-correction tables. It checks reset values, every RW register by single and burst writes,
 configuration outputs and clamps, burst reads, current-address reads, NACK, STOP and repeated START in
