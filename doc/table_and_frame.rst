@@ -171,7 +171,7 @@ Stub packer
 -----------
 
 The packer takes at most two stubs per cycle from the lanes, round robin. The first lane from the pointer with
-any stub is taken; when it offers a single stub, the next lane that also offers a single stub is taken with
+any stub is taken. When it offers a single stub, the next lane that also offers a single stub is taken with
 it. Each admitted stub is SECDED encoded (32 + 7 bits) into a staging area of eight stubs. The buffer is one
 single-port RAM of 256 words of four stubs. Even cycles give the port to writes and odd cycles to reads, and
 either side may use a cycle the other leaves idle. A partly filled word is written as soon as a write cycle
