@@ -7,7 +7,7 @@ comparison, the head copy, the auto-mask rule, the fragment store code, the stor
 storage, the body queues and the layout units) was reviewed the same way, and the RTL was read against the
 specification once every unit ran at the top level. The tables below keep the faults that were shown, each
 with its failing case. Tests are named by their folder under ``dv/unit/`` or their case file under
-``dv/tests/cases/``, and all of them run in ``make test``.
+``dv/tests/cases/`` and run in ``make test``. Other runs are named by their make target.
 
 .. list-table::
    :header-rows: 1
