@@ -180,12 +180,122 @@
     sb.check_reject_counters();
   endtask
 
+  // Clearing run_enable inside a window closes it at once and the crossing finishes normally. The
+  // words after the stop, fast commands while stopped and a swap left pending follow the rules of a
+  // stopped block.
+  task automatic test_stop_mid_window();
+    localparam int EarlyEnd = 110;
+    localparam int LateStart = 320;
+    localparam int Cycles = 500;
+    localparam int StopEnd = 265;
+    int handle;
+    int write_cycles;
+    int stop_offset;
+    int status_stopped;
+    longint started;
+    xing_opts_t opts;
+
+    options_to_model();
+    bring_up();
+    hm_require_exact(1);
+    load_table(0);
+    spy_setup(1'b1, 0, 2, 0);
+    run_random(1);
+    hits.idle_cycles(200);
+
+    // Time a CONTROL write, so that the stop can be placed inside the window
+    started = cycle;
+    set_control(1'b1, 1'b0);
+    write_cycles = int'(cycle - started);
+    $display("tb: a CONTROL write takes %0d cycles", write_cycles);
+
+    // Early words, then a gap that holds the stop, then words that the stop leaves out of window
+    handle = gen_crossing(40, 5, 5, 2, 60, 0, EarlyEnd);
+    for (int index = 0; index < Cycles - LateStart; index++) begin
+      int col;
+      int row;
+      col = 128 + index / 3;
+      row = 60 + (index % 3) * 40;
+      push_hit(handle, 0, LateStart + index, col, row, 40, 6);
+      push_hit(handle, 1, LateStart + index, col, row, 40, 6);
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      int bus;
+      bus = lane % BusesPerLayer;
+      if (bus != 2) push_hit(handle, lane / BusesPerLayer, LateStart + 7 + lane, bus * 64 + 20, 9, 40, 6);
+    end
+    opts = xing_defaults(Cycles);
+    opts.follows = 1'b0;
+    opts.swap_at = 40;
+    // The model closes the window where the early words end, the earliest cycle the stop can
+    // land, so the driver must not close it
+    opts.late_at = 1 << 30;
+    // The write outlasts a window, so it starts before the crossing and ends in the gap
+    fork
+      begin
+        hits.idle_cycles(write_cycles - StopEnd);
+        hits.run_crossing(handle, opts);
+      end
+      begin
+        set_control(1'b0, 1'b0);
+        stop_offset = int'(cycle - started);
+      end
+      begin
+        @(hits.xing_started);
+        started = cycle;
+        @(posedge clk);
+        hm_xing_close(handle, EarlyEnd, 0);
+      end
+    join
+    $display("tb: stop write ended at offset %0d, early words end at %0d, late words start at %0d",
+             stop_offset, EarlyEnd, LateStart);
+    if (stop_offset < EarlyEnd + 10 * i2c.half || stop_offset > LateStart) begin
+      fail($sformatf("the stop write ended at offset %0d, outside the gap between the early and late words",
+                     stop_offset));
+    end
+    sb.drain();
+    if (!hm_swap_pending()) fail("the model holds no pending swap after the stop");
+    status_stopped = (1 << StatusInitDone) | (1 << StatusSwapPending) | (hm_bank_select() << StatusBankSelect);
+    i2c.reg_check(RegStatus, status_stopped, "STATUS after the stop");
+
+    // Start, calibration, swap and invalid commands while stopped are ignored
+    $display("tb: a crossing with commands while stopped");
+    handle = gen_crossing(40, 5, 5, 2, 60);
+    opts = xing_defaults(640);
+    opts.model = 1'b0;
+    opts.follows = 1'b0;
+    opts.cal_at = 20;
+    opts.swap_at = 30;
+    opts.invalid_at = 40;
+    opts.invalid_word = fcmd_word(3'b001, 4'd0);
+    hits.run_crossing(handle, opts);
+    hm_xing_discard(handle, 1);
+    hits.idle_cycles(100, 2);
+    i2c.reg_check(RegStatus, status_stopped, "STATUS after commands while stopped");
+    i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+    i2c.reg_check_model(RegCntSwapIgnored, "CNT_SWAP_IGNORED");
+
+    // Run again: the pending swap applies to the first crossing, which has no calibration flag
+    $display("tb: run again with the swap still pending");
+    set_control(1'b1, 1'b0);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
+    run_random(2);
+    spy_drain();
+    spy_check_registers();
+    sb.check_reject_counters();
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+    i2c.reg_check(RegStatus, (1 << StatusInitDone) | (1 << StatusRunning) | (hm_bank_select() << StatusBankSelect),
+                  "STATUS at the end");
+    report_checks("stop_mid_window");
+  endtask
+
   task automatic run_config_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "time_corr_burst": test_time_corr_burst();
       "watchdog_lowered": test_watchdog_lowered();
       "mask_fetch_refused": test_mask_fetch_refused();
+      "stop_mid_window": test_stop_mid_window();
       default: found = 1'b0;
     endcase
   endtask
