@@ -111,11 +111,68 @@
     sb.drain();
   endtask
 
+  // Counters driven past 65,535 hold there, and a counter clear starts them again from zero
+  task automatic test_counter_saturation();
+    localparam int WindowCycles = 8200;
+    localparam int InvalidWords = 65600;
+    localparam int ParityCrossings = 17;
+    logic [7:0] invalid[$];
+
+    bring_up();
+
+    // Words on every bus in every cycle while no window is open
+    $display("tb: %0d cycles of out-of-window words on all %0d buses", WindowCycles, NumLanes);
+    hits.idle_cycles(WindowCycles, NumLanes);
+    sb.check_reject_counters();
+
+    // One invalid fast command per cycle
+    $display("tb: %0d invalid fast commands", InvalidWords);
+    for (int index = 0; index < InvalidWords; index++) invalid.push_back(fcmd_word(3'b001, 4'd0));
+    fcmd.send(invalid, 1'b1);
+    i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+
+    // Crossings of 512 parity errors on every bus, 4,096 a layer each
+    $display("tb: %0d crossings of parity errors on every bus", ParityCrossings);
+    for (int crossing = 0; crossing < ParityCrossings; crossing++) begin
+      int handle;
+      handle = hm_xing_new();
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        int bus;
+        bus = lane % BusesPerLayer;
+        for (int offset = 0; offset < 512; offset++) begin
+          hm_xing_push(handle, lane, offset,
+                       hm_hit_word(bus * 64 + offset / 8, (offset % 8) * 32 + crossing, 30, 5) ^ 32'h1);
+        end
+      end
+      hits.run_crossing(handle, xing_defaults(640));
+    end
+    run_random(1);
+    sb.drain();
+    sb.check_reject_counters();
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+
+    // A clear brings every counter back to zero, and they count again
+    $display("tb: clear the counters");
+    set_control(1'b1, 1'b0, 1'b0, 1'b1);
+    sb.check_reject_counters();
+    i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+    invalid = {fcmd_word(3'b010, 4'd0), fcmd_word(3'b100, 4'd0)};
+    fcmd.send(invalid, 1'b1);
+    hits.idle_cycles(100, 4);
+    run_random(1);
+    sb.drain();
+    sb.check_reject_counters();
+    i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+  endtask
+
   task automatic run_register_test(input string name, output bit found);
     found = 1'b1;
     case (name)
       "register_map": test_register_map();
       "register_clamp": test_register_clamp();
+      "counter_saturation": test_counter_saturation();
       default: found = 1'b0;
     endcase
   endtask
