@@ -415,6 +415,28 @@
     $display("tb: dense_edge: latency from last hit to the end of the trailer: %0d cycles", hm_latency_max());
   endtask
 
+  // RT_EDGE programmed out of order: a bottom takes the highest bin whose lower edge its time has
+  // reached, which the stub word carries
+  task automatic test_rt_edge_unordered();
+    int edges[$][$];
+    bring_up();
+    hm_require_exact(1);
+    edges = '{'{0, 20, 80, 50, 128}, '{0, 70, 30, 100, 128}, '{16, 40, 70, 110, 90}, '{0, 32, 64, 96, 128}};
+    foreach (edges[set]) begin
+      $display("tb: RT_EDGE0 to 4 = %0d %0d %0d %0d %0d", edges[set][0], edges[set][1], edges[set][2],
+               edges[set][3], edges[set][4]);
+      burst_write(RegRtEdge0, edges[set]);
+      for (int index = 0; index < 3; index++) begin
+        int handle;
+        handle = gen_crossing(150, 20, 10, 4, 150);
+        hits.run_crossing(handle, xing_defaults(640));
+      end
+    end
+    sb.drain();
+    sb.check_reject_counters();
+    report_checks("rt_edge_unordered");
+  endtask
+
   task automatic run_test_corr(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -425,6 +447,7 @@
       "boundary_neighbour_runs": test_boundary_neighbour_runs();
       "sensor_edge": test_sensor_edge();
       "dense_edge": test_dense_edge();
+      "rt_edge_unordered": test_rt_edge_unordered();
       default: found = 1'b0;
     endcase
   endtask
