@@ -338,10 +338,23 @@ Start-up, reset and random traffic
      - ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` written with the same patterns, in range, at their
        limits and past them, each read back against the model.
      - Register map
+   * - ``counter_saturation``
+     - 8,200 cycles of out-of-window words on all 16 buses, 65,600 invalid fast commands and 17 crossings of
+       512 parity errors on every bus. ``CNT_REJ_WINDOW``, ``CNT_REJ_PARITY`` and ``CNT_FCMD_INVALID`` must
+       read 65,535, every frame must match the model, and after ``CONTROL.clear_counters`` the counters read
+       zero and count again.
+     - Counter saturation and clear
    * - ``reset_mid``
      - Reset asserted asynchronously in mid-crossing while hits arrive, an I2C read in the first cycle after
        release, then a full restart.
      - Reset under traffic
+   * - ``stop_mid_window``
+     - ``run_enable`` cleared in a gap of a spied crossing's words, 110 to 320 cycles after its start, with a
+       swap pending from a fast command. The crossing's frame and spy segments must hold only the words before
+       the gap, and the 187 words a layer after it count in ``CNT_REJ_WINDOW``. While stopped, a start,
+       calibration, swap and invalid command change nothing, and ``STATUS`` shows the swap still pending. After
+       ``run_enable`` is set again the swap applies to the first crossing, which has no calibration flag.
+     - Stopping the block
    * - ``random_a``, ``random_b``, ``random_c_reduced``
      - Random mixes and spacings, default and reduced build.
      - All units
@@ -657,6 +670,11 @@ Correlator
        at the far edge lie within row tolerance, so a wrapped search would pair them. The table accepts every
        bend in regions 0 and 7. Every frame must be exact.
      - Requirement corner case
+   * - ``rt_edge_unordered``
+     - Random crossings with ``RT_EDGE0`` to ``4`` set to 0, 20, 80, 50, 128, then 0, 70, 30, 100, 128, then 16,
+       40, 70, 110, 90, then the defaults. Each bottom must take the highest bin whose edge its time has
+       reached, which the stub word carries, and every frame must be exact.
+     - Stub formation, relative-time bins
    * - ``aborted_correlation``
      - Five crossings of an even grid of 256 clusters per region and layer, with a table that accepts every
        bend and a row tolerance of 511, so every bottom gives exactly two passing stubs and a crossing needs
