@@ -209,7 +209,7 @@
     write_cycles = int'(cycle - started);
     $display("tb: a CONTROL write takes %0d cycles", write_cycles);
 
-    // Early words, then a gap that holds the stop, then words that the stop leaves out of window
+    // Send early words, then a gap that holds the stop, then words that the stop leaves out of window
     handle = gen_crossing(40, 5, 5, 2, 60, 0, EarlyEnd);
     for (int index = 0; index < Cycles - LateStart; index++) begin
       int col;
@@ -258,7 +258,7 @@
     status_stopped = (1 << StatusInitDone) | (1 << StatusSwapPending) | (hm_bank_select() << StatusBankSelect);
     i2c.reg_check(RegStatus, status_stopped, "STATUS after the stop");
 
-    // Start, calibration, swap and invalid commands while stopped are ignored
+    // Send start, calibration, swap and invalid commands while stopped, which are ignored
     $display("tb: a crossing with commands while stopped");
     handle = gen_crossing(40, 5, 5, 2, 60);
     opts = xing_defaults(640);

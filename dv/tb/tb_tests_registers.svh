@@ -120,18 +120,18 @@
 
     bring_up();
 
-    // Words on every bus in every cycle while no window is open
+    // Send a word on every bus in every cycle while no window is open
     $display("tb: %0d cycles of out-of-window words on all %0d buses", WindowCycles, NumLanes);
     hits.idle_cycles(WindowCycles, NumLanes);
     sb.check_reject_counters();
 
-    // One invalid fast command per cycle
+    // Send one invalid fast command per cycle
     $display("tb: %0d invalid fast commands", InvalidWords);
     for (int index = 0; index < InvalidWords; index++) invalid.push_back(fcmd_word(3'b001, 4'd0));
     fcmd.send(invalid, 1'b1);
     i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
 
-    // Crossings of 512 parity errors on every bus, 4,096 a layer each
+    // Send crossings of 512 parity errors on every bus, 4,096 a layer each
     $display("tb: %0d crossings of parity errors on every bus", ParityCrossings);
     for (int crossing = 0; crossing < ParityCrossings; crossing++) begin
       int handle;
@@ -151,7 +151,7 @@
     sb.check_reject_counters();
     i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
 
-    // A clear brings every counter back to zero, and they count again
+    // Clear the counters, which then count again from zero
     $display("tb: clear the counters");
     set_control(1'b1, 1'b0, 1'b0, 1'b1);
     sb.check_reject_counters();
