@@ -13,11 +13,11 @@ out=$build/tests
 ((verilator || list_only)) || [[ -n ${SIM_RUN:-} ]] || { echo "run_tests: SIM_RUN is not set; run through make test" >&2; exit 2; }
 
 # Collect the tests: name, testbench, seed and plusargs
-declare -A lists test_bench test_seed test_args known
+declare -A lists test_bench test_seed test_args known used
 add_test() {
   local pattern matched=$(($# == 4))
   for pattern in "${@:5}"; do
-    [[ $1 == *"$pattern"* ]] && matched=1
+    [[ $1 == *"$pattern"* ]] && matched=1 used[$pattern]=1
   done
   ((matched)) || return 0
   names+=("$1")
@@ -42,6 +42,13 @@ for case_file in "${CASE_DIR:-dv/tests/cases}"/*.test; do
   add_test "top/$(basename "$case_file" .test)" "top_$variant" "$seed" "${rest/build=$variant/}" "$@"
 done
 ((${#names[@]} > 0)) || { echo "run_tests: no test found"; echo "0 passed, 0 failed"; exit 1; }
+
+# Refuse a pattern that names no test, so that a misspelt or stale name is not skipped
+unmatched=0
+for pattern in "$@"; do
+  [[ -n ${used[$pattern]+set} ]] || { echo "run_tests: no test matches $pattern"; unmatched=1; }
+done
+((unmatched == 0)) || exit 1
 
 # List the selected tests only, when asked
 ((list_only)) && { printf '%s\n' "${names[@]}"; exit 0; }
@@ -205,8 +212,9 @@ pool() {
       wait -n || true
     done
     # A mutant needs one failing test only, so its run can stop at the first
-    # failure that is not a time-out
-    [[ ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result && break
+    # failure that is not a time-out. Builds always finish, because the tests
+    # wait for them.
+    [[ $1 == run_test && ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result && break
     "$1" "$word" &
   done
   wait
@@ -242,7 +250,9 @@ ready_pool() {
 
 # Known failures: a test, or a unit test for every seed, then a reason
 while read -r name reason; do
-  [[ -z $name || $name == \#* ]] || known[$name]=$reason
+  [[ -z $name || $name == \#* ]] && continue
+  [[ -n $reason ]] || { echo "run_tests: known failure $name gives no reason"; exit 2; }
+  known[$name]=$reason
 done <dv/tests/known_failures.txt
 
 echo "run_tests: ${#names[@]} tests on $(wc -w <<<"$benches") testbenches, ${JOBS:-$(nproc)} at a time"
