@@ -14,6 +14,9 @@ out=$build/tests
 
 # Collect the tests: name, testbench, seed and plusargs
 declare -A lists test_bench test_seed test_args known used
+for pattern in "$@"; do
+  [[ -n $pattern ]] || { echo "run_tests: empty test pattern" >&2; exit 2; }
+done
 add_test() {
   local pattern matched=$(($# == 4))
   for pattern in "${@:5}"; do
