@@ -33,7 +33,9 @@ done
 
 # Load the rows to run
 ids=() skipped=0
+declare -A listed
 while IFS=$'\t' read -r id f l u c o before after t; do
+  [[ $id =~ ^M[0-9]+$ ]] && listed[$id]=1
   [[ $id =~ ^M[0-9]+$ ]] && { (($# == 0)) || [[ " $* " == *" $id "* ]]; } || continue
   if [[ -n ${pending[$u]+set} ]]; then
     echo "mutants: $id pending, unit $u not yet in CI (${pending[$u]})"
@@ -43,15 +45,18 @@ while IFS=$'\t' read -r id f l u c o before after t; do
   ids+=("$id")
   file[$id]=$f line[$id]=$l unit[$id]=$u class[$id]=$c operator[$id]=$o old[$id]=$before new[$id]=$after tests[$id]=$t
 done <"$table"
+for id in "$@"; do
+  [[ -n ${listed[$id]+set} ]] || { echo "mutants: $id is not in $table"; exit 1; }
+done
 ((${#ids[@]} > 0)) || { echo "mutants: no mutant to run"; exit 1; }
 rm -rf "$out"
 mkdir -p "$out"
 
 # Every named test must pass on the unchanged design. The test step leaves its
 # results in MUTANT_BASELINE; without them the named tests are run here.
-mapfile -t patterns < <(printf '%s\n' ${tests[@]} | sort -u)
+mapfile -t patterns < <(printf '%s\n' ${tests[@]} | grep . | sort -u)
 baseline=${MUTANT_BASELINE:-$out/baseline/tests}
-if [[ -z ${MUTANT_BASELINE:-} ]]; then
+if [[ -z ${MUTANT_BASELINE:-} && ${#patterns[@]} -gt 0 ]]; then
   echo "mutants: baseline of ${#patterns[@]} named tests"
   BUILD=$out/baseline dv/run_tests.sh "${patterns[@]}" >"$out/baseline.log" 2>&1 || true
 fi
@@ -79,9 +84,28 @@ compile_errors() {
   done | grep -E '^[^ ]+:[0-9]+:[0-9]+: error:' | sort -u || true
 }
 
+# List the failed tests of a copy's log of one kind: failed (a failure that
+# the test reported or an error exit of the simulator), timed_out, or broken (the
+# test could not start, or the simulator was killed or not found)
+failures() {
+  awk -v kind="$2" '
+    /^(FAIL|KNOWN-FAIL) / {
+      found = "broken"
+      if (/: timed out, log /) {
+        found = "timed_out"
+      } else if (/: (reported TEST FAILED|ended without TEST PASSED), log /) {
+        found = "failed"
+      } else if (match($0, /: exit status [0-9]+, log /) && substr($0, RSTART + 14, RLENGTH - 20) + 0 < 126) {
+        found = "failed"
+      }
+      if (found == kind) printf "%s ", $2
+    }' "$1"
+}
+
 # Plant a mutant in a copy and run its tests there
 run_mutant() {
-  local id=$1 copy=$out/$1 start=$SECONDS verdict="" detail="" limit=600 total=0 pattern at failed timed_out
+  local id=$1 copy=$out/$1 start=$SECONDS verdict="" detail="" limit=600 total=0 pattern at failed timed_out broken
+  [[ -n ${tests[$id]// /} ]] || verdict="no test" detail="the table names no test for $id"
   for pattern in ${tests[$id]}; do
     ((seconds[$pattern] >= 0)) || verdict="no baseline" detail="$pattern fails unchanged"
     total=$((total + seconds[$pattern]))
@@ -113,13 +137,16 @@ run_mutant() {
   # for another reason (a loaded machine) cannot turn a kill into "no build".
   if [[ -z $verdict ]]; then
     (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit STOP_AFTER_FAILURE=1 dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || true
-    failed=$(awk '/^(FAIL|KNOWN-FAIL) / && !/: timed out/ { printf "%s ", $2 }' "$copy.log")
-    timed_out=$(awk '/^(FAIL|KNOWN-FAIL) .*: timed out/ { printf "%s ", $2 }' "$copy.log")
+    failed=$(failures "$copy.log" failed)
+    timed_out=$(failures "$copy.log" timed_out)
+    broken=$(failures "$copy.log" broken)
     if [[ -n $failed && -n $(comm -13 <(compile_errors "$copy" . | grep -F "${file[$id]}:" || true) \
                                        <(compile_errors "$copy" "$copy" | grep -F "${file[$id]}:" || true)) ]]; then
       verdict="no build" detail+="see $copy.log"
     elif [[ -n $failed ]]; then
       verdict=killed detail+="by ${failed% }"
+    elif [[ -n $broken ]]; then
+      verdict="no run" detail+="${broken% } could not run, see $copy.log"
     elif [[ -n $timed_out ]]; then
       verdict=timeout detail+="${timed_out% } ran past $limit s"
     elif grep -qE '^[1-9][0-9]* passed, 0 failed$' "$copy.log"; then
