@@ -15,6 +15,7 @@ NO_POINTS = "@no-points"
 DECLARED_COVER = re.compile(r"`HSL_COVER\(\s*(\w+)\s*,")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVERAGE_OFF = re.compile(r'^coverage_off\s+-file\s+"([^"]+)"\s+-lines\s+(\d+)-(\d+)\s*$')
+COVERAGE_OFF_FILE = re.compile(r'^coverage_off\s+-file\s+"([^"]+)"\s*$')
 
 
 def fail(message):
@@ -125,17 +126,26 @@ class Source:
         return re.search(pattern, self.text(number)) is not None
 
 
-def check_config(path, rules, sources):
+def check_config(path, rules, sources, prefix):
     """Every line range that the build config turns off must be the body of an excluded function."""
     status = 0
+    counted = [str(file) for file in Path(prefix).rglob("*.sv")]
     try:
         handle = open(path, encoding="utf-8")
     except OSError as error:
         fail(f"cannot read {path}: {error.strerror}")
     with handle:
         for number, text in enumerate(handle, 1):
+            if not text.strip().startswith("coverage_off"):
+                continue
             match = COVERAGE_OFF.match(text.strip())
             if not match:
+                # Whole files may be turned off only outside the counted RTL
+                whole = COVERAGE_OFF_FILE.match(text.strip())
+                if not whole or any(fnmatch.fnmatch(file, whole.group(1)) for file in counted):
+                    print(f"coverage: {path}:{number} turns off coverage of the RTL in a form "
+                          "that the exclusion list cannot check")
+                    status = 1
                 continue
             file, first, last = match.group(1), int(match.group(2)), int(match.group(3))
             source = sources.setdefault(file, Source(file))
@@ -179,7 +189,7 @@ def main():
 
     rules = read_exclusions(args.exclusions)
     sources = {}
-    config_status = check_config(args.config, rules, sources)
+    config_status = check_config(args.config, rules, sources, args.prefix)
 
     # Fold instances: a point is reached when any instance reached it
     points = defaultdict(int)
@@ -306,7 +316,10 @@ def main():
 
     for kind in KINDS:
         figure = percent(*grand[kind])
-        if figure < args.threshold:
+        if grand[kind][1] == 0:
+            print(f"coverage: no {kind} point is counted")
+            status = 1
+        elif figure < args.threshold:
             print(f"coverage: {kind} coverage {figure:.1f}% is under {args.threshold:.0f}%")
             status = 1
     return status

@@ -29,7 +29,8 @@ mkdir -p "$report" "$results" "$out/coverage"
 
 if ((run)); then
   # Drop the earlier data of the tests about to run, so none is left stale
-  mapfile -t selected < <(dv/run_tests.sh --list "$@")
+  listing=$(dv/run_tests.sh --list "$@") || { echo "$listing"; echo "coverage: FAILED, no test list"; exit 1; }
+  mapfile -t selected <<<"$listing"
   for name in "${selected[@]}"; do
     rm -f "$out/coverage/${name//\//_}.dat" "$results/${name//\//_}.result"
   done
@@ -44,7 +45,8 @@ fi
 # Every test of the suite must have passed and left its data
 data=()
 incomplete=0
-mapfile -t suite < <(dv/run_tests.sh --list)
+listing=$(dv/run_tests.sh --list) || { echo "$listing"; echo "coverage: FAILED, no test list"; exit 1; }
+mapfile -t suite <<<"$listing"
 for name in "${suite[@]}"; do
   safe=${name//\//_} verdict="" reason=""
   [[ ! -f $results/$safe.result ]] || IFS=$'\t' read -r verdict _ reason <"$results/$safe.result"
