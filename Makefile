@@ -78,6 +78,7 @@ $(BUILD)/ci/mutants.status: export MUTANT_BASELINE := $(abspath $(BUILD))/tests
 
 # Lint each shipped build, or each module until the top exists
 lint: tools-check $(if $(TOP_FILE),filelist-check) $(LINT_STAMPS)
+	@test -n "$(LINT_STAMPS)" || { echo "lint: no module in rtl"; exit 1; }
 	@echo "lint: $(words $(LINT_STAMPS)) targets clean"
 
 # Lint every module on its own, with its default parameters
@@ -112,6 +113,7 @@ filelist-check:
 
 # Synthesis lint with the SRAM macros mapped
 elab: tools-check $(ELAB_STAMPS)
+	@test -n "$(ELAB_STAMPS)" || { echo "elab: no module in rtl"; exit 1; }
 	@echo "elab: $(words $(ELAB_STAMPS)) targets clean"
 
 elab-modules: tools-check $(ELAB_MODULE_STAMPS)
@@ -148,17 +150,19 @@ coverage: tools-check
 
 # Formal proofs
 formal: tools-check $(FORMAL_STAMPS)
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proof in dv/formal"; exit 1; }
 	@echo "formal: $(words $(FORMAL_STAMPS)) proofs passed"
 
 $(BUILD)/formal/%: FORCE
 	@mkdir -p $(@D)
 	@echo "formal: $*"
 	@rm -rf $@
-	@sby -f -d $@ dv/formal/$*.sby >$@.log 2>&1 || true
-	@if grep -q 'DONE (PASS' $@.log; then \
+	@status=0; \
+	sby -f -d $@ dv/formal/$*.sby >$@.log 2>&1 || status=$$?; \
+	if ((status == 0)) && grep -q 'DONE (PASS' $@.log; then \
 	  echo "formal: $* passed ($$(grep -o 'summary: engine.*' $@.log | head -1))"; \
 	else \
-	  tail -30 $@.log; echo "formal: $* FAILED"; exit 1; \
+	  tail -30 $@.log; echo "formal: $* FAILED (status $$status)"; exit 1; \
 	fi
 
 .PHONY: seu-full
@@ -281,6 +285,7 @@ EQUIV_X_DONT_CARE := hsl_boundary_merger
 # Netlist against RTL for the smaller units, each synthesized alone. Every unit
 # is run, and any result other than a proof fails the target.
 equiv-units: tools-check synth-tools-check
+	@test -n "$(EQUIV_UNITS)" || { echo "equiv: no unit in EQUIV_UNITS"; exit 1; }
 	@failed=""; \
 	for entry in $(EQUIV_UNITS); do \
 	  unit=$${entry%%:*}; param=$${entry#$$unit}; param=$${param#:}; \
@@ -338,6 +343,7 @@ PNR_JOBS ?= 1
 # time. Every unit is run, and a unit that misses timing, DRC or the proof
 # fails the target.
 pnr: tools-check synth-tools-check pnr-tools-check
+	@test -n "$(PNR_UNITS)" || { echo "pnr: no unit in PNR_UNITS"; exit 1; }
 	@start=$$SECONDS; \
 	mkdir -p $(BUILD)/pnr; \
 	rm -f $(BUILD)/pnr/failed.txt; \
