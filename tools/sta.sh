@@ -10,7 +10,7 @@ export TIMING_REPORT=$2
 log=${TIMING_REPORT%.*}.log
 
 echo "sta: $TIMING_CORNER corner"
-rm -f "$TIMING_REPORT"
+rm -f "$TIMING_REPORT" "${TIMING_REPORT%.*}.sdc"
 set +e
 laypnr -exit "$TIMING_SCRIPT" >"$log" 2>&1
 status=$?

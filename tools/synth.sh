@@ -50,7 +50,9 @@ settings=$out_dir/settings.tcl
 } >"$settings"
 
 echo "synth: $SYNTH_TOP from $SYNTH_FILELIST (${#sources[@]} sources)"
-rm -f "$out_dir/synth.run.json"
+# Remove the outputs of an earlier run, so that none of them outlives a failed one
+rm -f "$out_dir/synth.run.json" "$out_dir/$SYNTH_TOP.v" "$out_dir"/{results,cells,cells_by_module,estimate_paths}.rpt \
+  "$out_dir/registers.tsv"
 set +e
 gatesyn --run-record "$out_dir/synth.run.json" "$tools_dir/synth.tcl" "$settings" \
   >"$out_dir/synth.log" 2>&1
@@ -61,5 +63,9 @@ if [[ $status -ne 0 ]]; then
   tail -20 "$out_dir/synth.log"
   echo "synth: synthesis failed with status $status"
   exit $status
+fi
+if [[ ! -s $out_dir/$SYNTH_TOP.v ]]; then
+  echo "synth: FAILED, synthesis wrote no netlist $out_dir/$SYNTH_TOP.v"
+  exit 1
 fi
 echo "synth: netlist $out_dir/$SYNTH_TOP.v"

@@ -251,6 +251,9 @@ def parse_timing(path):
         if not match:
             raise ReportError(f"{path}: unparsed line in ports: {line}")
         result["ports"][match.group(1)].append(match.group(2))
+    for direction in ("input", "output"):
+        if not result["ports"][direction]:
+            raise ReportError(f"{path}: no {direction} in ports")
     return result
 
 
@@ -259,9 +262,10 @@ def check_port_delays(sdc_path, ports):
     delays = defaultdict(set)
     text = "\n".join(read_lines(sdc_path)).replace("\\\n", " ")
     for line in text.splitlines():
-        match = re.match(r"^set_(input|output)_delay\s+\S+\s+(.*)\[get_ports \{(.+)\}\]\s*$", line)
+        match = re.match(r"^set_(input|output)_delay\s+(.*)\[get_ports \{(.+)\}\]\s*$", line)
         if not match:
             continue
+        # The options may stand before or after the delay value
         options = match.group(2)
         limits = {"min", "max"}
         if "-min" in options.split():
@@ -321,6 +325,9 @@ def main():
     flops = sum(count for name, (count, _) in cells.items() if FLOP_CELL.match(name))
     macros = sum(count for name, (count, _) in cells.items() if name.startswith(MACRO_PREFIX))
     macro_area = sum(cell_area for name, (_, cell_area) in cells.items() if name.startswith(MACRO_PREFIX))
+    if sequential is None and flops:
+        print(f"synth: FAILED: {out_dir / 'cells.rpt'}: no area of sequential elements")
+        return 1
     print(f"synth: cells {results['cells']}, area {area:.0f} um2 "
           f"({macro_area:.0f} um2 in macros, {sequential or 0:.0f} um2 in flops)")
     print(f"synth: flops {flops}, macros {macros}")
