@@ -92,7 +92,8 @@ fi
 pins=$out_dir/pins.txt
 rtl_log=$out_dir/rtl.log
 args_file=$out_dir/rtl.args
-perl -pe 's/\$\{(\w+)\}/$ENV{$1}/ge' dv/tb/tb.f rtl/hsl_default.f >"$args_file"
+perl -pe 's{\$\{(\w+)\}}{$ENV{$1} // die "gate: $1 is not set\n"}ge' dv/tb/tb.f rtl/hsl_default.f >"$args_file"
+rm -f "$pins"
 echo "gate: recording the RTL run (seed $case_seed ${case_args[*]})"
 if ! "$SIM_RUN" tb "$case_seed" "$rtl_log" -- -f "$args_file" dv/gate/hsl_gate_recorder.sv \
     "${unit_binds[@]}" "${case_args[@]}" "+gate_dump=$pins"; then
