@@ -89,6 +89,7 @@ def parse_modules(path):
     """Own cells, flops and macros of every module of the hierarchical report."""
     modules = {}
     current = None
+    in_hierarchy = False
     in_submodules = False
     for line in read_lines(path):
         text = line.strip()
@@ -96,13 +97,17 @@ def parse_modules(path):
             continue
         match = re.match(r"^=== (.+) ===$", text)
         if match:
-            current = None if match.group(1) == "design hierarchy" else match.group(1)
+            in_hierarchy = match.group(1) == "design hierarchy"
+            current = None if in_hierarchy else match.group(1)
             if current is not None:
                 modules[current] = {"cells": None, "flops": 0, "macros": 0, "submodules": {}}
             in_submodules = False
             continue
-        if current is None:
+        # The design totals repeat the flat report, which is read on its own
+        if in_hierarchy:
             continue
+        if current is None:
+            raise ReportError(f"{path}: line before the first module: {line}")
         module = modules[current]
         match = re.match(r"^(\d+)\s+-\s+(ports|port bits)$", text)
         if match:
