@@ -10,6 +10,7 @@ MACRO_PREFIX = "RM_IHPSG13_"
 FLOP_CELL = re.compile(r"^sg13g2_(s?df|dl)")
 CLOCK_PORTS = {"clk_i"}
 BLOCKS_LISTED = 25
+UNCONSTRAINED_NS = 1e20
 
 
 class ReportError(Exception):
@@ -223,6 +224,9 @@ def parse_timing(path):
             values[match.group(1)] = float(match.group(2))
         if len(values) != 2:
             raise ReportError(f"{path}: {kind} lacks a figure")
+        # The timer gives an infinite slack where no path is constrained
+        if not abs(values["worst_slack"]) < UNCONSTRAINED_NS:
+            raise ReportError(f"{path}: {kind} has no constrained path")
         result[kind] = values
     for kind in ("setup_paths", "hold_paths"):
         for line in sections[kind]:
