@@ -10,6 +10,7 @@ MACRO_PREFIX = "RM_IHPSG13_"
 FLOP_CELL = re.compile(r"^sg13g2_(s?df|dl)")
 CLOCK_PORTS = {"clk_i"}
 BLOCKS_LISTED = 25
+UNCONSTRAINED_NS = 1e20
 
 
 class ReportError(Exception):
@@ -89,6 +90,7 @@ def parse_modules(path):
     """Own cells, flops and macros of every module of the hierarchical report."""
     modules = {}
     current = None
+    in_hierarchy = False
     in_submodules = False
     for line in read_lines(path):
         text = line.strip()
@@ -96,13 +98,17 @@ def parse_modules(path):
             continue
         match = re.match(r"^=== (.+) ===$", text)
         if match:
-            current = None if match.group(1) == "design hierarchy" else match.group(1)
+            in_hierarchy = match.group(1) == "design hierarchy"
+            current = None if in_hierarchy else match.group(1)
             if current is not None:
                 modules[current] = {"cells": None, "flops": 0, "macros": 0, "submodules": {}}
             in_submodules = False
             continue
-        if current is None:
+        # The design totals repeat the flat report, which is read on its own
+        if in_hierarchy:
             continue
+        if current is None:
+            raise ReportError(f"{path}: line before the first module: {line}")
         module = modules[current]
         match = re.match(r"^(\d+)\s+-\s+(ports|port bits)$", text)
         if match:
@@ -218,6 +224,9 @@ def parse_timing(path):
             values[match.group(1)] = float(match.group(2))
         if len(values) != 2:
             raise ReportError(f"{path}: {kind} lacks a figure")
+        # The timer gives an infinite slack where no path is constrained
+        if not abs(values["worst_slack"]) < UNCONSTRAINED_NS:
+            raise ReportError(f"{path}: {kind} has no constrained path")
         result[kind] = values
     for kind in ("setup_paths", "hold_paths"):
         for line in sections[kind]:
@@ -251,6 +260,9 @@ def parse_timing(path):
         if not match:
             raise ReportError(f"{path}: unparsed line in ports: {line}")
         result["ports"][match.group(1)].append(match.group(2))
+    for direction in ("input", "output"):
+        if not result["ports"][direction]:
+            raise ReportError(f"{path}: no {direction} in ports")
     return result
 
 
@@ -259,9 +271,10 @@ def check_port_delays(sdc_path, ports):
     delays = defaultdict(set)
     text = "\n".join(read_lines(sdc_path)).replace("\\\n", " ")
     for line in text.splitlines():
-        match = re.match(r"^set_(input|output)_delay\s+\S+\s+(.*)\[get_ports \{(.+)\}\]\s*$", line)
+        match = re.match(r"^set_(input|output)_delay\s+(.*)\[get_ports \{(.+)\}\]\s*$", line)
         if not match:
             continue
+        # The options may stand before or after the delay value
         options = match.group(2)
         limits = {"min", "max"}
         if "-min" in options.split():
@@ -321,6 +334,9 @@ def main():
     flops = sum(count for name, (count, _) in cells.items() if FLOP_CELL.match(name))
     macros = sum(count for name, (count, _) in cells.items() if name.startswith(MACRO_PREFIX))
     macro_area = sum(cell_area for name, (_, cell_area) in cells.items() if name.startswith(MACRO_PREFIX))
+    if sequential is None and flops:
+        print(f"synth: FAILED: {out_dir / 'cells.rpt'}: no area of sequential elements")
+        return 1
     print(f"synth: cells {results['cells']}, area {area:.0f} um2 "
           f"({macro_area:.0f} um2 in macros, {sequential or 0:.0f} um2 in flops)")
     print(f"synth: flops {flops}, macros {macros}")
