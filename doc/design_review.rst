@@ -453,9 +453,8 @@ table.
        and fixes it for every other event.
      - ``counter_clear_events``
    * - L4
-     - The measured column of the latency table does not add up. Its stage rows give 680 cycles, its Total row
-       682, and crossing 1 of ``even_regions_wide_latency`` ends 684 cycles after its last hit.
-       The budget column adds up to 693, which is within the 700 of the specification.
+     - The measured column of the latency table did not add up: its stage rows, its Total row and the
+       measured end of crossing 1 of ``even_regions_wide_latency`` gave three different figures.
      - Low
      - The table gives the budget of every stage and the measured total of that crossing only.
      - ``even_regions_wide_latency``
@@ -506,7 +505,8 @@ stub correlator.
        left neighbour from one SRAM before its first comparison, estimated at 85 cycles against the Window
        fill budget of 64, so the trailer could land near 710 cycles.
      - Medium
-     - None. Measured at 692 cycles with 512 stubs at -16 and 671 at 15.
+     - None. The two tests measure the trailer within the 700 cycles of the specification (figures in the
+       Verification plan under Results).
      - ``even_regions_offset_low_latency``, ``even_regions_offset_high_latency``
    * - R4
      - A bottom cluster read with a double error is dropped, and an abort comes while other bottom reads are in
