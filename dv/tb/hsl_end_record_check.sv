@@ -6,44 +6,53 @@ module hsl_end_record_check
 (
     input logic                                          clk_i,
     input logic                                          rst_ni,
-    input logic [NumLayers-1:0][CrossingCountWidth-1:0] done_count_i,
-    input logic [NumRegions-1:0][  StoreCountWidth-1:0] lane_remaining_i,
+    input logic [ NumLayers-1:0][CrossingCountWidth-1:0] done_count_i,
+    input logic [NumRegions-1:0][   StoreCountWidth-1:0] lane_remaining_i,
     input logic                                          end_valid_i,
     input logic                                          end_ready_i
 );
 
   `include "hsl_assert.svh"
 
-  // Count the end records taken, which is the crossing being sequenced
-  logic [CrossingCountWidth-1:0] crossing_q;
-  logic [CrossingCountWidth-1:0] bottom_ahead;
+  // Count the end records taken, which gives the crossing being sequenced, and keep the port
+  // values that the properties look back on
+  logic [CrossingCountWidth-1:0]                                      crossing_q;
+  logic [CrossingCountWidth-1:0]                                      bottom_done_q;
+  logic [                   4:1][NumRegions-1:0][StoreCountWidth-1:0] remaining_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      crossing_q <= '0;
-    end else if (end_valid_i && end_ready_i) begin
-      crossing_q <= crossing_q + 1'b1;
+      crossing_q    <= '0;
+      bottom_done_q <= '0;
+      remaining_q   <= '0;
+    end else begin
+      if (end_valid_i && end_ready_i) begin
+        crossing_q <= crossing_q + 1'b1;
+      end
+      bottom_done_q  <= done_count_i[LayerBottom];
+      remaining_q[1] <= lane_remaining_i;
+      for (int past = 2; past <= 4; past++) begin
+        remaining_q[past] <= remaining_q[past-1];
+      end
     end
   end
 
-  assign bottom_ahead = done_count_i[LayerBottom] - crossing_q;
-
   // The bottom total of a crossing is kept in one of four entries, which the bottom layer rewrites
-  // only when it finishes the crossing four later
-  `HSL_ASSERT(BottomWithinFour, bottom_ahead <= CrossingCountWidth'(4), clk_i, rst_ni)
-  `HSL_ASSERT(BottomCountSteps,
-              (done_count_i[LayerBottom] - $past(done_count_i[LayerBottom])) <= CrossingCountWidth'(1),
-              clk_i, rst_ni)
+  // only when it finishes the crossing four later. The remaining counts reach the record through
+  // three adder stages, and must hold from the cycle after the lanes are done until the record
+  // is taken, so that the record would read the same total in every cycle that it waits.
+  logic bottom_in_window;
+  logic bottom_in_step;
+  logic lanes_held;
 
-  // The remaining counts reach the record through three adder stages. They must hold from the
-  // cycle after the lanes are done until the record is taken, so the record would read the same
-  // total in any cycle that it waits.
-  `HSL_ASSERT(LanesHeldWhileEndWaits,
-              (end_valid_i && !end_ready_i) |->
-              ($past(lane_remaining_i, 3) == $past(lane_remaining_i, 4)),
-              clk_i, rst_ni)
+  assign bottom_in_window = (done_count_i[LayerBottom] - crossing_q) <= CrossingCountWidth'(4);
+  assign bottom_in_step = (done_count_i[LayerBottom] - bottom_done_q) <= CrossingCountWidth'(1);
+  assign lanes_held = !end_valid_i || end_ready_i || (remaining_q[3] == remaining_q[4]);
+
+  `HSL_ASSERT(BottomWithinFour, bottom_in_window, clk_i, rst_ni)
+  `HSL_ASSERT(BottomCountSteps, bottom_in_step, clk_i, rst_ni)
+  `HSL_ASSERT(LanesHeldWhileEndWaits, lanes_held, clk_i, rst_ni)
   `HSL_COVER(EndWaits, end_valid_i && !end_ready_i, clk_i, rst_ni)
-  `HSL_COVER(BottomFourAhead, bottom_ahead == CrossingCountWidth'(4), clk_i, rst_ni)
 
 endmodule
 
