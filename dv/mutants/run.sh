@@ -12,7 +12,7 @@ table=dv/mutants/mutants.tsv
 command -v slang >/dev/null || { echo "mutants: slang is not on PATH" >&2; exit 2; }
 
 # Read proofs, waivers, pending units and known survivors, each with a reason
-declare -A proved waived pending known file line unit class operator old new tests seconds
+declare -A proved=() waived=() pending=() known=() file line unit class operator old new tests seconds
 read_list() {
   local -n into=$1
   while read -r name reason; do
@@ -27,7 +27,7 @@ read_list pending dv/mutants/pending.txt
 read_list known dv/tests/known_failures.txt
 ((${#waived[@]} <= 2)) || { echo "mutants: ${#waived[@]} waivers, at most 2 allowed" >&2; exit 2; }
 for id in "${!proved[@]}"; do
-  [[ -f dv/mutants/eqy/$id.eqy ]] || { echo "mutants: $id is listed as proved but has no dv/mutants/eqy/$id.eqy" >&2; exit 2; }
+  [[ -f dv/mutants/eqy/$id.eqy || -f dv/mutants/eqy/$id.sby ]] || { echo "mutants: $id is listed as proved but has no dv/mutants/eqy/$id.eqy or .sby" >&2; exit 2; }
   [[ -z ${waived[$id]+set} ]] || { echo "mutants: $id is both proved and waived" >&2; exit 2; }
 done
 

@@ -4,7 +4,9 @@
 # Usage: dv/mutants/eqy/prove.sh [ID...]
 # Without an id, proves every mutant of dv/mutants/proved.txt. For each, plants
 # the mutant in a copy of rtl/ and runs dv/mutants/eqy/ID.eqy on the real copy
-# (gold) and the planted one (gate), under $BUILD/mutants-eqy/ID/.
+# (gold) and the planted one (gate), under $BUILD/mutants-eqy/ID/. A mutant
+# with dv/mutants/eqy/ID.sby instead is proved by SymbiYosys, with the planted
+# module renamed NAME_gate so that a harness can hold both.
 set -euo pipefail
 
 cd "$(dirname "$0")/../../.."
@@ -21,7 +23,8 @@ fi
 
 prove() {
   local id=$1 work=$BUILD/mutants-eqy/$1 config=dv/mutants/eqy/$1.eqy row file old new start=$SECONDS
-  [[ -f $config ]] || { echo "prove: no $config"; return 1; }
+  [[ -f $config ]] || config=dv/mutants/eqy/$1.sby
+  [[ -f $config ]] || { echo "prove: no dv/mutants/eqy/$1.eqy or .sby"; return 1; }
   row=$(grep -P "^$id\t" dv/mutants/mutants.tsv) || { echo "prove: $id is not in the table"; return 1; }
   IFS=$'\t' read -r _ file _ _ _ _ old new _ <<<"$row"
 
@@ -37,6 +40,11 @@ prove() {
     || { echo "prove: $file holds the old text of $id no more"; return 1; }
   echo "prove: $id planted in $file"
 
+  if [[ $config == *.sby ]]; then
+    prove_sby "$id" "$work" "$config" "$file" "$start"
+    return
+  fi
+
   # A black box takes the port widths of one of its instances, so a wider
   # connection to another instance would drop bits from the comparison
   cp "$config" "$work/$id.eqy"
@@ -51,6 +59,25 @@ prove() {
   else
     tail -20 "$work/eqy.log"
     echo "prove: $id FAILED, see $work/eqy.log"
+    return 1
+  fi
+}
+
+# Run a SymbiYosys proof on the pair, with the harness and checkers read from dv/
+prove_sby() {
+  local id=$1 work=$2 config=$3 file=$4 start=$5 module
+  module=$(basename "$file" .sv)
+  perl -i -pe "s/^module \Q$module\E\b/module ${module}_gate/" "$work/gate/$file"
+  grep -q "^module ${module}_gate\b" "$work/gate/$file" \
+    || { echo "prove: no module $module in $file"; return 1; }
+  ln -s "$root/dv" "$work/dv"
+  cp "$config" "$work/$id.sby"
+  echo "prove: $id runs $(basename "$config")"
+  if (cd "$work" && sby -f "$id.sby" >sby.log 2>&1) && grep -q '^PASS' "$work/$id/status"; then
+    echo "prove: $id is equivalent to the real RTL ($((SECONDS - start)) s)"
+  else
+    grep -E 'summary|ERROR' "$work/sby.log" | tail -20
+    echo "prove: $id FAILED, see $work/sby.log"
     return 1
   fi
 }
