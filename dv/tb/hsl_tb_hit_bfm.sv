@@ -41,6 +41,7 @@ interface hsl_tb_hit_bfm #(
       index[lane] = 0;
     end
     payload = opts.payload >= 0 ? opts.payload : (opts.model ? (hm_counter() & 15) : 0);
+    if (opts.send_start && opts.cal_at == 0) fail("calibration and crossing start in one cycle");
     for (int offset = 0; offset < opts.cycles; offset++) begin
       logic [7:0] command;
       @(posedge clk_i);
@@ -50,6 +51,10 @@ interface hsl_tb_hit_bfm #(
         next_start_cycle = opts.follows ? cycle + 2 + opts.cycles : -1;
         if (opts.send_start) command = fcmd_word(FcmdStart, 4'(payload));
         ->xing_started;
+
+        // A calibration in the cycle of an inserted start belongs to the inserted crossing, so the
+        // model must see it before the start
+        if (opts.model && opts.cal_at == 0) hm_fcmd_calibration();
         if (opts.model && (opts.send_start || opts.inserted)) begin
           number = hm_xing_start(handle, cycle + 2, payload, int'(opts.inserted));
         end
@@ -73,7 +78,7 @@ interface hsl_tb_hit_bfm #(
       end
       if (offset == opts.cal_at) begin
         command = fcmd_word(FcmdCal, 4'd0);
-        if (opts.model) hm_fcmd_calibration();
+        if (opts.model && offset != 0) hm_fcmd_calibration();
       end
       if (offset == opts.invalid_at) begin
         command = opts.invalid_word;
