@@ -373,6 +373,12 @@ Hit intake, masking and readout window
      - Parity, range, duplicate, order and hit-cap rejects on crafted words, a duplicate after the cap, then a
        random crossing with a cap of 10. Trailer counts and ``CNT_REJ_*``.
      - Hit intake
+   * - ``hit_cap_limits``
+     - A cap of 0 rejects every word that passes parity and range, including a repeated and a falling pixel,
+       on crafted words and a random crossing. A cap of 1 accepts one word, merges its repeat, rejects a falling
+       pixel as out of order and the later words over the cap. ``HIT_CAP`` written as 1,023 is used as 512 in an inserted crossing that a late start extends to
+       542 words on one bus. Trailer counts, ``hit_cap_reached`` and ``CNT_REJ_*``.
+     - Hit intake
    * - ``duplicate``
      - Repeated pixels merge with the earlier ToA and the larger ToT, which changes the Δt bin of the stub and
        the time-walk entry used. A repeat after an order reject and a non-adjacent repeat.

@@ -175,6 +175,82 @@
     sb.check_reject_counters();
   endtask
 
+  // Trailer error flag of a crossing with a word over the hit cap
+  localparam int HitCapReachedFlag = 1 << 6;
+
+  // Hit caps of 0, 1 and past 512, with trailer and register counts
+  task automatic test_hit_cap_limits();
+    int handle;
+    int period;
+    int number_zero;
+    int number_one;
+    int number_clamp;
+    xing_opts_t opts;
+
+    bring_up();
+    trailers_keep(1'b1);
+
+    // With nothing accepted, a repeated or falling pixel is neither a duplicate nor out of order
+    $display("tb: a hit cap of 0 rejects every word that passes parity and range");
+    i2c.reg_write(RegHitCap, 0);
+    handle = hm_xing_new();
+    push_hit(handle, 0, 0, 70, 10, 30, 4);
+    push_hit(handle, 0, 1, 70, 10, 28, 6);
+    push_hit(handle, 0, 2, 65, 3, 30, 4);
+    hm_xing_push(handle, 1, 3, hm_hit_word(71, 0, 30, 4) ^ 32'h1);
+    hm_xing_push(handle, 1, 4, hm_hit_word(10, 0, 30, 4));
+    push_hit(handle, 0, 5, 127, 255, 30, 4);
+    for (int row = 40; row < 44; row++) begin
+      push_hit(handle, 0, row, 300, row, 20, 6);
+      push_hit(handle, 1, row, 300, row, 20, 6);
+    end
+    number_zero = hm_counter();
+    hits.run_crossing(handle, xing_defaults(640));
+    run_random(1, 640, 100);
+
+    $display("tb: a hit cap of 1 takes the first word, merges its repeat and rejects the rest");
+    i2c.reg_write(RegHitCap, 1);
+    handle = hm_xing_new();
+    push_hit(handle, 1, 0, 200, 7, 30, 4);
+    push_hit(handle, 1, 1, 200, 7, 27, 9);
+    push_hit(handle, 1, 2, 200, 8, 30, 4);
+    push_hit(handle, 1, 3, 230, 0, 30, 4);
+    push_hit(handle, 1, 4, 199, 0, 30, 4);
+    number_one = hm_counter();
+    hits.run_crossing(handle, xing_defaults(640));
+
+    // Only a crossing that a late start extends can bring more than 512 words on one bus
+    $display("tb: HIT_CAP 1023 is used as 512 in a crossing of 542 words on one bus");
+    period = 960 + 16;
+    i2c.reg_write(RegHitCap, 1023);
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    run_random(1, period + 1);
+    handle = hm_xing_new();
+    for (int index = 0; index < 542; index++) begin
+      int col;
+      col = 128 + index / 9;
+      push_hit(handle, 0, index, col, (index % 9) * 28 + (col % 2) * 14, 20 + index % 3, 4 + index % 20);
+    end
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.late_at = 30;
+    opts.late_payload = hm_counter() & 15;
+    number_clamp = hm_counter();
+    hits.run_crossing(handle, opts);
+    random_with_write(3, 960, RegControl, 1);
+    sb.drain();
+    trailers_keep(1'b0);
+    sb.check_reject_counters();
+
+    // Check the counts of the crafted crossings against the specification's rules
+    trailer_expect(number_zero, '{0, 1, 7, 8, 9, 11, 12, 13, 14, 15, 16, 17, 26, 30},
+                   '{4, 0, 4, 10, 0, 1, 1, 0, 0, 8, 0, 0, 0, HitCapReachedFlag}, "hit cap 0");
+    trailer_expect(number_one, '{0, 1, 5, 6, 7, 30}, '{5, 1, 1, 1, 2, HitCapReachedFlag}, "hit cap 1");
+    trailer_expect(number_clamp, '{8, 9, 15}, '{542, 512, 30}, "hit cap 1023");
+  endtask
+
   // Repeated pixels merge with the earlier ToA and the larger ToT
   task automatic test_duplicate();
     int handle;
@@ -802,6 +878,7 @@
     case (name)
       "startup": test_startup();
       "rejects": test_rejects();
+      "hit_cap_limits": test_hit_cap_limits();
       "duplicate": test_duplicate();
       "mask_traffic": test_mask_traffic();
       "window": test_window();

@@ -65,6 +65,35 @@
     end
   endtask
 
+  // Start or stop keeping the trailers of every stub frame
+  task automatic trailers_keep(input bit on);
+    trailer_capture = on;
+    if (on) begin
+      seen_trailers.delete();
+      fork
+        capture_trailers();
+      join_none
+    end
+  endtask
+
+  // Trailer fields of one stub frame against values worked out from the hit words
+  task automatic trailer_expect(input int number, input int fields[$], input int values[$],
+                                input string label);
+    int found;
+    found = 0;
+    foreach (seen_trailers[index]) begin
+      if (seen_trailers[index].number != number) continue;
+      found++;
+      foreach (fields[entry]) begin
+        if (seen_trailers[index].field[fields[entry]] != values[entry]) begin
+          fail($sformatf("%s: frame %0d trailer field %0d is %0d, expected %0d", label, number,
+                         fields[entry] + 1, seen_trailers[index].field[fields[entry]], values[entry]));
+        end
+      end
+    end
+    if (found != 1) fail($sformatf("%s: %0d frames numbered %0d, expected 1", label, found, number));
+  endtask
+
   // Readback restart
 
   // Cycles from the call of a register read to the cycle in which its value is sampled
