@@ -428,6 +428,11 @@ Fast commands, crossings and watchdog
    * - ``watchdog_edge``
      - Real start at period plus tolerance and at period plus tolerance plus one, where the real start wins.
      - R5
+   * - ``calibration_inserted_start``
+     - A calibration in the cycle of an inserted start and one cycle before it sets the flag of the inserted
+       crossing, and one cycle after it sets the flag of the next crossing. The ``calibration`` header flag of
+       every crossing.
+     - Watchdog, fast commands
    * - ``watchdog_lowered``
      - ``WD_PERIOD`` lowered from 3,000 to 640 about 2,000 cycles after the last start. A start is inserted at
        once and the next real start follows within the new limit.

@@ -555,6 +555,93 @@
     i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
   endtask
 
+  // Header flags of every stub frame by crossing number, bit 1 inserted and bit 0 calibration
+  int  header_flags[int];
+  bit  header_watch = 1'b0;
+
+  task automatic watch_headers();
+    while (header_watch) begin
+      @(negedge clk);
+      if (rst_n === 1'b1 && out_ctrl === 1'b1 && out_data[31:28] == 4'h1 && out_data[27:24] == 4'h0) begin
+        header_flags[int'(out_data[15:0])] = {out_data[18], out_data[20]};
+      end
+    end
+  endtask
+
+  // A calibration in the cycle of an inserted start, one cycle before it and one cycle after it
+  task automatic test_calibration_inserted_start();
+    int period;
+    int handle;
+    int first;
+    int calibrated[$];
+    xing_opts_t opts;
+
+    period = 960 + 16;
+    bring_up();
+    header_flags.delete();
+    header_watch = 1'b1;
+    fork
+      watch_headers();
+    join_none
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    first = hm_counter();
+
+    $display("tb: calibration in the cycle of the inserted start");
+    run_random(1, period + 1);
+    calibrated.push_back(hm_counter());
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.cal_at = 0;
+    hits.run_crossing(handle, opts);
+    run_random(1, 960);
+
+    $display("tb: calibration one cycle before the inserted start");
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(period + 1);
+    opts.cal_at = period;
+    hits.run_crossing(handle, opts);
+    calibrated.push_back(hm_counter());
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    hits.run_crossing(handle, opts);
+    run_random(1, 960);
+
+    $display("tb: calibration one cycle after the inserted start");
+    run_random(1, period + 1);
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.cal_at = 1;
+    hits.run_crossing(handle, opts);
+    calibrated.push_back(hm_counter());
+    run_random(1, 960);
+    random_with_write(2, 960, RegControl, 1);
+    sb.drain();
+    header_watch = 1'b0;
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+
+    // Check the calibration flag of every crossing against the specification's rule
+    for (int number = first; number < hm_counter(); number++) begin
+      bit expected;
+      expected = 1'b0;
+      foreach (calibrated[index]) if (calibrated[index] == number) expected = 1'b1;
+      if (!header_flags.exists(number)) begin
+        fail($sformatf("no stub frame for crossing %0d", number));
+      end else if (header_flags[number][0] != expected) begin
+        fail($sformatf("crossing %0d (inserted %0d): calibration %0d, expected %0d", number,
+                       header_flags[number][1], header_flags[number][0], expected));
+      end
+    end
+    $display("tb: calibration flags of crossings %0d to %0d checked, set on %0d, %0d and %0d", first,
+             hm_counter() - 1, calibrated[0], calibrated[1], calibrated[2]);
+  endtask
+
   // Resync followed by a long silence: no inserted crossings, hits rejected
   task automatic test_resync_silence();
     int handle;
@@ -887,6 +974,7 @@
       "fcmd_invalid": test_fcmd_invalid();
       "watchdog": test_watchdog();
       "watchdog_edge": test_watchdog_edge();
+      "calibration_inserted_start": test_calibration_inserted_start();
       "resync_silence": test_resync_silence();
       "config_change": test_config_change();
       "random": test_random();
