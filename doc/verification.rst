@@ -373,6 +373,12 @@ Hit intake, masking and readout window
      - Parity, range, duplicate, order and hit-cap rejects on crafted words, a duplicate after the cap, then a
        random crossing with a cap of 10. Trailer counts and ``CNT_REJ_*``.
      - Hit intake
+   * - ``hit_cap_limits``
+     - A cap of 0 rejects every word that passes parity and range, including a repeated and a falling pixel,
+       on crafted words and a random crossing. A cap of 1 accepts one word, merges its repeat, rejects a falling
+       pixel as out of order and the later words over the cap. ``HIT_CAP`` written as 1,023 is used as 512 in an inserted crossing that a late start extends to
+       542 words on one bus. Trailer counts, ``hit_cap_reached`` and ``CNT_REJ_*``.
+     - Hit intake
    * - ``duplicate``
      - Repeated pixels merge with the earlier ToA and the larger ToT, which changes the Δt bin of the stub and
        the time-walk entry used. A repeat after an order reject and a non-adjacent repeat.
@@ -422,6 +428,11 @@ Fast commands, crossings and watchdog
    * - ``watchdog_edge``
      - Real start at period plus tolerance and at period plus tolerance plus one, where the real start wins.
      - R5
+   * - ``calibration_inserted_start``
+     - A calibration in the cycle of an inserted start and one cycle before it sets the flag of the inserted
+       crossing, and one cycle after it sets the flag of the next crossing. The ``calibration`` header flag of
+       every crossing.
+     - Watchdog, fast commands
    * - ``watchdog_lowered``
      - ``WD_PERIOD`` lowered from 3,000 to 640 about 2,000 cycles after the last start. A start is inserted at
        once and the next real start follows within the new limit.

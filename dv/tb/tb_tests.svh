@@ -175,6 +175,82 @@
     sb.check_reject_counters();
   endtask
 
+  // Trailer error flag of a crossing with a word over the hit cap
+  localparam int HitCapReachedFlag = 1 << 6;
+
+  // Hit caps of 0, 1 and past 512, with trailer and register counts
+  task automatic test_hit_cap_limits();
+    int handle;
+    int period;
+    int number_zero;
+    int number_one;
+    int number_clamp;
+    xing_opts_t opts;
+
+    bring_up();
+    trailers_keep(1'b1);
+
+    // With nothing accepted, a repeated or falling pixel is neither a duplicate nor out of order
+    $display("tb: a hit cap of 0 rejects every word that passes parity and range");
+    i2c.reg_write(RegHitCap, 0);
+    handle = hm_xing_new();
+    push_hit(handle, 0, 0, 70, 10, 30, 4);
+    push_hit(handle, 0, 1, 70, 10, 28, 6);
+    push_hit(handle, 0, 2, 65, 3, 30, 4);
+    hm_xing_push(handle, 1, 3, hm_hit_word(71, 0, 30, 4) ^ 32'h1);
+    hm_xing_push(handle, 1, 4, hm_hit_word(10, 0, 30, 4));
+    push_hit(handle, 0, 5, 127, 255, 30, 4);
+    for (int row = 40; row < 44; row++) begin
+      push_hit(handle, 0, row, 300, row, 20, 6);
+      push_hit(handle, 1, row, 300, row, 20, 6);
+    end
+    number_zero = hm_counter();
+    hits.run_crossing(handle, xing_defaults(640));
+    run_random(1, 640, 100);
+
+    $display("tb: a hit cap of 1 takes the first word, merges its repeat and rejects the rest");
+    i2c.reg_write(RegHitCap, 1);
+    handle = hm_xing_new();
+    push_hit(handle, 1, 0, 200, 7, 30, 4);
+    push_hit(handle, 1, 1, 200, 7, 27, 9);
+    push_hit(handle, 1, 2, 200, 8, 30, 4);
+    push_hit(handle, 1, 3, 230, 0, 30, 4);
+    push_hit(handle, 1, 4, 199, 0, 30, 4);
+    number_one = hm_counter();
+    hits.run_crossing(handle, xing_defaults(640));
+
+    // Only a crossing that a late start extends can bring more than 512 words on one bus
+    $display("tb: HIT_CAP 1023 is used as 512 in a crossing of 542 words on one bus");
+    period = 960 + 16;
+    i2c.reg_write(RegHitCap, 1023);
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    run_random(1, period + 1);
+    handle = hm_xing_new();
+    for (int index = 0; index < 542; index++) begin
+      int col;
+      col = 128 + index / 9;
+      push_hit(handle, 0, index, col, (index % 9) * 28 + (col % 2) * 14, 20 + index % 3, 4 + index % 20);
+    end
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.late_at = 30;
+    opts.late_payload = hm_counter() & 15;
+    number_clamp = hm_counter();
+    hits.run_crossing(handle, opts);
+    random_with_write(3, 960, RegControl, 1);
+    sb.drain();
+    trailers_keep(1'b0);
+    sb.check_reject_counters();
+
+    // Check the counts of the crafted crossings against the specification's rules
+    trailer_expect(number_zero, '{0, 1, 7, 8, 9, 11, 12, 13, 14, 15, 16, 17, 26, 30},
+                   '{4, 0, 4, 10, 0, 1, 1, 0, 0, 8, 0, 0, 0, HitCapReachedFlag}, "hit cap 0");
+    trailer_expect(number_one, '{0, 1, 5, 6, 7, 30}, '{5, 1, 1, 1, 2, HitCapReachedFlag}, "hit cap 1");
+    trailer_expect(number_clamp, '{8, 9, 15}, '{542, 512, 30}, "hit cap 1023");
+  endtask
+
   // Repeated pixels merge with the earlier ToA and the larger ToT
   task automatic test_duplicate();
     int handle;
@@ -477,6 +553,93 @@
     sb.drain();
     i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
     i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
+  endtask
+
+  // Header flags of every stub frame by crossing number, bit 1 inserted and bit 0 calibration
+  int  header_flags[int];
+  bit  header_watch = 1'b0;
+
+  task automatic watch_headers();
+    while (header_watch) begin
+      @(negedge clk);
+      if (rst_n === 1'b1 && out_ctrl === 1'b1 && out_data[31:28] == 4'h1 && out_data[27:24] == 4'h0) begin
+        header_flags[int'(out_data[15:0])] = {out_data[18], out_data[20]};
+      end
+    end
+  endtask
+
+  // A calibration in the cycle of an inserted start, one cycle before it and one cycle after it
+  task automatic test_calibration_inserted_start();
+    int period;
+    int handle;
+    int first;
+    int calibrated[$];
+    xing_opts_t opts;
+
+    period = 960 + 16;
+    bring_up();
+    header_flags.delete();
+    header_watch = 1'b1;
+    fork
+      watch_headers();
+    join_none
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    first = hm_counter();
+
+    $display("tb: calibration in the cycle of the inserted start");
+    run_random(1, period + 1);
+    calibrated.push_back(hm_counter());
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.cal_at = 0;
+    hits.run_crossing(handle, opts);
+    run_random(1, 960);
+
+    $display("tb: calibration one cycle before the inserted start");
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(period + 1);
+    opts.cal_at = period;
+    hits.run_crossing(handle, opts);
+    calibrated.push_back(hm_counter());
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    hits.run_crossing(handle, opts);
+    run_random(1, 960);
+
+    $display("tb: calibration one cycle after the inserted start");
+    run_random(1, period + 1);
+    handle = gen_crossing(30, 5, 5, 2, 50);
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.cal_at = 1;
+    hits.run_crossing(handle, opts);
+    calibrated.push_back(hm_counter());
+    run_random(1, 960);
+    random_with_write(2, 960, RegControl, 1);
+    sb.drain();
+    header_watch = 1'b0;
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+
+    // Check the calibration flag of every crossing against the specification's rule
+    for (int number = first; number < hm_counter(); number++) begin
+      bit expected;
+      expected = 1'b0;
+      foreach (calibrated[index]) if (calibrated[index] == number) expected = 1'b1;
+      if (!header_flags.exists(number)) begin
+        fail($sformatf("no stub frame for crossing %0d", number));
+      end else if (header_flags[number][0] != expected) begin
+        fail($sformatf("crossing %0d (inserted %0d): calibration %0d, expected %0d", number,
+                       header_flags[number][1], header_flags[number][0], expected));
+      end
+    end
+    $display("tb: calibration flags of crossings %0d to %0d checked, set on %0d, %0d and %0d", first,
+             hm_counter() - 1, calibrated[0], calibrated[1], calibrated[2]);
   endtask
 
   // Resync followed by a long silence: no inserted crossings, hits rejected
@@ -802,6 +965,7 @@
     case (name)
       "startup": test_startup();
       "rejects": test_rejects();
+      "hit_cap_limits": test_hit_cap_limits();
       "duplicate": test_duplicate();
       "mask_traffic": test_mask_traffic();
       "window": test_window();
@@ -810,6 +974,7 @@
       "fcmd_invalid": test_fcmd_invalid();
       "watchdog": test_watchdog();
       "watchdog_edge": test_watchdog_edge();
+      "calibration_inserted_start": test_calibration_inserted_start();
       "resync_silence": test_resync_silence();
       "config_change": test_config_change();
       "random": test_random();
