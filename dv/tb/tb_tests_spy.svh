@@ -278,11 +278,14 @@
     opts = xing_defaults(640);
     opts.follows = 1'b0;
     hits.run_crossing(handle, opts);
+
+    // Wait for an edge of this process before driving, because the hit driver may have driven its last
+    // command in the cycle in which the crossing returned
     waited = 0;
-    while (!hm_spy_in_segment() && waited < 4000) begin
+    do begin
       @(posedge clk);
       waited++;
-    end
+    end while (!hm_spy_in_segment() && waited < 4000);
     if (!hm_spy_in_segment()) fail("no spy segment started after the capture");
     fcmd.drive(fcmd_word(FcmdResync, 4'd0));
     hm_fcmd_resync();
