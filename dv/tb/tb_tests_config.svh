@@ -289,6 +289,80 @@
     report_checks("stop_mid_window");
   endtask
 
+  // Stop while a stub frame and the spy segments of its crossing are still leaving, then run again
+  task automatic test_stop_during_output();
+    localparam int StopAt = 760;
+    int handle;
+    int write_cycles;
+    int stop_offset;
+    int pending_segments;
+    int pending_frames;
+    longint started;
+    xing_opts_t opts;
+
+    options_to_model();
+    bring_up();
+    hm_require_exact(1);
+    spy_setup(1'b1, 0, 1, 0);
+    run_random(1);
+    hits.idle_cycles(200);
+
+    // Time a CONTROL write, so that the stop can land after the window has closed
+    started = cycle;
+    set_control(1'b1, 1'b0);
+    write_cycles = int'(cycle - started);
+    $display("tb: a CONTROL write takes %0d cycles", write_cycles);
+    if (write_cycles <= StopAt) fail("the CONTROL write is too short to start before the crossing");
+
+    // Send a full spied bus with many stubs; the stop write starts before the crossing and ends
+    // while its frame leaves
+    handle = spy_full_bus_crossing(0, 1, SpyCaptureWords, 400, 40);
+    opts = xing_defaults(640);
+    opts.follows = 1'b0;
+    fork
+      begin
+        hits.idle_cycles(write_cycles - StopAt);
+        hits.run_crossing(handle, opts);
+      end
+      begin
+        set_control(1'b0, 1'b0);
+        stop_offset = int'(cycle - started);
+        pending_segments = hm_spy_outstanding();
+        pending_frames = hm_frames_pending();
+      end
+      begin
+        @(hits.xing_started);
+        started = cycle;
+      end
+    join
+    $display("tb: stop landed %0d cycles after the crossing start with %0d captures and %0d frames unsent, in a segment: %0d",
+             stop_offset, pending_segments, pending_frames, hm_spy_in_segment());
+    if (stop_offset < SpyCaptureWords + 20) begin
+      fail($sformatf("the stop landed at offset %0d, inside the window", stop_offset));
+    end
+    if (pending_frames == 0) fail("no stub frame was left to send when the stop landed");
+    if (pending_segments == 0) fail("no spy capture was left to send when the stop landed");
+
+    // Drain the frames and captures, which still leave while the block is stopped
+    hits.idle_cycles(200);
+    spy_drain();
+    spy_check_registers();
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+    i2c.reg_check(RegStatus, (1 << StatusInitDone) | (hm_bank_select() << StatusBankSelect),
+                  "STATUS while stopped");
+
+    // Run again, which continues the crossing slots and spy halves
+    $display("tb: run again");
+    set_control(1'b1, 1'b0);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
+    run_random(3);
+    spy_drain();
+    spy_check_registers();
+    sb.check_reject_counters();
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+    report_checks("stop_during_output");
+  endtask
+
   task automatic run_config_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -296,6 +370,7 @@
       "watchdog_lowered": test_watchdog_lowered();
       "mask_fetch_refused": test_mask_fetch_refused();
       "stop_mid_window": test_stop_mid_window();
+      "stop_during_output": test_stop_during_output();
       default: found = 1'b0;
     endcase
   endtask
