@@ -655,6 +655,88 @@
     hist_read_bins(0, 32, "reduced build");
   endtask
 
+  // A capture frees its place for a crossing start exactly when its last word leaves no later than
+  // five cycles after the start command: one trial on each side of that edge
+  task automatic spy_hold_trial(input int after_start, input bit expect_skip);
+    int handle;
+    int waited;
+    int skipped_before;
+    int skipped_after;
+    longint header_at;
+    longint body_at;
+    xing_opts_t opts;
+
+    i2c.reg_read(RegCntSpy + 1, skipped_before);
+
+    // Capture A, then capture B, which waits behind the segments of A
+    handle = spy_full_bus_crossing(0, 1, SpyCaptureWords, 10, 40);
+    opts = xing_defaults(640);
+    opts.follows = 1'b0;
+    hits.run_crossing(handle, opts);
+    handle = spy_full_bus_crossing(0, 1, SpyCaptureWords, 10, 40);
+    opts = xing_defaults(640);
+    opts.follows = 1'b0;
+    hits.run_crossing(handle, opts);
+
+    // Find the header of the last segment of A, which is the first one with its last flag set
+    waited = 0;
+    header_at = -1;
+    while (header_at < 0 && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      if (out_ctrl === 1'b1 && out_data[31:24] === 8'h11 && out_data[23] === 1'b1) header_at = cycle;
+    end
+    if (header_at < 0) begin
+      fail("no last spy segment seen");
+      return;
+    end
+
+    // Start C so that the last word of A, 19 cycles after that header, is on the output the
+    // given number of cycles after the start command
+    repeat (19 - after_start - 2) @(posedge clk);
+    handle = spy_full_bus_crossing(0, 1, 40, 10, 40);
+    opts = xing_defaults(640);
+    opts.follows = 1'b0;
+    fork
+      hits.run_crossing(handle, opts);
+      begin
+        body_at = -1;
+        while (cycle <= header_at + 19) begin
+          @(posedge clk);
+          if (out_ctrl === 1'b0 && cycle == header_at + 19) body_at = cycle;
+        end
+      end
+    join
+    $display("tb: last word of A at cycle %0d, %0d cycles after the start command on the pin at %0d",
+             header_at + 19, int'(header_at + 19 - (last_start_cycle - 1)), last_start_cycle - 1);
+    if (body_at < 0) fail("the last segment of A did not end 19 cycles after its header");
+    if (header_at + 19 - (last_start_cycle - 1) != after_start) begin
+      fail($sformatf("the start landed %0d cycles before the last word, not %0d",
+                     header_at + 19 - (last_start_cycle - 1), after_start));
+    end
+    spy_drain();
+    i2c.reg_read(RegCntSpy + 1, skipped_after);
+    $display("tb: CNT_SPY_SKIPPED %0d before, %0d after", skipped_before, skipped_after);
+    if (skipped_after - skipped_before != int'(expect_skip)) begin
+      fail($sformatf("C %s skipped with the last word of A %0d cycles after its start",
+                     expect_skip ? "was not" : "was", after_start));
+    end
+  endtask
+
+  task automatic test_spy_hold_edge();
+    options_to_model();
+    bring_up();
+    spy_setup(1'b1, 0, 1, 0);
+    run_random(1);
+    spy_drain();
+    $display("tb: last word five cycles after the start, so the place is free");
+    spy_hold_trial(5, 1'b0);
+    $display("tb: last word six cycles after the start, so two places are held");
+    spy_hold_trial(6, 1'b1);
+    spy_check_registers();
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+  endtask
+
   task automatic run_spy_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -664,6 +746,7 @@
       "spy_latency": test_spy_latency();
       "spy_resync": test_spy_resync();
       "spy_reset": test_spy_reset();
+      "spy_hold_edge": test_spy_hold_edge();
       "spy_truncate": test_spy_truncate();
       "spy_late_number": test_spy_late_number();
       "spy_secded": test_spy_secded();
