@@ -355,6 +355,12 @@ Start-up, reset and random traffic
        calibration, swap and invalid command change nothing, and ``STATUS`` shows the swap still pending. After
        ``run_enable`` is set again the swap applies to the first crossing, which has no calibration flag.
      - Stopping the block
+   * - ``stop_during_output``
+     - ``run_enable`` cleared after a spied crossing with 400 signal pairs has closed its window, while its stub
+       frame and both captures are still unsent. The frame and every segment must leave while the block is
+       stopped and match the model, and after ``run_enable`` is set again three more crossings and their
+       segments must match too.
+     - Stopping the block with output pending
    * - ``random_a``, ``random_b``, ``random_c_reduced``
      - Random mixes and spacings, default and reduced build.
      - All units
@@ -964,6 +970,11 @@ Spy readout
      - Reset asserted in the middle of a spy segment. The output is idle from then on, spy registers and
        counters read zero, and the spy works after the restart.
      - Reset during spy readout
+   * - ``spy_hold_edge``
+     - Two captures of 512 words, then a sampled crossing whose start command is placed from the output so
+       that the last word of the first capture leaves five cycles after it, and in a second trial six cycles
+       after it. ``CNT_SPY_SKIPPED`` must stay unchanged in the first trial and increment in the second.
+     - Spy place release at its exact edge
    * - ``spy_truncate``
      - An inserted crossing whose window a late start extends to 542 words on the spied bus. 512 words are
        sent, ``dropped`` is 30 and ``truncated`` is set in every segment, and the segments carry the number
