@@ -203,6 +203,8 @@ inserted crossing's number, and its readout window and idle count restart from t
 received in the inserted crossing before the real start stay in that crossing. The idle count of an inserted
 crossing does not run until its guard interval has ended or the real start has arrived. A real start replaces
 the inserted one only while the inserted crossing's window is still open. Otherwise it opens a new crossing.
+While ``CONTROL.watchdog_enable`` is clear the watchdog's count stays at zero, so a watchdog that is enabled
+between two starts counts from the cycle of the write, not from the previous start.
 
 The watchdog timer restarts at every crossing start, inserted or real, so a start is inserted in cycle
 ``S + WD_PERIOD + WD_TOLERANCE + 1`` after the previous start in cycle ``S``. A real start or a resync in that

@@ -1654,4 +1654,5 @@ The following are not checked by the top-level tests:
   is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
   truncates.
+* A watchdog enabled between two crossing starts, which counts from the cycle of the write.
 * The 20,000-flip upset run in CI. The netlist upset run takes 200 upsets and runs outside CI.
