@@ -103,7 +103,7 @@ is in Layout by units under Results, and the results by test in the Verification
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
 | Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 902 with 472 stubs in back-to-back crossings of that kind, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 639 with the spy sampling every crossing, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load. `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles (see Known issues) | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
-| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, `CNT_SEU` 39,998 | `make seu-full` |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, and `CNT_SEU`, which counts the cycles in which a voter sees a mismatch, at 39,998 | `make seu-full` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic, 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit. Single flips were corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Met after route by every one of the 23 layout units, at worst +0.011 ns setup and +0.023 ns hold at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +1.128 ns at the slow corner and +4.725 ns at the fast corner | `make pnr PNR_JOBS=3`, `make synth` |
@@ -148,7 +148,7 @@ is in Layout by units under Results, and the results by test in the Verification
   with no drop counted. The causes are not known, so it is not shown whether the design or the testbench is at
   fault.
 - The netlist upset run uses the project simulator, not Icarus Verilog as specified: Icarus 13 was killed
-  for lack of memory while it compiled the netlist of 4.3 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
+  for lack of memory while it compiled the netlist of 4.4 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
 - The latency budget is stated for equal region offsets: with offsets of 15 and -16 side by side, a lane
