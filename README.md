@@ -104,7 +104,7 @@ is in Layout by units under Results, and the results by test in the Verification
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
 | Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 902 with 472 stubs in back-to-back crossings of that kind, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 639 with the spy sampling every crossing, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load. `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles (see Known issues) | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, and `CNT_SEU`, which counts the cycles in which a voter sees a mismatch, at 39,998 | `make seu-full` |
-| No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic, 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit. Single flips were corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
+| No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic (of the 12,000 drawn, the others came after the last crossing, found no access in time or hit a word that already held a pair), 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit. Single flips were corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
 | Both corners close at 96 MHz | Met after route by every one of the 23 layout units, at worst +0.011 ns setup and +0.023 ns hold at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +1.128 ns at the slow corner and +4.725 ns at the fast corner | `make pnr PNR_JOBS=3`, `make synth` |
 | Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,388,332 cells, 673,075 flops and 247 SRAM macros (87.2 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,844 | `make pnr`, `make synth` |
@@ -158,7 +158,9 @@ is in Layout by units under Results, and the results by test in the Verification
   or a second `MASK_DATA` write over I2C comes later than a held mask write is applied. A refused fetch is seen
   at the top (`top/mask_fetch_refused`).
 - `top/sram_double_flips` checks a frame flagged by a fragment-store, cluster-store or table flip only up to
-  the stage that was hit.
+  the stage that was hit. In its long run none of the 88 body-queue flips was detected (`CNT_QUEUE_DOUBLE`
+  stayed at zero), so double errors in body-queue words are shown only by `top/body_queue_errors`, which
+  plants them in words that wait in the queue.
 - Some cases have no test: those listed under Not covered in the Verification plan, a correlator claim in
   the cycle of the crossing's start itself, an abort that meets a bottom double error and the error counts of a
   displaced read (Design review, Correlator read protocol, R2, R4 and R5), and I2C fast mode plus.
