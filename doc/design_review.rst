@@ -2,11 +2,15 @@ Design review
 =============
 
 The architecture plan was reviewed before design work by reviewers who had no part in it and were given only
-the requirements and the plan. Every later change to the architecture (the row-band window, the four-band
+the requirements and the plan. The later changes to the architecture (the row-band window, the four-band
 comparison, the head copy, the auto-mask rule, the fragment store code, the store error counting, the clusterer
-storage, the body queues and the layout units) was reviewed the same way, and the RTL was read against the
-specification once every unit ran at the top level. The tables below keep the faults that were shown, each
-with its failing case. Tests are named by their folder under ``dv/unit/`` or their case file under
+storage, the body queues and the layout units) were reviewed in the same way. The tables below keep the faults
+that were shown, each with its failing case.
+
+The RTL of the output path (crossing control, stub packer, framer and spy readout, with their wiring in the
+top level) was read against the specification on the release RTL. No fault was found. The specification did
+not say how the watchdog counts while it is disabled, and now states it (Watchdog in the interface
+specification). ``stop_during_output`` and ``spy_hold_edge`` were added for cases that no test checked. Tests are named by their folder under ``dv/unit/`` or their case file under
 ``dv/tests/cases/`` and run in ``make test``. Other runs are named by their make target.
 
 .. list-table::
