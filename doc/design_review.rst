@@ -8,9 +8,9 @@ storage, the body queues and the layout units) were reviewed in the same way. Th
 that were shown, each with its failing case.
 
 The RTL of the output path (crossing control, stub packer, framer and spy readout, with their wiring in the
-top level) was read against the specification on the release RTL. No fault was found. The specification did
-not say how the watchdog counts while it is disabled, and now states it (Watchdog in the interface
-specification). ``stop_during_output`` and ``spy_hold_edge`` were added for cases that no test checked. Tests are named by their folder under ``dv/unit/`` or their case file under
+top level) was read against the specification on the release RTL. No fault was found. The reading found one rule
+missing from the specification, how the watchdog counts while it is disabled, which Watchdog in the interface
+specification gives. ``stop_during_output`` and ``spy_hold_edge`` were added for cases that no test checked. Tests are named by their folder under ``dv/unit/`` or their case file under
 ``dv/tests/cases/`` and run in ``make test``. Other runs are named by their make target.
 
 .. list-table::
