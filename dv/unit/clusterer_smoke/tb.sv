@@ -123,17 +123,8 @@ module tb;
     @(posedge clk);
   endtask
 
-  // Run the queued crossing and compare what leaves with the expected clusters
-  task automatic run_crossing(string name, int merged, int table_full_count);
-    int wide_count;
-    seen.delete();
-    drive_crossing(crossing_index);
-    wait_done(name, crossing_index);
-    @(posedge clk);
-
-    // Compare as multisets
-    wide_count = 0;
-    foreach (expected[index]) wide_count += expected[index].wide;
+  // Compare the clusters seen with the expected ones as multisets
+  function automatic void compare_clusters(string name);
     foreach (expected[index]) begin
       int found = -1;
       foreach (seen[other]) if (found < 0 && seen[other] == expected[index]) found = other;
@@ -150,6 +141,18 @@ module tb;
              seen[index].region, seen[index].col_half, seen[index].row_half, seen[index].tot_sum);
       errors++;
     end
+  endfunction
+
+  // Run the queued crossing and compare what leaves with the expected clusters
+  task automatic run_crossing(string name, int merged, int table_full_count);
+    int wide_count;
+    seen.delete();
+    drive_crossing(crossing_index);
+    wait_done(name, crossing_index);
+    @(posedge clk);
+    wide_count = 0;
+    foreach (expected[index]) wide_count += expected[index].wide;
+    compare_clusters(name);
     if (int'(last_stats.clusters) != expected.size() ||
         int'(last_stats.fragments_merged) != merged || int'(last_stats.wide_clusters) != wide_count ||
         int'(last_stats.table_full_clusters) != table_full_count) begin
@@ -175,22 +178,7 @@ module tb;
     wait_done(name, crossing_index);
     wait_done(name, crossing_index + 1);
     @(posedge clk);
-    foreach (expected[index]) begin
-      int found = -1;
-      foreach (seen[other]) if (found < 0 && seen[other] == expected[index]) found = other;
-      if (found < 0) begin
-        $error("tb: %s missing cluster region %0d col_half %0d row_half %0d", name,
-               expected[index].region, expected[index].col_half, expected[index].row_half);
-        errors++;
-      end else begin
-        seen.delete(found);
-      end
-    end
-    foreach (seen[index]) begin
-      $error("tb: %s unexpected cluster region %0d col_half %0d row_half %0d", name,
-             seen[index].region, seen[index].col_half, seen[index].row_half);
-      errors++;
-    end
+    compare_clusters(name);
     $display("tb: %s finished with %0d clusters", name, expected.size());
     expected.delete();
     crossing_index += 2;
