@@ -12,14 +12,7 @@ module tb;
   localparam int unsigned BudgetTail = 256;
 
   `include "hsl_correlation_dut.svh"
-
-  // Cluster streams per crossing, layer and region
-  typedef struct {
-    cluster_t cluster;
-    logic     edge_flag;
-  } entry_t;
-
-  entry_t streams[NumLayers][NumRegions][$];
+  `include "hsl_correlation_streams.svh"
 
   longint cycle = 0;
   longint done_cycle[NumSlots];
@@ -67,41 +60,6 @@ module tb;
     result.stub_limit = 11'd600;
     return result;
   endfunction
-
-  // Drive every stream of a crossing, one cluster per region per cycle, then the done pulses
-  task automatic send_crossing(input int slot);
-    int longest;
-    longest = 0;
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      for (int region = 0; region < NumRegions; region++) begin
-        if (streams[layer][region].size() > longest) longest = streams[layer][region].size();
-      end
-    end
-    for (int step = 0; step < longest; step++) begin
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        for (int region = 0; region < NumRegions; region++) begin
-          cluster_valid[layer][region] <= 1'b0;
-          if (step < streams[layer][region].size()) begin
-            cluster_valid[layer][region] <= 1'b1;
-            cluster[layer][region] <= streams[layer][region][step].cluster;
-            cluster_edge[layer][region] <= streams[layer][region][step].edge_flag;
-          end
-        end
-      end
-      @(posedge clk);
-    end
-    cluster_valid <= '0;
-    cluster_done <= 2'b11;
-    cluster_done_slot <= {2'(slot), 2'(slot)};
-    @(posedge clk);
-    cluster_done <= '0;
-    done_cycle[slot] = cycle;
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      for (int region = 0; region < NumRegions; region++) begin
-        streams[layer][region].delete();
-      end
-    end
-  endtask
 
   // Collected candidates per slot and lane
   typedef struct {
@@ -276,6 +234,7 @@ module tb;
     $display("tb: crossing 0, directed stubs");
     build_directed();
     send_crossing(0);
+    done_cycle[0] = cycle;
 
     // Crossing 1: the worst lane, with a full neighbour tail band
     $display("tb: crossing 1, %0d bottoms in region 1 behind %0d tail tops", BudgetBottoms,
@@ -290,6 +249,7 @@ module tb;
       add(0, 128 + 2 * (index >> 2), (index & 3) * 60, 10, 0);
     end
     send_crossing(1);
+    done_cycle[1] = cycle;
 
     // Wait for both ends
     fork
@@ -331,7 +291,10 @@ module tb;
     $display("tb: reset while a crossing is written");
     build_directed();
     fork
-      send_crossing(2);
+      begin
+        send_crossing(2);
+        done_cycle[2] = cycle;
+      end
       begin
         repeat (60) @(posedge clk);
       end
@@ -358,6 +321,7 @@ module tb;
     $display("tb: directed crossing again from the first cycle after reset");
     build_directed();
     send_crossing(0);
+    done_cycle[0] = cycle;
     fork
       begin
         wait (end_seen[0].size() == 1);

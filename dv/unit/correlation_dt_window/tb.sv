@@ -7,17 +7,16 @@ module tb;
   import hsl_pkg::*;
 
   `include "hsl_correlation_dut.svh"
-
-  // Cluster streams of one crossing, per layer and region
-  cluster_t streams[NumLayers][NumRegions][$];
+  `include "hsl_correlation_streams.svh"
 
   task automatic add(input int layer, input int col_half, input int row_half, input int time_min);
-    cluster_t item;
-    item = '0;
-    item.col_half = ColHalfWidth'(col_half);
-    item.row_half = RowHalfWidth'(row_half);
-    item.time_min = TimeWidth'(time_min);
-    item.tot_sum = 8'd20;
+    entry_t item;
+    item.cluster = '0;
+    item.cluster.col_half = ColHalfWidth'(col_half);
+    item.cluster.row_half = RowHalfWidth'(row_half);
+    item.cluster.time_min = TimeWidth'(time_min);
+    item.cluster.tot_sum = 8'd20;
+    item.edge_flag = 1'b0;
     streams[layer][col_half>>7].push_back(item);
   endtask
 
@@ -35,40 +34,6 @@ module tb;
     result.stub_limit = 11'd600;
     return result;
   endfunction
-
-  // Send one cluster per region per cycle, then the done pulses
-  task automatic send_crossing(input int slot);
-    int longest;
-    longest = 0;
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      for (int region = 0; region < NumRegions; region++) begin
-        if (streams[layer][region].size() > longest) longest = streams[layer][region].size();
-      end
-    end
-    for (int step = 0; step < longest; step++) begin
-      for (int layer = 0; layer < NumLayers; layer++) begin
-        for (int region = 0; region < NumRegions; region++) begin
-          cluster_valid[layer][region] <= 1'b0;
-          if (step < streams[layer][region].size()) begin
-            cluster_valid[layer][region] <= 1'b1;
-            cluster[layer][region] <= streams[layer][region][step];
-            cluster_edge[layer][region] <= 1'b0;
-          end
-        end
-      end
-      @(posedge clk);
-    end
-    cluster_valid <= '0;
-    cluster_done <= 2'b11;
-    cluster_done_slot <= {2'(slot), 2'(slot)};
-    @(posedge clk);
-    cluster_done <= '0;
-    for (int layer = 0; layer < NumLayers; layer++) begin
-      for (int region = 0; region < NumRegions; region++) begin
-        streams[layer][region].delete();
-      end
-    end
-  endtask
 
   // Collect candidate pairs per slot and lane, and the end records
   typedef struct {
