@@ -408,7 +408,8 @@ module tb;
     if (!ack) fail($sformatf("no ACK for %s", what));
   endtask
 
-  task automatic write_words(logic [6:0] device, logic [15:0] addr, logic [15:0] words[$]);
+  // Send START, the device address for a write and the register address
+  task automatic send_address(logic [6:0] device, logic [15:0] addr);
     bit ack;
     start_condition();
     send_byte({device, 1'b0}, ack);
@@ -417,6 +418,11 @@ module tb;
     expect_ack(ack, "register address high byte");
     send_byte(addr[7:0], ack);
     expect_ack(ack, "register address low byte");
+  endtask
+
+  task automatic write_words(logic [6:0] device, logic [15:0] addr, logic [15:0] words[$]);
+    bit ack;
+    send_address(device, addr);
     foreach (words[index]) begin
       send_byte(words[index][15:8], ack);
       expect_ack(ack, "data high byte");
@@ -450,26 +456,8 @@ module tb;
   // Set the address, then read after a repeated START
   task automatic read_words(logic [6:0] device, logic [15:0] addr, int count,
                             output logic [15:0] words[$]);
-    bit ack;
-    logic [7:0] high;
-    logic [7:0] low;
-    words = {};
-    start_condition();
-    send_byte({device, 1'b0}, ack);
-    expect_ack(ack, "device address");
-    send_byte(addr[15:8], ack);
-    expect_ack(ack, "register address high byte");
-    send_byte(addr[7:0], ack);
-    expect_ack(ack, "register address low byte");
-    start_condition();
-    send_byte({device, 1'b1}, ack);
-    expect_ack(ack, "device address for read");
-    for (int index = 0; index < count; index++) begin
-      receive_byte(high, 1'b1);
-      receive_byte(low, index != count - 1);
-      words.push_back({high, low});
-    end
-    stop_condition();
+    send_address(device, addr);
+    read_current(device, count, words);
   endtask
 
   task automatic read_reg(logic [15:0] addr, output logic [15:0] value);
