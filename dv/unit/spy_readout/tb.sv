@@ -267,18 +267,39 @@ module tb;
         && (segment_words.size() == 0) && (status.held == 0);
   endfunction
 
+  // Tag the next slot and start the capture expected from it
+  function automatic void open_crossing(int unsigned number, output capture_t capture,
+                                        output bit is_sampled);
+    tags[slot_index].number = 16'(crossing_number);
+    tags[slot_index].late = 1'b0;
+    capture.number = number;
+    capture.layer = cfg.layer;
+    capture.bus = cfg.bus;
+    is_sampled = cfg.enable && ((crossing_number % (1 << cfg.ratio)) == 0);
+  endfunction
+
+  // Note in the first window cycle whether the spy holds nothing, and queue a sampled capture
+  function automatic void note_first_cycle(inout capture_t capture, input bit is_sampled);
+    capture.nothing_held = all_sent();
+    if (is_sampled) begin
+      captures[capture.number] = capture;
+      pending_decision.push_back(capture.number);
+    end
+  endfunction
+
+  // Move on to the next crossing number and slot
+  function automatic void close_crossing();
+    crossing_number++;
+    slot_index = (slot_index + 1) % NumSlots;
+  endfunction
+
   // Drive one crossing: window cycles with words, then a gap without a window
   task automatic run_crossing(int unsigned length, int unsigned gap, int unsigned percent,
                               int unsigned spied_percent, bit change_select_inside);
     capture_t capture;
     bit       is_sampled;
 
-    tags[slot_index].number = 16'(crossing_number);
-    tags[slot_index].late = 1'b0;
-    capture.number = crossing_number;
-    capture.layer = cfg.layer;
-    capture.bus = cfg.bus;
-    is_sampled = cfg.enable && ((crossing_number % (1 << cfg.ratio)) == 0);
+    open_crossing(crossing_number, capture, is_sampled);
 
     // The next slot is taken once the spy has seen the previous one close
     for (int cycle = 0; cycle < length; cycle++) begin
@@ -295,13 +316,7 @@ module tb;
           capture.words.push_back(word_now[lane/BusesPerLayer][lane%BusesPerLayer]);
         end
       end
-      if (cycle == 0) begin
-        capture.nothing_held = all_sent();
-        if (is_sampled) begin
-          captures[crossing_number] = capture;
-          pending_decision.push_back(crossing_number);
-        end
-      end
+      if (cycle == 0) note_first_cycle(capture, is_sampled);
       if (change_select_inside && cycle == length / 2) begin
         cfg.bus = cfg.bus + 1;
       end
@@ -323,8 +338,7 @@ module tb;
       end
     end
 
-    crossing_number++;
-    slot_index = (slot_index + 1) % NumSlots;
+    close_crossing();
   endtask
 
   // An inserted crossing whose late real start changes the low bits of its number. The
@@ -334,12 +348,7 @@ module tb;
     capture_t capture;
     bit       is_sampled;
 
-    tags[slot_index].number = 16'(crossing_number);
-    tags[slot_index].late = 1'b0;
-    capture.number = final_number;
-    capture.layer = cfg.layer;
-    capture.bus = cfg.bus;
-    is_sampled = cfg.enable && ((crossing_number % (1 << cfg.ratio)) == 0);
+    open_crossing(final_number, capture, is_sampled);
 
     for (int cycle = 0; cycle < length; cycle++) begin
       @(negedge clk);
@@ -357,13 +366,7 @@ module tb;
           capture.words.push_back(word_now[lane/BusesPerLayer][lane%BusesPerLayer]);
         end
       end
-      if (cycle == 0) begin
-        capture.nothing_held = all_sent();
-        if (is_sampled) begin
-          captures[final_number] = capture;
-          pending_decision.push_back(final_number);
-        end
-      end
+      if (cycle == 0) note_first_cycle(capture, is_sampled);
     end
     if (is_sampled) begin
       captures[final_number].words = capture.words;
@@ -375,8 +378,7 @@ module tb;
       valid_now = '0;
     end
 
-    crossing_number++;
-    slot_index = (slot_index + 1) % NumSlots;
+    close_crossing();
   endtask
 
   task automatic idle(int unsigned cycles);
