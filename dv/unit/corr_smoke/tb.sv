@@ -12,7 +12,7 @@ module tb;
   localparam int unsigned BudgetTail = 256;
 
   `include "hsl_correlation_dut.svh"
-  `include "hsl_correlation_streams.svh"
+  `include "hsl_correlation_driver.svh"
 
   longint cycle = 0;
   longint done_cycle[NumSlots];
@@ -204,13 +204,7 @@ module tb;
     int budget_cycles;
     int pairs;
 
-    cluster_valid = '0;
-    cluster = '0;
-    cluster_edge = '0;
-    cluster_done = '0;
-    cluster_done_slot = '0;
-    cand_ready = '1;
-    end_ready = 1'b1;
+    idle_inputs();
     for (int slot = 0; slot < NumSlots; slot++) begin
       first_cand_cycle[slot] = 0;
       cfg_back[slot] = make_cfg(8, 4, -4, 0);
@@ -219,16 +213,7 @@ module tb;
     cfg_back[0].region_offset[7] = 5'd8;
     cfg_back[1] = make_cfg(2, 511, -4, 0);
 
-    // Give the reset a falling edge before the first clock edge, whatever the start state
-    rst_n = 1'b1;
-    rst_tmr_n = 3'b111;
-    #1;
-    rst_n = 1'b0;
-    rst_tmr_n = 3'b000;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    rst_tmr_n <= 3'b111;
-    repeat (2) @(posedge clk);
+    reset_dut();
 
     // Crossing 0: directed stubs
     $display("tb: crossing 0, directed stubs");

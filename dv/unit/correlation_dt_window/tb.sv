@@ -7,7 +7,7 @@ module tb;
   import hsl_pkg::*;
 
   `include "hsl_correlation_dut.svh"
-  `include "hsl_correlation_streams.svh"
+  `include "hsl_correlation_driver.svh"
 
   task automatic add(input int layer, input int col_half, input int row_half, input int time_min);
     entry_t item;
@@ -110,27 +110,12 @@ module tb;
   endtask
 
   initial begin
-    cluster_valid = '0;
-    cluster = '0;
-    cluster_edge = '0;
-    cluster_done = '0;
-    cluster_done_slot = '0;
-    cand_ready = '1;
-    end_ready = 1'b1;
+    idle_inputs();
     for (int slot = 0; slot < NumSlots; slot++) cfg_back[slot] = make_cfg(-4, 0);
     cfg_back[0] = make_cfg(-60, 0);
     cfg_back[1] = make_cfg(40, 1);
 
-    // Give the reset a falling edge before the first clock edge
-    rst_n = 1'b1;
-    rst_tmr_n = 3'b111;
-    #1;
-    rst_n = 1'b0;
-    rst_tmr_n = 3'b000;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    rst_tmr_n <= 3'b111;
-    repeat (2) @(posedge clk);
+    reset_dut();
 
     // Crossing 0: window [-60, -53], a pair inside, a pair at each edge, pairs just outside
     $display("tb: crossing 0, DT_MIN -60, DT_SHIFT 0");

@@ -1,4 +1,4 @@
-// Cluster streams into the correlation unit, included in module tb after hsl_correlation_dut.svh
+// Input driver of the correlation unit, included in module tb after hsl_correlation_dut.svh
 
   typedef struct {
     cluster_t cluster;
@@ -40,4 +40,28 @@
         streams[layer][region].delete();
       end
     end
+  endtask
+
+  // Idle every input and accept every output
+  function automatic void idle_inputs();
+    cluster_valid = '0;
+    cluster = '0;
+    cluster_edge = '0;
+    cluster_done = '0;
+    cluster_done_slot = '0;
+    cand_ready = '1;
+    end_ready = 1'b1;
+  endfunction
+
+  // Give the reset a falling edge before the first clock edge, whatever the start state
+  task automatic reset_dut();
+    rst_n = 1'b1;
+    rst_tmr_n = 3'b111;
+    #1;
+    rst_n = 1'b0;
+    rst_tmr_n = 3'b000;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    rst_tmr_n <= 3'b111;
+    repeat (2) @(posedge clk);
   endtask
