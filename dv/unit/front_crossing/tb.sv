@@ -151,20 +151,7 @@ module tb;
     return 1'b0;
   endfunction
 
-  task automatic reset();
-    rst_n = 1'b0;
-    rst_tmr_n = '0;
-    #1;
-    rst_n = 1'b1;
-    rst_tmr_n = '1;
-    #1;
-    rst_n = 1'b0;
-    rst_tmr_n = '0;
-    repeat (3) @(posedge clk);
-    #1;
-    rst_n = 1'b1;
-    rst_tmr_n = '1;
-  endtask
+  `include "hsl_unit_reset.svh"
 
   int s0, s1, s2, s3, s4, inserted_at;
   int idx;

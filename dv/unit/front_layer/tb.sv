@@ -454,20 +454,7 @@ module tb #(
     end
   endtask
 
-  task automatic reset();
-    rst_n = 1'b0;
-    rst_tmr_n = '0;
-    #1;
-    rst_n = 1'b1;
-    rst_tmr_n = '1;
-    #1;
-    rst_n = 1'b0;
-    rst_tmr_n = '0;
-    repeat (3) @(posedge clk);
-    #1;
-    rst_n = 1'b1;
-    rst_tmr_n = '1;
-  endtask
+  `include "hsl_unit_reset.svh"
 
   task automatic model_reset();
     for (int bus = 0; bus < BusesPerLayer; bus++) begin
