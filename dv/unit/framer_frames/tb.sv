@@ -91,17 +91,7 @@ module tb;
       .seu_o                (seu)
   );
 
-  // CRC-16, polynomial 0x1021, most significant bit first
-  function automatic logic [15:0] crc_step(input logic [15:0] crc, input logic [31:0] data,
-                                           input int bits);
-    logic feedback;
-    for (int index = 31; index > 31 - bits; index--) begin
-      feedback = crc[15] ^ data[index];
-      crc = crc << 1;
-      if (feedback) crc = crc ^ 16'h1021;
-    end
-    return crc;
-  endfunction
+  `include "hsl_unit_crc16.svh"
 
   function automatic logic [15:0] sat_sum(input int a, input int b);
     return (a + b > 65535) ? 16'hFFFF : 16'(a + b);

@@ -108,16 +108,7 @@ module tb;
   int unsigned slot_index = 0;
   bit          monitor_enable = 1'b1;
 
-  function automatic logic [15:0] crc_step(input logic [15:0] crc, input logic [31:0] data,
-                                           input int bits);
-    logic feedback;
-    for (int index = 31; index > 31 - bits; index--) begin
-      feedback = crc[15] ^ data[index];
-      crc = crc << 1;
-      if (feedback) crc = crc ^ 16'h1021;
-    end
-    return crc;
-  endfunction
+  `include "hsl_unit_crc16.svh"
 
   // Count events as they are reported and follow each capture decision
   always @(posedge clk) begin

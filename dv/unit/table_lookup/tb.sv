@@ -69,16 +69,7 @@ module tb;
     end
   end
 
-  // CRC-16 written bit by bit from the polynomial
-  function automatic logic [15:0] crc_bits(input logic [15:0] crc, input logic [63:0] data);
-    logic feedback;
-    for (int index = 63; index >= 0; index--) begin
-      feedback = crc[15] ^ data[index];
-      crc = crc << 1;
-      if (feedback) crc = crc ^ 16'h1021;
-    end
-    return crc;
-  endfunction
+  `include "hsl_unit_crc16.svh"
 
   function automatic logic [TableRamWidth-1:0] random_word72();
     return TableRamWidth'(random_bits(StreamMain, TableRamWidth));

@@ -15,16 +15,7 @@ module tb;
 
   assign end_out_ready = 1'b1;
 
-  // CRC-16 written bit by bit from the polynomial
-  function automatic logic [15:0] crc_bits(input logic [15:0] crc, input logic [63:0] data);
-    logic feedback;
-    for (int index = 63; index >= 0; index--) begin
-      feedback = crc[15] ^ data[index];
-      crc = crc << 1;
-      if (feedback) crc = crc ^ 16'h1021;
-    end
-    return crc;
-  endfunction
+  `include "hsl_unit_crc16.svh"
 
   function automatic logic [15:0] bank_crc(input int unsigned bank);
     logic [15:0] crc;
