@@ -261,6 +261,27 @@ module tb;
     start_cycle = start_at;
   endtask
 
+  // Start the stream before the column is written, and mark it sealed at the seal
+  task automatic stream_while_writing(int bank, row_list_t rows, output int seal_at,
+                                     output int start_at);
+    start_stream(bank, 1'b0, start_at);
+    fork
+      write_column(bank, rows, seal_at);
+      begin
+        @(posedge seal);
+        stream_sealed = 1'b1;
+      end
+    join
+  endtask
+
+  // Set the data of the bank written beside a stream, apart from the streamed one
+  function automatic void set_other_bank(int bank, row_list_t rows, int salt);
+    foreach (rows[k]) begin
+      row_time[bank][rows[k]] = (rows[k] * 37 + salt * 13) % (1 << TimeWidth);
+      row_number[bank][rows[k]] = (rows[k] * 11 + salt + 5) % NumberRange;
+    end
+  endfunction
+
   task automatic end_stream(int bank);
     @(negedge clk);
     stream_bank = BankWidth'(bank);
@@ -357,14 +378,7 @@ module tb;
     groups_of(rows, groups, counts);
     prepare(name, bank, rows, rows, salt);
     ready = 1'b1;
-    start_stream(bank, 1'b0, start_at);
-    fork
-      write_column(bank, rows, seal_at);
-      begin
-        @(posedge seal);
-        stream_sealed = 1'b1;
-      end
-    join
+    stream_while_writing(bank, rows, seal_at, start_at);
     wait_done();
     wait_drained();
     foreach (measured[s]) measured[s] = done_cycle[s] - seal_at - groups.size();
@@ -485,14 +499,7 @@ module tb;
     running = 1'b1;
     fork
       begin
-        start_stream(bank, 1'b0, start_at);
-        fork
-          write_column(bank, rows, seal_at);
-          begin
-            @(posedge seal);
-            stream_sealed = 1'b1;
-          end
-        join
+        stream_while_writing(bank, rows, seal_at, start_at);
         wait_done();
         running = 1'b0;
       end
@@ -523,10 +530,7 @@ module tb;
     prepare(name, bank, rows, rows, salt);
     ready = 1'b1;
     write_column(bank, rows, seal_at);
-    foreach (other_rows[k]) begin
-      row_time[1-bank][other_rows[k]] = (other_rows[k] * 37 + salt * 13) % (1 << TimeWidth);
-      row_number[1-bank][other_rows[k]] = (other_rows[k] * 11 + salt + 5) % NumberRange;
-    end
+    set_other_bank(1 - bank, other_rows, salt);
     fork
       write_column(1 - bank, other_rows, other_seal_at);
       begin
@@ -551,10 +555,7 @@ module tb;
 
     // The other bank then streams its full groups at one row per cycle
     prepare({name, "_other_bank"}, 1 - bank, other_rows, other_rows, salt);
-    foreach (other_rows[k]) begin
-      row_time[1-bank][other_rows[k]] = (other_rows[k] * 37 + salt * 13) % (1 << TimeWidth);
-      row_number[1-bank][other_rows[k]] = (other_rows[k] * 11 + salt + 5) % NumberRange;
-    end
+    set_other_bank(1 - bank, other_rows, salt);
     start_stream(1 - bank, 1'b1, start_at);
     wait_done();
     wait_drained();
@@ -587,14 +588,7 @@ module tb;
     error_plan = plan;
     ready = !stalled;
     if (while_written) begin
-      start_stream(bank, 1'b0, start_at);
-      fork
-        write_column(bank, rows, seal_at);
-        begin
-          @(posedge seal);
-          stream_sealed = 1'b1;
-        end
-      join
+      stream_while_writing(bank, rows, seal_at, start_at);
     end else begin
       write_column(bank, rows, seal_at);
       start_stream(bank, 1'b1, start_at);
