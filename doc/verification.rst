@@ -1540,14 +1540,14 @@ unit.
      - Result
      - Make target
    * - Every unit and top-level test on the default and reduced builds
-     - 170 passed, and the 4 tests of ``dv/tests/known_failures.txt`` failed on latency as listed there
+     - 177 passed, and the 4 tests of ``dv/tests/known_failures.txt`` failed on latency as listed there
      - ``make test``
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
    * - Mutants
-     - 66 rows: 61 killed, 4 survivors proved equivalent by proofs run outside CI (``dv/mutants/eqy/prove.sh``)
-       and 1 waived
+     - 66 rows: 61 killed and 5 survivors proved equivalent by proofs run outside CI
+       (``dv/mutants/eqy/prove.sh``), none waived
      - ``make mutants``
 
 Latency

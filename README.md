@@ -134,11 +134,10 @@ is in Layout by units under Results, and the results by test in the Verification
   register paths (worst -0.998 ns at the slow corner), which the router's repair of each unit removes.
 - The routed boundary merger is proved equal to its RTL with an X of the RTL taken as a don't care, because the
   read of its six-entry walk queue gives X at pointer values that reset never reaches.
-- M81 is waived: its proof ends without an answer on the end record. A bounded check of the sequencer alone
-  found that the waiting end record follows the kept bottom total, which would change the reported
-  `bottoms_unprocessed` if the bottom layer finished four crossings while one record waits. No test reaches
-  that case, and it is not shown whether the design can. M13, M50, M61 and M78 are proved equivalent by proofs
-  that run outside CI, and the proof of M61 covers the synthesized logic only.
+- Mutants M13, M50, M61, M78 and M81 survive their tests and are proved equivalent by proofs that run outside
+  CI (`dv/mutants/eqy/prove.sh`). The proof of M61 covers the synthesized logic only. The proof of M81 assumes
+  three properties of the correlation sequencer's inputs, which `dv/tb/hsl_end_record_check.sv` asserts in
+  every top-level test but which are not proved for the design.
 - `make coverage` has not completed on the final RTL: a full run is estimated at two to two and a half hours with three
   simulations at once, and 34 tests, the reduced build's among them, did not run. It is not in CI.
 - Three top-level tests fail in the Verilator build of `make coverage` and pass in the project simulator.
