@@ -14,7 +14,7 @@ cd "$(dirname "$0")/../.."
 BUILD=${BUILD:-build}
 THRESHOLD=${COVERAGE_THRESHOLD:-90}
 # Coverage counting slows the top-level tests, so they get a longer time-out
-export SIM_TIMEOUT=${SIM_TIMEOUT:-3000}
+export SIM_TIMEOUT=${SIM_TIMEOUT:-6000}
 out=$BUILD/coverage
 report=$out/report
 results=$out/results
