@@ -1372,8 +1372,7 @@ Coverage
 and merges the results into one report, which the Coverage guide in ``dv/coverage/`` describes. It fails on a test that did
 not run, did not pass or left no data, on a line or branch figure under 90%, and on a cover property that was
 not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and ``--report`` reports on what was
-collected so far. The target runs outside CI, because a full run takes several hours with 3 simulations at
-once.
+collected so far. The target runs outside CI because of its run time.
 
 Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The excluded points are the checkers inside
 ```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros. Five files hold no point at all and
@@ -1381,13 +1380,10 @@ are exempted by name: ``hsl_ram_sp_tile.sv``, which holds only a macro instance,
 ``hsl_correlation.sv``, ``hsl_cluster_edges.sv`` and ``hsl_cluster_edge_column.sv``, which hold only instances
 and continuous assignments.
 
-``make coverage`` has not completed on the current RTL. The run that measured the figures below built every
-unit bench and the default top-level bench, but not the reduced one, and ran 140 of the 174 tests of the suite
-before it was stopped: every unit test and 67 top-level tests of the default build. 134 of them left data. The
-four known latency failures and two tests that fail only in this build stop with an error and leave none. The
-34 tests that did not run are the 5 tests of the reduced build and 29 of the default build, among them
-``spy_latency``, ``spy_resync``, ``register_map`` and ``swap_mid``. The merged figures of the tests with data
-are:
+The figures below are those of ``make coverage`` on the release RTL, over all 181 tests of both builds. The
+unit tests and the top-level tests ran as two runs of ``dv/coverage/run.sh`` side by side, and one report
+merged the data of both. The top-level tests took 92 minutes with six simulations at once, on a machine that
+ran ``make ci`` at the same time. The four known latency failures run to their verdict and leave data.
 
 .. list-table::
    :header-rows: 1
@@ -1406,27 +1402,19 @@ are:
      - 100.0% (38 of 38)
    * - ``rtl/ctrl/``
      - 99.3% (147 of 148)
-     - 96.2% (100 of 104)
+     - 100.0% (104 of 104)
    * - ``rtl/front/``
      - 98.3% (114 of 116)
      - 98.6% (146 of 148)
    * - Total, with ``rtl/hsl_top_ctrl.sv``
      - 99.7% (897 of 900)
-     - 99.3% (1,259 of 1,268)
+     - 99.6% (1,263 of 1,268)
 
-All 24 cover properties were hit, ``ReadbackRestart`` and ``RepairDropped`` included. The 12 points not
-reached are three saturating counts that never reached their limit (``hsl_table_ctrl``,
-``hsl_cluster_layer_ctrl`` and ``hsl_hit_stats``), four arms of ``hsl_regbank`` that only the reduced build
-takes, the clear and forward arms of one ``hsl_histogram`` register, the ``default`` arm of the I2C target's
-state machine, the arm of ``hsl_crossing_ctrl`` where the watchdog timer has saturated and one link test of
-``hsl_cluster_edge_links``.
-
-Two top-level tests fail in this build and pass in the simulator. In ``edge_store_errors`` the RAM probe sees
-no write to the edge store of layer 1, bus 4, last column, so the planted errors are never applied. In
-``edge_double_reuse`` three of the model's five stubs of frame 0 are missing with no drop counted. That test
-plants its errors through the same probe. ``spy_resync``, run alone in the same build, fails as well: the
-header of its first frame after a resync sent while a spy segment is sent reads ``0x10210000`` with
-``id_mismatch`` set, where the model expects ``0x10200000``.
+All 24 cover properties were hit, ``ReadbackRestart`` and ``RepairDropped`` included. The 8 points not
+reached are three saturating counts that never reach their limit (``hsl_table_ctrl``,
+``hsl_cluster_layer_ctrl`` and ``hsl_hit_stats``), the clear and forward arms of one ``hsl_histogram``
+register, the ``default`` arm of the I2C target's state machine, the arm of ``hsl_crossing_ctrl`` where the
+watchdog timer has saturated and one link test of ``hsl_cluster_edge_links``.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~

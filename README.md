@@ -37,6 +37,15 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 - Triplicated configuration registers, state machines, crossing sequencers, queue pointers and credit
   counters, a triplicated reset synchronizer, and SEU and SECDED counters.
 
+## Release
+
+This is release 1.0 of the block, and the `VERSION` register reads `0x0100`. It contains every feature above.
+`rtl/hsl_default.f` builds it with the spy readout, the time-walk correction and the histograms, and
+`rtl/hsl_reduced.f` without them. Every figure under Measured results was measured on this RTL, and no test
+shows a frame that differs from the model's without an error flag, or a hang. The release misses two of the
+specification's targets, the trailer latency with dense boundary columns and the area budget. Known issues
+lists them with every check that was skipped, waived or missed.
+
 ## Documents
 
 | Document | File | Content |
@@ -112,7 +121,7 @@ is in Layout by units under Results, and the results by test in the Verification
 | Netlist upset run, no output difference | Met: 200 upsets in triplicated flops of the synthesized netlist over a recorded case of 48,757 cycles, 106 frame words and 3 trailers, no difference. The same with the routed netlists of 20 layout units in their 40 instances and the rest in RTL | `make gate-seu`, `make gate-seu GATE_UNITS=...` |
 | Netlist from unknown state, every control output known after reset | Met: from unknown state every control output is known from the release of reset on and equal to the recording, for the synthesized netlist and for the 20 routed units | `make gate-reset`, `make gate-reset GATE_UNITS=...` |
 | Routed netlists equal to the RTL | Met: all 23 layout units proved equal, the boundary merger with an X of its RTL taken as a don't care (see Known issues). The nine synthesized units of `make equiv-units` proved equal | `make pnr`, `make equiv-units` |
-| 90% of lines and branches, every cover property hit | Not shown in full: `make coverage` did not complete. Over the 134 tests that ran and left data (every unit test and 61 top-level tests of the default build), 99.7% of lines and 99.3% of branches, and 24 of 24 cover properties hit | `make coverage` |
+| 90% of lines and branches, every cover property hit | Met: over all 181 tests of both builds, 99.7% of lines (897 of 900) and 99.6% of branches (1,263 of 1,268), and 24 of 24 cover properties hit, `ReadbackRestart` and `RepairDropped` included | `make coverage` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
 | Correlator window occupancy with 256 clusters in every region | At most 28 tops of one band in a bottom's reach, against 32 entries, so nothing is dropped | `make test` (`top/even_regions`) |
@@ -138,14 +147,8 @@ is in Layout by units under Results, and the results by test in the Verification
   CI (`dv/mutants/eqy/prove.sh`). The proof of M61 covers the synthesized logic only. The proof of M81 assumes
   three properties of the correlation sequencer's inputs, which `dv/tb/hsl_end_record_check.sv` asserts in
   every top-level test but which are not proved for the design.
-- `make coverage` has not completed on the final RTL: a full run is estimated at two to two and a half hours with three
-  simulations at once, and 34 tests, the reduced build's among them, did not run. It is not in CI.
-- Three top-level tests fail in the Verilator build of `make coverage` and pass in the project simulator.
-  `top/spy_resync` sets `id_mismatch` in the first frame after a resync sent while a spy segment is sent
-  (`0x10210000` against the model's `0x10200000`). In `top/edge_store_errors` the RAM probe sees no write to one
-  edge store, and `top/edge_double_reuse`, which plants its errors through the same probe, misses three stubs
-  with no drop counted. The causes are not known, so it is not shown whether the design or the testbench is at
-  fault.
+- `make coverage` runs outside CI, because its top-level tests alone took 92 minutes with six simulations at
+  once. Five branches and three lines of the RTL are not reached (Coverage in the Verification plan).
 - The netlist upset run uses the project simulator, not Icarus Verilog as specified: Icarus 13 was killed
   for lack of memory while it compiled the netlist of 4.4 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
