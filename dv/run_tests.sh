@@ -207,6 +207,12 @@ top_builds() {
   wait
 }
 
+# A mutant needs one failing test only, so its run can stop at the first
+# failure that is not a time-out
+stop_requested() {
+  [[ ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result
+}
+
 # Run a function over words, at most JOBS at a time
 pool() {
   local word
@@ -214,10 +220,8 @@ pool() {
     while (($(jobs -rp | wc -l) >= ${JOBS:-$(nproc)})); do
       wait -n || true
     done
-    # A mutant needs one failing test only, so its run can stop at the first
-    # failure that is not a time-out. Builds always finish, because the tests
-    # wait for them.
-    [[ $1 == run_test && ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result && break
+    # Builds always finish, because the tests wait for them
+    [[ $1 == run_test ]] && stop_requested && break
     "$1" "$word" &
   done
   wait
@@ -238,7 +242,7 @@ ready_pool() {
     for name in "${pending[@]}"; do
       if ((running >= ${JOBS:-$(nproc)})) || [[ ! -f $out/${test_bench[$name]}.built ]]; then
         waiting+=("$name")
-      elif [[ ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result; then
+      elif stop_requested; then
         :
       else
         run_test "$name" &
