@@ -122,11 +122,12 @@ package hsl_pkg;
 
   // Fast commands: {type, payload, parity}, even parity over the byte
   typedef enum logic [2:0] {
-    FcmdNop    = 3'b000,
-    FcmdStart  = 3'b011,
-    FcmdResync = 3'b101,
-    FcmdCal    = 3'b110,
-    FcmdSwap   = 3'b111
+    FcmdNop     = 3'b000,
+    FcmdTrigger = 3'b001,
+    FcmdStart   = 3'b011,
+    FcmdResync  = 3'b101,
+    FcmdCal     = 3'b110,
+    FcmdSwap    = 3'b111
   } fcmd_type_e;
 
   typedef struct packed {
@@ -336,6 +337,7 @@ package hsl_pkg;
   localparam logic [31:0] IdleWord = 32'hBCBC_BCBC;
   localparam logic [3:0] FrameTypeStub = 4'h0;
   localparam logic [3:0] FrameTypeSpy = 4'h1;
+  localparam logic [3:0] FrameTypeTrigger = 4'h2;
   localparam logic [15:0] CrcInit = 16'hFFFF;
   localparam logic [15:0] CrcPoly = 16'h1021;
 
@@ -666,5 +668,68 @@ package hsl_pkg;
     logic                  done;
     logic [CountWidth-1:0] count;
   } hist_status_t;
+
+
+  // Triggered readout buffer
+  localparam int unsigned TriggerSlots = 4;
+  localparam int unsigned TriggerSlotWidth = $clog2(TriggerSlots);
+  localparam int unsigned TriggerSlotWords = 512;
+  localparam int unsigned TriggerWordAddrWidth = $clog2(TriggerSlotWords);
+  localparam int unsigned TriggerAddrWidth = TriggerSlotWidth + TriggerWordAddrWidth;
+  localparam int unsigned TriggerCountWidth = TriggerWordAddrWidth + 1;
+  localparam int unsigned TriggerDataWidth = 32;
+  localparam int unsigned TriggerCheckWidth = secded_check_width(TriggerDataWidth);
+  localparam int unsigned TriggerRamWidth = TriggerDataWidth + TriggerCheckWidth;
+  localparam int unsigned TriggerLanes = NumLayers * BusesPerLayer;
+  localparam int unsigned TriggerCountWords = TriggerLanes / 2;
+  localparam int unsigned TriggerLatencyWidth = 2;
+
+  typedef struct packed {
+    logic                           enable;
+    logic [TriggerLatencyWidth-1:0] latency;
+  } trigger_cfg_t;
+
+  typedef struct packed {
+    logic [1:0] held;
+    logic       sending;
+  } trigger_status_t;
+
+  typedef struct packed {
+    logic received;
+    logic served;
+    logic refused_off;
+    logic refused_gone;
+    logic refused_busy;
+    logic dropped;
+    logic segment_sent;
+    logic single_error;
+    logic double_error;
+  } trigger_events_t;
+
+
+  // Raw segment offered by a source (spy or trigger readout) to the shared segment sender
+  localparam int unsigned RawSegmentWords = 16;
+  localparam int unsigned RawSegmentIndexWidth = 5;
+  localparam int unsigned RawWordCountWidth = $clog2(RawSegmentWords + 1);
+
+  typedef struct packed {
+    logic [3:0]                      frame_type;
+    logic                            last;
+    logic                            layer;
+    logic [LaneWidth-1:0]            bus;
+    logic [CrossingNumWidth-1:0]     number;
+    logic [RawSegmentIndexWidth-1:0] segment;
+    logic [RawWordCountWidth-1:0]    count;
+    logic [CountWidth-1:0]           field;
+    logic                            truncated;
+    logic                            count_words;
+  } raw_segment_t;
+
+  // Hit word returned by a source two cycles after the sender's read
+  typedef struct packed {
+    logic [31:0] word;
+    logic        single_error;
+    logic        double_error;
+  } raw_word_t;
 
 endpackage
