@@ -78,11 +78,14 @@ Build parameters of ``hsl_top``:
    * - ``HistogramEnable``
      - 1
      - Occupancy histograms present.
+   * - ``TriggerEnable``
+     - 1
+     - Triggered readout buffer present.
    * - ``I2cAddress``
      - ``7'h48``
      - 7-bit I2C target address.
 
-The default build has all three options and the reduced build none of them.
+The default build has all four options and the reduced build none of them.
 
 Hit word
 --------
@@ -130,6 +133,10 @@ valid one.
      - no operation
      - ``0000``
      - ``0x00``
+   * - ``001``
+     - trigger
+     - ``0000``
+     - ``0x21``
    * - ``011``
      - crossing start
      - low four bits of the crossing number
@@ -147,7 +154,8 @@ valid one.
      - ``0000``
      - ``0xE1``
 
-A word with odd parity, an undefined type (``001``, ``010``, ``100``) or a non-zero payload on a type other
+A word with odd parity, an undefined type (``010``, ``100``, and ``001`` in a build without the triggered
+readout buffer) or a non-zero payload on a type other
 than crossing start is ignored and counted in ``CNT_FCMD_INVALID``. Fast commands are ignored while the block
 is not running (see `Reset and start-up`_).
 
@@ -692,9 +700,8 @@ A capture of ``k`` kept words is sent as ``max(1, ceil(k / 16))`` segments once 
 crossing can go out before, between or after the stub frames of that and later crossings, and never inside a
 stub frame.
 
-A segment starts only in a cycle in which no stub frame is being sent or waiting to be sent, and once started
-it is sent to its end. A stub frame that becomes ready meanwhile waits until the segment's last word, which is
-at most 23 cycles. Each segment sent increments ``CNT_SPY_SEGMENTS``.
+A segment starts only where the rule of `Raw segments and stub frames`_ allows, and once started it is sent
+to its end. Each segment sent increments ``CNT_SPY_SEGMENTS``.
 
 The spy buffer is SRAM with SECDED on every word. A single error in a word read for sending is corrected and
 counted in ``CNT_SPY_SINGLE``. A word read with a double error is sent with the data bits as read, sets the
@@ -713,6 +720,99 @@ Clearing ``SPY_CONTROL.enable`` stops new captures. A capture in progress is com
 is sent. A resync or a clear of ``CONTROL.run_enable`` closes the window as usual, which ends the capture
 normally, and its segments are sent. A reset discards every capture. A segment that is being sent when the
 reset starts is cut off, and the output sends idle words from then on.
+
+Triggered readout
+-----------------
+
+The triggered readout buffer keeps the raw words of the last crossings of every bus and sends one crossing in
+full when a trigger command asks for it. It is present when ``OPTIONS.trigger`` is set. With the option absent
+the trigger command is an invalid word, counted in ``CNT_FCMD_INVALID``, the trigger registers and counters
+read zero, and no trigger segment is ever sent.
+
+Ring
+~~~~
+
+Each of the 16 buses has a ring of four slots of 512 words. Every word that is counted as ``received`` for the
+bus while a window is open (the same words that the spy captures, see `Captured words`_) is written into the
+slot of its crossing, in arrival order and with all 32 bits as on the pins. The first 512 words of a bus in a
+crossing are kept. Later words, which only an inserted crossing that a late real start extends can have, are
+not kept and mark that bus of that crossing as truncated. The kept count of every bus is final at the end of
+the crossing's window.
+
+The slot being written is common to all buses. After reset it is slot 3. At every crossing start, real or
+inserted, it moves to the next slot in the order 0, 1, 2, 3, 0 that is not held, so the first crossing after
+reset takes slot 0. A late real start that replaces an inserted one does not move it, and neither does a
+resync. The slot being written is never held.
+
+Triggers
+~~~~~~~~
+
+A trigger command names the crossing that started ``TRIGGER_LATENCY`` crossing starts before the latest one
+(1 to 3, and 0 is taken as 1). Every real and every inserted start is counted, except a late real start that
+replaces an inserted one. An inserted start can fall in the cycle of a trigger command, and it then counts as
+the latest start. With a latency of 1, for example, a trigger names the crossing before the one whose window
+is open or was opened last. The named crossing's window has therefore always ended.
+
+A trigger is resolved in the cycle in which it is decoded, by the first rule of this table that applies.
+``TRIGGER_CONTROL`` and ``TRIGGER_LATENCY`` are read in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - Outcome
+   * - ``TRIGGER_CONTROL.enable`` is clear
+     - Refused, ``CNT_TRIG_REFUSED_OFF`` increments.
+   * - The named crossing is not in the ring: fewer than ``TRIGGER_LATENCY`` starts have been counted since
+       the last reset or resync, or a later crossing has taken its slot, by a start in the same cycle
+       included
+     - Refused, ``CNT_TRIG_REFUSED_GONE`` increments.
+   * - The named crossing is already held, or two crossings are held
+     - Refused, ``CNT_TRIG_REFUSED_BUSY`` increments.
+   * - Otherwise
+     - The crossing's slot is held. The crossing is sent at once if no crossing is being sent, and otherwise
+       waits until the one being sent has ended.
+
+Every decoded trigger increments ``CNT_TRIG_RECEIVED``. A held crossing increments ``CNT_TRIG_SERVED`` when
+the last word of its last segment is sent, and its slot is released in that cycle. At most two crossings are
+held, one being sent and one waiting, so at least two slots keep rotating. While no crossing is held and no
+counter has saturated, ``CNT_TRIG_RECEIVED`` equals the sum of ``CNT_TRIG_SERVED``, the three refusal counters
+and ``CNT_TRIG_DROPPED``.
+
+A resync takes every crossing in the ring out of trigger matching, so a trigger after it can name only
+crossings that started after it. The crossing being sent stays held until its last segment has been sent. A
+crossing that waits to be sent is dropped, its slot is released and ``CNT_TRIG_DROPPED`` increments. Clearing
+``CONTROL.run_enable`` stops new triggers, because fast commands are then ignored, but a readout goes on. A
+reset releases every slot, and a segment that is being sent is cut off.
+
+Segments
+~~~~~~~~
+
+A held crossing is sent as trigger segments (see `Trigger segments`_), each with up to 16 words of one bus.
+Bus lane ``l`` is ``8 * layer + bus``. The segments go in rounds. Round ``k`` sends segment ``k`` of every lane
+whose kept count is greater than ``16k``, in lane order from 0 to 15, and that segment holds the lane's kept
+words ``16k`` to ``min(16k + 15, kept - 1)``. A crossing in which no bus kept a word gives one segment of lane
+0 with no hit word. The last segment of the crossing carries the ``last`` flag and the kept count of every bus.
+
+The ring is SRAM with SECDED on every word. A bus's ring is read only in cycles in which that bus writes
+nothing, through a prefetch queue of one segment, so under full load its words are read between windows. A
+word read with a single error is corrected and counted in ``CNT_TRIG_SINGLE``. A word read with a double
+error is sent with the data bits as read, sets the segment's ``double_error`` flag and increments
+``CNT_TRIG_DOUBLE``. Each word is read once, shortly before it is sent, and both counters count words sent. Each segment
+sent increments ``CNT_TRIG_SEGMENTS``.
+
+Trigger rate
+~~~~~~~~~~~~
+
+Trigger segments use the link only where stub frames leave it free (see `Raw segments and stub frames`_). The
+rate that the link sustains is set by full load at the minimum crossing spacing of 640 cycles with 512 stubs
+passed in every crossing. The stub frame then takes about 580 of the 640 cycles, and the rest carries three
+segments of 20 words. A full-load crossing has 512 words on every bus, which is 512 segments, so it takes
+about 170 spacings (about 110,000 cycles, or 1.1 ms) to send. At full load the link therefore sustains one
+trigger in about 170 crossings. Triggers beyond that rate find two crossings held and are refused and counted
+in ``CNT_TRIG_REFUSED_BUSY``. At 960-cycle spacing under the same load about 17 segments fit in each
+spacing, and a full-load crossing takes about 30 spacings.
 
 Occupancy histograms
 --------------------
@@ -773,7 +873,7 @@ Each crossing gives exactly one stub frame, in crossing order, even when it has 
    * - header
      - 1
      - ``{4'h1, frame_type[3:0], 2'b00, bank_select, calibration, resync, inserted, late, id_mismatch,
-       number[15:0]}``, with frame type 0 for a stub frame and 1 for a spy segment
+       number[15:0]}``, with frame type 0 for a stub frame, 1 for a spy segment and 2 for a trigger segment
    * - stub
      - 0
      - ``{col_half[9:0], row_half[8:0], bend[4:0], dt_bin[2:0], rt_bin[1:0], quality[2:0]}`` of the bottom
@@ -854,13 +954,64 @@ error, and ``truncated`` (bit 14), set in every segment of a capture whose ``dro
 flag bits are zero. The CRC is computed as in a stub frame, over the header to the upper half of trailer body
 2, and idle words inside a segment are skipped by it.
 
+Trigger segments
+~~~~~~~~~~~~~~~~
+
+A trigger segment carries up to 16 raw words of one bus of a triggered crossing (see `Triggered readout`_).
+Its words are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - ``out_ctrl_o``
+     - Content
+   * - header
+     - 1
+     - ``{4'h1, 4'h2, last, layer, bus[2:0], 3'b000, number[15:0]}``
+   * - hit words
+     - 0
+     - 0 to 16 kept words of the bus, in arrival order
+   * - count words
+     - 0
+     - only in the segment with ``last`` set: 8 words, word ``i`` being ``{kept[2i][15:0], kept[2i+1][15:0]}``
+       for lanes ``2i`` and ``2i + 1``
+   * - trailer header
+     - 1
+     - ``{4'h2, 12'h000, number[15:0]}``
+   * - trailer body 1
+     - 0
+     - ``{3'b000, segment[4:0], 3'b000, count[4:0], kept[15:0]}``
+   * - trailer body 2
+     - 0
+     - ``{flags[15:0], crc[15:0]}``
+
+``number`` is the crossing number of the triggered crossing, equal to the one in its stub frame header.
+``segment`` counts the segments of this bus in the crossing from 0, ``count`` is the number of hit words in
+this segment and ``kept`` the number of words of this bus kept in the crossing (0 to 512). The flags are
+``double_error`` (bit 15), set when a hit word of this segment was read with a double error, and
+``truncated`` (bit 14), set in every segment of a bus that had more than 512 words in the crossing. The other
+flag bits are zero. The CRC is computed as in a stub frame, over the header to the upper half of trailer body
+2, and idle words inside a segment are skipped by it. A segment has at most 28 words.
+
+Raw segments and stub frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Spy and trigger segments are raw segments, and stub frames go first. A raw segment starts only in a cycle in
+which no stub frame is being sent or waiting to be sent, and never from the last cycle of a window until the
+last word of that crossing's stub frame has been sent. A raw segment that is in progress when a window ends
+therefore ends at most 28 words, plus any idle words inside it, after that window's last cycle, well before the
+crossing can offer its first stub, so a raw segment never delays a stub frame. The link's free cycles between
+the end of a stub frame and the next window end still carry segments. When a spy segment and a trigger
+segment are both ready, they go in turn, the spy first after reset.
+
 Latency
 -------
 
 The last trailer word of a crossing that passes at most 512 stubs leaves within 700 cycles of the crossing's
 last hit. Latency is counted from the cycle of the last hit word on ``hit_valid_i`` to the cycle of the last
 trailer body word on ``out_data_o``. The budget below holds when the last cycle of the window falls within 16
-cycles of the last hit (through ``IDLE_CLOSE`` or the window length), no spy segment is waiting, and the stored
+cycles of the last hit (through ``IDLE_CLOSE`` or the window length) and the stored
 clusters are spread evenly over the regions (at most 256 per region, as in `Stub formation`_), at any
 ``BEND_WINDOW`` and ``ROW_TOLERANCE`` with the same ``REGION_OFFSET`` in every region.
 
@@ -976,7 +1127,7 @@ change applies only where the value is used, and the read still returns the valu
      - ``OPTIONS``
      - RO
      - build
-     - [0] spy, [1] time walk, [2] histograms
+     - [0] spy, [1] time walk, [2] histograms, [3] trigger
    * - 0x0010
      - ``WINDOW_LENGTH``
      - RW
@@ -1198,6 +1349,21 @@ change applies only where the value is used, and the read still returns the valu
      - RO
      - 0x0000
      - [1:0] captures held (0 to 2)
+   * - 0x0710
+     - ``TRIGGER_CONTROL``
+     - RW
+     - 0x0000
+     - [0] enable. Trigger option only.
+   * - 0x0711
+     - ``TRIGGER_LATENCY``
+     - RW
+     - 1
+     - [1:0], crossing starts back from the latest one. Zero is taken as 1.
+   * - 0x0712
+     - ``TRIGGER_STATUS``
+     - RO
+     - 0x0000
+     - [1:0] crossings held (0 to 2), [2] sending
    * - 0x0800 to 0x0805
      - ``CNT_REJ_*`` layer 0
      - RO
@@ -1378,9 +1544,54 @@ change applies only where the value is used, and the read still returns the valu
      - RO
      - 0
      - spy buffer words with a double error
+   * - 0x0840
+     - ``CNT_TRIG_RECEIVED``
+     - RO
+     - 0
+     - trigger commands decoded
+   * - 0x0841
+     - ``CNT_TRIG_SERVED``
+     - RO
+     - 0
+     - triggered crossings sent to their last segment
+   * - 0x0842
+     - ``CNT_TRIG_REFUSED_OFF``
+     - RO
+     - 0
+     - triggers refused while ``TRIGGER_CONTROL.enable`` was clear
+   * - 0x0843
+     - ``CNT_TRIG_REFUSED_GONE``
+     - RO
+     - 0
+     - triggers whose crossing was no longer in the ring
+   * - 0x0844
+     - ``CNT_TRIG_REFUSED_BUSY``
+     - RO
+     - 0
+     - triggers refused because their crossing was held or two crossings were held
+   * - 0x0845
+     - ``CNT_TRIG_DROPPED``
+     - RO
+     - 0
+     - waiting crossings dropped at a resync
+   * - 0x0846
+     - ``CNT_TRIG_SEGMENTS``
+     - RO
+     - 0
+     - trigger segments sent
+   * - 0x0847
+     - ``CNT_TRIG_SINGLE``
+     - RO
+     - 0
+     - corrected ring words sent
+   * - 0x0848
+     - ``CNT_TRIG_DOUBLE``
+     - RO
+     - 0
+     - ring words sent with a double error
 
-The counters lie on four pages of 16 addresses: hit rejects (0x080x), control events (0x081x), memory errors
-(0x082x), and auto-mask and spy (0x083x). Counters are 16 bits wide and saturate at 65,535.
+The counters lie on five pages of 16 addresses: hit rejects (0x080x), control events (0x081x), memory errors
+(0x082x), auto-mask and spy (0x083x), and trigger readout (0x084x). Counters are 16 bits wide and saturate at 65,535.
 ``CONTROL.clear_counters`` clears them all. Registers read
 back the value written. The limits on ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` apply to their use,
 not to the stored value. A write to a read-only or unlisted address is acknowledged and ignored.
@@ -1440,6 +1651,27 @@ Where requests meet
      - The clear wins and the update is lost.
    * - Stub frame and spy segment ready in the same cycle
      - The stub frame is sent first.
+   * - Spy segment and trigger segment ready in the same cycle
+     - They are sent in turn, the spy first after reset.
+   * - Trigger command in the cycle of an inserted crossing start
+     - The inserted start counts as the latest start, and the trigger is resolved after the slot has moved.
+   * - Trigger whose crossing's slot is taken by a start in the same cycle
+     - Refused as gone.
+   * - Trigger during an inserted crossing that a late real start then replaces
+     - The trigger is resolved as usual. The late start is not counted, does not move the slot, and a later
+       trigger names crossings as if it had not come.
+   * - Triggers in consecutive crossings
+     - Each is resolved on its own. The second crossing waits while the first is sent.
+   * - Trigger while two crossings are held, or for a crossing that is held
+     - Refused as busy.
+   * - Resync while a crossing is sent and another waits
+     - The crossing being sent is completed. The waiting one is dropped and counted.
+   * - Reset during a readout
+     - Every slot is released, the segment in progress is cut off and the output sends idle words.
+   * - Spy capture and trigger of the same crossing
+     - Both are sent in full, each in its own segments.
+   * - Write of ``TRIGGER_CONTROL`` or ``TRIGGER_LATENCY`` in the cycle in which a trigger is decoded
+     - The order is free. The trigger is resolved with the old or the new value.
 
 Reset and start-up
 ------------------
@@ -1469,7 +1701,7 @@ rewritten from the majority every cycle, so one upset is corrected within a cycl
 output. The crossing boundary markers and crossing slot numbers that follow the hits down the lanes travel in
 triplicated delay lines shared by the lanes of a layer, so one upset can neither hang a lane nor move it into
 another crossing. The pointers and counts of every queue and the correlator lanes' credit counters are
-triplicated as well. Where a lane reserves queue room for reads in flight without a credit counter, the room is
+triplicated as well, and so are the slot, hold and readout state of the trigger buffer. Where a lane reserves queue room for reads in flight without a credit counter, the room is
 worked out from the voted count and the valid bits in flight, so an upset in a valid bit changes at most the
 words in flight. Copies that a unit derives from a configuration set to meet timing, such as the correlator
 lanes' windows and the cluster stores' keep bounds and band marks, are also triplicated. These derived copies
@@ -1529,3 +1761,8 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
    * - Spy buffer
      - ``{check[6:0], word[31:0]}``
      - ``g_spy.u_spy.g_half[h].u_ram``, 512 words, as in `Spy readout`_.
+   * - Trigger ring
+     - ``{check[6:0], word[31:0]}``
+     - ``g_trigger.u_trigger.g_lane[l].u_lane.u_ram`` holds the ring of lane ``l = 8 * layer + bus``, 2,048
+       words. Kept word ``k`` of the bus in the crossing of slot ``s`` is at address ``{s[1:0], k[8:0]}``.
+       It is written once, in its crossing's window, and read at most once, when its crossing is sent.
