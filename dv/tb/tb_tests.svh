@@ -960,6 +960,7 @@
   `include "tb_tests_edge.svh"
   `include "tb_tests_offsets.svh"
   `include "tb_tests_registers.svh"
+  `include "tb_tests_timing.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -999,6 +1000,7 @@
         if (!found) run_edge_test(name, found);
         if (!found) run_offset_test(name, found);
         if (!found) run_register_test(name, found);
+        if (!found) run_timing_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end

@@ -33,7 +33,8 @@ typedef enum int {
   OutcomeAbortUnstarted,
   OutcomeAbortRunning,
   OutcomeAbortFinished,
-  OutcomeAbortAny
+  OutcomeAbortAny,
+  OutcomeRecorded
 } outcome_e;
 
 class crossing_c;
@@ -49,6 +50,7 @@ class crossing_c;
   bit seen[NumRegions][$];
   int delivered[NumRegions];
   bit ended;
+  back_stats_t end_record;
 endclass
 
 logic clk = 1'b0;
@@ -67,6 +69,8 @@ int gap_percent = 0;
 bit end_hold = 1'b0;
 bit end_pending = 1'b0;
 back_stats_t end_offered;
+// Set while a test plants store errors and checks their counts itself
+bit store_errors_planted = 1'b0;
 
 always #5 clk = ~clk;
 
@@ -346,6 +350,12 @@ function automatic void take_end();
         "%s end record for slot %0d, expected %0d", head.name, end_stats.slot, head.index % NumSlots
         ));
   end
+
+  // The test checks a recorded crossing itself
+  if (head.outcome == OutcomeRecorded) begin
+    head.end_record = end_stats;
+    return;
+  end
   if (end_stats.window_dropped != '0 || end_stats.store_double != '0) begin
     fail($sformatf(
          "%s end record window_dropped %0d store_double %0d, expected 0 and 0",
@@ -438,7 +448,7 @@ always @(posedge clk) begin
     if ($isunknown({cand_valid, end_valid, store_stats_valid})) begin
       fail("unknown control output");
     end
-    if (store_double != '0) fail($sformatf("store_double_o %b", store_double));
+    if (store_double != '0 && !store_errors_planted) fail($sformatf("store_double_o %b", store_double));
     for (int region = 0; region < NumRegions; region++) begin
       if (cand_ready[region] && cand_valid[region] != '0) take_candidate(region);
     end
