@@ -502,8 +502,8 @@ stub correlator.
        does, so the lanes start with their reads held and ``abort`` follows a cycle later. A claim of a
        crossing whose end record was taken stops nothing. Cluster stores and stub correlator defines the
        crossing being correlated.
-     - ``correlation_abort_timing`` for claims before the start and across the end record. No test places a
-       claim in the start cycle itself.
+     - ``correlation_abort_timing`` for claims before the start and across the end record,
+       ``correlation_read_events`` for a claim in the start cycle itself
    * - R3
      - With ``REGION_OFFSET`` -16 in every region and ``BEND_WINDOW`` 15 a lane reads the whole tail band of its
        left neighbour from one SRAM before its first comparison, estimated at 85 cycles against the Window
@@ -518,7 +518,8 @@ stub correlator.
        ``bottoms_unprocessed`` was not defined for either.
      - Low
      - The specification counts a dropped bottom as processed and one in flight at the abort as not.
-     - ``correlation_abort`` for reads in flight. No test combines an abort with a double error.
+     - ``correlation_abort`` for reads in flight, ``correlation_read_events`` for an abort that meets a bottom
+       double error
    * - R5
      - The gate that applies ``read_hold`` to the lanes' bottom and head copy requests sits in the parent and was
        not named among the gates that no unit times, and a read that a write displaces had no stated error
@@ -526,4 +527,4 @@ stub correlator.
      - Low
      - Layout by units names the gate. A displaced read returns nothing and counts no error, as Cluster stores
        and stub correlator states.
-     - ``make pnr`` for the gate. No test checks the error counts of a displaced read.
+     - ``make pnr`` for the gate, ``correlation_read_events`` for the error counts of a displaced read

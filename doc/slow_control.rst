@@ -28,7 +28,8 @@ before them, far more than 12 cycles.
 
 The target samples SDA at the filtered SCL rising edge and changes its own SDA output only after a
 filtered SCL falling edge, about seven cycles (75 ns) after the edge on the pin. Standard mode and fast
-mode are both run in ``unit/slow_ctrl``. Fast mode plus has not been tested.
+mode are both run in ``unit/slow_ctrl``, and the top-level test ``i2c_fast_plus`` runs SCL at 1 MHz with
+equal half periods of 48 cycles. The unequal SCL phases that fast mode plus allows have not been tested.
 
 You address a register as the specification describes. The following points complete it.
 

@@ -338,6 +338,12 @@ Start-up, reset and random traffic
      - ``WINDOW_LENGTH``, ``HIT_CAP`` and ``STUB_LIMIT`` written with the same patterns, in range, at their
        limits and past them, each read back against the model.
      - Register map
+   * - ``i2c_fast_plus``
+     - Every I2C access at an SCL of 1 MHz (half period of 48 cycles): bring-up with the last table word, single
+       register writes and reads against the model, a burst write and burst read of ``RT_EDGE0`` to ``4``,
+       accesses under traffic, counters, six shadow table words checked in both RAM copies and the readback CRC
+       of both copies against the model's table.
+     - I2C target
    * - ``counter_saturation``
      - 8,200 cycles of out-of-window words on all 16 buses, 65,600 invalid fast commands and 17 crossings of
        512 parity errors on every bus. ``CNT_REJ_WINDOW``, ``CNT_REJ_PARITY`` and ``CNT_FCMD_INVALID`` must
@@ -443,6 +449,14 @@ Fast commands, crossings and watchdog
      - ``WD_PERIOD`` lowered from 3,000 to 640 about 2,000 cycles after the last start. A start is inserted at
        once and the next real start follows within the new limit.
      - D3, watchdog
+   * - ``watchdog_enable_between``
+     - ``CONTROL.watchdog_enable`` written about 2,270 cycles after a real start, then about 670 cycles after
+       the next one. A stream of one hit per cycle gives the cycle of the first inserted start through its
+       received count. It must come 977 to 1,001 cycles after the SCL rise of the write's last data bit (the
+       limit plus one, and up to 24 cycles for the write to pass the synchronizers and filters), as the only
+       frame between the two starts. The second inserted crossing, placed by the same delay, is checked
+       against the model, and ``CNT_WATCHDOG`` reads 2.
+     - Watchdog enabled between two starts
    * - ``resync_silence``
      - Resync followed by 5,000 cycles of silence and stray hits with the watchdog enabled: no crossing is
        inserted, the next crossing is numbered 0.
@@ -471,6 +485,16 @@ Configuration under traffic
        SCL rate while crossings run back to back with 512-cycle windows. Every entry reads back as written and
        every frame matches the model.
      - D2, time correction
+   * - ``spy_hist_write_at_start``
+     - ``SPY_CONTROL.enable``, ``SPY_SELECT``, ``SPY_RATIO``, ``HIST_CONTROL.enable`` and ``HIST_CROSSINGS``
+       each written 25 times with alternating values, with a crossing start 2 to 26 cycles after the SCL rise of
+       the write's last data bit. The testbench reads each crossing's use of the value from its spy segments
+       or ``HIST_COUNT``. Because the specification does not fix the cycle of a write against the pins, the test
+       requires one write delay after the last data bit that fits all 125 trials: a start after the write uses
+       the new value, a start in the cycle of the write or four or more cycles before it the old one, and a
+       start one to three cycles before it either. The trials of every register must fall on both sides of that
+       write cycle, each crossing gives one stub frame and no sampled crossing is skipped.
+     - Where requests meet
 
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1047,6 +1071,13 @@ Histograms
        ``HIST_STATUS.done`` follows ``HIST_COUNT >= HIST_CROSSINGS`` at each step, counting resumes when it
        clears, and a histogram clear with a limit set leaves ``done`` clear.
      - Histogram limit
+   * - ``hist_read_counting``
+     - Two reads of two bins each while a crossing is counted, the first word sampled 49 cycles after the start
+       and the second 432 cycles later. A bin whose column its bus has left reads the earlier value plus the
+       crossing's words, and a bin whose column the bus still receives reads the earlier value alone, for two
+       columns of one bus and for the last column of bus 0 beside the first of bus 1. After the crossings
+       every bin holds all its words.
+     - Histogram read during a counted crossing
 
 Requirement corner cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1118,6 +1149,14 @@ against the same C model where it covers the unit, or against a model of their o
    * - ``corr_smoke``, ``correlation``, ``correlation_abort``, ``correlation_abort_timing``,
        ``correlation_dt_window``
      - Cluster stores and correlator lanes against the model, aborts at every phase
+   * - ``correlation_read_events``
+     - A victim crossing claimed by the crossing two later from 6 cycles before to 30 cycles after the done
+       pulse that lets it start, with no error, a single error or a double error planted in its third bottom
+       word of region 1. A probe bound to every RAM wrapper records each store access. No read reaches the
+       victim's stores in the 30 cycles after the claim write, the claim in the start cycle (three cycles
+       before the first read of an undisturbed victim) lets no read reach them, every read of the planted
+       word counts its error once and a read that the claim write displaces counts none, and the stored
+       bottoms equal those offered plus ``bottoms_unprocessed`` plus at most one dropped by its double error.
    * - ``table_lookup``, ``table_lookup_swap``
      - Table lookup, scrub, readback and swap
    * - ``table_readback_swap``
@@ -1637,10 +1676,12 @@ The following are not checked by the top-level tests:
   access, and a second ``MASK_DATA`` write needs a transfer of its own. ``unit/slow_ctrl`` holds a lane busy
   and sees ``mask_busy`` set and a refused write. ``mask_fetch_refused`` sees a refused fetch at the top.
 * Upsets in the lane registers that carry a hit to the auto-mask compare, which are not triplicated.
-* A histogram read while a crossing is being counted.
-* Writes of the spy and histogram registers within three cycles after a crossing-start command, where the order
-  is free.
 * The exact set of stubs of a correlation aborted by the next crossing, and which stubs a full stub buffer
   truncates.
-* A watchdog enabled between two crossing starts, which counts from the cycle of the write.
 * The 20,000-flip upset run in CI. The netlist upset run takes 200 upsets and runs outside CI.
+* The cycle in which a register write takes effect, counted from the SCL rise of its last data bit. The
+  specification does not give it, so ``watchdog_enable_between`` allows up to 24 cycles and
+  ``spy_hist_write_at_start`` requires only that one such delay fits every trial.
+* I2C with the unequal SCL phases that fast mode plus allows (0.26 µs high against 0.5 µs low). The
+  specification states standard and fast mode and equal half periods down to 12 cycles, and
+  ``i2c_fast_plus`` runs 1 MHz with equal half periods of 48 cycles.

@@ -103,7 +103,9 @@
     opts.follows = 1'b0;
     opts.resync_at = WdStreamWords + 30;
     lane0_hit_cycles.delete();
-    hits.run_crossing(lane0_stream(WdStreamWords), opts);
+    handle = lane0_stream(WdStreamWords);
+    hits.run_crossing(handle, opts);
+    hm_xing_discard(handle, 0);
     set_control(1'b1, 1'b0);
     hm_fcmd_resync();
     wait_trailers(frames_before + 1, "inserted crossing");
@@ -351,12 +353,15 @@
 
   // Drive the next crossing, which the model does not follow
   task automatic meet_run(input int cycles);
+    int handle;
     xing_opts_t opts;
     opts = xing_defaults(cycles);
     opts.model = 1'b0;
     opts.follows = 1'b0;
     opts.payload = meet_number & 15;
-    hits.run_crossing(meet_crossing(), opts);
+    handle = meet_crossing();
+    hits.run_crossing(handle, opts);
+    hm_xing_discard(handle, 0);
     meet_number++;
   endtask
 
@@ -422,7 +427,8 @@
   // The write's own cycle lies an unknown but fixed number of cycles after its last data bit. A start
   // d cycles before the write uses the new value, a start in the cycle of the write or four or more cycles
   // before it the old one, and a start one to three cycles before it either.
-  function automatic bit meet_fits(input int write_delay, input meet_kind_e kind, input bit all_kinds);
+  function automatic bit meet_fits(input int write_delay, input meet_kind_e kind, input bit all_kinds,
+                                   input bit start_cycle_free = 1'b0);
     foreach (meet_trials[index]) begin
       int distance;
       int outcome;
@@ -431,7 +437,7 @@
       outcome = meet_outcome(meet_trials[index]);
       if (outcome < 0) return 1'b0;
       if (distance < 0 && outcome != 1) return 1'b0;
-      if ((distance == 0 || distance >= 4) && outcome != 0) return 1'b0;
+      if (((distance == 0 && !start_cycle_free) || distance >= 4) && outcome != 0) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -508,6 +514,12 @@
     end
     if (fits.size() == 0) begin
       fail("no write cycle fits the outcomes of all five registers");
+      line = "";
+      for (int write_delay = -4; write_delay <= MeetOffsetLast + 8; write_delay++) begin
+        if (meet_fits(write_delay, MeetSpyEnable, 1'b1, 1'b1)) line = {line, $sformatf(" %0d", write_delay)};
+      end
+      $display("tb: if a write in the cycle of the start could also apply to that crossing, these delays would fit:%s",
+               line == "" ? " none" : line);
       foreach (kinds[index]) begin
         line = "";
         for (int write_delay = -4; write_delay <= MeetOffsetLast + 8; write_delay++) begin

@@ -163,9 +163,10 @@ is in Layout by units under Results, and the results by test in the Verification
   the stage that was hit. In its long run none of the 88 body-queue flips was detected (`CNT_QUEUE_DOUBLE`
   stayed at zero), so double errors in body-queue words are shown only by `top/body_queue_errors`, which
   plants them in words that wait in the queue.
-- Some cases have no test: those listed under Not covered in the Verification plan, a correlator claim in
-  the cycle of the crossing's start itself, an abort that meets a bottom double error and the error counts of a
-  displaced read (Design review, Correlator read protocol, R2, R4 and R5), and I2C fast mode plus.
+- Some cases have no test: those listed under Not covered in the Verification plan. Among them are I2C with
+  the unequal SCL phases of fast mode plus, which the specification does not state (`top/i2c_fast_plus` runs
+  1 MHz with equal phases), and the exact cycle in which a register write takes effect, which the
+  specification does not give.
 - `hsl_correlator_lane` has about 660 lines of logic, over the house limit of about 600, and its setup slack
   after route is +0.012 ns at the slow corner, on the OR of its voters' mismatch flags.
 
