@@ -1567,8 +1567,15 @@ unit.
      - Result
      - Make target
    * - Every unit and top-level test on the default and reduced builds
-     - 177 passed, and the 4 tests of ``dv/tests/known_failures.txt`` failed on latency as listed there
+     - 177 passed, and the 4 latency tests of ``dv/tests/known_failures.txt`` failed as listed there
      - ``make test``
+   * - Tests added after that run: ``unit/correlation_read_events``, ``top/watchdog_enable_between``,
+       ``top/hist_read_counting``, ``top/i2c_fast_plus`` and ``top/spy_hist_write_at_start``
+     - All pass in the simulator but ``spy_hist_write_at_start``, which fails as listed in
+       ``dv/tests/known_failures.txt``. ``unit/correlation_read_events`` also passes in Verilator, and
+       ``unit/correlation_abort`` and ``unit/correlation_abort_timing`` still pass in both with its change to
+       their shared bench. The full suite was not rerun.
+     - ``make test`` and ``make test-verilator``, with ``TESTS`` naming the tests
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
