@@ -447,7 +447,8 @@
     current = values[0];
     i2c.reg_write(addr, current);
     meet_run(640);
-    $display("tb: %s written 1 to %0d cycles before the crossing start", name, MeetOffsetLast);
+    $display("tb: %s: %0d writes, each followed by a crossing start a cycle later than the last", name,
+             MeetOffsetLast + 1);
     for (int delay = 0; delay <= MeetOffsetLast; delay++) begin
       int next_value;
       next_value = current == values[0] ? values[1] : values[0];
