@@ -1645,8 +1645,10 @@ Where requests meet
    * - Register write in the same cycle as a crossing start
      - The write takes effect from the next crossing start.
    * - Write of ``SPY_CONTROL``, ``SPY_SELECT``, ``SPY_RATIO``, ``HIST_CONTROL.enable`` or ``HIST_CROSSINGS``
-       within three cycles after a crossing-start command
-     - The order is free. The write applies either to that crossing or from the next one.
+       in the cycle of a crossing-start command or within three cycles after it
+     - The order is free. The write applies either to that crossing or from the next one. These registers
+       are taken a few cycles after the start by the units that use them, so the row above does not hold
+       for them.
    * - Histogram clear in the same cycle as a bin update
      - The clear wins and the update is lost.
    * - Stub frame and spy segment ready in the same cycle

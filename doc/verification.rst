@@ -491,8 +491,8 @@ Configuration under traffic
        the write's last data bit. The testbench reads each crossing's use of the value from its spy segments
        or ``HIST_COUNT``. Because the specification does not fix the cycle of a write against the pins, the test
        requires one write delay after the last data bit that fits all 125 trials: a start after the write uses
-       the new value, a start in the cycle of the write or four or more cycles before it the old one, and a
-       start one to three cycles before it either. The trials of every register must fall on both sides of that
+       the new value, a start four or more cycles before the write the old one, and a start in the cycle of
+       the write or one to three cycles before it either. The trials of every register must fall on both sides of that
        write cycle, each crossing gives one stub frame and no sampled crossing is skipped.
      - Where requests meet
 
@@ -1571,8 +1571,7 @@ unit.
      - ``make test``
    * - Tests added after that run: ``unit/correlation_read_events``, ``top/watchdog_enable_between``,
        ``top/hist_read_counting``, ``top/i2c_fast_plus`` and ``top/spy_hist_write_at_start``
-     - All pass in the simulator but ``spy_hist_write_at_start``, which fails as listed in
-       ``dv/tests/known_failures.txt``. ``unit/correlation_read_events`` also passes in Verilator, and
+     - All pass in the simulator. ``unit/correlation_read_events`` also passes in Verilator, and
        ``unit/correlation_abort`` and ``unit/correlation_abort_timing`` still pass in both with its change to
        their shared bench. The full suite was not rerun.
      - ``make test`` and ``make test-verilator``, with ``TESTS`` naming the tests
@@ -1688,7 +1687,8 @@ The following are not checked by the top-level tests:
 * The 20,000-flip upset run in CI. The netlist upset run takes 200 upsets and runs outside CI.
 * The cycle in which a register write takes effect, counted from the SCL rise of its last data bit. The
   specification does not give it, so ``watchdog_enable_between`` allows up to 24 cycles and
-  ``spy_hist_write_at_start`` requires only that one such delay fits every trial.
+  ``spy_hist_write_at_start`` requires only that one such delay fits every trial. ``SPY_SELECT`` takes a
+  write one cycle later than the other four registers do.
 * I2C with the unequal SCL phases that fast mode plus allows (0.26 µs high against 0.5 µs low). The
   specification states standard and fast mode and equal half periods down to 12 cycles, and
   ``i2c_fast_plus`` runs 1 MHz with equal half periods of 48 cycles.

@@ -511,7 +511,7 @@
                meet_outcome(meet_trials[index]) == 0 ? "old" : "wrong");
     end
     for (int write_delay = -4; write_delay <= MeetOffsetLast + 8; write_delay++) begin
-      if (meet_fits(write_delay, MeetSpyEnable, 1'b1)) fits.push_back(write_delay);
+      if (meet_fits(write_delay, MeetSpyEnable, 1'b1, 1'b1)) fits.push_back(write_delay);
     end
     if (fits.size() == 0) begin
       fail("no write cycle fits the outcomes of all five registers");

@@ -163,12 +163,6 @@ is in Layout by units under Results, and the results by test in the Verification
   the stage that was hit. In its long run none of the 88 body-queue flips was detected (`CNT_QUEUE_DOUBLE`
   stayed at zero), so double errors in body-queue words are shown only by `top/body_queue_errors`, which
   plants them in words that wait in the queue.
-- `top/spy_hist_write_at_start` fails and is a listed known failure. Against the same write, `SPY_SELECT`
-  reaches a crossing that starts one cycle earlier than `SPY_CONTROL.enable`, `SPY_RATIO`,
-  `HIST_CONTROL.enable` and `HIST_CROSSINGS` do. Whatever cycle the write takes effect in, one of the five then
-  applies a write in the cycle of a crossing start to that crossing, or a write before a start only from the
-  next one, which Where requests meet does not allow. If a write in the cycle of the start could apply either
-  way, every trial would fit.
 - Some cases have no test: those listed under Not covered in the Verification plan. Among them are I2C with
   the unequal SCL phases of fast mode plus, which the specification does not state (`top/i2c_fast_plus` runs
   1 MHz with equal phases), and the exact cycle in which a register write takes effect, which the
