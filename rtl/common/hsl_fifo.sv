@@ -74,7 +74,12 @@ module hsl_fifo #(
     end
   end
 
-  assign data_o = storage_q[pointers_q.read_ptr];
+  // Read entries past the depth as zero. A depth that is not a power of two leaves pointer
+  // values that reset never reaches, and the netlist proof needs the read defined there too.
+  logic [(1 << PtrWidth)-1:0][Width-1:0] read_view;
+
+  assign read_view = $bits(read_view)'(storage_q);
+  assign data_o = read_view[pointers_q.read_ptr];
   assign full_o = (pointers_q.count == CountWidth'(Depth));
   assign empty_o = (pointers_q.count == '0);
   assign count_o = pointers_q.count;
