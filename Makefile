@@ -276,12 +276,6 @@ gate-reset: tools-check synth-tools-check
 
 .PHONY: equiv-units
 
-# Units whose proofs take an x of the RTL as a don't care. The left walk queue of
-# the boundary merger is a six-entry FIFO, and its read past the last entry is x in
-# the RTL. The triplicated read pointer never gets there, but the equivalence
-# checker cannot show that and ends without an answer when it must match the x.
-EQUIV_X_DONT_CARE := hsl_boundary_merger
-
 # Netlist against RTL for the smaller units, each synthesized alone. Every unit
 # is run, and any result other than a proof fails the target.
 equiv-units: tools-check synth-tools-check
@@ -290,9 +284,7 @@ equiv-units: tools-check synth-tools-check
 	for entry in $(EQUIV_UNITS); do \
 	  unit=$${entry%%:*}; param=$${entry#$$unit}; param=$${param#:}; \
 	  echo "equiv: $$entry"; \
-	  x_dont_care=0; \
-	  case " $(EQUIV_X_DONT_CARE) " in *" $$unit "*) x_dont_care=1 ;; esac; \
-	  EQ_X_DONT_CARE=$$x_dont_care EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
+	  EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
 	    EQ_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
 	    EQ_LEFS="$(SYNTH_TECH_LEF) $(SYNTH_CELL_LEF)" EQ_DONT_USE="$(SYNTH_DONT_USE)" \
 	    $(EQ_UNIT) $$unit $(BUILD)/equiv/$$unit$${param:+-$${param//,/-}} $${param:+-G$${param//,/ -G}} \
@@ -392,7 +384,7 @@ pnr-unit: pnr-tools-check
 	echo "pnr: $(PNR_UNIT): equivalence of the routed netlist"; \
 	equal=no; \
 	EQ_NETLIST=$(abspath $(PNR_RESULTS))/6_final.v EQ_STAGES=$(abspath $(PNR_DIR))/synth/stages \
-	  EQ_X_DONT_CARE=$(if $(filter $(PNR_TOP),$(EQUIV_X_DONT_CARE)),1,0) EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
+	  EQ_FILELIST=$(EQUIV_FILELIST) EQ_DEFINES="$(SYNTH_DEFINES)" \
 	  EQ_LIBS="$(SYNTH_CELL_LIB_$(SYNTH_MAP_CORNER)) $(SYNTH_MACRO_LIBS_$(SYNTH_MAP_CORNER))" \
 	  $(EQ_UNIT) $(PNR_TOP) $(PNR_DIR)/equiv $(addprefix -G,$(PNR_PARAM)) && equal=yes; \
 	awk -v name=$(PNR_UNIT) -v equal=$$equal -v seconds=$$((SECONDS - start)) ' \

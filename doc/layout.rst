@@ -107,6 +107,10 @@ whole run took 1,616 s on eight cores, and every unit passed. Slacks are in ns, 
 with extracted parasitics, recovery and removal included. Time is the wall time of the unit from synthesis to
 the end of the proof, with two other units running beside it. Every net of every unit is routed.
 
+The row of ``hsl_boundary_merger:NumBanks=2`` was printed later by ``make pnr-unit PNR_CORES=2``, run alone,
+after its left walk queue was given a defined read at every pointer value. No other unit holds a FIFO whose
+depth is not a power of two, so that change leaves their netlists as they were.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 8 7 5 7 5 10 10 10 10 5 5 6
@@ -268,18 +272,18 @@ the end of the proof, with two other units running beside it. Every net of every
      - yes
      - 358
    * - ``hsl_boundary_merger:NumBanks=2``
-     - 25,570
+     - 25,584
      - 3,701
      - 4
-     - 1.6494
-     - 51.2
-     - +0.879 / 0
-     - +3.072 / 0
-     - +0.184 / 0
-     - +0.166 / 0
+     - 1.6481
+     - 51.5
+     - +0.696 / 0
+     - +3.001 / 0
+     - +0.107 / 0
+     - +0.167 / 0
      - 0, 0
      - yes
-     - 129
+     - 165
    * - ``hsl_cluster_body_queue``
      - 7,882
      - 869
@@ -434,6 +438,4 @@ its voters' mismatch flags). The lanes and the correlation control exchange requ
 read results only from flops, as Cluster stores and stub correlator describes under Lane reads, so no path crosses
 between the two units within a cycle.
 
-The routed boundary merger is proved with an X of its RTL taken as a don't care, for the reason given in the
-Verification plan under Equivalence of unit netlists. Every other unit is proved with the X of its RTL matched by any
-value.
+Every unit is proved with each X of its RTL matched by any value.

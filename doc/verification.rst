@@ -1508,11 +1508,9 @@ the netlist matched by one of the RTL, an X of the RTL matched whatever it holds
 correlation unit is too large to be checked this way, and its routed netlist is proved by ``make pnr-unit``.
 ``make pnr`` and ``make pnr-unit`` prove every routed netlist equal to its RTL in the same way.
 
-The boundary merger is the one exception (``EQUIV_X_DONT_CARE`` in the Makefile). Its left walk queue is a
-six-entry ``hsl_fifo`` behind a three-bit read pointer, and the RTL reads X at pointer values 6 and 7, which the
-triplicated pointer never holds after reset. The checker cannot show that, and with the X matched by every
-value it ends without an answer. The merger is therefore proved with an X of its RTL taken as a don't care,
-which lets the netlist hold any value wherever the RTL holds X.
+An ``hsl_fifo`` whose depth is not a power of two, such as the six-entry left walk queue of the boundary merger,
+reads zero at the pointer values past its last entry. Reset never brings the pointer there, but the checker
+cannot show that, and with an X read there it ended without an answer.
 
 Results
 -------
