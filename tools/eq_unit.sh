@@ -2,8 +2,7 @@
 # Equivalence of one unit's netlist with its RTL, using the team's checker.
 # Usage: eq_unit.sh UNIT OUT_DIR [-GNAME=VALUE]...
 # Environment: EQ_FILELIST, EQ_DEFINES, EQ_LIBS (mapping corner, cells first),
-# EQ_LEFS, EQ_DONT_USE, EQ_PERIOD_PS, EQ_CLOCK, EQ_THREADS, EQ_WALL_S,
-# EQ_X_DONT_CARE.
+# EQ_LEFS, EQ_DONT_USE, EQ_PERIOD_PS, EQ_CLOCK, EQ_THREADS, EQ_WALL_S.
 # The unit is synthesized alone with its inner stages written, and only an
 # exit status of 0 from the checker counts as a proof. With EQ_NETLIST and
 # EQ_STAGES set, that netlist (a routed one, say) is checked instead, with the
@@ -64,22 +63,7 @@ if ! gatesyn ref --top "$unit" "${lib_args[@]}" --findings "$out_dir/findings.tx
   exit 1
 fi
 
-# Take an x of the RTL as a don't care only where asked and where the reference has one
-golden_x=free
-if [[ ${EQ_X_DONT_CARE:-0} == 1 ]]; then
-  x_findings=$(grep -E '^(x|undriven|full_case|parallel_case|warning) ' "$out_dir/findings.txt" || true)
-  if ! grep -q -E '^(x|undriven|full_case|parallel_case) ' <<<"$x_findings"; then
-    echo "eq: $unit: FAILED, x is to be a don't care but the reference holds none"
-    exit 1
-  fi
-  echo "eq: $unit: an x of the RTL may take any value; the reference names:"
-  while read -r line; do
-    echo "eq: $unit:   $line"
-  done <<<"$x_findings"
-  golden_x=dont_care
-fi
-
-# Job file; without the setting above, an x of the RTL must be matched whatever it holds
+# Job file; an x of the RTL must be matched whatever it holds
 job=$out_dir/job.yaml
 {
   echo "input_paths:"
@@ -91,7 +75,7 @@ job=$out_dir/job.yaml
   printf "'%s', " $EQ_LIBS | sed 's/, $//'
   echo "]"
   echo "mode: replace"
-  echo "golden_x: $golden_x"
+  echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['${EQ_CLOCK:-clk_i}']"
   echo "hints: ['in/stages']"
