@@ -339,7 +339,8 @@ loses nothing. The bottom and top read pointers keep credit counters of the plac
 by a read and given back when an entry leaves or a read returns nothing, so no request waits on a sum. The
 credit counters are triplicated and reset at each crossing start. The bottom path of a lane (the bounds
 stages, the bottom queue and its credit) is a module of its own, ``hsl_correlator_bottom`` (instance
-``u_bottom``).
+``u_bottom``), and so is its read issue (the control state, the three read pointers, the top and head copy
+credits and the counts of reads in flight), ``hsl_correlator_issue`` (instance ``u_issue``).
 
 End of a crossing
 ~~~~~~~~~~~~~~~~~

@@ -84,8 +84,9 @@ boundary mergers differ only in the constant of their boundary.
    * - ``hsl_correlation_ctrl``
      - ``hsl_correlation_ctrl``, ``hsl_correlation_reads``, ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_correlator_lane``
-     - ``hsl_correlator_lane``, ``hsl_correlator_bottom``, ``hsl_correlator_window``,
-       ``hsl_correlator_compare``, ``hsl_correlator_rank``, ``hsl_fifo``, ``hsl_tmr_reg``
+     - ``hsl_correlator_lane``, ``hsl_correlator_issue``, ``hsl_correlator_bottom``,
+       ``hsl_correlator_window``, ``hsl_correlator_compare``, ``hsl_correlator_rank``, ``hsl_fifo``,
+       ``hsl_tmr_reg``
    * - ``hsl_table_lane``
      - ``hsl_table_lane``, RAM wrappers, SECDED
    * - ``hsl_table_ctrl``

@@ -50,6 +50,7 @@ rtl/back/hsl_correlation.sv
 rtl/back/hsl_correlator_window.sv
 rtl/back/hsl_correlator_compare.sv
 rtl/back/hsl_correlator_bottom.sv
+rtl/back/hsl_correlator_issue.sv
 rtl/back/hsl_correlator_lane.sv
 rtl/back/hsl_correlator_rank.sv
 rtl/back/hsl_framer.sv

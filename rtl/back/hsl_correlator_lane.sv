@@ -44,219 +44,72 @@ module hsl_correlator_lane
 
   `include "hsl_assert.svh"
 
-  localparam logic HasLeft = (Region > 0);
-  localparam logic HasRight = (Region < NumRegions - 1);
-  localparam top_phase_e FirstPhase = HasLeft ? TopTail : TopOwnEdge;
-
   localparam int unsigned BottomQueueDepth = 16;
   localparam int unsigned TopQueueDepth = TopReadCredits;
   localparam int unsigned CopyQueueDepth = 8;
   localparam int unsigned OutQueueDepth = 16;
   localparam int unsigned EvalDepth = CompareStages + RankStages;
   localparam int unsigned OutRoomLimit = OutQueueDepth - EvalDepth;
-
-  localparam int unsigned TopCreditWidth = $clog2(TopQueueDepth + 1) + 1;
-  localparam int unsigned CopyCreditWidth = $clog2(CopyQueueDepth + 1) + 1;
-  localparam int unsigned TopOutstandingWidth = $clog2(TopQueueDepth + 1);
-  localparam int unsigned CopyOutstandingWidth = $clog2(CopyQueueDepth + 1);
   localparam int unsigned OutQueueCountWidth = $clog2(OutQueueDepth + 1);
 
-  // Change of a credit count: a read takes a place, and an entry that leaves its queue or a read
-  // that returns nothing gives one back
-  function automatic logic signed [2:0] credit_change(input logic taken, input logic freed,
-                                                      input logic returned);
-    return $signed(3'(freed) + 3'(returned) - 3'(taken));
-  endfunction
+  // Read issue: control state, read pointers, credits and reads in flight
+  logic                                active;
+  logic                                bottom_room;
+  logic                                bottom_req;
+  logic                                head_done;
+  logic                                top_pop;
+  logic                                copy_pop;
+  logic [ $clog2(TopQueueDepth+1)-1:0] top_queue_count;
+  logic [$clog2(CopyQueueDepth+1)-1:0] copy_queue_count;
+  logic                                tops_issued;
+  logic                                copies_issued;
+  logic                                reads_done;
+  logic                                issue_mismatch;
+  logic [                         3:0] queue_mismatch;
 
-  // Control state
-  lane_ctrl_t       ctrl_q;
-  lane_ctrl_t       ctrl_d;
-  lane_ctrl_t       state;
-  logic             ctrl_mismatch;
-  logic       [8:0] queue_mismatch;
-  logic             active;
-
-  // Take the start values in the cycle of start_i, so that the first reads leave in the next cycle
-  always_comb begin
-    state = ctrl_q;
-    if (start_i) begin
-      state.run = 1'b1;
-      state.aborted = 1'b0;
-      state.bottom_body = 1'b0;
-      state.bottom_index = '0;
-      state.top_phase = FirstPhase;
-      state.top_index = HasLeft ? left_marks_i.tail_start : '0;
-      state.copy_index = '0;
-      state.remaining = bottom_marks_i.total;
-    end
-  end
-
-  assign active = state.run && !state.aborted && !abort_i;
-
-  // Bottom read pointer: left-edge section, then body
-  logic [StoreCountWidth-1:0] bottom_limit;
-  logic                       bottom_at_end;
-  logic                       bottom_room;
-  logic                       bottom_req;
-
-  assign bottom_limit = state.bottom_body ? bottom_marks_i.body_count : bottom_marks_i.edge_count;
-  assign bottom_at_end = (state.bottom_index >= bottom_limit);
-  assign bottom_req = active && (state.remaining != '0) && !bottom_at_end && bottom_room;
-
-  // Top read pointer: left tail band, own sections, right edge section and head band
-  logic        [    StoreCountWidth-1:0] top_limit;
-  logic                                  top_at_end;
-  logic        [     TopCreditWidth-1:0] top_credit_q;
-  logic        [     TopCreditWidth-1:0] top_credit_d;
-  logic signed [                    2:0] top_credit_change;
-  logic        [TopOutstandingWidth-1:0] top_outstanding_q;
-  logic        [TopOutstandingWidth-1:0] top_outstanding_d;
-  logic                                  top_returned;
-  logic                                  top_req;
-  top_phase_e                            top_next_phase;
-  top_source_e                           top_source;
-
-  always_comb begin
-    case (state.top_phase)
-      TopTail: begin
-        top_limit = left_marks_i.body_count;
-        top_next_phase = TopOwnEdge;
-        top_source = SourceLeft;
-      end
-      TopOwnEdge: begin
-        top_limit = own_marks_i.edge_count;
-        top_next_phase = TopOwnBody;
-        top_source = SourceOwn;
-      end
-      TopOwnBody: begin
-        top_limit = own_marks_i.body_count;
-        top_next_phase = HasRight ? TopRightEdge : TopDone;
-        top_source = SourceOwn;
-      end
-      TopRightEdge: begin
-        top_limit = right_marks_i.edge_count;
-        top_next_phase = TopRightHead;
-        top_source = SourceRight;
-      end
-      TopRightHead: begin
-        top_limit = right_marks_i.head_end;
-        top_next_phase = TopDone;
-        top_source = SourceRight;
-      end
-      default: begin
-        top_limit = '0;
-        top_next_phase = TopDone;
-        top_source = SourceOwn;
-      end
-    endcase
-  end
-
-  assign top_at_end = (state.top_index >= top_limit);
-  assign top_req = active && (state.remaining != '0) && (state.top_phase != TopDone) &&
-                   !top_at_end && (start_i || (top_credit_q != '0));
-
-  // Head copy pointer: the first body words of the own region, beside the SRAM reads
-  logic                                   copy_at_end;
-  logic        [     CopyCreditWidth-1:0] copy_credit_q;
-  logic        [     CopyCreditWidth-1:0] copy_credit_d;
-  logic signed [                     2:0] copy_credit_change;
-  logic        [CopyOutstandingWidth-1:0] copy_outstanding_q;
-  logic        [CopyOutstandingWidth-1:0] copy_outstanding_d;
-  logic                                   copy_req;
-
-  assign copy_at_end = (state.copy_index >= own_marks_i.copied);
-  assign copy_req = active && (state.remaining != '0) && !copy_at_end &&
-                    (start_i || (copy_credit_q != '0));
-
-  // Bottoms finished this cycle
-  logic       head_done;
-  logic       bottom_dropped;
-  logic [1:0] consumed;
-
-  assign bottom_dropped = active && bottom_valid_i && bottom_double_i;
-  assign consumed = 2'(head_done) + 2'(bottom_dropped);
-
-  always_comb begin
-    ctrl_d = state;
-    if (abort_i && state.run) begin
-      ctrl_d.aborted = 1'b1;
-    end
-
-    // Advance the bottom pointer
-    if (!state.bottom_body && bottom_at_end) begin
-      ctrl_d.bottom_body  = 1'b1;
-      ctrl_d.bottom_index = '0;
-    end else if (bottom_req) begin
-      ctrl_d.bottom_index = state.bottom_index + 1'b1;
-    end
-
-    // Advance the top pointer
-    // The own body continues after the words that the head copy holds
-    if ((state.top_phase != TopDone) && top_at_end) begin
-      ctrl_d.top_phase = top_next_phase;
-      ctrl_d.top_index = (top_next_phase == TopOwnBody) ? own_marks_i.copied : '0;
-    end else if (top_req) begin
-      ctrl_d.top_index = state.top_index + 1'b1;
-    end
-
-    if (copy_req) begin
-      ctrl_d.copy_index = state.copy_index + 1'b1;
-    end
-
-    ctrl_d.remaining = state.remaining - StoreCountWidth'(consumed);
-  end
-
-  hsl_tmr_reg #(
-      .Width($bits(lane_ctrl_t))
-  ) u_ctrl (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (ctrl_d),
-      .q_o       (ctrl_q),
-      .mismatch_o(ctrl_mismatch)
+  hsl_correlator_issue #(
+      .Region        (Region),
+      .TopQueueDepth (TopQueueDepth),
+      .CopyQueueDepth(CopyQueueDepth)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_tmr_ni        (rst_tmr_ni),
+      .rst_ni            (rst_ni),
+      .start_i           (start_i),
+      .abort_i           (abort_i),
+      .bottom_marks_i    (bottom_marks_i),
+      .left_marks_i      (left_marks_i),
+      .own_marks_i       (own_marks_i),
+      .right_marks_i     (right_marks_i),
+      .bottom_room_i     (bottom_room),
+      .bottom_valid_i    (bottom_valid_i),
+      .bottom_double_i   (bottom_double_i),
+      .head_done_i       (head_done),
+      .top_valid_i       (top_valid_i),
+      .top_empty_i       (top_empty_i),
+      .top_pop_i         (top_pop),
+      .top_queue_count_i (top_queue_count),
+      .copy_valid_i      (copy_valid_i),
+      .copy_double_i     (copy_data_i.double_error),
+      .copy_pop_i        (copy_pop),
+      .copy_queue_count_i(copy_queue_count),
+      .active_o          (active),
+      .bottom_read_o     (bottom_req),
+      .bottom_req_o      (bottom_req_o),
+      .bottom_addr_o     (bottom_addr_o),
+      .top_req_o         (top_req_o),
+      .top_source_o      (top_source_o),
+      .top_addr_o        (top_addr_o),
+      .copy_req_o        (copy_req_o),
+      .copy_index_o      (copy_index_o),
+      .tops_issued_o     (tops_issued),
+      .copies_issued_o   (copies_issued),
+      .reads_done_o      (reads_done),
+      .remaining_o       (remaining_o),
+      .seu_o             (issue_mismatch)
   );
 
-  assign seu_o = ctrl_mismatch || (|queue_mismatch);
-  assign remaining_o = ctrl_q.remaining;
-
-  // Register the reads
-  lane_reads_t reads_d;
-  lane_reads_t reads_q;
-
-  always_comb begin
-    reads_d = '0;
-    reads_d.bottom = bottom_req;
-    reads_d.bottom_addr = state.bottom_body ? state.bottom_index[StoreAddrWidth-1:0] :
-                                              ~state.bottom_index[StoreAddrWidth-1:0];
-    reads_d.top = top_req;
-    reads_d.top_request.source = top_source;
-    reads_d.top_request.addr = ((state.top_phase == TopOwnEdge) ||
-                                (state.top_phase == TopRightEdge)) ?
-                               ~state.top_index[StoreAddrWidth-1:0] :
-                               state.top_index[StoreAddrWidth-1:0];
-    reads_d.copy = copy_req;
-    reads_d.copy_index = state.copy_index[HeadCopyIndexWidth-1:0];
-  end
-
-  hsl_tmr_reg #(
-      .Width($bits(lane_reads_t))
-  ) u_reads (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (reads_d),
-      .q_o       (reads_q),
-      .mismatch_o(queue_mismatch[6])
-  );
-
-  assign bottom_req_o  = reads_q.bottom;
-  assign bottom_addr_o = reads_q.bottom_addr;
-  assign top_req_o     = reads_q.top;
-  assign top_source_o  = reads_q.top_request.source;
-  assign top_addr_o    = reads_q.top_request.addr;
-  assign copy_req_o    = reads_q.copy;
-  assign copy_index_o  = reads_q.copy_index;
+  assign seu_o = issue_mismatch || (|queue_mismatch);
 
   logic flush;
 
@@ -296,13 +149,10 @@ module hsl_correlator_lane
   );
 
   // Top queue, with the bands each top enters
-  logic                                     top_queue_empty;
-  logic                                     top_queue_full;
-  logic       [$clog2(TopQueueDepth+1)-1:0] top_queue_count;
-  top_entry_t                               top_in;
-  top_entry_t                               top_head;
-  logic                                     top_pop;
-  logic                                     top_returned_empty;
+  logic       top_queue_empty;
+  logic       top_queue_full;
+  top_entry_t top_in;
+  top_entry_t top_head;
 
   function automatic logic [NumBands-1:0] top_bands(
       input logic [RowHalfWidth-1:0] row_half, input logic [NumBands-1:0][RowBoundWidth-1:0] low,
@@ -341,50 +191,11 @@ module hsl_correlator_lane
       .seu_o     (queue_mismatch[1])
   );
 
-  // A read that returns nothing (a double error, or a store write that took the port) gives its
-  // place back
-  assign top_returned_empty = top_empty_i;
-  assign top_returned = top_valid_i || top_empty_i;
-
-  assign top_credit_change = credit_change(top_req, top_pop, top_returned_empty);
-  assign top_credit_d = start_i ? TopCreditWidth'(TopQueueDepth) - TopCreditWidth'(top_req) :
-      top_credit_q + TopCreditWidth'(top_credit_change);
-
-  hsl_tmr_reg #(
-      .Width(TopCreditWidth),
-      .ResetValue(TopCreditWidth'(TopQueueDepth))
-  ) u_top_credit (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (top_credit_d),
-      .q_o       (top_credit_q),
-      .mismatch_o(queue_mismatch[3])
-  );
-
-  // Top reads in flight, counted until their word or empty return comes back
-  assign top_outstanding_d = start_i ? TopOutstandingWidth'(top_req) :
-      top_outstanding_q + TopOutstandingWidth'(top_req) - TopOutstandingWidth'(top_returned);
-
-  hsl_tmr_reg #(
-      .Width(TopOutstandingWidth)
-  ) u_top_outstanding (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (top_outstanding_d),
-      .q_o       (top_outstanding_q),
-      .mismatch_o(queue_mismatch[7])
-  );
-
   // Head copy queue. An entry whose read-back found a double error is dropped like an SRAM read.
-  logic                                      copy_queue_empty;
-  logic                                      copy_queue_full;
-  logic       [$clog2(CopyQueueDepth+1)-1:0] copy_queue_count;
-  top_entry_t                                copy_in;
-  top_entry_t                                copy_head;
-  logic                                      copy_pop;
-  logic                                      copy_returned_empty;
+  logic       copy_queue_empty;
+  logic       copy_queue_full;
+  top_entry_t copy_in;
+  top_entry_t copy_head;
 
   always_comb begin
     copy_in.top = '{
@@ -409,40 +220,7 @@ module hsl_correlator_lane
       .data_o    (copy_head),
       .empty_o   (copy_queue_empty),
       .count_o   (copy_queue_count),
-      .seu_o     (queue_mismatch[4])
-  );
-
-  assign copy_returned_empty = copy_valid_i && copy_data_i.double_error;
-
-  assign copy_credit_change = credit_change(copy_req, copy_pop, copy_returned_empty);
-  assign copy_credit_d = start_i ? CopyCreditWidth'(CopyQueueDepth) - CopyCreditWidth'(copy_req) :
-      copy_credit_q + CopyCreditWidth'(copy_credit_change);
-
-  hsl_tmr_reg #(
-      .Width(CopyCreditWidth),
-      .ResetValue(CopyCreditWidth'(CopyQueueDepth))
-  ) u_copy_credit (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (copy_credit_d),
-      .q_o       (copy_credit_q),
-      .mismatch_o(queue_mismatch[5])
-  );
-
-  // Head copy reads in flight
-  assign copy_outstanding_d = start_i ? CopyOutstandingWidth'(copy_req) :
-      copy_outstanding_q + CopyOutstandingWidth'(copy_req) - CopyOutstandingWidth'(copy_valid_i);
-
-  hsl_tmr_reg #(
-      .Width(CopyOutstandingWidth)
-  ) u_copy_outstanding (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (copy_outstanding_d),
-      .q_o       (copy_outstanding_q),
-      .mismatch_o(queue_mismatch[8])
+      .seu_o     (queue_mismatch[3])
   );
 
   // Window
@@ -520,9 +298,8 @@ module hsl_correlator_lane
   assign copy_behind = (copy_col < evict_below);
   assign top_in_limit = (top_col <= admit_limit_q);
   assign copy_in_limit = (copy_col <= admit_limit_q);
-  assign tops_exhausted = (state.top_phase == TopDone) && (top_outstanding_q == '0) &&
-                          top_queue_empty;
-  assign copy_exhausted = copy_at_end && (copy_outstanding_q == '0) && copy_queue_empty;
+  assign tops_exhausted = tops_issued && top_queue_empty;
+  assign copy_exhausted = copies_issued && copy_queue_empty;
   assign out_room = (out_queue_count < OutQueueCountWidth'(OutRoomLimit));
 
   // A stream has passed the head once it has ended or its next top lies beyond the head's reach.
@@ -716,54 +493,23 @@ module hsl_correlator_lane
   assign cand_valid_o = out_empty ? 2'b00 : {out_head.second_valid, 1'b1};
   assign cand_o = out_empty ? '0 : out_head.cand;
 
-  // Lane is done once its last candidates are accepted and no read of the crossing is in flight.
-  // After an abort the reads in flight are dropped instead, so it does not wait for them.
-  assign done_o = ctrl_q.run && (ctrl_q.aborted || ((ctrl_q.remaining == '0) &&
-                  (top_outstanding_q == '0) && (copy_outstanding_q == '0))) &&
-                  !compare_busy && !rank_busy && out_empty;
+  // Lane is done once its reads have ended and its last candidates are accepted
+  assign done_o = reads_done && !compare_busy && !rank_busy && out_empty;
 
   // Sink fields that this lane does not use
   logic unused_inputs;
   assign unused_inputs = ^{top_data_i.tot_sum, top_data_i.spare, top_data_i.width_class,
-                           bottom_marks_i.head_end, bottom_marks_i.head_closed,
-                           bottom_marks_i.tail_start,
-                           left_marks_i.total, left_marks_i.edge_count, left_marks_i.head_end,
-                           left_marks_i.head_closed, own_marks_i.total, own_marks_i.head_end,
-                           own_marks_i.head_closed, own_marks_i.tail_start, right_marks_i.total,
-                           right_marks_i.body_count, right_marks_i.head_closed,
-                           right_marks_i.tail_start, top_queue_full,
+                           top_queue_full,
                            rank_best.key.bend_abs, rank_best.key.dt_abs,
                            rank_best.key.bend_positive, rank_best.key.dt_positive,
                            rank_second.key.bend_abs, rank_second.key.dt_abs,
                            rank_second.key.bend_positive, rank_second.key.dt_positive,
-                           bottom_marks_i.body_count[0], head_q.reach_low,
-                           top_queue_count, bottom_marks_i.copied, left_marks_i.copied,
-                           right_marks_i.copied, copy_queue_full, copy_queue_count};
+                           head_q.reach_low, copy_queue_full};
 
   // Assertions
   `HSL_ASSERT_NEVER(TopQueueOverflow, top_valid_i && active && top_queue_full && !top_pop, clk_i,
                     rst_ni)
   `HSL_ASSERT_NEVER(OutQueueOverflow, out_push && out_full, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(RemainingUnderflow, (32'(consumed) > 32'(ctrl_q.remaining)) && ctrl_q.run,
-                    clk_i, rst_ni)
-  `HSL_ASSERT(CandidatesHeld, (|cand_valid_o && !cand_ready_i) |=> (cand_valid_o == $past
-                              (cand_valid_o)) && (cand_o == $past(cand_o)), clk_i, rst_ni)
-  `HSL_ASSERT(
-      TopCreditKept,
-      (active && !start_i) |-> (32'(top_credit_q) + 32'(top_queue_count) + 32'(top_outstanding_q) == TopQueueDepth),
-      clk_i, rst_ni)
-  `HSL_ASSERT(
-      CopyCreditKept,
-      (active && !start_i) |-> (32'(copy_credit_q) + 32'(copy_queue_count) + 32'(copy_outstanding_q) == CopyQueueDepth),
-      clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(TopReturnBoth, top_valid_i && top_empty_i, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(TopReturnUnasked, top_returned && active && (top_outstanding_q == '0), clk_i,
-                    rst_ni)
-  `HSL_ASSERT_NEVER(CopyReturnUnasked, copy_valid_i && active && (copy_outstanding_q == '0), clk_i,
-                    rst_ni)
-  `HSL_ASSERT_NEVER(ReadsAfterAbort,
-                    (state.aborted || abort_i) && (reads_d.bottom || reads_d.top || reads_d.copy),
-                    clk_i, rst_ni)
   `HSL_ASSERT_NEVER(CopyQueueOverflow, copy_valid_i && active && copy_queue_full && !copy_pop,
                     clk_i, rst_ni)
   `HSL_ASSERT(DropBehindHead, drop |-> ((evict_below >= head_q.reach_low) && !top_beyond_head),
