@@ -108,9 +108,10 @@ whole run took 1,616 s on eight cores, and every unit passed. Slacks are in ns, 
 with extracted parasitics, recovery and removal included. Time is the wall time of the unit from synthesis to
 the end of the proof, with two other units running beside it. Every net of every unit is routed.
 
-The row of ``hsl_boundary_merger:NumBanks=2`` was printed later by ``make pnr-unit PNR_CORES=2``, run alone,
-after its left walk queue was given a defined read at every pointer value. No other unit holds a FIFO whose
-depth is not a power of two, so that change leaves their netlists as they were.
+The rows of ``hsl_boundary_merger:NumBanks=2`` and ``hsl_correlator_lane`` were printed later by ``make pnr-unit
+PNR_CORES=2``, each run alone, after the merger's left walk queue was given a defined read at every pointer value
+and the lane's read issue became a module of its own. No other unit holds a FIFO whose depth is not a power of
+two, so the FIFO change leaves their netlists as they were.
 
 .. list-table::
    :header-rows: 1
@@ -364,18 +365,18 @@ depth is not a power of two, so that change leaves their netlists as they were.
      - yes
      - 165
    * - ``hsl_correlator_lane``
-     - 126,049
+     - 124,603
      - 16,430
      - 0
-     - 3.6749
-     - 53.2
-     - +0.012 / 0
-     - +2.716 / 0
-     - +0.293 / 0
-     - +0.116 / 0
+     - 3.6753
+     - 53.1
+     - +0.327 / 0
+     - +2.841 / 0
+     - +0.475 / 0
+     - +0.141 / 0
      - 0, 0
      - yes
-     - 278
+     - 452
    * - ``hsl_table_lane``
      - 10,618
      - 874
@@ -434,8 +435,8 @@ Margins
 -------
 
 Every unit meets setup and hold at both corners. The thinnest setup margins at the slow corner are those of the
-inner clusterer (+0.011 ns, ``hsl_clusterer:Bus=3,NumBanks=2``) and the correlator lane (+0.012 ns, on the OR of
-its voters' mismatch flags). The lanes and the correlation control exchange requests, marks, start, abort and
+inner clusterer (+0.011 ns, ``hsl_clusterer:Bus=3,NumBanks=2``) and the last clusterer (+0.046 ns,
+``hsl_clusterer:Bus=7,NumBanks=2``). The lanes and the correlation control exchange requests, marks, start, abort and
 read results only from flops, as Cluster stores and stub correlator describes under Lane reads, so no path crosses
 between the two units within a cycle.
 

@@ -120,7 +120,7 @@ is in Layout by units under Results, and the results by test in the Verification
 | Triplication survives synthesis | Met: 764 triplicated registers, 73,713 of 73,713 copy bits with a flop of their own in the synthesized netlist | `make gate-seu`, which runs the check of `make gate-tmr` first |
 | Netlist upset run, no output difference | Met: 200 upsets in triplicated flops of the synthesized netlist over a recorded case of 48,757 cycles, 106 frame words and 3 trailers, no difference. The same with the routed netlists of 20 layout units in their 40 instances and the rest in RTL | `make gate-seu`, `make gate-seu GATE_UNITS=...` |
 | Netlist from unknown state, every control output known after reset | Met: from unknown state every control output is known from the release of reset on and equal to the recording, for the synthesized netlist and for the 20 routed units | `make gate-reset`, `make gate-reset GATE_UNITS=...` |
-| Routed netlists equal to the RTL | Met: all 23 layout units proved equal, each with every X of its RTL matched by any value, the boundary merger in a later run of `make pnr-unit`. The nine synthesized units of `make equiv-units` proved equal | `make pnr`, `make pnr-unit`, `make equiv-units` |
+| Routed netlists equal to the RTL | Met: all 23 layout units proved equal, each with every X of its RTL matched by any value, the boundary merger and the correlator lane in later runs of `make pnr-unit`. The nine synthesized units of `make equiv-units` proved equal | `make pnr`, `make pnr-unit`, `make equiv-units` |
 | 90% of lines and branches, every cover property hit | Met: over all 181 tests of both builds, 99.7% of lines (897 of 900) and 99.6% of branches (1,263 of 1,268), and 24 of 24 cover properties hit, `ReadbackRestart` and `RepairDropped` included | `make coverage` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
@@ -164,8 +164,6 @@ is in Layout by units under Results, and the results by test in the Verification
 - Some cases have no test: those listed under Not covered in the Verification plan, a correlator claim in
   the cycle of the crossing's start itself, an abort that meets a bottom double error and the error counts of a
   displaced read (Design review, Correlator read protocol, R2, R4 and R5), and I2C fast mode plus.
-- `hsl_correlator_lane` has about 660 lines of logic, over the house limit of about 600, and its setup slack
-  after route is +0.012 ns at the slow corner, on the OR of its voters' mismatch flags.
 
 ## Layout
 
