@@ -84,8 +84,9 @@ boundary mergers differ only in the constant of their boundary.
    * - ``hsl_correlation_ctrl``
      - ``hsl_correlation_ctrl``, ``hsl_correlation_reads``, ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_correlator_lane``
-     - ``hsl_correlator_lane``, ``hsl_correlator_bottom``, ``hsl_correlator_window``,
-       ``hsl_correlator_compare``, ``hsl_correlator_rank``, ``hsl_fifo``, ``hsl_tmr_reg``
+     - ``hsl_correlator_lane``, ``hsl_correlator_issue``, ``hsl_correlator_bottom``,
+       ``hsl_correlator_window``, ``hsl_correlator_compare``, ``hsl_correlator_rank``, ``hsl_fifo``,
+       ``hsl_tmr_reg``
    * - ``hsl_table_lane``
      - ``hsl_table_lane``, RAM wrappers, SECDED
    * - ``hsl_table_ctrl``
@@ -106,6 +107,11 @@ The table gives the rows that ``make pnr PNR_JOBS=3 PNR_CORES=2`` printed on the
 whole run took 1,616 s on eight cores, and every unit passed. Slacks are in ns, worst and total, after route
 with extracted parasitics, recovery and removal included. Time is the wall time of the unit from synthesis to
 the end of the proof, with two other units running beside it. Every net of every unit is routed.
+
+The rows of ``hsl_boundary_merger:NumBanks=2`` and ``hsl_correlator_lane`` were printed later by ``make pnr-unit
+PNR_CORES=2``, each run alone, after the merger's left walk queue was given a defined read at every pointer value
+and the lane's read issue became a module of its own. No other unit holds a FIFO whose depth is not a power of
+two, so the FIFO change leaves their netlists as they were.
 
 .. list-table::
    :header-rows: 1
@@ -268,18 +274,18 @@ the end of the proof, with two other units running beside it. Every net of every
      - yes
      - 358
    * - ``hsl_boundary_merger:NumBanks=2``
-     - 25,570
+     - 25,584
      - 3,701
      - 4
-     - 1.6494
-     - 51.2
-     - +0.879 / 0
-     - +3.072 / 0
-     - +0.184 / 0
-     - +0.166 / 0
+     - 1.6481
+     - 51.5
+     - +0.696 / 0
+     - +3.001 / 0
+     - +0.107 / 0
+     - +0.167 / 0
      - 0, 0
      - yes
-     - 129
+     - 165
    * - ``hsl_cluster_body_queue``
      - 7,882
      - 869
@@ -359,18 +365,18 @@ the end of the proof, with two other units running beside it. Every net of every
      - yes
      - 165
    * - ``hsl_correlator_lane``
-     - 126,049
+     - 124,603
      - 16,430
      - 0
-     - 3.6749
-     - 53.2
-     - +0.012 / 0
-     - +2.716 / 0
-     - +0.293 / 0
-     - +0.116 / 0
+     - 3.6753
+     - 53.1
+     - +0.327 / 0
+     - +2.841 / 0
+     - +0.475 / 0
+     - +0.141 / 0
      - 0, 0
      - yes
-     - 278
+     - 452
    * - ``hsl_table_lane``
      - 10,618
      - 874
@@ -429,11 +435,9 @@ Margins
 -------
 
 Every unit meets setup and hold at both corners. The thinnest setup margins at the slow corner are those of the
-inner clusterer (+0.011 ns, ``hsl_clusterer:Bus=3,NumBanks=2``) and the correlator lane (+0.012 ns, on the OR of
-its voters' mismatch flags). The lanes and the correlation control exchange requests, marks, start, abort and
+inner clusterer (+0.011 ns, ``hsl_clusterer:Bus=3,NumBanks=2``) and the last clusterer (+0.046 ns,
+``hsl_clusterer:Bus=7,NumBanks=2``). The lanes and the correlation control exchange requests, marks, start, abort and
 read results only from flops, as Cluster stores and stub correlator describes under Lane reads, so no path crosses
 between the two units within a cycle.
 
-The routed boundary merger is proved with an X of its RTL taken as a don't care, for the reason given in the
-Verification plan under Equivalence of unit netlists. Every other unit is proved with the X of its RTL matched by any
-value.
+Every unit is proved with each X of its RTL matched by any value.
