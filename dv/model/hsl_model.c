@@ -7,6 +7,7 @@
 
 #include "hsl_model_hist.h"
 #include "hsl_model_spy.h"
+#include "hsl_model_trigger.h"
 
 #define MAX_XINGS 32
 #define EXPECT_QUEUE 64
@@ -203,6 +204,7 @@ void hm_model_reset(int twe) {
   readback_running = 0;
   hm_am_reset();
   hm_spy_reset();
+  hm_trig_reset();
   hm_hist_reset();
 }
 
@@ -225,6 +227,7 @@ static void edge_counter_add(int index, int count) {
 void hm_reg_write(int addr, int data) {
   data &= 0xFFFF;
   hm_spy_reg_write(addr, data);
+  hm_trig_reg_write(addr, data);
   hm_hist_reg_write(addr, data);
   if (addr == 0x0002) {
     run_enable = data & 1;
@@ -336,6 +339,9 @@ int hm_reg_expect(int addr) {
     return hm_am_reg_expect(addr);
   }
   if (addr >= 0x0600 && addr < 0x0700) return hm_hist_reg_expect(addr);
+  if ((addr >= 0x0710 && addr <= 0x0712) || (addr >= 0x0840 && addr <= 0x0848)) {
+    return hm_trig_reg_expect(addr);
+  }
   if ((addr >= 0x0700 && addr < 0x0800) || (addr >= 0x0838 && addr < 0x0840)) {
     return hm_spy_reg_expect(addr);
   }
@@ -360,7 +366,10 @@ void hm_swap_request(int running) {
 
 void hm_fcmd_calibration(void) { calibration_pending = 1; }
 
-void hm_fcmd_resync(void) { crossing_counter = 0; }
+void hm_fcmd_resync(void) {
+  crossing_counter = 0;
+  hm_trig_resync();
+}
 
 void hm_fcmd_invalid(void) { counter_inc(0x10); }
 
@@ -455,6 +464,7 @@ int hm_xing_start(int handle, long long cycle, int payload, int inserted) {
   xing->started = 1;
   if (inserted) counter_inc(0x11);
   hm_spy_xing_start(handle, number, cycle);
+  hm_trig_xing_start(handle, number, cycle);
   hm_hist_xing_start(handle);
   return number;
 }
@@ -472,6 +482,7 @@ void hm_xing_late(int handle, int payload, int restart_offset) {
     counter_inc(0x13);
   }
   hm_spy_xing_late(handle, xing->number);
+  hm_trig_xing_late(handle, xing->number);
 }
 
 /* End of the readout window, as an offset from the start */
@@ -687,6 +698,7 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   end = window_end(xing, close_offset);
   hm_am_window(xing->start_cycle + end - 1);
   hm_spy_xing_close(handle, end);
+  hm_trig_xing_close(handle, end, xing->start_cycle + end);
 
   for (int lane = 0; lane < HM_LANES; lane++) {
     for (int index = 0; index < xing->n[lane]; index++) {
@@ -1273,6 +1285,10 @@ int hm_out_word(long long cycle, unsigned int data, int ctrl) {
   int before = errors;
   char text[160];
   if (parse_state == 0) {
+    if (!hm_spy_in_segment()) {
+      int trig = hm_trig_out_word(cycle, data, ctrl);
+      if (trig >= 0) return trig;
+    }
     int spy = hm_spy_out_word(cycle, data, ctrl);
     if (spy >= 0) return spy;
   }
@@ -1331,6 +1347,7 @@ int hm_out_word(long long cycle, unsigned int data, int ctrl) {
       frame_words[frame_len++] = data;
       if (++body_count == HM_TRAILER_WORDS) {
         check_frame(cycle);
+        hm_trig_frame_end(cycle);
         parse_state = 0;
       }
       break;
@@ -1342,7 +1359,7 @@ int hm_frames_pending(void) { return queue_count; }
 
 int hm_frames_checked(void) { return frames_checked; }
 
-int hm_errors(void) { return errors + hm_spy_errors(); }
+int hm_errors(void) { return errors + hm_spy_errors() + hm_trig_errors(); }
 
 int hm_latency_max(void) { return latency_max; }
 
