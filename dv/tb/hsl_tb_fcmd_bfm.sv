@@ -29,4 +29,13 @@ interface hsl_tb_fcmd_bfm (
     fast_cmd_o <= fcmd_word(FcmdNop, 4'd0);
   endtask
 
+  // One trigger command outside a driven crossing, resolved by the model
+  task automatic trigger();
+    @(posedge clk_i);
+    fast_cmd_o <= fcmd_word(FcmdTrigger, 4'd0);
+    trigger_outcomes.push_back(hm_trig_command(cycle + 2, int'(model_running)));
+    @(posedge clk_i);
+    fast_cmd_o <= fcmd_word(FcmdNop, 4'd0);
+  endtask
+
 endinterface

@@ -84,6 +84,11 @@ interface hsl_tb_hit_bfm #(
         command = opts.invalid_word;
         if (opts.model) hm_fcmd_invalid();
       end
+      // Resolve a trigger after a start in the same offset, as the design resolves it after the slot move
+      if (offset == opts.trigger_at || offset == opts.trigger2_at) begin
+        command = fcmd_word(FcmdTrigger, 4'd0);
+        if (opts.model) trigger_outcomes.push_back(hm_trig_command(cycle + 2, int'(model_running)));
+      end
       fcmd.drive(command);
 
       // Close the model's crossing early, since its frame can leave before this loop ends

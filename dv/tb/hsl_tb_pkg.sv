@@ -74,6 +74,24 @@ package hsl_tb_pkg;
                                                         input int data_bits);
   import "DPI-C" function int hm_secded_selftest(input int data_bits, input int seed);
 
+  // Triggered readout model
+  import "DPI-C" function void hm_trig_build(input int trigger_enable);
+  import "DPI-C" function int hm_trig_command(input longint cycle, input int running);
+  import "DPI-C" function int hm_trig_in_segment();
+  import "DPI-C" function int hm_trig_outstanding();
+  import "DPI-C" function int hm_trig_finish();
+  import "DPI-C" function int hm_trig_segments_seen();
+  import "DPI-C" function int hm_trig_served_seen();
+  import "DPI-C" function int hm_trig_sending();
+  import "DPI-C" function int hm_trig_sending_segments_left();
+  import "DPI-C" function int hm_trig_held();
+  import "DPI-C" function int hm_trig_newest_slot(input int back);
+  import "DPI-C" function int hm_trig_newest_number(input int back);
+  import "DPI-C" function int hm_trig_newest_kept(input int back, input int lane);
+  import "DPI-C" function int hm_trig_word_error(input int back, input int lane, input int word,
+                                                 input longint unsigned flip);
+  import "DPI-C" function int hm_trig_double_segments();
+
   // Generator
   import "DPI-C" function void hm_gen_seed(input int seed);
   import "DPI-C" function void hm_gen_clear();
@@ -99,6 +117,7 @@ package hsl_tb_pkg;
 
   // Fast-command words
   localparam logic [2:0] FcmdNop = 3'b000;
+  localparam logic [2:0] FcmdTrigger = 3'b001;
   localparam logic [2:0] FcmdStart = 3'b011;
   localparam logic [2:0] FcmdResync = 3'b101;
   localparam logic [2:0] FcmdCal = 3'b110;
@@ -187,6 +206,18 @@ package hsl_tb_pkg;
   localparam int RegSpyRatio = 'h0702;
   localparam int RegSpyStatus = 'h0703;
   localparam int RegCntSpy = 'h0838;
+  localparam int RegTriggerControl = 'h0710;
+  localparam int RegTriggerLatency = 'h0711;
+  localparam int RegTriggerStatus = 'h0712;
+  localparam int RegCntTrigReceived = 'h0840;
+  localparam int RegCntTrigServed = 'h0841;
+  localparam int RegCntTrigRefusedOff = 'h0842;
+  localparam int RegCntTrigRefusedGone = 'h0843;
+  localparam int RegCntTrigRefusedBusy = 'h0844;
+  localparam int RegCntTrigDropped = 'h0845;
+  localparam int RegCntTrigSegments = 'h0846;
+  localparam int RegCntTrigSingle = 'h0847;
+  localparam int RegCntTrigDouble = 'h0848;
 
   // Control and status bits
   localparam int ControlRunEnable = 0;
@@ -214,6 +245,9 @@ package hsl_tb_pkg;
   longint next_start_cycle = -1;
   longint last_start_cycle = -1;
 
+  // Outcomes of the trigger commands sent, oldest first
+  int trigger_outcomes[$];
+
   function automatic void fail(input string text);
     errors++;
     $error("tb: %s", text);
@@ -238,6 +272,8 @@ package hsl_tb_pkg;
     int cal_at;
     int invalid_at;
     logic [7:0] invalid_word;
+    int trigger_at;
+    int trigger2_at;
     bit follows;
     bit model;
   } xing_opts_t;
@@ -256,6 +292,8 @@ package hsl_tb_pkg;
     opts.cal_at = -1;
     opts.invalid_at = -1;
     opts.invalid_word = 8'h00;
+    opts.trigger_at = -1;
+    opts.trigger2_at = -1;
     opts.follows = 1'b1;
     opts.model = 1'b1;
     return opts;

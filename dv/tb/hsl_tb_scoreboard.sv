@@ -52,7 +52,17 @@ interface hsl_tb_scoreboard (
   // Drain, print the summary and the verdict, and end the simulation
   task automatic finish(input string test_name);
     int total;
+    int waited;
     drain();
+
+    // Let every held crossing go out, then check that nothing is left
+    waited = 0;
+    while (hm_trig_outstanding() > 0 && waited < 100000) begin
+      @(posedge clk_i);
+      waited++;
+      if (waited % 1000 == 0) kick();
+    end
+    void'(hm_trig_finish());
     total = errors + hm_errors();
     $display("tb: %0d cycles simulated", cycle);
     $display("tb: %s: %0d frames checked, latency max %0d cycles, most stubs passed %0d, %0d idle words inside frames",

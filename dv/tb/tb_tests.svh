@@ -71,7 +71,7 @@
     i2c.reg_check(RegChipId, 'h4842, "CHIP_ID");
     i2c.reg_check(RegVersion, 'h0100, "VERSION");
     i2c.half = saved_half;
-    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    i2c.reg_check(RegOptions, {TriggerEnable, HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
     i2c.reg_check_model(RegWindowLength, "WINDOW_LENGTH");
     i2c.reg_check_model(RegIdleClose, "IDLE_CLOSE");
     i2c.reg_check_model(RegHitCap, "HIT_CAP");
@@ -453,7 +453,8 @@
     foreach (valid[command]) begin
       for (int bit_index = 0; bit_index < 8; bit_index++) words.push_back(valid[command] ^ (8'd1 << bit_index));
     end
-    words.push_back(fcmd_word(3'b001, 0));
+    // The trigger type is a valid command in a build with the trigger buffer
+    if (!TriggerEnable) words.push_back(fcmd_word(FcmdTrigger, 0));
     words.push_back(fcmd_word(3'b010, 0));
     words.push_back(fcmd_word(3'b100, 0));
     words.push_back(fcmd_word(FcmdResync, 4'd3));
@@ -960,6 +961,7 @@
   `include "tb_tests_edge.svh"
   `include "tb_tests_offsets.svh"
   `include "tb_tests_registers.svh"
+  `include "tb_tests_trigger.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -999,6 +1001,7 @@
         if (!found) run_edge_test(name, found);
         if (!found) run_offset_test(name, found);
         if (!found) run_register_test(name, found);
+        if (!found) run_trigger_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end

@@ -66,7 +66,7 @@
     foreach (read_only[index]) i2c.write(read_only[index], words, acked, 1'b0);
     i2c.reg_check(RegChipId, 'h4842, "CHIP_ID");
     i2c.reg_check(RegVersion, 'h0100, "VERSION");
-    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    i2c.reg_check(RegOptions, {TriggerEnable, HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
 
     // Clear both refusal flags while neither is set
     i2c.reg_read(RegStatus, status);
@@ -127,7 +127,7 @@
 
     // Send one invalid fast command per cycle
     $display("tb: %0d invalid fast commands", InvalidWords);
-    for (int index = 0; index < InvalidWords; index++) invalid.push_back(fcmd_word(3'b001, 4'd0));
+    for (int index = 0; index < InvalidWords; index++) invalid.push_back(fcmd_word(3'b010, 4'd0));
     fcmd.send(invalid, 1'b1);
     i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
 
