@@ -527,3 +527,62 @@ stub correlator.
      - Layout by units names the gate. A displaced read returns nothing and counts no error, as Cluster stores
        and stub correlator states.
      - ``make pnr`` for the gate. No test checks the error counts of a displaced read.
+
+Triggered readout buffer
+------------------------
+
+The plan for the triggered readout buffer (the per-bus rings, trigger resolution, readout order and the sharing
+of the link with stub frames) was reviewed the same way from the requirements and the plan. The plan carries
+every fix below, and Triggered readout in the interface specification states the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 7 33 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - T1
+     - A full crossing takes over 500 segments. A resync comes while bus 3 of a held crossing is on the link and
+       a second crossing waits. The resync freed every slot, the write slot reached the slot being sent within
+       three starts, and buses 4 to 15 went out with the new crossing's words under the old number, with valid
+       codes and CRC and no flag. The waiting trigger was neither served nor refused.
+     - High
+     - A resync takes every slot out of matching but keeps the crossing being sent held until its last segment.
+       A waiting crossing is dropped and counted, so received equals served plus refused plus dropped.
+     - ``trigger_resync_held``
+   * - T2
+     - At 640-cycle spacing, full load and 512-stub frames, a stub frame counted as waiting from its window end
+       (frame N+1 waits from cycle 1,152 while frame N ends near 1,211), so no raw segment ever started and
+       every later trigger was refused.
+     - High
+     - A raw segment starts only while no stub frame is sent or waits, and never from the last cycle of a
+       window until that crossing's frame has ended, so the gaps between full frames still carry segments.
+     - ``trigger_full_load_640``, with segments per spacing reported and every trailer within 700 cycles
+   * - T3
+     - A trigger that named the crossing still in its window started its readout at cycle 100 of a 512-cycle
+       window, so either words 101 to 511 were never sent while the counts claimed the whole crossing, or stale
+       words of crossing C-4 went out as C's.
+     - Medium
+     - The latency counts back 1 to 3 starts from the latest one, so a named crossing's window has ended, and
+       each bus's kept count is frozen at the window end.
+     - ``trigger_window_cut``
+   * - T4
+     - With one crossing held, the watchdog inserts a start in the cycle that a trigger with latency 3 is
+       decoded. The trigger held slot C-2 while the slot move picked the same slot, and C+1 overwrote it under
+       C-2's number.
+     - Medium
+     - A trigger in the cycle of a start is resolved after the slot has moved, an assertion checks that the slot
+       being written is never held, and a late real start that replaces an inserted one does not move the
+       slot.
+     - ``trigger_inserted_start``
+   * - T5
+     - At 960-cycle spacing and full load the lanes write in every cycle of the window and can read only after
+       it, while the link is free for segments only inside the window. Sending bus by bus gave one segment per
+       spacing, about eleven times slower than the link allows.
+     - Medium
+     - Every lane has a prefetch queue of one segment that fills between windows, and the segments of a held
+       crossing go round-robin over the buses that still have words.
+     - ``trigger_full_load_960``, with segments per spacing reported
