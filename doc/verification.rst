@@ -33,6 +33,12 @@ Environment
      - Spy readout. It decides at each crossing start whether the crossing is sampled, copies the words of the
        spied bus inside the window, and builds the expected segments with their CRC. It parses the spy segments
        of the output stream and decides from their arrival whether a sampled crossing was captured or skipped.
+   * - ``dv/model/hsl_model_trigger.c``
+     - Triggered readout. It keeps the four ring slots with the kept words of every bus, moves the write slot at
+       each counted start past held slots, resolves each trigger command by the specified rules and orders the
+       segments of the crossing being sent in rounds. It parses the trigger segments of the output stream,
+       releases a crossing at the last word of its last segment, and mirrors the trigger registers and
+       counters. Planted ring errors are decoded with the model's own SECDED.
    * - ``dv/model/hsl_model_hist.c``
      - Occupancy histograms. Each crossing counted at its start adds the columns of the words that the intake
        accepted, and ``HIST_DATA`` reads return the bin at the mirrored ``HIST_ADDR``.
@@ -71,8 +77,8 @@ Environment
        (``errors``), correlator capacity and corner cases (``corr``), auto-mask (``automask``), spy readout
        and histograms (``spy``), histogram, readback and SECDED counting (``checks``), configuration writes
        under traffic (``config``), upsets and SRAM flips (``upsets``), body queues (``body_queue``), readback
-       restart, scrub repair, correlation abort and overload (``corners``), clusterer storage (``cluster``) and
-       edge-column stores (``edge``).
+       restart, scrub repair, correlation abort and overload (``corners``), clusterer storage (``cluster``),
+       edge-column stores (``edge``) and triggered readout (``trigger``).
    * - ``dv/tb/hsl_seu_injector.sv``
      - Upset injector, bound into every ``hsl_tmr_reg``. Each instance registers itself at time zero and, when
        picked, forces one bit of one copy for one cycle.
@@ -164,6 +170,18 @@ place at its start, and a skipped one at least two. A capture frees its place wh
 word no later than five cycles after the start command, and a decision within two cycles of that edge is
 accepted either way. At the end of a spy test the testbench waits until every capture that may not be skipped
 has been sent, and then counts the remaining ones as skipped.
+
+Trigger segments (frame type 2) are taken out of the output stream before spy segments and stub frames. Each
+one's CRC is recomputed, and the whole segment, from the header to the CRC, must equal the model's next segment
+of the crossing being sent, in the specified round order. A segment while no crossing is held is an error, and
+so is a segment header more than six cycles after the last cycle of a window whose stub frame has not yet
+ended. A planted ring error is decoded by the model: a single error must leave the word corrected and a double
+error must send the data bits as stored with ``double_error`` set, and both count when their segment is
+checked. The testbench sends a trigger command in the cycle that the test sets and the model resolves it then,
+after a start in the same cycle. A crossing is released when the testbench sees its last word, so the trigger
+tests keep every trigger and start well away from a release. At the end of a trigger test the testbench waits
+until every held crossing has been sent, reads ``TRIGGER_STATUS`` and the nine trigger counters and checks that
+``CNT_TRIG_RECEIVED`` equals served plus refused plus dropped.
 
 At the end of most tests the testbench reads the per-layer reject counters and other counters over I2C and
 compares them with the model's running totals. The output must be idle during reset and free of unknown values
@@ -1006,6 +1024,68 @@ Spy readout
    * - ``spy_reduced``, ``hist_reduced``
      - Reduced build: the spy and histogram registers and counters read zero after writes, and no spy segment
        is sent.
+     - Build options
+
+Triggered readout
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``trigger_full_load_640``, ``trigger_full_load_960``
+     - Twelve crossings with 512 words on every bus and about 500 passing stubs each, at 640 and at 960-cycle
+       spacing, with ``IDLE_CLOSE`` 8. A trigger in crossing 2 names crossing 1. The testbench counts the
+       trigger segments of each spacing from crossing 3 on and reports them against the specified rate (three
+       at 640 and about 17 at 960), and fails below half of it. Every trailer must leave within 700 cycles.
+       The rest of the crossing is then sent on an idle link and checked word by word.
+     - T2, T5, trigger rate, latency with triggers
+   * - ``trigger_resync_held``
+     - A full-load crossing is sent while a second crossing waits, and a resync comes in the next crossing.
+       The waiting crossing is dropped. Five crossings follow while the first one is still sent: a trigger for
+       the crossing before the resync is refused gone, one for the first crossing after it waits, and one with
+       two crossings held is refused busy. Every raw word of both served crossings and the balanced counters.
+     - T1, resync during readout
+   * - ``trigger_window_cut``
+     - Triggers one, two and three cycles after a real start for crossings whose window idle close, a window
+       length of 200 and a resync cut short, with words after the window end on every bus. A trigger for the
+       crossing that the resync cut and one with latency 2 two starts after the resync are refused gone, and
+       latency 0 acts as 1.
+     - T3, kept counts frozen at the window end
+   * - ``trigger_inserted_start``
+     - With the watchdog on, triggers in the cycle of inserted starts with latency 1 and with latency 3 and no
+       crossing held, both served. A late real start five cycles after an inserted one with a new number and a
+       trigger at cycle 10, which names the crossing before the inserted one, and a trigger one cycle after the
+       next real start, which names the renumbered crossing. With a full-load crossing held, a trigger with
+       latency 3 in the cycle of an inserted start whose slot move takes the named slot is refused gone.
+     - T4, slot move and late starts
+   * - ``trigger_refusals``
+     - A trigger with ``TRIGGER_CONTROL.enable`` clear is refused off. Triggers in four consecutive crossings of
+       8 words a bus are each served. While a full-load crossing is sent and a second one waits, a trigger for
+       the waiting crossing and one for a third crossing are refused busy, and triggers with latency 2 and 3 are
+       refused gone because only two slots rotate. ``TRIGGER_STATUS`` with two crossings held.
+     - Trigger resolution rules
+   * - ``trigger_reset_mid``
+     - Reset asserted inside a trigger segment. An I2C read and a trigger command in the first cycle after the
+       reset, the command ignored. Trigger registers and counters read their reset values, and after the
+       restart a trigger in the first crossing is refused gone and one in the second is served.
+     - Reset during readout
+   * - ``trigger_spy_same``
+     - One crossing with 300 words on the spied bus is captured by the spy and triggered. Both are sent in
+       full, each in its own segments, and both sets of counters match.
+     - Spy and trigger on one crossing
+   * - ``trigger_ring_errors``
+     - Eight ring words of one crossing changed after its window through the RAM probe at the specified path:
+       single errors in data bits, a Hamming check bit and the overall parity bit, and double errors in data
+       bits, in check bits only and across both. The words are corrected or sent as stored, four segments carry
+       ``double_error``, and ``CNT_TRIG_SINGLE`` and ``CNT_TRIG_DOUBLE`` count 4 and 4.
+     - Trigger ring SECDED
+   * - ``trigger_reduced``
+     - Reduced build: trigger commands inside and between crossings count in ``CNT_FCMD_INVALID``, the trigger
+       registers and counters read zero after writes, and no trigger segment is sent.
      - Build options
 
 Histograms
