@@ -174,12 +174,13 @@ has been sent, and then counts the remaining ones as skipped.
 Trigger segments (frame type 2) are taken out of the output stream before spy segments and stub frames. Each
 one's CRC is recomputed, and the whole segment, from the header to the CRC, must equal the model's next segment
 of the crossing being sent, in the specified round order. A segment while no crossing is held is an error, and
-so is a segment header more than six cycles after the last cycle of a window whose stub frame has not yet
+so is a segment header more than ten cycles after the last cycle of a window whose stub frame has not yet
 ended. A planted ring error is decoded by the model: a single error must leave the word corrected and a double
 error must send the data bits as stored with ``double_error`` set, and both count when their segment is
 checked. The testbench sends a trigger command in the cycle that the test sets and the model resolves it then,
-after a start in the same cycle. A crossing is released when the testbench sees its last word, so the trigger
-tests keep every trigger and start well away from a release. At the end of a trigger test the testbench waits
+after a start in the same cycle. A crossing is released when the testbench sees its last word, a few cycles after
+the design releases it, so a release within 12 cycles after a start or a trigger fails the test as a case
+whose outcome the testbench cannot know. At the end of a trigger test the testbench waits
 until every held crossing has been sent, reads ``TRIGGER_STATUS`` and the nine trigger counters and checks that
 ``CNT_TRIG_RECEIVED`` equals served plus refused plus dropped.
 

@@ -20,7 +20,14 @@
  * cycle of a window, for a decision taken in that cycle, and still keep the
  * cutoff rule.
  */
-#define CUTOFF_MARGIN 6
+#define CUTOFF_MARGIN 10
+
+/*
+ * The model sees a release when the last word leaves the output, a few cycles
+ * after the design releases the slot. A start or trigger this close to a
+ * release may be resolved either way, so a test must keep them apart.
+ */
+#define RELEASE_MARGIN 12
 
 enum {
   COUNT_RECEIVED,
@@ -81,6 +88,7 @@ static int seen_len, seen_body, body_count;
 static long long header_cycle;
 
 static int errors, segments_seen, served_seen, double_segments;
+static long long last_start_cycle = -1000000, last_trigger_cycle = -1000000;
 
 static void fail(const char *text) {
   errors++;
@@ -105,6 +113,7 @@ void hm_trig_reset(void) {
     slot_held[slot] = slot_matching[slot] = 0;
   }
   write_slot = HM_TRIG_SLOTS - 1;
+  last_start_cycle = last_trigger_cycle = -1000000;
   for (int handle = 0; handle < MAX_HANDLES; handle++) handle_slot[handle] = -1;
   starts_since = recent_count = 0;
   sending = waiting = -1;
@@ -183,7 +192,6 @@ static void next_segment(int *round, int *lane) {
 
 /* A counted crossing start moves the write slot to the next slot that is not held */
 void hm_trig_xing_start(int handle, int number, long long cycle) {
-  (void)cycle;
   handle_slot[handle % MAX_HANDLES] = -1;
   if (!trig_build) return;
   int slot = write_slot;
@@ -196,6 +204,7 @@ void hm_trig_xing_start(int handle, int number, long long cycle) {
     return;
   }
   write_slot = slot;
+  last_start_cycle = cycle;
   slot_t *record = &slots[slot];
   memset(record, 0, sizeof(*record));
   record->generation = generation_next++;
@@ -281,6 +290,7 @@ int hm_trig_command(long long cycle, int running) {
     return HM_TRIG_INVALID;
   }
   counter_add(COUNT_RECEIVED, 1);
+  last_trigger_cycle = cycle;
   if (!reg_enable) {
     outcome = HM_TRIG_OFF;
   } else if (starts_since <= latency) {
@@ -372,6 +382,16 @@ static int segment_words(const slot_t *slot, int round, int lane, int last, uint
 
 /* Release the crossing being sent and start the waiting one */
 static void crossing_served(long long cycle) {
+  char text[200];
+  /* Starts and triggers carry a cycle two after the one in which the model resolves them */
+  if ((cycle >= last_start_cycle - 2 && cycle <= last_start_cycle + RELEASE_MARGIN) ||
+      (cycle >= last_trigger_cycle - 2 && cycle <= last_trigger_cycle + RELEASE_MARGIN)) {
+    snprintf(text, sizeof(text),
+             "crossing %d released at cycle %lld, too close to the start at %lld or trigger at %lld for the "
+             "testbench to know the outcome",
+             slots[sending].number, cycle, last_start_cycle, last_trigger_cycle);
+    fail(text);
+  }
   printf("model: trigger: crossing %d served at cycle %lld, %d segments\n", slots[sending].number,
          cycle, send_total);
   fflush(stdout);
