@@ -2,7 +2,9 @@
 
 module hsl_crossing_ctrl
   import hsl_pkg::*;
-(
+#(
+    parameter bit TriggerEnable = 1'b0
+) (
     input  logic                                             clk_i,
     input  logic          [          2:0]                    rst_tmr_ni,
     input  logic                                             rst_ni,
@@ -14,6 +16,8 @@ module hsl_crossing_ctrl
     input  watchdog_cfg_t                                    watchdog_cfg_i,
     input  logic                                             swap_request_i,
     output front_slot_t                                      slot_o,
+    output logic                                             trigger_o,
+    output logic                                             resync_o,
     output crossing_tag_t [ NumSlots-1:0]                    tags_o,
     output cfg_front_t                                       cfg_front_o,
     output cfg_back_t     [ NumSlots-1:0]                    cfg_back_o,
@@ -52,6 +56,8 @@ module hsl_crossing_ctrl
     logic [DrainWidth-1:0]       drain;
     front_slot_t                 stage1;
     front_slot_t                 stage2;
+    logic [1:0]                  trigger_stage;
+    logic [1:0]                  resync_stage;
     logic                        fcmd_invalid;
     logic                        wd_inserted;
     logic                        late_start;
@@ -89,6 +95,7 @@ module hsl_crossing_ctrl
   logic                          resync;
   logic                          calibration;
   logic                          swap_command;
+  logic                          trigger;
 
   assign command = fcmd_word_t'(fast_cmd_i);
 
@@ -96,6 +103,7 @@ module hsl_crossing_ctrl
     case (command.cmd_type)
       FcmdNop, FcmdResync, FcmdCal, FcmdSwap: command_valid = (command.payload == '0);
       FcmdStart: command_valid = 1'b1;
+      FcmdTrigger: command_valid = TriggerEnable && (command.payload == '0);
       default: command_valid = 1'b0;
     endcase
     command_valid = command_valid && (command.parity == ^fast_cmd_i[7:1]);
@@ -106,6 +114,7 @@ module hsl_crossing_ctrl
   assign resync = command_active && (command.cmd_type == FcmdResync);
   assign calibration = command_active && (command.cmd_type == FcmdCal);
   assign swap_command = command_active && (command.cmd_type == FcmdSwap);
+  assign trigger = command_active && (command.cmd_type == FcmdTrigger);
 
   // Clamp the front set as it is taken
   always_comb begin
@@ -267,6 +276,10 @@ module hsl_crossing_ctrl
     state_d.stage2 = state_q.stage1;
     state_d.stage2.last = state_q.stage1.open && (!in_window || new_start);
 
+    // Delay trigger and resync to the slot view, as a start in the same cycle
+    state_d.trigger_stage = {state_q.trigger_stage[0], trigger};
+    state_d.resync_stage = {state_q.resync_stage[0], resync};
+
     // Register event pulses
     state_d.fcmd_invalid = run_i && !command_valid;
     state_d.wd_inserted = insert_start;
@@ -365,6 +378,8 @@ module hsl_crossing_ctrl
 
   // Drive outputs
   assign slot_o = state_q.stage2;
+  assign trigger_o = state_q.trigger_stage[1];
+  assign resync_o = state_q.resync_stage[1];
   assign tags_o = tags_q;
   assign cfg_front_o = cfg_front_delay_q;
   assign cfg_back_o = cfg_back_q;
@@ -406,6 +421,8 @@ module hsl_crossing_ctrl
   `HSL_ASSERT_KNOWN(SlotKnown, slot_o, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(EventsKnown, {fcmd_invalid_o, watchdog_inserted_o, late_start_o, id_mismatch_o,
                                   swap_ignored_o, swap_pending_o, bank_select_o}, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(PulsesKnown, {trigger_o, resync_o}, clk_i, rst_ni)
+  `HSL_COVER(TriggerWithStart, trigger_o && slot_o.first, clk_i, rst_ni)
   `HSL_COVER(LateStartSeen, late_start, clk_i, rst_ni)
   `HSL_COVER(InsertWhileOpen, insert_start && state_q.open, clk_i, rst_ni)
 
