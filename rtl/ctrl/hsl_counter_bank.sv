@@ -2,13 +2,16 @@
 
 module hsl_counter_bank
   import hsl_pkg::*;
-(
+#(
+    parameter bit TriggerEnable = 1'b1
+) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                clear_i,
     input  counter_events_t                     events_i,
     input  automask_events_t [   NumLayers-1:0] automask_events_i,
     input  spy_events_t                         spy_events_i,
+    input  trigger_events_t                     trigger_events_i,
     input  logic             [RegAddrWidth-1:0] addr_i,
     output logic             [RegDataWidth-1:0] rdata_o
 );
@@ -49,7 +52,9 @@ module hsl_counter_bank
   localparam int unsigned NumSpyCounters = 6;
   localparam int unsigned SlotEdgeSingle = SlotSpyCaptures + NumSpyCounters;
   localparam int unsigned SlotEdgeDouble = SlotEdgeSingle + 1;
-  localparam int unsigned NumCounters = SlotEdgeDouble + 1;
+  localparam int unsigned SlotTrigger = SlotEdgeDouble + 1;
+  localparam int unsigned NumTriggerCounters = $bits(trigger_events_t);
+  localparam int unsigned NumCounters = SlotTrigger + NumTriggerCounters;
   localparam int unsigned IndexWidth = $clog2(NumCounters);
 
   // Register pages of the counters
@@ -57,6 +62,7 @@ module hsl_counter_bank
   localparam logic [11:0] PageControl = 12'h081;
   localparam logic [11:0] PageMemory = 12'h082;
   localparam logic [11:0] PageAutomaskSpy = 12'h083;
+  localparam logic [11:0] PageTrigger = 12'h084;
   localparam int unsigned ControlCounters = SlotMaskSingle - SlotFcmdInvalid;
   localparam int unsigned MemoryCounters = SlotAutomask - SlotMaskSingle;
   localparam int unsigned SpyCounterBase = 8;
@@ -65,6 +71,7 @@ module hsl_counter_bank
   counter_events_t                                            events_q;
   automask_events_t [      NumLayers-1:0]                     automask_events_q;
   spy_events_t                                                spy_events_q;
+  trigger_events_t                                            trigger_events_q;
   logic             [    NumCounters-1:0][IncrementWidth-1:0] increment;
   logic             [    NumCounters-1:0][    CountWidth-1:0] count_q;
   logic             [(1<<IndexWidth)-1:0][    CountWidth-1:0] read_table;
@@ -77,14 +84,17 @@ module hsl_counter_bank
       events_q <= '0;
       automask_events_q <= '0;
       spy_events_q <= '0;
+      trigger_events_q <= '0;
     end else if (clear_i) begin
       events_q <= '0;
       automask_events_q <= '0;
       spy_events_q <= '0;
+      trigger_events_q <= '0;
     end else begin
       events_q <= events_i;
       automask_events_q <= automask_events_i;
       spy_events_q <= spy_events_i;
+      trigger_events_q <= TriggerEnable ? trigger_events_i : '0;
     end
   end
 
@@ -132,6 +142,15 @@ module hsl_counter_bank
     increment[SlotSpyCaptures+5] = IncrementWidth'(spy_events_q.double_error);
     increment[SlotEdgeSingle] = events_q.edge_single;
     increment[SlotEdgeDouble] = events_q.edge_double;
+    increment[SlotTrigger] = IncrementWidth'(trigger_events_q.received);
+    increment[SlotTrigger+1] = IncrementWidth'(trigger_events_q.served);
+    increment[SlotTrigger+2] = IncrementWidth'(trigger_events_q.refused_off);
+    increment[SlotTrigger+3] = IncrementWidth'(trigger_events_q.refused_gone);
+    increment[SlotTrigger+4] = IncrementWidth'(trigger_events_q.refused_busy);
+    increment[SlotTrigger+5] = IncrementWidth'(trigger_events_q.dropped);
+    increment[SlotTrigger+6] = IncrementWidth'(trigger_events_q.segment_sent);
+    increment[SlotTrigger+7] = IncrementWidth'(trigger_events_q.single_error);
+    increment[SlotTrigger+8] = IncrementWidth'(trigger_events_q.double_error);
   end
 
   // Count and saturate
@@ -187,6 +206,10 @@ module hsl_counter_bank
           read_slot = IndexWidth'(SlotSpyCaptures) + IndexWidth'(addr_i[2:0]);
         end
       end
+      PageTrigger: begin
+        read_hit  = TriggerEnable && (addr_i[3:0] < 4'(NumTriggerCounters));
+        read_slot = IndexWidth'(SlotTrigger) + IndexWidth'(addr_i[3:0]);
+      end
       default: ;
     endcase
     if (!read_hit) begin
@@ -203,6 +226,7 @@ module hsl_counter_bank
   assign rdata_o = read_hit ? read_table[read_slot] : '0;
 
   `HSL_ASSERT(ClearEmpties, clear_i |=> (count_q == '0), clk_i, rst_ni)
-  `HSL_ASSERT_INIT(PagesFit, (ControlCounters == 8) && (MemoryCounters <= 16))
+  `HSL_ASSERT_INIT(PagesFit, (ControlCounters == 8) && (MemoryCounters <= 16)
+                   && (NumTriggerCounters <= 16))
 
 endmodule

@@ -5,7 +5,8 @@ module hsl_regbank
 #(
     parameter bit SpyEnable = 1'b1,
     parameter bit TimeWalkEnable = 1'b1,
-    parameter bit HistogramEnable = 1'b1
+    parameter bit HistogramEnable = 1'b1,
+    parameter bit TriggerEnable = 1'b1
 ) (
     input  logic                                                    clk_i,
     input  logic             [             2:0]                     rst_tmr_ni,
@@ -38,7 +39,9 @@ module hsl_regbank
     input  spy_status_t                                             spy_status_i,
     output hist_cfg_t                                               hist_cfg_o,
     input  hist_status_t                                            hist_status_i,
-    input  logic             [   NumLayers-1:0][  HistBinWidth-1:0] hist_rdata_i
+    input  logic             [   NumLayers-1:0][  HistBinWidth-1:0] hist_rdata_i,
+    output trigger_cfg_t                                            trigger_cfg_o,
+    input  trigger_status_t                                         trigger_status_i
 );
 
   `include "hsl_assert.svh"
@@ -159,7 +162,7 @@ module hsl_regbank
   reg_file_t        regs_d;
   request_t         req_q;
   request_t         req_d;
-  logic      [ 2:0] seu;
+  logic      [ 3:0] seu;
 
   logic             mask_layer;
   logic             mask_busy;
@@ -398,6 +401,49 @@ module hsl_regbank
           addr: options_q.hist_addr
       };
 
+  // Trigger registers
+  localparam logic [15:0] AddrTriggerControl = 16'h0710;
+  localparam logic [15:0] AddrTriggerLatency = 16'h0711;
+  localparam logic [15:0] AddrTriggerStatus = 16'h0712;
+  localparam trigger_cfg_t TriggerReset = '{
+      enable: 1'b0,
+      latency: TriggerLatencyWidth'(TriggerEnable)
+  };
+
+  trigger_cfg_t trigger_q;
+  trigger_cfg_t trigger_d;
+
+  always_comb begin
+    trigger_d = trigger_q;
+    if (write_i && TriggerEnable) begin
+      case (addr_i)
+        AddrTriggerControl: trigger_d.enable = wdata_i[0];
+        AddrTriggerLatency: trigger_d.latency = wdata_i[TriggerLatencyWidth-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width     ($bits(trigger_cfg_t)),
+      .ResetValue(TriggerReset)
+  ) u_trigger (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (trigger_d),
+      .q_o       (trigger_q),
+      .mismatch_o(seu[3])
+  );
+
+  // Latency 0 is taken as 1
+  always_comb begin
+    trigger_cfg_o = trigger_q;
+    if (trigger_q.latency == '0) begin
+      trigger_cfg_o.latency = TriggerLatencyWidth'(1);
+    end
+  end
+
   // Read the option registers; other addresses read zero here
   always_comb begin
     option_rdata = '0;
@@ -421,6 +467,14 @@ module hsl_regbank
         AddrSpySelect: option_rdata[LaneWidth:0] = {options_q.spy.layer, options_q.spy.bus};
         AddrSpyRatio: option_rdata[SpyRatioWidth-1:0] = options_q.spy.ratio;
         AddrSpyStatus: option_rdata[1:0] = spy_status_i.held;
+        default: ;
+      endcase
+    end
+    if (TriggerEnable) begin
+      case (addr_i)
+        AddrTriggerControl: option_rdata[0] = trigger_q.enable;
+        AddrTriggerLatency: option_rdata[TriggerLatencyWidth-1:0] = trigger_q.latency;
+        AddrTriggerStatus: option_rdata[2:0] = {trigger_status_i.sending, trigger_status_i.held};
         default: ;
       endcase
     end
@@ -514,7 +568,7 @@ module hsl_regbank
         rdata_o[CtrlWatchdogEnable] = regs_q.watchdog_enable;
       end
       AddrStatus: rdata_o = status;
-      AddrOptions: rdata_o[2:0] = {HistogramEnable, TimeWalkEnable, SpyEnable};
+      AddrOptions: rdata_o[3:0] = {TriggerEnable, HistogramEnable, TimeWalkEnable, SpyEnable};
       AddrWindowLength: rdata_o = 16'(regs_q.window_length);
       AddrIdleClose: rdata_o = 16'(regs_q.idle_close);
       AddrHitCap: rdata_o = 16'(regs_q.hit_cap);

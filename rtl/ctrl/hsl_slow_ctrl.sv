@@ -6,6 +6,7 @@ module hsl_slow_ctrl
     parameter bit SpyEnable = 1'b1,
     parameter bit TimeWalkEnable = 1'b1,
     parameter bit HistogramEnable = 1'b1,
+    parameter bit TriggerEnable = 1'b1,
     parameter logic [6:0] I2cAddress = 7'h48
 ) (
     input  logic                                                 clk_i,
@@ -39,7 +40,10 @@ module hsl_slow_ctrl
     input  spy_events_t                                          spy_events_i,
     output hist_cfg_t                                            hist_cfg_o,
     input  hist_status_t                                         hist_status_i,
-    input  logic             [NumLayers-1:0][  HistBinWidth-1:0] hist_rdata_i
+    input  logic             [NumLayers-1:0][  HistBinWidth-1:0] hist_rdata_i,
+    output trigger_cfg_t                                         trigger_cfg_o,
+    input  trigger_status_t                                      trigger_status_i,
+    input  trigger_events_t                                      trigger_events_i
 );
 
   `include "hsl_assert.svh"
@@ -85,7 +89,8 @@ module hsl_slow_ctrl
   hsl_regbank #(
       .SpyEnable      (SpyEnable),
       .TimeWalkEnable (TimeWalkEnable),
-      .HistogramEnable(HistogramEnable)
+      .HistogramEnable(HistogramEnable),
+      .TriggerEnable  (TriggerEnable)
   ) u_regbank (
       .clk_i            (clk_i),
       .rst_tmr_ni       (rst_tmr_ni),
@@ -118,19 +123,24 @@ module hsl_slow_ctrl
       .spy_status_i     (spy_status_i),
       .hist_cfg_o       (hist_cfg_o),
       .hist_status_i    (hist_status_i),
-      .hist_rdata_i     (hist_rdata_i)
+      .hist_rdata_i     (hist_rdata_i),
+      .trigger_cfg_o    (trigger_cfg_o),
+      .trigger_status_i (trigger_status_i)
   );
 
   // Counters
-  hsl_counter_bank u_counter_bank (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear_counters),
-      .events_i(events_i),
+  hsl_counter_bank #(
+      .TriggerEnable(TriggerEnable)
+  ) u_counter_bank (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_counters),
+      .events_i         (events_i),
       .automask_events_i(automask_events_i),
-      .spy_events_i(spy_events_i),
-      .addr_i  (bus_addr),
-      .rdata_o (counter_rdata)
+      .spy_events_i     (spy_events_i),
+      .trigger_events_i (trigger_events_i),
+      .addr_i           (bus_addr),
+      .rdata_o          (counter_rdata)
   );
 
   // Time the read sampling
