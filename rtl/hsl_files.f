@@ -57,7 +57,7 @@ rtl/back/hsl_packer.sv
 rtl/back/hsl_stub_slice.sv
 rtl/back/hsl_packer_stage.sv
 rtl/back/hsl_spy.sv
-rtl/back/hsl_spy_sender.sv
+rtl/back/hsl_raw_sender.sv
 rtl/back/hsl_table.sv
 rtl/back/hsl_table_ctrl.sv
 rtl/back/hsl_table_lane.sv

@@ -6,6 +6,7 @@ module hsl_top
     parameter bit SpyEnable = 1'b1,
     parameter bit TimeWalkEnable = 1'b1,
     parameter bit HistogramEnable = 1'b1,
+    parameter bit TriggerEnable = 1'b1,
     parameter logic [6:0] I2cAddress = 7'h48
 ) (
     input  logic                                         clk_i,
@@ -22,7 +23,7 @@ module hsl_top
 
   `include "hsl_assert.svh"
 
-  localparam int unsigned NumSeuSources = 12;
+  localparam int unsigned NumSeuSources = 14;
 
   // Resets
   logic             [              2:0]                          rst_tmr_n;
@@ -39,6 +40,8 @@ module hsl_top
 
   // Crossing control
   front_slot_t                                                   front_slot;
+  logic                                                          trigger_command;
+  logic                                                          resync_command;
   crossing_tag_t    [     NumSlots-1:0]                          crossing_tags;
   cfg_front_t                                                    cfg_front;
   cfg_back_t        [     NumSlots-1:0]                          cfg_back;
@@ -132,22 +135,34 @@ module hsl_top
   logic                                                          swap_ignored;
   logic                                                          frame_sent;
 
-  // Spy readout and histograms
+  // Spy readout, trigger readout and histograms
   spy_cfg_t                                                      spy_cfg;
   spy_status_t                                                   spy_status;
   spy_events_t                                                   spy_events;
-  logic                                                          spy_request;
-  logic                                                          spy_grant;
-  logic                                                          spy_valid;
-  logic             [             31:0]                          spy_word;
-  logic                                                          spy_ctrl;
-  logic                                                          spy_last;
+  trigger_cfg_t                                                  trigger_cfg;
+  trigger_status_t                                               trigger_status;
+  trigger_events_t                                               trigger_events;
+  hist_cfg_t                                                     hist_cfg;
   logic             [    NumLayers-1:0][ BusesPerLayer-1:0]      spy_received;
   hit_word_t        [    NumLayers-1:0][ BusesPerLayer-1:0]      spy_raw;
-  hist_cfg_t                                                     hist_cfg;
   hist_status_t                                                  hist_status;
   logic             [    NumLayers-1:0][  HistBinWidth-1:0]      hist_rdata;
   logic                                                          hist_count_enable;
+
+  // Raw segment sources and sender
+  logic             [   RawSources-1:0]                          raw_ready;
+  raw_segment_t     [   RawSources-1:0]                          raw_segment;
+  logic             [ TriggerLanes-1:0][TriggerCountWidth-1:0]   raw_counts;
+  logic             [   RawSources-1:0]                          raw_start;
+  logic             [   RawSources-1:0]                          raw_read;
+  raw_word_t        [   RawSources-1:0]                          raw_word;
+  logic             [   RawSources-1:0]                          raw_sent;
+  logic                                                          raw_request;
+  logic                                                          raw_grant;
+  logic                                                          raw_valid;
+  logic             [             31:0]                          raw_data;
+  logic                                                          raw_ctrl;
+  logic                                                          raw_last;
 
   // Synchronize reset release
   hsl_reset_sync u_reset_sync (
@@ -162,6 +177,7 @@ module hsl_top
       .SpyEnable      (SpyEnable),
       .TimeWalkEnable (TimeWalkEnable),
       .HistogramEnable(HistogramEnable),
+      .TriggerEnable  (TriggerEnable),
       .I2cAddress     (I2cAddress)
   ) u_slow_ctrl (
       .clk_i            (clk_i),
@@ -195,7 +211,10 @@ module hsl_top
       .spy_events_i     (spy_events),
       .hist_cfg_o       (hist_cfg),
       .hist_status_i    (hist_status),
-      .hist_rdata_i     (hist_rdata)
+      .hist_rdata_i     (hist_rdata),
+      .trigger_cfg_o    (trigger_cfg),
+      .trigger_status_i (trigger_status),
+      .trigger_events_i (trigger_events)
   );
 
   // Start-up flags and counter events
@@ -240,7 +259,9 @@ module hsl_top
   );
 
   // Crossing control
-  hsl_crossing_ctrl u_crossing_ctrl (
+  hsl_crossing_ctrl #(
+      .TriggerEnable(TriggerEnable)
+  ) u_crossing_ctrl (
       .clk_i              (clk_i),
       .rst_tmr_ni         (rst_tmr_n),
       .rst_ni             (rst_n),
@@ -252,6 +273,8 @@ module hsl_top
       .watchdog_cfg_i     (watchdog_cfg),
       .swap_request_i     (swap_request),
       .slot_o             (front_slot),
+      .trigger_o          (trigger_command),
+      .resync_o           (resync_command),
       .tags_o             (crossing_tags),
       .cfg_front_o        (cfg_front),
       .cfg_back_o         (cfg_back),
@@ -271,7 +294,7 @@ module hsl_top
     hsl_front_layer #(
         .Layer          (layer),
         .TimeWalkEnable (TimeWalkEnable),
-        .SpyEnable      (SpyEnable),
+        .SpyEnable      (SpyEnable || TriggerEnable),
         .HistogramEnable(HistogramEnable)
     ) u_front (
         .clk_i              (clk_i),
@@ -439,35 +462,88 @@ module hsl_top
   // Raw-hit spy readout
   if (SpyEnable) begin : g_spy
     hsl_spy u_spy (
-        .clk_i       (clk_i),
-        .rst_tmr_ni  (rst_tmr_n),
-        .rst_ni      (rst_n),
-        .slot_i      (front_slot),
-        .tags_i      (crossing_tags),
-        .received_i  (spy_received),
-        .raw_i       (spy_raw),
-        .cfg_i       (spy_cfg),
-        .request_o   (spy_request),
-        .grant_i     (spy_grant),
-        .word_valid_o(spy_valid),
-        .word_o      (spy_word),
-        .word_ctrl_o (spy_ctrl),
-        .word_last_o (spy_last),
-        .status_o    (spy_status),
-        .events_o    (spy_events),
-        .seu_o       (seu[11])
+        .clk_i     (clk_i),
+        .rst_tmr_ni(rst_tmr_n),
+        .rst_ni    (rst_n),
+        .slot_i    (front_slot),
+        .tags_i    (crossing_tags),
+        .received_i(spy_received),
+        .raw_i     (spy_raw),
+        .cfg_i     (spy_cfg),
+        .ready_o   (raw_ready[RawSourceSpy]),
+        .segment_o (raw_segment[RawSourceSpy]),
+        .start_i   (raw_start[RawSourceSpy]),
+        .read_i    (raw_read[RawSourceSpy]),
+        .word_o    (raw_word[RawSourceSpy]),
+        .sent_i    (raw_sent[RawSourceSpy]),
+        .status_o  (spy_status),
+        .events_o  (spy_events),
+        .seu_o     (seu[11])
     );
   end else begin : g_no_spy
     logic unused_spy;
-    assign unused_spy = ^{spy_cfg, spy_grant, spy_received, spy_raw};
-    assign spy_request = 1'b0;
-    assign spy_valid = 1'b0;
-    assign spy_word = '0;
-    assign spy_ctrl = 1'b0;
-    assign spy_last = 1'b0;
+    assign unused_spy = ^{spy_cfg, raw_start[RawSourceSpy], raw_read[RawSourceSpy],
+                          raw_sent[RawSourceSpy]};
+    assign raw_ready[RawSourceSpy] = 1'b0;
+    assign raw_segment[RawSourceSpy] = '0;
+    assign raw_word[RawSourceSpy] = '0;
     assign spy_status = '0;
     assign spy_events = '0;
     assign seu[11] = 1'b0;
+  end
+
+  // Triggered readout buffer
+  begin : g_no_trigger
+    logic unused_trigger;
+    assign unused_trigger = ^{trigger_cfg, trigger_command, resync_command,
+                              raw_start[RawSourceTrigger], raw_read[RawSourceTrigger],
+                              raw_sent[RawSourceTrigger]};
+    assign raw_ready[RawSourceTrigger] = 1'b0;
+    assign raw_segment[RawSourceTrigger] = '0;
+    assign raw_counts = '0;
+    assign raw_word[RawSourceTrigger] = '0;
+    assign trigger_status = '0;
+    assign trigger_events = '0;
+    assign seu[12] = 1'b0;
+  end
+
+  // Spy readout is the only user of the raw words until the trigger readout is present
+  logic unused_raw_words;
+  assign unused_raw_words = ^{spy_received, spy_raw};
+
+  // Raw segment sender, shared by the spy and trigger readouts
+  if (SpyEnable || TriggerEnable) begin : g_raw
+    hsl_raw_sender u_raw_sender (
+        .clk_i       (clk_i),
+        .rst_tmr_ni  (rst_tmr_n),
+        .rst_ni      (rst_n),
+        .ready_i     (raw_ready),
+        .segment_i   (raw_segment),
+        .counts_i    (raw_counts),
+        .start_o     (raw_start),
+        .read_o      (raw_read),
+        .word_i      (raw_word),
+        .sent_o      (raw_sent),
+        .request_o   (raw_request),
+        .grant_i     (raw_grant),
+        .word_valid_o(raw_valid),
+        .word_o      (raw_data),
+        .word_ctrl_o (raw_ctrl),
+        .word_last_o (raw_last),
+        .seu_o       (seu[13])
+    );
+  end else begin : g_no_raw
+    logic unused_raw;
+    assign unused_raw = ^{raw_ready, raw_segment, raw_counts, raw_word, raw_grant};
+    assign raw_start = '0;
+    assign raw_read = '0;
+    assign raw_sent = '0;
+    assign raw_request = 1'b0;
+    assign raw_valid = 1'b0;
+    assign raw_data = '0;
+    assign raw_ctrl = 1'b0;
+    assign raw_last = 1'b0;
+    assign seu[13] = 1'b0;
   end
 
   // Framer
@@ -488,12 +564,13 @@ module hsl_top
       .end_valid_i          (packed_end_valid),
       .end_i                (packed_end),
       .end_ready_o          (packed_end_ready),
-      .spy_request_i        (spy_request),
-      .spy_grant_o          (spy_grant),
-      .spy_valid_i          (spy_valid),
-      .spy_word_i           (spy_word),
-      .spy_ctrl_i           (spy_ctrl),
-      .spy_last_i           (spy_last),
+      .slot_i               (front_slot),
+      .raw_request_i        (raw_request),
+      .raw_grant_o          (raw_grant),
+      .raw_valid_i          (raw_valid),
+      .raw_word_i           (raw_data),
+      .raw_ctrl_i           (raw_ctrl),
+      .raw_last_i           (raw_last),
       .out_data_o           (out_data_o),
       .out_ctrl_o           (out_ctrl_o),
       .frame_sent_o         (frame_sent),

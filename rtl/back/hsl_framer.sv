@@ -19,12 +19,13 @@ module hsl_framer
     input  logic                           end_valid_i,
     input  back_stats_t                    end_i,
     output logic                           end_ready_o,
-    input  logic                           spy_request_i,
-    output logic                           spy_grant_o,
-    input  logic                           spy_valid_i,
-    input  logic           [         31:0] spy_word_i,
-    input  logic                           spy_ctrl_i,
-    input  logic                           spy_last_i,
+    input  front_slot_t                    slot_i,
+    input  logic                           raw_request_i,
+    output logic                           raw_grant_o,
+    input  logic                           raw_valid_i,
+    input  logic           [         31:0] raw_word_i,
+    input  logic                           raw_ctrl_i,
+    input  logic                           raw_last_i,
     output logic           [         31:0] out_data_o,
     output logic                           out_ctrl_o,
     output logic                           frame_sent_o,
@@ -44,8 +45,8 @@ module hsl_framer
     FrameWait,
     FrameTrailerHeader,
     FrameTrailerBody,
-    FrameSpyGrant,
-    FrameSpy
+    FrameRawGrant,
+    FrameRaw
   } frame_state_e;
 
   typedef struct packed {
@@ -54,6 +55,12 @@ module hsl_framer
     logic [BodyIndexWidth-1:0] word;
   } sequencer_t;
 
+  // Crossings whose window has ended and whose stub frame has not yet been sent
+  typedef struct packed {
+    logic [NumSlots-1:0] pending;
+    logic                overlap;
+  } cutoff_t;
+
   // Arrived records per slot: store, cluster and front stats of each layer
   typedef logic [NumSlots-1:0][RecordBits-1:0] record_valid_t;
 
@@ -61,7 +68,9 @@ module hsl_framer
   sequencer_t                                     seq_d;
   record_valid_t                                  records_q;
   record_valid_t                                  records_d;
-  logic           [           1:0]                mismatch;
+  cutoff_t                                        cutoff_q;
+  cutoff_t                                        cutoff_d;
+  logic           [           2:0]                mismatch;
 
   // Per-slot records
   front_stats_t   [  NumSlots-1:0][NumLayers-1:0] front_q;
@@ -97,8 +106,11 @@ module hsl_framer
   logic                                           out_ctrl_q;
   logic                                           frame_sent_q;
 
-  // Spy segment words bypass the frame CRC
-  logic                                           pass_spy;
+  // Raw segment words bypass the frame CRC
+  logic                                           pass_raw;
+  logic                                           raw_allowed;
+  logic                                           raw_end;
+  logic           [  NumSlots-1:0]                window_end;
 
   // Add with saturation at the counter range
   function automatic logic [CountWidth-1:0] add_sat(input logic [CountWidth-1:0] a,
@@ -133,6 +145,41 @@ module hsl_framer
   );
 
   assign seu_o = |mismatch;
+
+  // Hold raw segments back from the last cycle of a window until that crossing's frame has gone
+  always_comb begin
+    window_end = '0;
+    window_end[slot_i.index] = slot_i.last;
+  end
+
+  assign raw_allowed = (cutoff_q.pending == '0) && !slot_i.last;
+
+  always_comb begin
+    cutoff_d = cutoff_q;
+    cutoff_d.pending = cutoff_q.pending | window_end;
+    if (last_word) begin
+      cutoff_d.pending[seq_q.slot] = window_end[seq_q.slot];
+    end
+
+    // Note a window end that passes while a segment is going out
+    if (raw_end || (seq_q.state == FrameIdle)) begin
+      cutoff_d.overlap = 1'b0;
+    end
+    if (slot_i.last && ((seq_q.state == FrameRawGrant) || (seq_q.state == FrameRaw)) && !raw_end) begin
+      cutoff_d.overlap = 1'b1;
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(cutoff_t))
+  ) u_cutoff_reg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (cutoff_d),
+      .q_o       (cutoff_q),
+      .mismatch_o(mismatch[2])
+  );
 
   // Collect the records of each slot as they arrive
   always_comb begin
@@ -249,26 +296,26 @@ module hsl_framer
     word_data = IdleWord;
     stub_ready_o = 1'b0;
     end_ready_o = 1'b0;
-    spy_grant_o = 1'b0;
+    raw_grant_o = 1'b0;
     case (seq_q.state)
       FrameIdle: begin
         if (stub_valid_i || end_valid_i) begin
           word_valid  = 1'b1;
           word_data   = header;
           seq_d.state = FrameStubs;
-        end else if (spy_request_i) begin
-          seq_d.state = FrameSpyGrant;
+        end else if (raw_request_i && raw_allowed) begin
+          seq_d.state = FrameRawGrant;
         end
       end
       // Grant from the state, one cycle after the request, so that no port of the framer
       // answers another port in the same cycle. A stub frame that arrives meanwhile waits.
-      FrameSpyGrant: begin
-        spy_grant_o = 1'b1;
-        seq_d.state = spy_request_i ? FrameSpy : FrameIdle;
+      FrameRawGrant: begin
+        raw_grant_o = 1'b1;
+        seq_d.state = raw_request_i ? FrameRaw : FrameIdle;
       end
-      // Pass one spy segment through; a stub frame waits for its end
-      FrameSpy: begin
-        if (spy_valid_i && spy_last_i) begin
+      // Pass one raw segment through; a stub frame waits for its end
+      FrameRaw: begin
+        if (raw_end) begin
           seq_d.state = FrameIdle;
         end
       end
@@ -318,7 +365,8 @@ module hsl_framer
     endcase
   end
 
-  assign pass_spy = (seq_q.state == FrameSpy) && spy_valid_i;
+  assign pass_raw = (seq_q.state == FrameRaw) && raw_valid_i;
+  assign raw_end = pass_raw && raw_last_i;
   assign stub_fire = stub_valid_i && stub_ready_o;
   assign end_fire = end_valid_i && end_ready_o;
   assign trailer_now = end_fire && records_complete;
@@ -341,8 +389,8 @@ module hsl_framer
       crc_q <= CrcInit;
       emitted_q <= '0;
     end else begin
-      out_data_q <= pass_spy ? spy_word_i : word_data;
-      out_ctrl_q <= pass_spy ? spy_ctrl_i : word_ctrl;
+      out_data_q <= pass_raw ? raw_word_i : word_data;
+      out_ctrl_q <= pass_raw ? raw_ctrl_i : word_ctrl;
       frame_sent_q <= last_word;
       crc_q <= crc_d;
       if (seq_q.state == FrameIdle) begin
@@ -362,9 +410,9 @@ module hsl_framer
     end
   end
 
-  // The slot of an end record is only checked
+  // The slot of an end record is only checked, and only window ends matter in the slot view
   logic unused_end_slot;
-  assign unused_end_slot = ^end_view.slot;
+  assign unused_end_slot = ^{end_view.slot, slot_i.open, slot_i.first};
 
   assign out_data_o = out_data_q;
   assign out_ctrl_o = out_ctrl_q;
@@ -383,7 +431,11 @@ module hsl_framer
       clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StubAndEnd, stub_valid_i && end_valid_i, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o, frame_sent_o}, clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(ReadyKnown, {stub_ready_o, end_ready_o, spy_grant_o}, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(SpyOutsideSegment, spy_valid_i && (seq_q.state != FrameSpy), clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(ReadyKnown, {stub_ready_o, end_ready_o, raw_grant_o}, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(RawOutsideSegment, raw_valid_i && (seq_q.state != FrameRaw), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(RawStartAtCutoff, (seq_q.state == FrameIdle) && (seq_d.state == FrameRawGrant)
+                    && ((cutoff_q.pending != '0) || slot_i.last), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(StubBehindOldSegment, stub_valid_i && cutoff_q.overlap, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(PendingFrameOverrun, |(window_end & cutoff_q.pending), clk_i, rst_ni)
 
 endmodule

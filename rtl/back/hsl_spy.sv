@@ -11,12 +11,12 @@ module hsl_spy
     input  logic      [    NumLayers-1:0][BusesPerLayer-1:0] received_i,
     input  hit_word_t [    NumLayers-1:0][BusesPerLayer-1:0] raw_i,
     input  spy_cfg_t                                     cfg_i,
-    output logic                                         request_o,
-    input  logic                                         grant_i,
-    output logic                                         word_valid_o,
-    output logic      [             31:0]                word_o,
-    output logic                                         word_ctrl_o,
-    output logic                                         word_last_o,
+    output logic                                         ready_o,
+    output raw_segment_t                                 segment_o,
+    input  logic                                         start_i,
+    input  logic                                         read_i,
+    output raw_word_t                                    word_o,
+    input  logic                                         sent_i,
     output spy_status_t                                  status_o,
     output spy_events_t                                  events_o,
     output logic                                         seu_o
@@ -25,6 +25,7 @@ module hsl_spy
   `include "hsl_assert.svh"
 
   localparam int unsigned NumHalves = 2;
+  localparam int unsigned OffsetWidth = $clog2(SpySegmentWords);
 
   typedef enum logic [1:0] {
     HalfFree,
@@ -46,19 +47,27 @@ module hsl_spy
     spy_record_t [NumHalves-1:0]         record;
   } capture_t;
 
+  // Segment being offered: its half, its index in the capture and the next word to read
+  typedef struct packed {
+    logic                       half;
+    logic [SpySegmentWidth-1:0] segment;
+    logic [OffsetWidth-1:0]     offset;
+  } send_t;
+
   capture_t                            cap_q;
   capture_t                            cap_d;
+  send_t                               send_q;
+  send_t                               send_d;
   logic      [                    1:0] mismatch;
 
-  // Segment sender handshake
-  logic                                send_half;
+  // Segment offered to the sender
+  spy_record_t                         send_record;
+  logic      [       SpyCountWidth-1:0] send_base;
+  logic      [       SpyCountWidth-1:0] send_remaining;
+  logic                                send_last;
   logic                                send_release;
-  logic                                send_read;
+  logic                                send_half;
   logic      [       SpyAddrWidth-1:0] send_addr;
-  logic      [        SpyRamWidth-1:0] send_data;
-  logic                                send_segment;
-  logic                                send_single;
-  logic                                send_double;
 
   // Capture decisions of the current slot, which trails the front slot by one cycle
   logic                                start;
@@ -191,7 +200,7 @@ module hsl_spy
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
     assign ram_write[half] = write_q && (write_half_q == half[0]);
-    assign ram_read[half] = send_read && (send_half == half[0]);
+    assign ram_read[half] = read_i && (send_half == half[0]);
 
     hsl_ram_sp #(
         .Depth(SpyCaptureWords),
@@ -206,30 +215,85 @@ module hsl_spy
     );
   end
 
-  assign send_data = ram_rdata[read_half_q];
+  // Decode the word read for the sender, which returns it two cycles after the read
+  logic [SpyDataWidth-1:0] read_word;
+  logic                    read_single;
+  logic                    read_double;
+  logic                    read_valid_q;
 
-  // Segment sender
-  hsl_spy_sender u_sender (
-      .clk_i         (clk_i),
-      .rst_tmr_ni    (rst_tmr_ni),
-      .rst_ni        (rst_ni),
-      .ready_i       (cap_q.half[send_half] == HalfReady),
-      .record_i      (cap_q.record[send_half]),
-      .half_o        (send_half),
-      .release_o     (send_release),
-      .read_o        (send_read),
-      .read_addr_o   (send_addr),
-      .read_data_i   (send_data),
-      .request_o     (request_o),
-      .grant_i       (grant_i),
-      .word_valid_o  (word_valid_o),
-      .word_o        (word_o),
-      .word_ctrl_o   (word_ctrl_o),
-      .word_last_o   (word_last_o),
-      .segment_sent_o(send_segment),
-      .single_o      (send_single),
-      .double_o      (send_double),
-      .seu_o         (mismatch[1])
+  hsl_secded_dec #(
+      .DataWidth(SpyDataWidth)
+  ) u_decode (
+      .data_i  (ram_rdata[read_half_q][SpyDataWidth-1:0]),
+      .check_i (ram_rdata[read_half_q][SpyRamWidth-1:SpyDataWidth]),
+      .data_o  (read_word),
+      .single_o(read_single),
+      .double_o(read_double)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      word_o <= '0;
+    end else begin
+      read_valid_q <= read_i;
+      word_o <= '0;
+      if (read_valid_q) begin
+        word_o <= '{word: read_word, single_error: read_single, double_error: read_double};
+      end
+    end
+  end
+
+  // Offer the segments of the ready half in order
+  assign send_half = send_q.half;
+  assign send_record = cap_q.record[send_q.half];
+  assign send_base = SpyCountWidth'({send_q.segment, OffsetWidth'(0)});
+  assign send_remaining = send_record.count - send_base;
+  assign send_last = send_remaining <= SpyCountWidth'(SpySegmentWords);
+  assign send_release = sent_i && send_last;
+  assign send_addr = {send_q.segment, send_q.offset};
+
+  assign ready_o = cap_q.half[send_q.half] == HalfReady;
+
+  always_comb begin
+    segment_o = '0;
+    segment_o.frame_type = FrameTypeSpy;
+    segment_o.last = send_last;
+    segment_o.layer = send_record.layer;
+    segment_o.bus = send_record.bus;
+    segment_o.number = send_record.number;
+    segment_o.segment = RawSegmentIndexWidth'(send_q.segment);
+    segment_o.count = send_last ? RawWordCountWidth'(send_remaining)
+                                : RawWordCountWidth'(SpySegmentWords);
+    segment_o.field = send_record.dropped;
+    segment_o.truncated = send_record.dropped != '0;
+  end
+
+  // Step the read offset per word and the segment per segment sent
+  always_comb begin
+    send_d = send_q;
+    if (read_i) begin
+      send_d.offset = send_q.offset + 1'b1;
+    end
+    if (sent_i) begin
+      send_d.offset = '0;
+      send_d.segment = send_q.segment + 1'b1;
+      if (send_last) begin
+        send_d.segment = '0;
+        send_d.half = !send_q.half;
+      end
+    end
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(send_t))
+  ) u_send (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (send_d),
+      .q_o       (send_q),
+      .mismatch_o(mismatch[1])
   );
 
   // Register the voter mismatch flag
@@ -274,9 +338,9 @@ module hsl_spy
           captured: take,
           skipped: sampled && !take,
           dropped: drop_word,
-          segment_sent: send_segment,
-          single_error: send_single,
-          double_error: send_double
+          segment_sent: sent_i,
+          single_error: read_valid_q && read_single,
+          double_error: read_valid_q && read_double
       };
     end
   end
@@ -287,6 +351,9 @@ module hsl_spy
   `HSL_ASSERT_NEVER(CaptureOverBusyHalf, start && take && (cap_q.half[cap_q.next_half] != HalfFree),
                     clk_i, rst_ni)
   `HSL_ASSERT(CountBounded, cap_q.count <= SpyCountWidth'(SpyCaptureWords), clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(OutputKnown, {request_o, word_valid_o, word_last_o, events_o}, clk_i, rst_ni)
+  `HSL_ASSERT(ReadWithinCapture, read_i |-> {1'b0, send_addr} < send_record.count, clk_i, rst_ni)
+  `HSL_ASSERT(ReadWhenReady, read_i || start_i || sent_i |-> ready_o, clk_i, rst_ni)
+  `HSL_ASSERT(ReadWithinSegment, read_i |-> {1'b0, send_q.offset} < segment_o.count, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OutputKnown, {ready_o, word_o, events_o}, clk_i, rst_ni)
 
 endmodule

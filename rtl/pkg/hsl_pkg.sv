@@ -711,6 +711,9 @@ package hsl_pkg;
   localparam int unsigned RawSegmentWords = 16;
   localparam int unsigned RawSegmentIndexWidth = 5;
   localparam int unsigned RawWordCountWidth = $clog2(RawSegmentWords + 1);
+  localparam int unsigned RawSources = 2;
+  localparam int unsigned RawSourceSpy = 0;
+  localparam int unsigned RawSourceTrigger = 1;
 
   typedef struct packed {
     logic [3:0]                      frame_type;
