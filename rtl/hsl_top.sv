@@ -26,143 +26,143 @@ module hsl_top
   localparam int unsigned NumSeuSources = 14;
 
   // Resets
-  logic             [              2:0]                          rst_tmr_n;
-  logic                                                          rst_n;
+  logic             [              2:0]                             rst_tmr_n;
+  logic                                                             rst_n;
 
   // Configuration and control
-  cfg_front_t                                                    cfg_front_live;
-  cfg_back_t                                                     cfg_back_live;
-  watchdog_cfg_t                                                 watchdog_cfg;
-  logic                                                          run_enable;
-  logic                                                          run;
-  logic                                                          init_done;
-  logic                                                          swap_request;
+  cfg_front_t                                                       cfg_front_live;
+  cfg_back_t                                                        cfg_back_live;
+  watchdog_cfg_t                                                    watchdog_cfg;
+  logic                                                             run_enable;
+  logic                                                             run;
+  logic                                                             init_done;
+  logic                                                             swap_request;
 
   // Crossing control
-  front_slot_t                                                   front_slot;
-  logic                                                          trigger_command;
-  logic                                                          resync_command;
-  crossing_tag_t    [     NumSlots-1:0]                          crossing_tags;
-  cfg_front_t                                                    cfg_front;
-  cfg_back_t        [     NumSlots-1:0]                          cfg_back;
-  logic                                                          window_idle;
-  logic                                                          swap_pending;
-  logic                                                          bank_select;
+  front_slot_t                                                      front_slot;
+  logic                                                             trigger_command;
+  logic                                                             resync_command;
+  crossing_tag_t    [     NumSlots-1:0]                             crossing_tags;
+  cfg_front_t                                                       cfg_front;
+  cfg_back_t        [     NumSlots-1:0]                             cfg_back;
+  logic                                                             window_idle;
+  logic                                                             swap_pending;
+  logic                                                             bank_select;
 
   // Slow-control access ports
-  mask_access_t                                                  mask_access;
-  logic             [    NumLayers-1:0]                          mask_busy;
-  logic             [    NumLayers-1:0][MaskWordPixels-1:0]      mask_rdata;
-  tc_access_t                                                    tc_access;
-  logic             [    NumLayers-1:0][               7:0]      tc_rdata;
-  table_access_t                                                 table_access;
-  table_status_t                                                 table_status;
-  automask_access_t                                              automask_access;
-  automask_status_t [    NumLayers-1:0]                          automask_status;
-  automask_events_t [    NumLayers-1:0]                          automask_events;
+  mask_access_t                                                     mask_access;
+  logic             [    NumLayers-1:0]                             mask_busy;
+  logic             [    NumLayers-1:0][   MaskWordPixels-1:0]      mask_rdata;
+  tc_access_t                                                       tc_access;
+  logic             [    NumLayers-1:0][                  7:0]      tc_rdata;
+  table_access_t                                                    table_access;
+  table_status_t                                                    table_status;
+  automask_access_t                                                 automask_access;
+  automask_status_t [    NumLayers-1:0]                             automask_status;
+  automask_events_t [    NumLayers-1:0]                             automask_events;
 
   // Front end to clusterers
-  logic             [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_valid;
-  timed_hit_t       [    NumLayers-1:0][ BusesPerLayer-1:0]      lane_hit;
-  logic             [    NumLayers-1:0]                          lane_last;
-  logic             [    NumLayers-1:0][     SlotWidth-1:0]      lane_slot;
-  front_stats_t     [    NumLayers-1:0]                          front_stats;
-  logic             [    NumLayers-1:0]                          front_stats_valid;
-  logic             [    NumLayers-1:0]                          front_init_done;
+  logic             [    NumLayers-1:0][    BusesPerLayer-1:0]      lane_valid;
+  timed_hit_t       [    NumLayers-1:0][    BusesPerLayer-1:0]      lane_hit;
+  logic             [    NumLayers-1:0]                             lane_last;
+  logic             [    NumLayers-1:0][        SlotWidth-1:0]      lane_slot;
+  front_stats_t     [    NumLayers-1:0]                             front_stats;
+  logic             [    NumLayers-1:0]                             front_stats_valid;
+  logic             [    NumLayers-1:0]                             front_init_done;
 
   // Clusterers to stores
-  logic             [    NumLayers-1:0][    NumRegions-1:0]      cluster_valid;
-  cluster_t         [    NumLayers-1:0][    NumRegions-1:0]      cluster;
-  logic             [    NumLayers-1:0][    NumRegions-1:0]      cluster_edge;
-  logic             [    NumLayers-1:0]                          cluster_done;
-  logic             [    NumLayers-1:0][     SlotWidth-1:0]      cluster_done_slot;
-  cluster_stats_t   [    NumLayers-1:0]                          cluster_stats;
-  logic             [    NumLayers-1:0]                          cluster_stats_valid;
+  logic             [    NumLayers-1:0][       NumRegions-1:0]      cluster_valid;
+  cluster_t         [    NumLayers-1:0][       NumRegions-1:0]      cluster;
+  logic             [    NumLayers-1:0][       NumRegions-1:0]      cluster_edge;
+  logic             [    NumLayers-1:0]                             cluster_done;
+  logic             [    NumLayers-1:0][        SlotWidth-1:0]      cluster_done_slot;
+  cluster_stats_t   [    NumLayers-1:0]                             cluster_stats;
+  logic             [    NumLayers-1:0]                             cluster_stats_valid;
 
   // Correlation to table
-  logic             [   NumRegions-1:0][               1:0]      cand_valid;
-  candidate_t       [   NumRegions-1:0][               1:0]      cand;
-  logic             [   NumRegions-1:0]                          cand_ready;
-  logic             [    SlotWidth-1:0]                          cand_slot;
-  logic                                                          corr_end_valid;
-  back_stats_t                                                   corr_end;
-  logic                                                          corr_end_ready;
-  store_stats_t     [    NumLayers-1:0]                          store_stats;
-  logic             [    NumLayers-1:0]                          store_stats_valid;
+  logic             [   NumRegions-1:0][                  1:0]      cand_valid;
+  candidate_t       [   NumRegions-1:0][                  1:0]      cand;
+  logic             [   NumRegions-1:0]                             cand_ready;
+  logic             [    SlotWidth-1:0]                             cand_slot;
+  logic                                                             corr_end_valid;
+  back_stats_t                                                      corr_end;
+  logic                                                             corr_end_ready;
+  store_stats_t     [    NumLayers-1:0]                             store_stats;
+  logic             [    NumLayers-1:0]                             store_stats_valid;
 
   // Table to packer
-  logic             [   NumRegions-1:0][               1:0]      accepted_valid;
-  stub_t            [   NumRegions-1:0][               1:0]      accepted_stub;
-  logic             [   NumRegions-1:0]                          accepted_ready;
-  logic                                                          table_end_valid;
-  back_stats_t                                                   table_end;
-  logic                                                          table_end_ready;
+  logic             [   NumRegions-1:0][                  1:0]      accepted_valid;
+  stub_t            [   NumRegions-1:0][                  1:0]      accepted_stub;
+  logic             [   NumRegions-1:0]                             accepted_ready;
+  logic                                                             table_end_valid;
+  back_stats_t                                                      table_end;
+  logic                                                             table_end_ready;
 
   // Packer to framer
-  logic                                                          packed_valid;
-  stub_t                                                         packed_stub;
-  logic                                                          packed_ready;
-  logic                                                          packed_end_valid;
-  back_stats_t                                                   packed_end;
-  logic                                                          packed_end_ready;
+  logic                                                             packed_valid;
+  stub_t                                                            packed_stub;
+  logic                                                             packed_ready;
+  logic                                                             packed_end_valid;
+  back_stats_t                                                      packed_end;
+  logic                                                             packed_end_ready;
 
   // Events and upsets
-  counter_events_t                                               events;
-  logic             [NumSeuSources-1:0]                          seu;
-  logic             [    NumLayers-1:0][               5:0][3:0] front_rejects;
-  logic             [    NumLayers-1:0][               2:0]      front_mask_single;
-  logic             [    NumLayers-1:0][               2:0]      front_mask_double;
-  logic             [    NumLayers-1:0][               3:0]      cluster_table_full;
-  logic             [    NumLayers-1:0][               3:0]      frag_single;
-  logic             [    NumLayers-1:0][               3:0]      frag_double;
-  logic             [    NumLayers-1:0][               3:0]      queue_single;
-  logic             [    NumLayers-1:0][               3:0]      queue_double;
-  logic             [    NumLayers-1:0][               3:0]      edge_single;
-  logic             [    NumLayers-1:0][               3:0]      edge_double;
-  logic             [              4:0]                          store_single;
-  logic             [              4:0]                          store_double;
-  logic             [              4:0]                          table_single;
-  logic             [              4:0]                          table_double;
-  logic             [              4:0]                          scrub_single;
-  logic             [              4:0]                          scrub_double;
-  logic                                                          shadow_write_refused;
-  logic             [              1:0]                          stub_buffer_single;
-  logic             [              1:0]                          stub_buffer_double;
-  logic                                                          fcmd_invalid;
-  logic                                                          watchdog_inserted;
-  logic                                                          late_start;
-  logic                                                          id_mismatch;
-  logic                                                          swap_ignored;
-  logic                                                          frame_sent;
+  counter_events_t                                                  events;
+  logic             [NumSeuSources-1:0]                             seu;
+  logic             [    NumLayers-1:0][                  5:0][3:0] front_rejects;
+  logic             [    NumLayers-1:0][                  2:0]      front_mask_single;
+  logic             [    NumLayers-1:0][                  2:0]      front_mask_double;
+  logic             [    NumLayers-1:0][                  3:0]      cluster_table_full;
+  logic             [    NumLayers-1:0][                  3:0]      frag_single;
+  logic             [    NumLayers-1:0][                  3:0]      frag_double;
+  logic             [    NumLayers-1:0][                  3:0]      queue_single;
+  logic             [    NumLayers-1:0][                  3:0]      queue_double;
+  logic             [    NumLayers-1:0][                  3:0]      edge_single;
+  logic             [    NumLayers-1:0][                  3:0]      edge_double;
+  logic             [              4:0]                             store_single;
+  logic             [              4:0]                             store_double;
+  logic             [              4:0]                             table_single;
+  logic             [              4:0]                             table_double;
+  logic             [              4:0]                             scrub_single;
+  logic             [              4:0]                             scrub_double;
+  logic                                                             shadow_write_refused;
+  logic             [              1:0]                             stub_buffer_single;
+  logic             [              1:0]                             stub_buffer_double;
+  logic                                                             fcmd_invalid;
+  logic                                                             watchdog_inserted;
+  logic                                                             late_start;
+  logic                                                             id_mismatch;
+  logic                                                             swap_ignored;
+  logic                                                             frame_sent;
 
   // Spy readout, trigger readout and histograms
-  spy_cfg_t                                                      spy_cfg;
-  spy_status_t                                                   spy_status;
-  spy_events_t                                                   spy_events;
-  trigger_cfg_t                                                  trigger_cfg;
-  trigger_status_t                                               trigger_status;
-  trigger_events_t                                               trigger_events;
-  hist_cfg_t                                                     hist_cfg;
-  logic             [    NumLayers-1:0][ BusesPerLayer-1:0]      spy_received;
-  hit_word_t        [    NumLayers-1:0][ BusesPerLayer-1:0]      spy_raw;
-  hist_status_t                                                  hist_status;
-  logic             [    NumLayers-1:0][  HistBinWidth-1:0]      hist_rdata;
-  logic                                                          hist_count_enable;
+  spy_cfg_t                                                         spy_cfg;
+  spy_status_t                                                      spy_status;
+  spy_events_t                                                      spy_events;
+  trigger_cfg_t                                                     trigger_cfg;
+  trigger_status_t                                                  trigger_status;
+  trigger_events_t                                                  trigger_events;
+  hist_cfg_t                                                        hist_cfg;
+  logic             [    NumLayers-1:0][    BusesPerLayer-1:0]      spy_received;
+  hit_word_t        [    NumLayers-1:0][    BusesPerLayer-1:0]      spy_raw;
+  hist_status_t                                                     hist_status;
+  logic             [    NumLayers-1:0][     HistBinWidth-1:0]      hist_rdata;
+  logic                                                             hist_count_enable;
 
   // Raw segment sources and sender
-  logic             [   RawSources-1:0]                          raw_ready;
-  raw_segment_t     [   RawSources-1:0]                          raw_segment;
-  logic             [ TriggerLanes-1:0][TriggerCountWidth-1:0]   raw_counts;
-  logic             [   RawSources-1:0]                          raw_start;
-  logic             [   RawSources-1:0]                          raw_read;
-  raw_word_t        [   RawSources-1:0]                          raw_word;
-  logic             [   RawSources-1:0]                          raw_sent;
-  logic                                                          raw_request;
-  logic                                                          raw_grant;
-  logic                                                          raw_valid;
-  logic             [             31:0]                          raw_data;
-  logic                                                          raw_ctrl;
-  logic                                                          raw_last;
+  logic             [   RawSources-1:0]                             raw_ready;
+  raw_segment_t     [   RawSources-1:0]                             raw_segment;
+  logic             [ TriggerLanes-1:0][TriggerCountWidth-1:0]      raw_counts;
+  logic             [   RawSources-1:0]                             raw_start;
+  logic             [   RawSources-1:0]                             raw_read;
+  raw_word_t        [   RawSources-1:0]                             raw_word;
+  logic             [   RawSources-1:0]                             raw_sent;
+  logic                                                             raw_request;
+  logic                                                             raw_grant;
+  logic                                                             raw_valid;
+  logic             [             31:0]                             raw_data;
+  logic                                                             raw_ctrl;
+  logic                                                             raw_last;
 
   // Synchronize reset release
   hsl_reset_sync u_reset_sync (

@@ -433,8 +433,10 @@ module hsl_framer
   `HSL_ASSERT_KNOWN(OutputKnown, {out_ctrl_o, out_data_o, frame_sent_o}, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(ReadyKnown, {stub_ready_o, end_ready_o, raw_grant_o}, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(RawOutsideSegment, raw_valid_i && (seq_q.state != FrameRaw), clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(RawStartAtCutoff, (seq_q.state == FrameIdle) && (seq_d.state == FrameRawGrant)
-                    && ((cutoff_q.pending != '0) || slot_i.last), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(
+      RawStartAtCutoff,
+      (seq_q.state == FrameIdle) && (seq_d.state == FrameRawGrant) && ((cutoff_q.pending != '0) || slot_i.last),
+      clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StubBehindOldSegment, stub_valid_i && cutoff_q.overlap, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(PendingFrameOverrun, |(window_end & cutoff_q.pending), clk_i, rst_ni)
 

@@ -3,23 +3,23 @@
 module hsl_raw_sender
   import hsl_pkg::*;
 (
-    input  logic                                                clk_i,
-    input  logic         [                2:0]                  rst_tmr_ni,
-    input  logic                                                rst_ni,
-    input  logic         [     RawSources-1:0]                  ready_i,
-    input  raw_segment_t [     RawSources-1:0]                  segment_i,
-    input  logic         [   TriggerLanes-1:0][TriggerCountWidth-1:0] counts_i,
-    output logic         [     RawSources-1:0]                  start_o,
-    output logic         [     RawSources-1:0]                  read_o,
-    input  raw_word_t    [     RawSources-1:0]                  word_i,
-    output logic         [     RawSources-1:0]                  sent_o,
-    output logic                                                request_o,
-    input  logic                                                grant_i,
-    output logic                                                word_valid_o,
-    output logic         [               31:0]                  word_o,
-    output logic                                                word_ctrl_o,
-    output logic                                                word_last_o,
-    output logic                                                seu_o
+    input  logic                                                   clk_i,
+    input  logic         [             2:0]                        rst_tmr_ni,
+    input  logic                                                   rst_ni,
+    input  logic         [  RawSources-1:0]                        ready_i,
+    input  raw_segment_t [  RawSources-1:0]                        segment_i,
+    input  logic         [TriggerLanes-1:0][TriggerCountWidth-1:0] counts_i,
+    output logic         [  RawSources-1:0]                        start_o,
+    output logic         [  RawSources-1:0]                        read_o,
+    input  raw_word_t    [  RawSources-1:0]                        word_i,
+    output logic         [  RawSources-1:0]                        sent_o,
+    output logic                                                   request_o,
+    input  logic                                                   grant_i,
+    output logic                                                   word_valid_o,
+    output logic         [            31:0]                        word_o,
+    output logic                                                   word_ctrl_o,
+    output logic                                                   word_last_o,
+    output logic                                                   seu_o
 );
 
   `include "hsl_assert.svh"
@@ -62,17 +62,17 @@ module hsl_raw_sender
       default: '0
   };
 
-  sequencer_t                seq_q;
-  sequencer_t                seq_d;
-  raw_segment_t              segment;
-  logic                      both_ready;
-  logic                      pick;
-  logic                      issue;
-  word_kind_e                issue_kind;
-  logic         [      31:0] issue_word;
-  logic                      issue_ctrl;
-  logic                      read;
-  logic                      sent;
+  sequencer_t                   seq_q;
+  sequencer_t                   seq_d;
+  raw_segment_t                 segment;
+  logic                         both_ready;
+  logic                         pick;
+  logic                         issue;
+  word_kind_e                   issue_kind;
+  logic         [         31:0] issue_word;
+  logic                         issue_ctrl;
+  logic                         read;
+  logic                         sent;
   logic         [HalfWidth-1:0] count_high;
   logic         [HalfWidth-1:0] count_low;
 
@@ -99,8 +99,8 @@ module hsl_raw_sender
       SendIdle: begin
         request_o = |ready_i;
         if (request_o && grant_i) begin
-          seq_d.state = SendHeader;
-          seq_d.source = pick;
+          seq_d.state   = SendHeader;
+          seq_d.source  = pick;
           start_o[pick] = 1'b1;
         end
       end
@@ -155,13 +155,7 @@ module hsl_raw_sender
       SendBody1: begin
         issue = 1'b1;
         issue_ctrl = 1'b0;
-        issue_word = {
-          3'b000,
-          segment.segment,
-          3'b000,
-          segment.count,
-          segment.field
-        };
+        issue_word = {3'b000, segment.segment, 3'b000, segment.count, segment.field};
         seq_d.state = SendBody2;
       end
       SendBody2: begin
@@ -200,21 +194,21 @@ module hsl_raw_sender
   end
 
   // Word pipeline: issue, source word, output
-  logic                   s1_valid_q;
-  word_kind_e             s1_kind_q;
-  logic                   s1_source_q;
-  logic       [     31:0] s1_word_q;
-  logic                   s1_ctrl_q;
-  logic                   s2_valid_q;
-  word_kind_e             s2_kind_q;
-  logic       [     31:0] s2_word_q;
-  logic                   s2_ctrl_q;
-  logic                   segment_double_q;
-  logic       [     15:0] crc_q;
-  logic       [     31:0] s2_word;
-  logic                   raw_word;
-  logic       [     31:0] returned_word;
-  logic                   returned_double;
+  logic              s1_valid_q;
+  word_kind_e        s1_kind_q;
+  logic              s1_source_q;
+  logic       [31:0] s1_word_q;
+  logic              s1_ctrl_q;
+  logic              s2_valid_q;
+  word_kind_e        s2_kind_q;
+  logic       [31:0] s2_word_q;
+  logic              s2_ctrl_q;
+  logic              segment_double_q;
+  logic       [15:0] crc_q;
+  logic       [31:0] s2_word;
+  logic              raw_word;
+  logic       [31:0] returned_word;
+  logic              returned_double;
 
   assign returned_word = word_i[s1_source_q].word;
   assign returned_double = word_i[s1_source_q].double_error;
@@ -233,15 +227,15 @@ module hsl_raw_sender
       s2_ctrl_q <= 1'b1;
       segment_double_q <= 1'b0;
     end else begin
-      s1_valid_q <= issue;
-      s1_kind_q <= issue_kind;
+      s1_valid_q  <= issue;
+      s1_kind_q   <= issue_kind;
       s1_source_q <= seq_q.source;
-      s1_word_q <= issue_word;
-      s1_ctrl_q <= issue_ctrl;
-      s2_valid_q <= s1_valid_q;
-      s2_kind_q <= s1_kind_q;
-      s2_ctrl_q <= s1_ctrl_q;
-      s2_word_q <= s1_word_q;
+      s1_word_q   <= issue_word;
+      s1_ctrl_q   <= issue_ctrl;
+      s2_valid_q  <= s1_valid_q;
+      s2_kind_q   <= s1_kind_q;
+      s2_ctrl_q   <= s1_ctrl_q;
+      s2_word_q   <= s1_word_q;
       if (raw_word) begin
         s2_word_q <= returned_word;
       end else if (s1_kind_q == KindBody2) begin
@@ -256,8 +250,9 @@ module hsl_raw_sender
   end
 
   // CRC over the words as they leave; the last half word carries it
-  assign s2_word = (s2_kind_q == KindBody2) ? {s2_word_q[31:16], crc16_half(crc_q, s2_word_q[31:16])}
-                                            : s2_word_q;
+  assign s2_word = (s2_kind_q == KindBody2) ? {s2_word_q[31:16], crc16_half(
+      crc_q, s2_word_q[31:16]
+  )} : s2_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,13 +273,14 @@ module hsl_raw_sender
 
   `HSL_ASSERT(GrantOnRequest, grant_i |-> request_o, clk_i, rst_ni)
   `HSL_ASSERT(StartWhenReady, |start_o |-> |(start_o & ready_i), clk_i, rst_ni)
-  `HSL_ASSERT(SegmentHeld, (seq_q.state != SendIdle) && !sent |=> $stable(segment), clk_i,
-              rst_ni)
+  `HSL_ASSERT(SegmentHeld, (seq_q.state != SendIdle) && !sent |=> $stable(segment), clk_i, rst_ni)
   `HSL_ASSERT(SegmentBounded, segment.count <= RawWordCountWidth'(RawSegmentWords), clk_i, rst_ni)
   `HSL_ASSERT(SpyHasNoCounts, seq_q.source == 1'(RawSourceSpy) |-> !segment.count_words, clk_i,
               rst_ni)
-  `HSL_ASSERT_NEVER(TakeTurnsWhenBothReady, both_ready && start_o[RawSourceTrigger] &&
-                    (seq_q.previous == 1'(RawSourceTrigger)), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(
+      TakeTurnsWhenBothReady,
+      both_ready && start_o[RawSourceTrigger] && (seq_q.previous == 1'(RawSourceTrigger)), clk_i,
+      rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {word_valid_o, word_last_o, request_o, start_o, read_o, sent_o},
                     clk_i, rst_ni)
 

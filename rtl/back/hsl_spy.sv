@@ -3,23 +3,23 @@
 module hsl_spy
   import hsl_pkg::*;
 (
-    input  logic                                         clk_i,
-    input  logic      [              2:0]                rst_tmr_ni,
-    input  logic                                         rst_ni,
-    input  front_slot_t                                  slot_i,
-    input  crossing_tag_t [       NumSlots-1:0]          tags_i,
-    input  logic      [    NumLayers-1:0][BusesPerLayer-1:0] received_i,
-    input  hit_word_t [    NumLayers-1:0][BusesPerLayer-1:0] raw_i,
-    input  spy_cfg_t                                     cfg_i,
-    output logic                                         ready_o,
-    output raw_segment_t                                 segment_o,
-    input  logic                                         start_i,
-    input  logic                                         read_i,
-    output raw_word_t                                    word_o,
-    input  logic                                         sent_i,
-    output spy_status_t                                  status_o,
-    output spy_events_t                                  events_o,
-    output logic                                         seu_o
+    input  logic                                             clk_i,
+    input  logic          [          2:0]                    rst_tmr_ni,
+    input  logic                                             rst_ni,
+    input  front_slot_t                                      slot_i,
+    input  crossing_tag_t [ NumSlots-1:0]                    tags_i,
+    input  logic          [NumLayers-1:0][BusesPerLayer-1:0] received_i,
+    input  hit_word_t     [NumLayers-1:0][BusesPerLayer-1:0] raw_i,
+    input  spy_cfg_t                                         cfg_i,
+    output logic                                             ready_o,
+    output raw_segment_t                                     segment_o,
+    input  logic                                             start_i,
+    input  logic                                             read_i,
+    output raw_word_t                                        word_o,
+    input  logic                                             sent_i,
+    output spy_status_t                                      status_o,
+    output spy_events_t                                      events_o,
+    output logic                                             seu_o
 );
 
   `include "hsl_assert.svh"
@@ -34,17 +34,17 @@ module hsl_spy
   } half_state_e;
 
   typedef struct packed {
-    front_slot_t                         slot;
-    logic [NumSlots-1:0]                 sample;
-    half_state_e [NumHalves-1:0]         half;
-    logic                                next_half;
-    logic                                capturing;
-    logic                                capture_half;
-    logic                                layer;
-    logic [LaneWidth-1:0]                bus;
-    logic [SpyCountWidth-1:0]            count;
-    logic [CountWidth-1:0]               dropped;
-    spy_record_t [NumHalves-1:0]         record;
+    front_slot_t                 slot;
+    logic [NumSlots-1:0] sample;
+    half_state_e [NumHalves-1:0] half;
+    logic                        next_half;
+    logic                        capturing;
+    logic                        capture_half;
+    logic                        layer;
+    logic [LaneWidth-1:0]        bus;
+    logic [SpyCountWidth-1:0]    count;
+    logic [CountWidth-1:0]       dropped;
+    spy_record_t [NumHalves-1:0] record;
   } capture_t;
 
   // Segment being offered: its half, its index in the capture and the next word to read
@@ -54,33 +54,33 @@ module hsl_spy
     logic [OffsetWidth-1:0]     offset;
   } send_t;
 
-  capture_t                            cap_q;
-  capture_t                            cap_d;
-  send_t                               send_q;
-  send_t                               send_d;
-  logic      [                    1:0] mismatch;
+  capture_t                             cap_q;
+  capture_t                             cap_d;
+  send_t                                send_q;
+  send_t                                send_d;
+  logic          [                 1:0] mismatch;
 
   // Segment offered to the sender
-  spy_record_t                         send_record;
-  logic      [       SpyCountWidth-1:0] send_base;
-  logic      [       SpyCountWidth-1:0] send_remaining;
-  logic                                send_last;
-  logic                                send_release;
-  logic                                send_half;
-  logic      [       SpyAddrWidth-1:0] send_addr;
+  spy_record_t                          send_record;
+  logic          [   SpyCountWidth-1:0] send_base;
+  logic          [   SpyCountWidth-1:0] send_remaining;
+  logic                                 send_last;
+  logic                                 send_release;
+  logic                                 send_half;
+  logic          [    SpyAddrWidth-1:0] send_addr;
 
   // Capture decisions of the current slot, which trails the front slot by one cycle
-  logic                                start;
-  logic                                sampled;
-  logic                                take;
-  logic                                active;
-  logic                                sel_layer;
-  logic      [          LaneWidth-1:0] sel_bus;
-  logic                                word_valid;
-  logic                                keep_word;
-  logic                                drop_word;
-  logic      [CrossingNumWidth-1:0]    ratio_mask;
-  crossing_tag_t                       tag;
+  logic                                 start;
+  logic                                 sampled;
+  logic                                 take;
+  logic                                 active;
+  logic                                 sel_layer;
+  logic          [       LaneWidth-1:0] sel_bus;
+  logic                                 word_valid;
+  logic                                 keep_word;
+  logic                                 drop_word;
+  logic          [CrossingNumWidth-1:0] ratio_mask;
+  crossing_tag_t                        tag;
 
   assign tag = tags_i[cap_q.slot.index];
   assign ratio_mask = ~({CrossingNumWidth{1'b1}} << cfg_i.ratio);
@@ -160,13 +160,13 @@ module hsl_spy
   );
 
   // Encode and write the kept word
-  logic                       write_q;
-  logic                       write_half_q;
-  logic [   SpyAddrWidth-1:0] write_addr_q;
-  logic [    SpyRamWidth-1:0] write_data_q;
-  logic [  SpyCheckWidth-1:0] check;
-  hit_word_t                  sel_word;
-  logic                       read_half_q;
+  logic                          write_q;
+  logic                          write_half_q;
+  logic      [ SpyAddrWidth-1:0] write_addr_q;
+  logic      [  SpyRamWidth-1:0] write_data_q;
+  logic      [SpyCheckWidth-1:0] check;
+  hit_word_t                     sel_word;
+  logic                          read_half_q;
 
   assign sel_word = raw_i[sel_layer][sel_bus];
 
@@ -200,7 +200,7 @@ module hsl_spy
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_half
     assign ram_write[half] = write_q && (write_half_q == half[0]);
-    assign ram_read[half] = read_i && (send_half == half[0]);
+    assign ram_read[half]  = read_i && (send_half == half[0]);
 
     hsl_ram_sp #(
         .Depth(SpyCaptureWords),
@@ -276,7 +276,7 @@ module hsl_spy
       send_d.offset = send_q.offset + 1'b1;
     end
     if (sent_i) begin
-      send_d.offset = '0;
+      send_d.offset  = '0;
       send_d.segment = send_q.segment + 1'b1;
       if (send_last) begin
         send_d.segment = '0;
@@ -348,8 +348,8 @@ module hsl_spy
   `HSL_ASSERT_NEVER(ReadAndWriteOneHalf, |(ram_write & ram_read), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(ReleaseUnsent, send_release && (cap_q.half[send_half] != HalfReady), clk_i,
                     rst_ni)
-  `HSL_ASSERT_NEVER(CaptureOverBusyHalf, start && take && (cap_q.half[cap_q.next_half] != HalfFree),
-                    clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(CaptureOverBusyHalf,
+                    start && take && (cap_q.half[cap_q.next_half] != HalfFree), clk_i, rst_ni)
   `HSL_ASSERT(CountBounded, cap_q.count <= SpyCountWidth'(SpyCaptureWords), clk_i, rst_ni)
   `HSL_ASSERT(ReadWithinCapture, read_i |-> {1'b0, send_addr} < send_record.count, clk_i, rst_ni)
   `HSL_ASSERT(ReadWhenReady, read_i || start_i || sent_i |-> ready_o, clk_i, rst_ni)

@@ -62,6 +62,7 @@ module tb;
       .events_i         (events),
       .automask_events_i(automask_events),
       .spy_events_i     ('0),
+      .trigger_events_i ('0),
       .addr_i           (addr),
       .rdata_o          (rdata)
   );

@@ -60,6 +60,8 @@ module tb #(
       .watchdog_cfg_i     (watchdog_cfg),
       .swap_request_i     (1'b0),
       .slot_o             (slot),
+      .trigger_o          (),
+      .resync_o           (),
       .tags_o             (tags),
       .cfg_front_o        (cfg_front_slot),
       .cfg_back_o         (cfg_back_out),

@@ -25,6 +25,7 @@ module tb;
       .events_i(events),
       .automask_events_i('0),
       .spy_events_i('0),
+      .trigger_events_i('0),
       .addr_i  (addr),
       .rdata_o (rdata)
   );

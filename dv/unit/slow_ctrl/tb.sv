@@ -110,7 +110,10 @@ module tb;
       .spy_events_i     ('0),
       .hist_cfg_o       (),
       .hist_status_i    ('0),
-      .hist_rdata_i     ('0)
+      .hist_rdata_i     ('0),
+      .trigger_cfg_o    (),
+      .trigger_status_i ('0),
+      .trigger_events_i ('0)
   );
 
   // Reduced build on the same bus at the next address
@@ -120,6 +123,7 @@ module tb;
       .SpyEnable      (1'b0),
       .TimeWalkEnable (1'b0),
       .HistogramEnable(1'b0),
+      .TriggerEnable  (1'b0),
       .I2cAddress     (ReducedDevice)
   ) u_reduced (
       .clk_i            (clk),
@@ -153,7 +157,10 @@ module tb;
       .spy_events_i     ('0),
       .hist_cfg_o       (),
       .hist_status_i    ('0),
-      .hist_rdata_i     ('0)
+      .hist_rdata_i     ('0),
+      .trigger_cfg_o    (),
+      .trigger_status_i ('0),
+      .trigger_events_i ('0)
   );
 
   task automatic cycles(int count);
@@ -659,7 +666,7 @@ module tb;
     check_reg(ChipId, 16'h4842, "CHIP_ID");
     check_reg(Version, 16'h0100, "VERSION");
     check_reg(Status, 16'h0000, "STATUS after reset");
-    check_reg(Options, 16'h0007, "OPTIONS default build");
+    check_reg(Options, 16'h000F, "OPTIONS default build");
     check_all_rw("reset values");
     read_words(Device, Timewalk0, 2, words);
     if (words[0] !== 0 || words[1] !== 0) fail("TIMEWALK0 not zero after reset");

@@ -5,7 +5,7 @@ rtl/common/hsl_tmr_reg.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_ram_sp.sv
-rtl/back/hsl_spy_sender.sv
+rtl/back/hsl_raw_sender.sv
 rtl/back/hsl_spy.sv
 dv/tb/hsl_tb_random_pkg.sv
 dv/unit/spy_readout/tb.sv

@@ -58,24 +58,59 @@ module tb;
 
   assign grant = request && allow_q;
 
+  // Spy as the only source of the raw segment sender
+  logic         [RawSources-1:0] source_ready;
+  raw_segment_t [RawSources-1:0] source_segment;
+  logic         [RawSources-1:0] source_start;
+  logic         [RawSources-1:0] source_read;
+  raw_word_t    [RawSources-1:0] source_word;
+  logic         [RawSources-1:0] source_sent;
+  logic                          spy_seu;
+  logic                          sender_seu;
+
+  assign source_ready[RawSourceTrigger] = 1'b0;
+  assign source_segment[RawSourceTrigger] = '0;
+  assign source_word[RawSourceTrigger] = '0;
+  assign seu = spy_seu || sender_seu;
+
   hsl_spy u_dut (
+      .clk_i     (clk),
+      .rst_tmr_ni({3{rst_n}}),
+      .rst_ni    (rst_n),
+      .slot_i    (slot),
+      .tags_i    (tags),
+      .received_i(received_q),
+      .raw_i     (raw_q),
+      .cfg_i     (cfg),
+      .ready_o   (source_ready[RawSourceSpy]),
+      .segment_o (source_segment[RawSourceSpy]),
+      .start_i   (source_start[RawSourceSpy]),
+      .read_i    (source_read[RawSourceSpy]),
+      .word_o    (source_word[RawSourceSpy]),
+      .sent_i    (source_sent[RawSourceSpy]),
+      .status_o  (status),
+      .events_o  (events),
+      .seu_o     (spy_seu)
+  );
+
+  hsl_raw_sender u_sender (
       .clk_i       (clk),
       .rst_tmr_ni  ({3{rst_n}}),
       .rst_ni      (rst_n),
-      .slot_i      (slot),
-      .tags_i      (tags),
-      .received_i  (received_q),
-      .raw_i       (raw_q),
-      .cfg_i       (cfg),
+      .ready_i     (source_ready),
+      .segment_i   (source_segment),
+      .counts_i    ('0),
+      .start_o     (source_start),
+      .read_o      (source_read),
+      .word_i      (source_word),
+      .sent_o      (source_sent),
       .request_o   (request),
       .grant_i     (grant),
       .word_valid_o(out_valid),
       .word_o      (out_word),
       .word_ctrl_o (out_ctrl),
       .word_last_o (out_last),
-      .status_o    (status),
-      .events_o    (events),
-      .seu_o       (seu)
+      .seu_o       (sender_seu)
   );
 
   // Expected captures, written from the specification
