@@ -493,7 +493,7 @@ module hsl_top
   end
 
   // Triggered readout buffer
-  begin : g_no_trigger
+  if (1'b1) begin : g_no_trigger
     logic unused_trigger;
     assign unused_trigger = ^{trigger_cfg, trigger_command, resync_command,
                               raw_start[RawSourceTrigger], raw_read[RawSourceTrigger],

@@ -5,7 +5,8 @@
 module tb #(
   parameter bit SpyEnable = 1'b1,
   parameter bit TimeWalkEnable = 1'b1,
-  parameter bit HistogramEnable = 1'b1
+  parameter bit HistogramEnable = 1'b1,
+  parameter bit TriggerEnable = 1'b1
 );
 
   import hsl_tb_pkg::*;
@@ -44,6 +45,7 @@ module tb #(
     .SpyEnable      (SpyEnable),
     .TimeWalkEnable (TimeWalkEnable),
     .HistogramEnable(HistogramEnable),
+    .TriggerEnable  (TriggerEnable),
     .I2cAddress     (I2cAddress)
   ) u_dut (
     .clk_i       (clk),
@@ -134,8 +136,8 @@ module tb #(
     end
     hm_gen_seed(seed_value);
     random_seed(seed_value);
-    $display("tb: test %s, build spy %0d time walk %0d histograms %0d, generator seed %0d",
-             test_name, SpyEnable, TimeWalkEnable, HistogramEnable, seed_value);
+    $display("tb: test %s, build spy %0d time walk %0d histograms %0d trigger %0d, generator seed %0d",
+             test_name, SpyEnable, TimeWalkEnable, HistogramEnable, TriggerEnable, seed_value);
     hits.idle();
     fcmd.idle();
     i2c.bus_idle();

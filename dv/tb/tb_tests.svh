@@ -71,7 +71,7 @@
     i2c.reg_check(RegChipId, 'h4842, "CHIP_ID");
     i2c.reg_check(RegVersion, 'h0100, "VERSION");
     i2c.half = saved_half;
-    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    i2c.reg_check(RegOptions, {TriggerEnable, HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
     i2c.reg_check_model(RegWindowLength, "WINDOW_LENGTH");
     i2c.reg_check_model(RegIdleClose, "IDLE_CLOSE");
     i2c.reg_check_model(RegHitCap, "HIT_CAP");

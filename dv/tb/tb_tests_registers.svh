@@ -66,7 +66,7 @@
     foreach (read_only[index]) i2c.write(read_only[index], words, acked, 1'b0);
     i2c.reg_check(RegChipId, 'h4842, "CHIP_ID");
     i2c.reg_check(RegVersion, 'h0100, "VERSION");
-    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    i2c.reg_check(RegOptions, {TriggerEnable, HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
 
     // Clear both refusal flags while neither is set
     i2c.reg_read(RegStatus, status);

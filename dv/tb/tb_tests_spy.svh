@@ -489,7 +489,7 @@
   task automatic test_spy_reduced();
     options_to_model();
     bring_up();
-    i2c.reg_check(RegOptions, {HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
+    i2c.reg_check(RegOptions, {TriggerEnable, HistogramEnable, TimeWalkEnable, SpyEnable}, "OPTIONS");
     spy_setup(1'b1, 0, 0, 0);
     for (int index = 0; index < 2; index++) begin
       int handle;
