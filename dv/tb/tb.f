@@ -9,6 +9,7 @@ dv/tb/hsl_tb_i2c_bfm.sv
 dv/tb/hsl_tb_scoreboard.sv
 dv/tb/hsl_tb_out_monitor.sv
 dv/tb/hsl_end_record_check.sv
+dv/tb/hsl_first_stub_monitor.sv
 dv/tb/tb.sv
 dv/model/hsl_model.c
 dv/model/hsl_model_secded.c
