@@ -61,6 +61,9 @@ rtl/back/hsl_spy_sender.sv
 rtl/back/hsl_table.sv
 rtl/back/hsl_table_ctrl.sv
 rtl/back/hsl_table_lane.sv
+rtl/trigger/hsl_trigger_lane.sv
+rtl/trigger/hsl_trigger_ctrl.sv
+rtl/trigger/hsl_trigger.sv
 rtl/ctrl/hsl_counter_bank.sv
 rtl/ctrl/hsl_i2c_filter.sv
 rtl/ctrl/hsl_i2c_target.sv

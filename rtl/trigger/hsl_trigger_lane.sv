@@ -1,0 +1,196 @@
+// Trigger ring lane
+
+module hsl_trigger_lane
+  import hsl_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic      [                  2:0] rst_tmr_ni,
+    input  logic                              rst_ni,
+    input  logic                              first_i,
+    input  logic      [ TriggerSlotWidth-1:0] write_slot_i,
+    input  logic                              received_i,
+    input  hit_word_t                         raw_i,
+    output logic      [TriggerCountWidth-1:0] count_o,
+    output logic                              truncated_o,
+    input  logic                              load_i,
+    input  logic                              active_i,
+    input  logic      [ TriggerSlotWidth-1:0] send_slot_i,
+    input  logic      [TriggerCountWidth-1:0] kept_i,
+    output logic                              ready_o,
+    input  logic                              pop_i,
+    output logic      [  TriggerRamWidth-1:0] head_o,
+    output logic                              seu_o
+);
+
+  `include "hsl_assert.svh"
+
+  localparam int unsigned QueueWords = RawSegmentWords;
+  localparam int unsigned QueuePtrWidth = $clog2(QueueWords);
+  localparam int unsigned QueueLevelWidth = $clog2(QueueWords + 1);
+  localparam int unsigned RingWords = TriggerSlots * TriggerSlotWords;
+
+  typedef struct packed {
+    logic [TriggerCountWidth-1:0] count;
+    logic                         truncated;
+  } write_state_t;
+
+  typedef struct packed {
+    logic [TriggerCountWidth-1:0] index;
+    logic [QueueLevelWidth-1:0]   level;
+    logic                         pending;
+    logic [QueuePtrWidth-1:0]     fill_ptr;
+    logic [QueuePtrWidth-1:0]     head_ptr;
+    logic                         ready;
+  } read_state_t;
+
+  write_state_t                            write_q;
+  write_state_t                            write_d;
+  read_state_t                             read_q;
+  read_state_t                             read_d;
+  logic         [                     1:0] mismatch;
+
+  // Keep the first 512 words of the bus in each crossing
+  logic                                    keep;
+  logic                                    overflow;
+  logic         [TriggerWordAddrWidth-1:0] word_index;
+
+  assign keep = received_i && (first_i || (write_q.count < TriggerCountWidth'(TriggerSlotWords)));
+  assign overflow = received_i && !keep;
+  assign word_index = first_i ? '0 : write_q.count[TriggerWordAddrWidth-1:0];
+
+  always_comb begin
+    write_d.count = (first_i ? '0 : write_q.count) + TriggerCountWidth'(keep);
+    write_d.truncated = (!first_i && write_q.truncated) || overflow;
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(write_state_t))
+  ) u_write_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (write_d),
+      .q_o       (write_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  assign count_o = write_q.count;
+  assign truncated_o = write_q.truncated;
+
+  // Encode the kept word and write it in the next cycle
+  logic [TriggerCheckWidth-1:0] check;
+  logic                         ring_write_q;
+  logic [ TriggerAddrWidth-1:0] ring_write_addr_q;
+  logic [  TriggerRamWidth-1:0] ring_write_data_q;
+
+  hsl_secded_enc #(
+      .DataWidth(TriggerDataWidth)
+  ) u_encode (
+      .data_i (raw_i),
+      .check_o(check)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_write_q <= 1'b0;
+      ring_write_addr_q <= '0;
+      ring_write_data_q <= '0;
+    end else begin
+      ring_write_q <= keep;
+      ring_write_addr_q <= {write_slot_i, word_index};
+      ring_write_data_q <= {check, raw_i};
+    end
+  end
+
+  // Prefetch the crossing being sent in cycles without a write
+  logic                       more;
+  logic                       ring_read;
+  logic                       queue_full;
+  logic [QueueLevelWidth-1:0] queued;
+
+  assign more = read_q.index < kept_i;
+  assign queue_full = (read_q.level == QueueLevelWidth'(QueueWords));
+  assign ring_read = active_i && !ring_write_q && more && !queue_full;
+  assign queued = read_q.level - QueueLevelWidth'(read_q.pending);
+
+  always_comb begin
+    read_d = read_q;
+
+    read_d.index = read_q.index + TriggerCountWidth'(ring_read);
+    read_d.pending = ring_read;
+    read_d.level = read_q.level + QueueLevelWidth'(ring_read) - QueueLevelWidth'(pop_i);
+    if (read_q.pending) begin
+      read_d.fill_ptr = read_q.fill_ptr + 1'b1;
+    end
+    if (pop_i) begin
+      read_d.head_ptr = read_q.head_ptr + 1'b1;
+    end
+
+    // Start a new crossing from an empty queue
+    if (load_i) begin
+      read_d = '0;
+    end
+
+    // The head segment is complete when the queue is full or holds every word left.
+    // Judge it on the next state, so that the flag leaves from a flop.
+    read_d.ready = !read_d.pending &&
+                   ((read_d.level == QueueLevelWidth'(QueueWords)) || (read_d.index == kept_i));
+  end
+
+  hsl_tmr_reg #(
+      .Width($bits(read_state_t))
+  ) u_read_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (read_d),
+      .q_o       (read_q),
+      .mismatch_o(mismatch[1])
+  );
+
+  assign ready_o = read_q.ready;
+
+  // Ring, one slot of 512 words per crossing
+  logic [TriggerAddrWidth-1:0] ring_addr;
+  logic [ TriggerRamWidth-1:0] ring_rdata;
+
+  assign ring_addr = ring_write_q ? ring_write_addr_q
+                                  : {send_slot_i, read_q.index[TriggerWordAddrWidth-1:0]};
+
+  hsl_ram_sp #(
+      .Depth(RingWords),
+      .Width(TriggerRamWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ring_write_q || ring_read),
+      .we_i   (ring_write_q),
+      .addr_i (ring_addr),
+      .wdata_i(ring_write_data_q),
+      .rdata_o(ring_rdata)
+  );
+
+  // Prefetch queue, code words as read
+  logic [QueueWords-1:0][TriggerRamWidth-1:0] queue_q;
+
+  always_ff @(posedge clk_i) begin
+    if (read_q.pending) begin
+      queue_q[read_q.fill_ptr] <= ring_rdata;
+    end
+  end
+
+  assign head_o = queue_q[read_q.head_ptr];
+
+  assign seu_o  = |mismatch;
+
+  `HSL_ASSERT_NEVER(ReadAndWriteRing, ring_write_q && ring_read, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(QueueUnderflow, pop_i && (queued == '0), clk_i, rst_ni)
+  `HSL_ASSERT(QueueBounded, read_q.level <= QueueLevelWidth'(QueueWords), clk_i, rst_ni)
+  `HSL_ASSERT(CountBounded, write_q.count <= TriggerCountWidth'(TriggerSlotWords), clk_i, rst_ni)
+  `HSL_ASSERT(KeptBounded, active_i |-> kept_i <= TriggerCountWidth'(TriggerSlotWords), clk_i,
+              rst_ni)
+  `HSL_ASSERT(ReadWithinKept, active_i |-> read_q.index <= kept_i, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(PopWhileLoading, pop_i && load_i, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(ControlKnown, {first_i, received_i, load_i, active_i, pop_i}, clk_i, rst_ni)
+  `HSL_ASSERT_KNOWN(OutputKnown, {ready_o, count_o, truncated_o}, clk_i, rst_ni)
+
+endmodule
