@@ -65,6 +65,10 @@ module hsl_trigger_ctrl
     logic [RoundWidth-1:0]                 round;
     logic                                  last;
     logic                                  taken;
+    logic                                  sent;
+    logic                                  trigger;
+    trigger_cfg_t                          trigger_cfg;
+    logic                                  resync;
   } ctrl_state_t;
 
   // The first crossing after reset is written into slot 0
@@ -135,13 +139,16 @@ module hsl_trigger_ctrl
   end
 
   assign offer_last = !(|later_in_round) && !(|in_next_round);
-  assign next_lane = (|later_in_round) ? lowest_lane(later_in_round) : lowest_lane(in_next_round);
+  assign next_lane  = (|later_in_round) ? lowest_lane(later_in_round) : lowest_lane(in_next_round);
   assign next_round = (|later_in_round) ? state_q.round : state_q.round + 1'b1;
 
-  // A lane's last segment takes the words past the last full one
-  assign offer_count = in_next_round[state_q.lane] ? RawWordCountWidth'(RawSegmentWords)
-                                                   : RawWordCountWidth'(
-                                                       kept_send[state_q.lane][SegmentShift-1:0]);
+  // A lane's last segment takes the words past the last full one, or a full segment
+  logic offer_full;
+
+  assign offer_full = in_next_round[state_q.lane] ||
+                      (in_round[state_q.lane] && (kept_send[state_q.lane][SegmentShift-1:0] == '0));
+  assign offer_count = offer_full ? RawWordCountWidth'(RawSegmentWords)
+                                  : RawWordCountWidth'(kept_send[state_q.lane][SegmentShift-1:0]);
 
   // Slots held by the crossing being sent and the one waiting
   function automatic logic [TriggerSlots-1:0] held_slots(
@@ -159,6 +166,7 @@ module hsl_trigger_ctrl
   endfunction
 
   logic [       TriggerSlots-1:0] held_now;
+  logic [       TriggerSlots-1:0] held_before;
   logic [       TriggerSlots-1:0] held_after;
   logic                           crossing_done;
   logic [   TriggerSlotWidth-1:0] next_write_slot;
@@ -169,8 +177,9 @@ module hsl_trigger_ctrl
   assign held_now = held_slots(
       state_q.phase, state_q.send_slot, state_q.waiting, state_q.wait_slot
   );
-  assign crossing_done = (state_q.phase == SendRun) && state_q.taken && sent_i && state_q.last;
-  assign latency = (cfg_i.latency == '0) ? TriggerLatencyWidth'(1) : cfg_i.latency;
+  assign crossing_done = (state_q.phase == SendRun) && state_q.sent && state_q.last;
+  assign latency = (state_q.trigger_cfg.latency == '0) ? TriggerLatencyWidth'(1)
+                                                       : state_q.trigger_cfg.latency;
 
   always_comb begin
     state_d = state_q;
@@ -197,13 +206,15 @@ module hsl_trigger_ctrl
       end
     endcase
 
+    // Act on the end of a segment one cycle late, which keeps the input off the slot logic
     if (start_i) begin
       state_d.taken = 1'b1;
     end
-    if (state_q.taken && sent_i) begin
-      events.segment_sent = 1'b1;
+    state_d.sent = state_q.taken && !state_q.sent && sent_i;
+    events.segment_sent = state_d.sent;
+    if (state_q.sent) begin
       state_d.taken = 1'b0;
-      state_d.lane = next_lane;
+      state_d.lane  = next_lane;
       state_d.round = next_round;
     end
 
@@ -218,8 +229,8 @@ module hsl_trigger_ctrl
       end
     end
 
-    // Resync takes every slot out of matching and drops the waiting crossing
-    if (resync_i) begin
+    // Take a resync one cycle late: every slot leaves matching and the waiting crossing is dropped
+    if (state_q.resync) begin
       state_d.matching = '0;
       if (state_d.waiting) begin
         events.dropped  = 1'b1;
@@ -227,10 +238,42 @@ module hsl_trigger_ctrl
       end
     end
 
-    // Slots held after this cycle's release and resync
-    held_after = held_slots(state_d.phase, state_d.send_slot, state_d.waiting, state_d.wait_slot);
+    // Resolve a trigger one cycle late, so that a start in its own cycle has already moved the
+    // write slot and a start in this cycle comes after it
+    for (int slot = 0; slot < TriggerSlots; slot++) begin
+      named[slot] = state_d.matching[slot] && (state_q.age[slot] == AgeWidth'(latency));
+    end
+    named_slot = '0;
+    for (int slot = TriggerSlots - 1; slot >= 0; slot--) begin
+      if (named[slot]) begin
+        named_slot = TriggerSlotWidth'(slot);
+      end
+    end
+    held_before = held_slots(state_d.phase, state_d.send_slot, state_d.waiting, state_d.wait_slot);
 
-    // Move the write slot to the next one not held, and age the others
+    if (state_q.trigger) begin
+      events.received = 1'b1;
+      if (!state_q.trigger_cfg.enable) begin
+        events.refused_off = 1'b1;
+      end else if (!(|named)) begin
+        events.refused_gone = 1'b1;
+      end else if (held_before[named_slot] || state_d.waiting) begin
+        events.refused_busy = 1'b1;
+      end else if (state_d.phase == SendIdle) begin
+        state_d.phase = SendLoad;
+        state_d.send_slot = named_slot;
+      end else begin
+        state_d.waiting   = 1'b1;
+        state_d.wait_slot = named_slot;
+      end
+    end
+
+    state_d.trigger = trigger_i;
+    state_d.trigger_cfg = cfg_i;
+    state_d.resync = resync_i;
+
+    // Move the write slot at a start to the next slot not held, and age the others
+    held_after = held_slots(state_d.phase, state_d.send_slot, state_d.waiting, state_d.wait_slot);
     next_write_slot = state_q.write_slot + 1'b1;
     for (int step = TriggerSlots - 1; step >= 1; step--) begin
       if (!held_after[state_q.write_slot+TriggerSlotWidth'(step)]) begin
@@ -247,34 +290,6 @@ module hsl_trigger_ctrl
         end else if (state_q.age[slot] != AgeGone) begin
           state_d.age[slot] = state_q.age[slot] + 1'b1;
         end
-      end
-    end
-
-    // Resolve a trigger against the slots as they are after this cycle's start
-    for (int slot = 0; slot < TriggerSlots; slot++) begin
-      named[slot] = state_d.matching[slot] && (state_d.age[slot] == AgeWidth'(latency));
-    end
-    named_slot = '0;
-    for (int slot = TriggerSlots - 1; slot >= 0; slot--) begin
-      if (named[slot]) begin
-        named_slot = TriggerSlotWidth'(slot);
-      end
-    end
-
-    if (trigger_i) begin
-      events.received = 1'b1;
-      if (!cfg_i.enable) begin
-        events.refused_off = 1'b1;
-      end else if (!(|named)) begin
-        events.refused_gone = 1'b1;
-      end else if (held_after[named_slot] || state_d.waiting) begin
-        events.refused_busy = 1'b1;
-      end else if (state_d.phase == SendIdle) begin
-        state_d.phase = SendLoad;
-        state_d.send_slot = named_slot;
-      end else begin
-        state_d.waiting   = 1'b1;
-        state_d.wait_slot = named_slot;
       end
     end
   end
@@ -317,7 +332,7 @@ module hsl_trigger_ctrl
       segment_q <= '0;
       events_o  <= '0;
     end else begin
-      ready_q <= (state_q.phase == SendRun) && !state_q.taken && !start_i && !sent_i &&
+      ready_q <= (state_q.phase == SendRun) && !state_q.taken && !start_i &&
                  lane_ready_i[state_q.lane];
       segment_q <= segment_d;
       events_o <= events;
@@ -362,7 +377,7 @@ module hsl_trigger_ctrl
       state_q.waiting |-> (state_q.phase != SendIdle) && (state_q.wait_slot != state_q.send_slot),
       clk_i, rst_ni)
   `HSL_ASSERT(StartWhenReady, start_i |-> ready_o, clk_i, rst_ni)
-  `HSL_ASSERT(SentWhenTaken, sent_i |-> state_q.taken, clk_i, rst_ni)
+  `HSL_ASSERT(SentWhenTaken, sent_i |-> state_q.taken && !state_q.sent, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(FreezeOfSentSlot,
                     state_q.freeze && active_o && (state_q.freeze_slot == state_q.send_slot),
                     clk_i, rst_ni)
@@ -373,6 +388,7 @@ module hsl_trigger_ctrl
   `HSL_ASSERT_KNOWN(OutputsKnown, {ready_o, events_o, status_o, load_o, active_o, taken_o}, clk_i,
                     rst_ni)
   `HSL_COVER(TriggerWithStart, trigger_i && slot_i.first, clk_i, rst_ni)
+  `HSL_COVER(TriggerBeforeStart, state_q.trigger && slot_i.first, clk_i, rst_ni)
   `HSL_COVER(TwoHeld, $countones(held_now) == 2, clk_i, rst_ni)
 
 endmodule

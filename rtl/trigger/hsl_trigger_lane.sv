@@ -102,13 +102,23 @@ module hsl_trigger_lane
     end
   end
 
-  // Prefetch the crossing being sent in cycles without a write
-  logic                       more;
-  logic                       ring_read;
-  logic                       queue_full;
-  logic [QueueLevelWidth-1:0] queued;
+  // Prefetch the crossing being sent in cycles without a write. The kept count is taken one
+  // cycle late to keep the input off the read decision; it is stable from the load on.
+  logic [TriggerCountWidth-1:0] kept_q;
+  logic                         more;
+  logic                         ring_read;
+  logic                         queue_full;
+  logic [  QueueLevelWidth-1:0] queued;
 
-  assign more = read_q.index < kept_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= '0;
+    end else begin
+      kept_q <= kept_i;
+    end
+  end
+
+  assign more = read_q.index < kept_q;
   assign queue_full = (read_q.level == QueueLevelWidth'(QueueWords));
   assign ring_read = active_i && !ring_write_q && more && !queue_full;
   assign queued = read_q.level - QueueLevelWidth'(read_q.pending);
@@ -131,10 +141,11 @@ module hsl_trigger_lane
       read_d = '0;
     end
 
-    // The head segment is complete when the queue is full or holds every word left.
-    // Judge it on the next state, so that the flag leaves from a flop.
-    read_d.ready = !read_d.pending &&
-                   ((read_d.level == QueueLevelWidth'(QueueWords)) || (read_d.index == kept_i));
+    // The head segment is complete when the queue is full or holds every word left. Judge it
+    // on the next state, so that the flag leaves from a flop. A read this cycle leaves a word
+    // on its way.
+    read_d.ready = !load_i && !ring_read &&
+                   ((read_d.level == QueueLevelWidth'(QueueWords)) || !more);
   end
 
   hsl_tmr_reg #(
@@ -186,9 +197,10 @@ module hsl_trigger_lane
   `HSL_ASSERT_NEVER(QueueUnderflow, pop_i && (queued == '0), clk_i, rst_ni)
   `HSL_ASSERT(QueueBounded, read_q.level <= QueueLevelWidth'(QueueWords), clk_i, rst_ni)
   `HSL_ASSERT(CountBounded, write_q.count <= TriggerCountWidth'(TriggerSlotWords), clk_i, rst_ni)
-  `HSL_ASSERT(KeptBounded, active_i |-> kept_i <= TriggerCountWidth'(TriggerSlotWords), clk_i,
+  `HSL_ASSERT(KeptBounded, active_i |-> kept_q <= TriggerCountWidth'(TriggerSlotWords), clk_i,
               rst_ni)
-  `HSL_ASSERT(ReadWithinKept, active_i |-> read_q.index <= kept_i, clk_i, rst_ni)
+  `HSL_ASSERT(ReadWithinKept, active_i |-> read_q.index <= kept_q, clk_i, rst_ni)
+  `HSL_ASSERT(KeptSteady, active_i |-> kept_q == kept_i, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(PopWhileLoading, pop_i && load_i, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(ControlKnown, {first_i, received_i, load_i, active_i, pop_i}, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {ready_o, count_o, truncated_o}, clk_i, rst_ni)
