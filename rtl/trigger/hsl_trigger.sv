@@ -77,7 +77,7 @@ module hsl_trigger
       .seu_o           (ctrl_seu)
   );
 
-  // Ring lanes, lane 8 * layer + bus
+  // Build one ring lane per bus, lane 8 * layer + bus
   for (genvar index = 0; index < TriggerLanes; index++) begin : g_lane
     localparam int unsigned Layer = index / BusesPerLayer;
     localparam int unsigned Bus = index % BusesPerLayer;
@@ -107,7 +107,7 @@ module hsl_trigger
 
   assign counts_o = kept;
 
-  // Return each read word two cycles later: take the head, then decode it
+  // Return each read word two cycles later, taking the head and then decoding it
   logic                             read_q;
   logic      [ TriggerRamWidth-1:0] code_q;
   logic      [TriggerDataWidth-1:0] corrected;
@@ -167,6 +167,23 @@ module hsl_trigger
   end
 
   assign seu_o = seu_q;
+
+`ifndef SYNTHESIS
+  // Count the reads left in the taken segment
+  logic [RawWordCountWidth-1:0] reads_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_left_q <= '0;
+    end else if (start_i) begin
+      reads_left_q <= segment_o.count - RawWordCountWidth'(read_i);
+    end else if (read_i) begin
+      reads_left_q <= reads_left_q - 1'b1;
+    end
+  end
+
+  `HSL_ASSERT_NEVER(ReadPastSegment, read_i && !start_i && (reads_left_q == '0), clk_i, rst_ni)
+`endif
 
   `HSL_ASSERT(ReadWhileTaken, read_i |-> taken || start_i, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(HandshakeKnown, {start_i, read_i, sent_i, ready_o}, clk_i, rst_ni)

@@ -83,7 +83,7 @@ module hsl_trigger_ctrl
   logic                                                                            mismatch;
   trigger_events_t                                                                 events;
 
-  // Kept counts, truncation marks and numbers of the crossings in the ring
+  // Freeze the kept counts, truncation marks and number of a crossing after its window
   logic            [TriggerSlots-1:0][    TriggerLanes-1:0][TriggerCountWidth-1:0] kept_q;
   logic            [TriggerSlots-1:0][    TriggerLanes-1:0]                        truncated_q;
   logic            [TriggerSlots-1:0][CrossingNumWidth-1:0]                        number_q;
@@ -112,7 +112,7 @@ module hsl_trigger_ctrl
     return lane;
   endfunction
 
-  // Lanes with a segment in this round and the next one
+  // Find the lanes with a segment in this round and in the next
   logic [     TriggerLanes-1:0][TriggerCountWidth-1:0] kept_send;
   logic [SegmentBoundWidth-1:0]                        round_start;
   logic [SegmentBoundWidth-1:0]                        next_round_start;
@@ -142,7 +142,7 @@ module hsl_trigger_ctrl
   assign next_lane  = (|later_in_round) ? lowest_lane(later_in_round) : lowest_lane(in_next_round);
   assign next_round = (|later_in_round) ? state_q.round : state_q.round + 1'b1;
 
-  // A lane's last segment takes the words past the last full one, or a full segment
+  // Size the offered segment
   logic offer_full;
 
   assign offer_full = in_next_round[state_q.lane] ||
@@ -229,7 +229,8 @@ module hsl_trigger_ctrl
       end
     end
 
-    // Take a resync one cycle late: every slot leaves matching and the waiting crossing is dropped
+    // Take a resync one cycle late, taking every slot out of matching and dropping the waiting
+    // crossing
     if (state_q.resync) begin
       state_d.matching = '0;
       if (state_d.waiting) begin
@@ -352,7 +353,7 @@ module hsl_trigger_ctrl
   assign lane_o = state_q.lane;
   assign taken_o = state_q.taken;
 
-  // Status
+  // Report the held crossings
   always_comb begin
     status_o.held = 2'(state_q.phase != SendIdle) + 2'(state_q.waiting);
     status_o.sending = (state_q.phase != SendIdle);

@@ -28,6 +28,8 @@ module hsl_trigger_lane
   localparam int unsigned QueuePtrWidth = $clog2(QueueWords);
   localparam int unsigned QueueLevelWidth = $clog2(QueueWords + 1);
   localparam int unsigned RingWords = TriggerSlots * TriggerSlotWords;
+  // A ring read is registered once before it enters the queue
+  localparam int unsigned ReadStages = 2;
 
   typedef struct packed {
     logic [TriggerCountWidth-1:0] count;
@@ -37,7 +39,8 @@ module hsl_trigger_lane
   typedef struct packed {
     logic [TriggerCountWidth-1:0] index;
     logic [QueueLevelWidth-1:0]   level;
-    logic                         pending;
+    logic [ReadStages-1:0]        pending;
+    logic                         pop;
     logic [QueuePtrWidth-1:0]     fill_ptr;
     logic [QueuePtrWidth-1:0]     head_ptr;
     logic                         ready;
@@ -97,8 +100,10 @@ module hsl_trigger_lane
       ring_write_data_q <= '0;
     end else begin
       ring_write_q <= keep;
-      ring_write_addr_q <= {write_slot_i, word_index};
-      ring_write_data_q <= {check, raw_i};
+      if (keep) begin
+        ring_write_addr_q <= {write_slot_i, word_index};
+        ring_write_data_q <= {check, raw_i};
+      end
     end
   end
 
@@ -121,18 +126,22 @@ module hsl_trigger_lane
   assign more = read_q.index < kept_q;
   assign queue_full = (read_q.level == QueueLevelWidth'(QueueWords));
   assign ring_read = active_i && !ring_write_q && more && !queue_full;
-  assign queued = read_q.level - QueueLevelWidth'(read_q.pending);
+  assign queued = read_q.level - QueueLevelWidth'(read_q.pending[0]) -
+                  QueueLevelWidth'(read_q.pending[1]);
 
   always_comb begin
     read_d = read_q;
 
     read_d.index = read_q.index + TriggerCountWidth'(ring_read);
-    read_d.pending = ring_read;
-    read_d.level = read_q.level + QueueLevelWidth'(ring_read) - QueueLevelWidth'(pop_i);
-    if (read_q.pending) begin
+    read_d.pending = {read_q.pending[0], ring_read};
+    if (read_q.pending[1]) begin
       read_d.fill_ptr = read_q.fill_ptr + 1'b1;
     end
-    if (pop_i) begin
+
+    // Free the popped word one cycle late, which keeps the read input off the queue state
+    read_d.pop   = pop_i;
+    read_d.level = read_q.level + QueueLevelWidth'(ring_read) - QueueLevelWidth'(read_q.pop);
+    if (read_q.pop) begin
       read_d.head_ptr = read_q.head_ptr + 1'b1;
     end
 
@@ -141,10 +150,9 @@ module hsl_trigger_lane
       read_d = '0;
     end
 
-    // The head segment is complete when the queue is full or holds every word left. Judge it
-    // on the next state, so that the flag leaves from a flop. A read this cycle leaves a word
-    // on its way.
-    read_d.ready = !load_i && !ring_read &&
+    // Flag the head segment once the queue is full or holds every word left. The flag is judged
+    // on the next state so that it leaves from a flop, and a read in flight clears it.
+    read_d.ready = !load_i && !ring_read && !read_q.pending[0] &&
                    ((read_d.level == QueueLevelWidth'(QueueWords)) || !more);
   end
 
@@ -161,7 +169,7 @@ module hsl_trigger_lane
 
   assign ready_o = read_q.ready;
 
-  // Ring, one slot of 512 words per crossing
+  // Store four crossings of the bus
   logic [TriggerAddrWidth-1:0] ring_addr;
   logic [ TriggerRamWidth-1:0] ring_rdata;
 
@@ -180,21 +188,29 @@ module hsl_trigger_lane
       .rdata_o(ring_rdata)
   );
 
-  // Prefetch queue, code words as read
-  logic [QueueWords-1:0][TriggerRamWidth-1:0] queue_q;
+  // Register the ring output, then queue the code word as read
+  logic [TriggerRamWidth-1:0]                      rdata_q;
+  logic [     QueueWords-1:0][TriggerRamWidth-1:0] queue_q;
+  logic [  QueuePtrWidth-1:0]                      head_ptr;
 
   always_ff @(posedge clk_i) begin
-    if (read_q.pending) begin
-      queue_q[read_q.fill_ptr] <= ring_rdata;
+    if (read_q.pending[0]) begin
+      rdata_q <= ring_rdata;
+    end
+    if (read_q.pending[1]) begin
+      queue_q[read_q.fill_ptr] <= rdata_q;
     end
   end
 
-  assign head_o = queue_q[read_q.head_ptr];
+  // Show the word after the one popped last cycle
+  assign head_ptr = read_q.head_ptr + QueuePtrWidth'(read_q.pop);
+  assign head_o = queue_q[head_ptr];
 
-  assign seu_o  = |mismatch;
+  assign seu_o = |mismatch;
 
   `HSL_ASSERT_NEVER(ReadAndWriteRing, ring_write_q && ring_read, clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(QueueUnderflow, pop_i && (queued == '0), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(QueueUnderflow, pop_i && (queued <= QueueLevelWidth'(read_q.pop)), clk_i,
+                    rst_ni)
   `HSL_ASSERT(QueueBounded, read_q.level <= QueueLevelWidth'(QueueWords), clk_i, rst_ni)
   `HSL_ASSERT(CountBounded, write_q.count <= TriggerCountWidth'(TriggerSlotWords), clk_i, rst_ni)
   `HSL_ASSERT(KeptBounded, active_i |-> kept_q <= TriggerCountWidth'(TriggerSlotWords), clk_i,
