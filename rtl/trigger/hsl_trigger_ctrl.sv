@@ -64,6 +64,7 @@ module hsl_trigger_ctrl
     logic [LaneIndexWidth-1:0]             lane;
     logic [RoundWidth-1:0]                 round;
     logic                                  last;
+    logic                                  ready;
     logic                                  taken;
     logic                                  sent;
     logic                                  trigger;
@@ -192,6 +193,10 @@ module hsl_trigger_ctrl
     state_d.freeze_index = state_q.slot.index;
     state_d.last = offer_last;
 
+    // Offer the segment at the lane pointer once its words are queued
+    state_d.ready = (state_q.phase == SendRun) && !state_q.taken && !start_i &&
+                    lane_ready_i[state_q.lane];
+
     // Step the readout of the crossing being sent
     case (state_q.phase)
       SendLoad: begin
@@ -307,8 +312,7 @@ module hsl_trigger_ctrl
       .mismatch_o(mismatch)
   );
 
-  // Offer the segment at the lane pointer once its words are queued
-  logic         ready_q;
+  // Describe the segment at the lane pointer
   raw_segment_t segment_q;
   raw_segment_t segment_d;
 
@@ -329,18 +333,15 @@ module hsl_trigger_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q   <= 1'b0;
       segment_q <= '0;
       events_o  <= '0;
     end else begin
-      ready_q <= (state_q.phase == SendRun) && !state_q.taken && !start_i &&
-                 lane_ready_i[state_q.lane];
       segment_q <= segment_d;
-      events_o <= events;
+      events_o  <= events;
     end
   end
 
-  assign ready_o = ready_q;
+  assign ready_o = state_q.ready;
   assign segment_o = segment_q;
 
   // Drive the lanes
