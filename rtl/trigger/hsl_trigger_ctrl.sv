@@ -169,6 +169,8 @@ module hsl_trigger_ctrl
   logic [       TriggerSlots-1:0] held_now;
   logic [       TriggerSlots-1:0] held_before;
   logic [       TriggerSlots-1:0] held_after;
+  logic                           named_held;
+  logic                           hold;
   logic                           crossing_done;
   logic [   TriggerSlotWidth-1:0] next_write_slot;
   logic [TriggerLatencyWidth-1:0] latency;
@@ -256,6 +258,9 @@ module hsl_trigger_ctrl
       end
     end
     held_before = held_slots(state_d.phase, state_d.send_slot, state_d.waiting, state_d.wait_slot);
+    named_held = |(named & held_before);
+    hold = state_q.trigger && state_q.trigger_cfg.enable && (|named) && !named_held &&
+           !state_d.waiting;
 
     if (state_q.trigger) begin
       events.received = 1'b1;
@@ -263,7 +268,7 @@ module hsl_trigger_ctrl
         events.refused_off = 1'b1;
       end else if (!(|named)) begin
         events.refused_gone = 1'b1;
-      end else if (held_before[named_slot] || state_d.waiting) begin
+      end else if (named_held || state_d.waiting) begin
         events.refused_busy = 1'b1;
       end else if (state_d.phase == SendIdle) begin
         state_d.phase = SendLoad;
@@ -279,7 +284,8 @@ module hsl_trigger_ctrl
     state_d.resync = resync_i;
 
     // Move the write slot at a start to the next slot not held, and age the others
-    held_after = held_slots(state_d.phase, state_d.send_slot, state_d.waiting, state_d.wait_slot);
+    // Ages are distinct among the slots in matching, so at most one slot is named
+    held_after = held_before | (hold ? named : '0);
     next_write_slot = state_q.write_slot + 1'b1;
     for (int step = TriggerSlots - 1; step >= 1; step--) begin
       if (!held_after[state_q.write_slot+TriggerSlotWidth'(step)]) begin
@@ -385,6 +391,7 @@ module hsl_trigger_ctrl
                     clk_i, rst_ni)
   `HSL_ASSERT(OfferHasWords, (state_q.phase == SendRun) && (|has_words) |-> in_round[state_q.lane],
               clk_i, rst_ni)
+  `HSL_ASSERT(OneSlotNamed, $onehot0(named), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(TriggerWithResync, trigger_i && resync_i, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(InputsKnown, {trigger_i, resync_i, start_i, sent_i, slot_i}, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputsKnown, {ready_o, events_o, status_o, load_o, active_o, taken_o}, clk_i,

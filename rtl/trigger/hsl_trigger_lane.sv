@@ -53,16 +53,28 @@ module hsl_trigger_lane
   logic         [                     1:0] mismatch;
 
   // Keep the first 512 words of the bus in each crossing
+  logic                                    slot_full;
+  logic         [   TriggerCountWidth-1:0] count_next;
   logic                                    keep;
   logic                                    overflow;
   logic         [TriggerWordAddrWidth-1:0] word_index;
 
-  assign keep = received_i && (first_i || (write_q.count < TriggerCountWidth'(TriggerSlotWords)));
+  // Prepare the count from the state alone, so that the word only selects it
+  assign slot_full = (write_q.count == TriggerCountWidth'(TriggerSlotWords));
+  assign count_next = write_q.count + 1'b1;
+
+  assign keep = received_i && (first_i || !slot_full);
   assign overflow = received_i && !keep;
   assign word_index = first_i ? '0 : write_q.count[TriggerWordAddrWidth-1:0];
 
   always_comb begin
-    write_d.count = (first_i ? '0 : write_q.count) + TriggerCountWidth'(keep);
+    if (first_i) begin
+      write_d.count = TriggerCountWidth'(received_i);
+    end else if (keep) begin
+      write_d.count = count_next;
+    end else begin
+      write_d.count = write_q.count;
+    end
     write_d.truncated = (!first_i && write_q.truncated) || overflow;
   end
 
