@@ -493,11 +493,39 @@ module hsl_top
   end
 
   // Triggered readout buffer
-  if (1'b1) begin : g_no_trigger
+  if (TriggerEnable) begin : g_trigger
+    hsl_trigger u_trigger (
+        .clk_i     (clk_i),
+        .rst_tmr_ni(rst_tmr_n),
+        .rst_ni    (rst_n),
+        .slot_i    (front_slot),
+        .tags_i    (crossing_tags),
+        .received_i(spy_received),
+        .raw_i     (spy_raw),
+        .trigger_i (trigger_command),
+        .resync_i  (resync_command),
+        .cfg_i     (trigger_cfg),
+        .ready_o   (raw_ready[RawSourceTrigger]),
+        .segment_o (raw_segment[RawSourceTrigger]),
+        .counts_o  (raw_counts),
+        .start_i   (raw_start[RawSourceTrigger]),
+        .read_i    (raw_read[RawSourceTrigger]),
+        .word_o    (raw_word[RawSourceTrigger]),
+        .sent_i    (raw_sent[RawSourceTrigger]),
+        .status_o  (trigger_status),
+        .events_o  (trigger_events),
+        .seu_o     (seu[12])
+    );
+  end else begin : g_no_trigger
     logic unused_trigger;
-    assign unused_trigger = ^{trigger_cfg, trigger_command, resync_command,
-                              raw_start[RawSourceTrigger], raw_read[RawSourceTrigger],
-                              raw_sent[RawSourceTrigger]};
+    assign unused_trigger = ^{
+      trigger_cfg,
+      trigger_command,
+      resync_command,
+      raw_start[RawSourceTrigger],
+      raw_read[RawSourceTrigger],
+      raw_sent[RawSourceTrigger]
+    };
     assign raw_ready[RawSourceTrigger] = 1'b0;
     assign raw_segment[RawSourceTrigger] = '0;
     assign raw_counts = '0;
@@ -507,9 +535,11 @@ module hsl_top
     assign seu[12] = 1'b0;
   end
 
-  // Spy readout is the only user of the raw words until the trigger readout is present
-  logic unused_raw_words;
-  assign unused_raw_words = ^{spy_received, spy_raw};
+  // Without either raw readout the bus taps are unused
+  if (!SpyEnable && !TriggerEnable) begin : g_no_taps
+    logic unused_taps;
+    assign unused_taps = ^{spy_received, spy_raw};
+  end
 
   // Raw segment sender, shared by the spy and trigger readouts
   if (SpyEnable || TriggerEnable) begin : g_raw
