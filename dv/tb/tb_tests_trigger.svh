@@ -96,6 +96,25 @@
     end
   endtask
 
+  // Status and the counters that stay still while a crossing is sent: received, refusals and drops
+  task automatic trigger_check_while_sending();
+    string names[6] = '{"RECEIVED", "SERVED", "REFUSED_OFF", "REFUSED_GONE", "REFUSED_BUSY", "DROPPED"};
+    int    values[$];
+    bit    acked;
+    i2c.reg_check_model(RegTriggerStatus, "TRIGGER_STATUS while a crossing is sent");
+    i2c.read(RegCntTrigReceived, 6, values, acked);
+    if (!acked || values.size() != 6) begin
+      fail("trigger counter read not acknowledged");
+      return;
+    end
+    foreach (values[index]) begin
+      if (index != 1 && values[index] != hm_reg_expect(RegCntTrigReceived + index)) begin
+        fail($sformatf("CNT_TRIG_%s reads %0d while a crossing is sent, expected %0d", names[index], values[index],
+                       hm_reg_expect(RegCntTrigReceived + index)));
+      end
+    end
+  endtask
+
   // Crossing builders
 
   // Random pixels on every bus, exactly the given number of words each
@@ -422,7 +441,7 @@
     trigger_crossing(trigger_light_crossing(), 640, 20);
     trigger_expect(2, "latency 3 with two slots rotating");
     if (hm_trig_held() != 2) fail($sformatf("%0d crossings held, expected 2", hm_trig_held()));
-    trigger_check_registers();
+    trigger_check_while_sending();
     run_random(1);
     trigger_drain(100000);
     trigger_check_registers();
