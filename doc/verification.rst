@@ -1063,6 +1063,11 @@ Triggered readout
        next real start, which names the renumbered crossing. With a full-load crossing held, a trigger with
        latency 3 in the cycle of an inserted start whose slot move takes the named slot is refused gone.
      - T4, slot move and late starts
+   * - ``trigger_truncated``
+     - An inserted crossing that a late real start at cycle 30 extends to 542 words on one bus. Its 512 first
+       words are sent with ``kept`` 512 and ``truncated`` set in every segment of that bus, under the number
+       that the late start gave.
+     - Ring truncation
    * - ``trigger_refusals``
      - A trigger with ``TRIGGER_CONTROL.enable`` clear is refused off. Triggers in four consecutive crossings of
        8 words a bus are each served. While a full-load crossing is sent and a second one waits, a trigger for

@@ -2,6 +2,7 @@
 
   localparam int TriggerCounters = 9;
   localparam int WatchdogPeriod = 960 + 16;
+  localparam int TriggerSlotWords = 512;
 
   // Trigger set-up and checks
 
@@ -405,6 +406,39 @@
     i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
   endtask
 
+  // An inserted crossing that a late start extends to 542 words on one bus: 512 kept, truncated set
+  task automatic test_trigger_truncated();
+    int handle;
+    xing_opts_t opts;
+
+    bring_up();
+    trigger_setup(1'b1, 1);
+    set_control(1'b1, 1'b1);
+    run_random(2, 960);
+    run_random(1, WatchdogPeriod + 1);
+    $display("tb: inserted crossing %0d with 542 words on layer 0 bus 6, real start at cycle 30", hm_counter());
+    handle = hm_xing_new();
+    hm_gen_clear();
+    spy_fill_bus(0, 6, 542, 40);
+    spy_pairs_off_bus(20, 6);
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 300));
+    opts = xing_defaults(960);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    opts.late_at = 30;
+    opts.late_payload = (hm_counter() + 1) & 15;
+    hits.run_crossing(handle, opts);
+    if (hm_trig_newest_kept(0, 6) != TriggerSlotWords) begin
+      fail($sformatf("the model keeps %0d words of bus 6, expected %0d", hm_trig_newest_kept(0, 6), TriggerSlotWords));
+    end
+    trigger_crossing(trigger_light_crossing(), 960, 1);
+    trigger_expect(0, "trigger for the extended crossing");
+    random_with_write(3, 960, RegControl, 1);
+    trigger_drain();
+    trigger_check_registers();
+    i2c.reg_check_model(RegCntLateStart, "CNT_LATE_START");
+  endtask
+
   // Triggers in consecutive crossings, two crossings held, the option disabled and crossings gone
   task automatic test_trigger_refusals();
     int handle;
@@ -604,6 +638,7 @@
       "trigger_spy_same": test_trigger_spy_same();
       "trigger_ring_errors": test_trigger_ring_errors();
       "trigger_reduced": test_trigger_reduced();
+      "trigger_truncated": test_trigger_truncated();
       default: found = 1'b0;
     endcase
   endtask
