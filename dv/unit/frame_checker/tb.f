@@ -8,4 +8,5 @@ dv/model/hsl_model_cluster.c
 dv/model/hsl_model_pair.c
 dv/model/hsl_model_automask.c
 dv/model/hsl_model_spy.c
+dv/model/hsl_model_trigger.c
 dv/model/hsl_model_hist.c
