@@ -1038,8 +1038,9 @@ Triggered readout
      - What it checks
      - Covers
    * - ``trigger_full_load_640``, ``trigger_full_load_960``
-     - Twelve crossings with 512 words on every bus and about 500 passing stubs each, at 640 and at 960-cycle
-       spacing, with ``IDLE_CLOSE`` 8. A trigger in crossing 2 names crossing 1. The testbench counts the
+     - Twelve crossings with 512 words on every bus and 504 passing stubs each, at 640 and at 960-cycle
+       spacing, with ``IDLE_CLOSE`` 8. Each bus is filled up with out-of-time blocks of pixels that form one wide
+       cluster each, so that no store overflows and every stub frame is full. A trigger in crossing 2 names crossing 1. The testbench counts the
        trigger segments of each spacing from crossing 3 on and reports them against the specified rate (three
        at 640 and about 17 at 960), and fails below half of it. Every trailer must leave within 700 cycles.
        The rest of the crossing is then sent on an idle link and checked word by word.

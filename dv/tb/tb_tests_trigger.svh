@@ -128,11 +128,15 @@
   endfunction
 
   // A full-load crossing that also passes about 500 stubs: two in-time pairs per column in regions 0 to 3,
-  // then random pixels up to 512 words on every bus
+  // then every bus filled to 512 words with out-of-time blocks in the rows that the pairs leave free. Each
+  // block is one wide cluster, so the stores never overflow and the stub frame stays full.
   function automatic int trigger_loaded_crossing(input int index);
     int handle;
+    int words[NumLanes];
+    int free_rows[$];
     handle = hm_xing_new();
     hm_gen_clear();
+    foreach (words[lane]) words[lane] = 0;
     for (int col = 2; col < 254; col++) begin
       for (int pair = 0; pair < 2; pair++) begin
         int row;
@@ -140,9 +144,21 @@
         hm_gen_pixel(0, col, row, 20, 6);
         hm_gen_pixel(1, col, row, 20, 6);
         hm_gen_pixel(1, col, row + 2, 23, 6);
+        words[col / 64]++;
+        words[BusesPerLayer + col / 64] += 2;
       end
     end
-    void'(gen_keep(handle, 0, 0, 0, 0, 0, 512, 512));
+    for (int row = 250; row < 256; row++) free_rows.push_back(row);
+    for (int row = 122; row < 128; row++) free_rows.push_back(row);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      foreach (free_rows[position]) begin
+        for (int col = 0; col < 64 && words[lane] < 512; col++) begin
+          hm_gen_pixel(lane / BusesPerLayer, (lane % BusesPerLayer) * 64 + col, free_rows[position], 200, 5);
+          words[lane]++;
+        end
+      end
+    end
+    void'(gen_keep(handle, 0, 0, 0, 0, 0, 0, 512));
     return handle;
   endfunction
 
