@@ -1040,10 +1040,11 @@ Triggered readout
    * - ``trigger_full_load_640``, ``trigger_full_load_960``
      - Twelve crossings with 512 words on every bus and 504 passing stubs each, at 640 and at 960-cycle
        spacing, with ``IDLE_CLOSE`` 8. Each bus is filled up with out-of-time blocks of pixels that form one wide
-       cluster each, so that no store overflows and every stub frame is full. A trigger in crossing 2 names crossing 1. The testbench counts the
-       trigger segments of each spacing from crossing 3 on and reports them against the specified rate (three
-       at 640 and about 17 at 960), and fails below half of it. Every trailer must leave within 700 cycles.
-       The rest of the crossing is then sent on an idle link and checked word by word.
+       cluster each, so that no store overflows and every stub frame is full. Triggers in crossings 2, 3 and 4
+       name the crossing before: the first is sent, the second waits and the third is refused busy. The
+       testbench counts the trigger segments of each spacing from crossing 3 on and reports them against the
+       specified rate (three at 640 and about 17 at 960), and fails below half of it. Every trailer must leave
+       within 700 cycles. Both held crossings are then sent on an idle link and checked word by word.
      - T2, T5, trigger rate, latency with triggers
    * - ``trigger_resync_held``
      - A full-load crossing is sent while a second crossing waits, and a resync comes in the next crossing.

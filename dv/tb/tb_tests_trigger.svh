@@ -206,8 +206,8 @@
     i2c.reg_write(RegBendWindow, 1);
     trigger_setup(1'b1, 1);
 
-    $display("tb: %0d full-load crossings at %0d-cycle spacing, trigger in crossing 2 for crossing 1", crossings,
-             spacing);
+    $display("tb: %0d full-load crossings at %0d-cycle spacing, triggers in crossings 2 to 4 for the crossing before",
+             crossings, spacing);
     for (int index = 0; index < crossings; index++) begin
       int handle;
       int segments_start;
@@ -217,9 +217,11 @@
         hm_latency_clear();
       end
       segments_start = hm_trig_segments_seen();
-      trigger_crossing(handle, spacing, index == 2 ? 20 : -1);
+      trigger_crossing(handle, spacing, index >= 2 && index <= 4 ? 20 : -1);
       if (index >= 3) per_spacing.push_back(hm_trig_segments_seen() - segments_start);
       if (index == 2) trigger_expect(0, "trigger under full load");
+      if (index == 3) trigger_expect(0, "second trigger under full load, waiting");
+      if (index == 4) trigger_expect(3, "third trigger under full load, beyond the sustained rate");
     end
 
     // Report the segments per spacing while the full load lasted
@@ -243,7 +245,7 @@
     // Send the rest of the crossing on an idle link, every word still against the model
     trigger_drain(200000);
     trigger_check_registers();
-    if (hm_trig_served_seen() != 1) fail("the triggered crossing was not served");
+    if (hm_trig_served_seen() != 2) fail($sformatf("%0d triggered crossings served, expected 2", hm_trig_served_seen()));
   endtask
 
   // Resync while one crossing is sent and another waits, then crossings that reuse the free slots
