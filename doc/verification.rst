@@ -1081,6 +1081,11 @@ Triggered readout
        reset, the command ignored. Trigger registers and counters read their reset values, and after the
        restart a trigger in the first crossing is refused gone and one in the second is served.
      - Reset during readout
+   * - ``trigger_stop_run``
+     - ``CONTROL.run_enable`` cleared while a full-load crossing is sent. The readout goes on to its last
+       segment, and a trigger command while stopped is ignored and counts nowhere. After the restart a trigger
+       is served, and ``CONTROL.clear_counters`` sets the trigger counters to zero.
+     - Stop during readout, counter clear
    * - ``trigger_spy_same``
      - One crossing with 300 words on the spied bus is captured by the spy and triggered. Both are sent in
        full, each in its own segments, and both sets of counters match.

@@ -560,6 +560,40 @@
     trigger_check_registers();
   endtask
 
+  // Run enable cleared during a readout: the readout goes on and trigger commands are ignored. Then a
+  // counter clear.
+  task automatic test_trigger_stop_run();
+    int handle;
+
+    bring_up();
+    trigger_setup(1'b1, 1);
+    run_random(1);
+    handle = gen_crossing(60, 20, 20, 6, 0, 512, 512);
+    hits.run_crossing(handle, xing_defaults(640));
+    trigger_crossing(trigger_light_crossing(), 640, 20);
+    trigger_expect(0, "full-load crossing held");
+    sb.drain();
+    if (!hm_trig_sending()) fail("the triggered crossing was sent before the stop, so the case is weak");
+    $display("tb: run enable cleared with %0d segments left", hm_trig_sending_segments_left());
+    set_control(1'b0, 1'b0);
+    fcmd.trigger();
+    trigger_expect(4, "trigger while stopped");
+    trigger_wait();
+    trigger_check_registers();
+
+    $display("tb: run again, one more trigger, then clear the counters");
+    set_control(1'b1, 1'b0);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
+    run_random(1);
+    trigger_crossing(trigger_light_crossing(), 640, 5);
+    trigger_expect(0, "trigger after the restart");
+    run_random(1);
+    trigger_drain();
+    trigger_check_registers();
+    set_control(1'b1, 1'b0, 1'b0, 1'b1);
+    trigger_check_registers();
+  endtask
+
   // A spy capture and a trigger of the same crossing, both sent in full
   task automatic test_trigger_spy_same();
     int handle;
@@ -657,6 +691,7 @@
       "trigger_ring_errors": test_trigger_ring_errors();
       "trigger_reduced": test_trigger_reduced();
       "trigger_truncated": test_trigger_truncated();
+      "trigger_stop_run": test_trigger_stop_run();
       default: found = 1'b0;
     endcase
   endtask
