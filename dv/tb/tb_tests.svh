@@ -961,6 +961,7 @@
   `include "tb_tests_edge.svh"
   `include "tb_tests_offsets.svh"
   `include "tb_tests_registers.svh"
+  `include "tb_tests_timing.svh"
   `include "tb_tests_trigger.svh"
 
   task automatic run_test(input string name);
@@ -1001,6 +1002,7 @@
         if (!found) run_edge_test(name, found);
         if (!found) run_offset_test(name, found);
         if (!found) run_register_test(name, found);
+        if (!found) run_timing_test(name, found);
         if (!found) run_trigger_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
