@@ -3,11 +3,11 @@
 module hsl_first_stub_monitor
   import hsl_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input front_slot_t          slot_i,
-    input logic                 stub_valid_i,
-    input logic [SlotWidth-1:0] frame_slot_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input front_slot_t                 slot_i,
+    input logic                        stub_valid_i,
+    input logic        [SlotWidth-1:0] frame_slot_i
 );
 
   longint unsigned cycle;
@@ -47,8 +47,9 @@ module hsl_first_stub_monitor
     if (crossings == 0) begin
       $display("first stub: no crossing offered a stub");
     end else begin
-      $display("first stub: earliest %0d cycles after the last cycle of its window, over %0d crossings",
-               earliest, crossings);
+      $display(
+          "first stub: earliest %0d cycles after the last cycle of its window, over %0d crossings",
+          earliest, crossings);
     end
   end
 
