@@ -453,7 +453,8 @@
     foreach (valid[command]) begin
       for (int bit_index = 0; bit_index < 8; bit_index++) words.push_back(valid[command] ^ (8'd1 << bit_index));
     end
-    words.push_back(fcmd_word(3'b001, 0));
+    // Type 3'b001 is the trigger command when the trigger option is present
+    if (!TriggerEnable) words.push_back(fcmd_word(3'b001, 0));
     words.push_back(fcmd_word(3'b010, 0));
     words.push_back(fcmd_word(3'b100, 0));
     words.push_back(fcmd_word(FcmdResync, 4'd3));

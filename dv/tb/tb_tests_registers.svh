@@ -127,7 +127,7 @@
 
     // Send one invalid fast command per cycle
     $display("tb: %0d invalid fast commands", InvalidWords);
-    for (int index = 0; index < InvalidWords; index++) invalid.push_back(fcmd_word(3'b001, 4'd0));
+    for (int index = 0; index < InvalidWords; index++) invalid.push_back(fcmd_word(3'b010, 4'd0));
     fcmd.send(invalid, 1'b1);
     i2c.reg_check_model(RegCntFcmdInvalid, "CNT_FCMD_INVALID");
 
