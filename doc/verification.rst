@@ -1668,6 +1668,12 @@ unit.
        ``unit/correlation_abort`` and ``unit/correlation_abort_timing`` still pass in both with its change to
        their shared bench. The full suite was not rerun.
      - ``make test`` and ``make test-verilator``, with ``TESTS`` naming the tests
+   * - The twelve ``trigger_*`` top-level tests on the design with the triggered readout buffer, with
+       ``fcmd_invalid``, ``counter_saturation`` and ``unit/frame_checker``, whose benches the trigger model
+       changed
+     - All pass in the simulator. The eleven cases other than ``trigger_stop_run`` also pass with a second
+       seed each. They were not run in Verilator, and the full suite was not rerun.
+     - ``make test`` with ``TESTS`` naming the tests
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
@@ -1675,6 +1681,33 @@ unit.
      - 66 rows: 61 killed and 5 survivors proved equivalent by proofs run outside CI
        (``dv/mutants/eqy/prove.sh``), none waived
      - ``make mutants``
+
+Trigger rate
+~~~~~~~~~~~~
+
+``trigger_full_load_640`` and ``trigger_full_load_960`` count the trigger segments sent in each of nine
+full-load spacings while one triggered crossing is sent beside 504-stub frames.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Spacing
+     - Segments per spacing
+     - Specified
+     - Worst latency
+   * - 640 cycles
+     - 2 in every spacing
+     - three
+     - 614 cycles
+   * - 960 cycles
+     - 15 in every spacing
+     - about 17
+     - 614 cycles
+
+At 640 cycles the stub frame ends about 614 cycles after the last hit, which leaves about 27 cycles before the
+next window end for a segment to start, so two segments leave per spacing against the three that the
+specification estimates. A full-load crossing then takes 256 spacings to send.
 
 Latency
 ~~~~~~~
