@@ -594,6 +594,41 @@
     trigger_check_registers();
   endtask
 
+  // Random crossings with triggers at random cycles and latencies, resyncs and triggers while stopped
+  task automatic test_trigger_random();
+    int crossings;
+    int outcomes[6];
+    if (!$value$plusargs("crossings=%d", crossings)) crossings = 24;
+    bring_up();
+    trigger_setup(1'b1, 1);
+    foreach (outcomes[index]) outcomes[index] = 0;
+    for (int index = 0; index < crossings; index++) begin
+      int handle;
+      xing_opts_t opts;
+      if (hm_gen_random(6) == 0) begin
+        int latency;
+        latency = hm_gen_random(4);
+        i2c.reg_write(RegTriggerLatency, latency);
+        $display("tb: crossing %0d: latency %0d", index, latency);
+      end
+      handle = gen_crossing(20 + hm_gen_random(60), hm_gen_random(20), hm_gen_random(20), hm_gen_random(4),
+                            hm_gen_random(200), hm_gen_random(4) == 0 ? 100 + hm_gen_random(300) : 0,
+                            300 + hm_gen_random(200));
+      opts = xing_defaults(640 + hm_gen_random(360));
+      if (hm_gen_random(3) != 0) opts.trigger_at = 1 + hm_gen_random(500);
+      if (hm_gen_random(4) == 0) opts.trigger2_at = 520 + hm_gen_random(100);
+      if (hm_gen_random(10) == 0) opts.resync_at = 100 + hm_gen_random(400);
+      hits.run_crossing(handle, opts);
+      while (trigger_outcomes.size() > 0) outcomes[trigger_outcomes.pop_front()]++;
+    end
+    $display("tb: random triggers: %0d held, %0d refused off, %0d gone, %0d busy", outcomes[0], outcomes[1],
+             outcomes[2], outcomes[3]);
+    run_random(1);
+    trigger_drain(200000);
+    trigger_check_registers();
+    i2c.reg_check_model(RegCntFrames, "CNT_FRAMES");
+  endtask
+
   // A spy capture and a trigger of the same crossing, both sent in full
   task automatic test_trigger_spy_same();
     int handle;
@@ -692,6 +727,7 @@
       "trigger_reduced": test_trigger_reduced();
       "trigger_truncated": test_trigger_truncated();
       "trigger_stop_run": test_trigger_stop_run();
+      "trigger_random": test_trigger_random();
       default: found = 1'b0;
     endcase
   endtask
