@@ -1110,6 +1110,11 @@ Triggered readout
        segment, and a trigger command while stopped is ignored and counts nowhere. After the restart a trigger
        is served, and ``CONTROL.clear_counters`` sets the trigger counters to zero.
      - Stop during readout, counter clear
+   * - ``trigger_random``
+     - 24 random crossings at spacings of 640 to 999 cycles, with a trigger at a random cycle in two of three,
+       a second one late in the window in one of four, a resync in one of ten and a new latency from 0 to 3
+       now and then. Every segment, the outcome of every trigger and the counters against the model.
+     - Trigger resolution under random timing
    * - ``trigger_spy_same``
      - One crossing with 300 words on the spied bus is captured by the spy and triggered. Both are sent in
        full, each in its own segments, and both sets of counters match.
@@ -1668,11 +1673,11 @@ unit.
        ``unit/correlation_abort`` and ``unit/correlation_abort_timing`` still pass in both with its change to
        their shared bench. The full suite was not rerun.
      - ``make test`` and ``make test-verilator``, with ``TESTS`` naming the tests
-   * - The twelve ``trigger_*`` top-level tests on the design with the triggered readout buffer, with
+   * - The thirteen ``trigger_*`` top-level tests on the design with the triggered readout buffer, with
        ``fcmd_invalid``, ``counter_saturation`` and ``unit/frame_checker``, whose benches the trigger model
        changed
-     - All pass in the simulator. The eleven cases other than ``trigger_stop_run`` also pass with a second
-       seed each. They were not run in Verilator, and the full suite was not rerun.
+     - All pass in the simulator. The eleven cases other than ``trigger_stop_run`` and ``trigger_random``
+       also pass with a second seed each. They were not run in Verilator, and the full suite was not rerun.
      - ``make test`` with ``TESTS`` naming the tests
    * - Proofs
      - 14 of 14 passed
