@@ -58,10 +58,13 @@ rtl/back/hsl_packer.sv
 rtl/back/hsl_stub_slice.sv
 rtl/back/hsl_packer_stage.sv
 rtl/back/hsl_spy.sv
-rtl/back/hsl_spy_sender.sv
+rtl/back/hsl_raw_sender.sv
 rtl/back/hsl_table.sv
 rtl/back/hsl_table_ctrl.sv
 rtl/back/hsl_table_lane.sv
+rtl/trigger/hsl_trigger_lane.sv
+rtl/trigger/hsl_trigger_ctrl.sv
+rtl/trigger/hsl_trigger.sv
 rtl/ctrl/hsl_counter_bank.sv
 rtl/ctrl/hsl_i2c_filter.sv
 rtl/ctrl/hsl_i2c_target.sv
