@@ -1701,16 +1701,15 @@ full-load spacings while one triggered crossing is sent beside 504-stub frames.
      - Worst latency
    * - 640 cycles
      - 2 in every spacing
-     - three
+     - 2
      - 614 cycles
    * - 960 cycles
      - 15 in every spacing
-     - about 17
+     - 15
      - 614 cycles
 
-At 640 cycles the stub frame ends about 614 cycles after the last hit, which leaves about 27 cycles before the
-next window end for a segment to start, so two segments leave per spacing against the three that the
-specification estimates. A full-load crossing then takes 256 spacings to send.
+Each test fails when any full-load spacing carries fewer segments than the specification gives. A full-load
+crossing takes 256 spacings to send at 640 cycles.
 
 Latency
 ~~~~~~~

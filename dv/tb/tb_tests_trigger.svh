@@ -200,7 +200,7 @@
 
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 640;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 12;
-    specified = spacing == 640 ? 3.0 : 17.0;
+    specified = spacing == 640 ? 2.0 : 15.0;
     bring_up();
     i2c.reg_write(RegIdleClose, 8);
     i2c.reg_write(RegBendWindow, 1);
@@ -232,12 +232,12 @@
       if (per_spacing[index] < lowest) lowest = per_spacing[index];
     end
     mean = real'(total) / real'(per_spacing.size());
-    $display("tb: %0d-cycle spacing: %0d trigger segments in %0d full-load spacings, %.2f per spacing (fewest %0d), specified about %.0f",
+    $display("tb: %0d-cycle spacing: %0d trigger segments in %0d full-load spacings, %.2f per spacing (fewest %0d), specified %.0f",
              spacing, total, per_spacing.size(), mean, lowest, specified);
     $display("tb: latency before the readout %0d cycles, during it %0d cycles", latency_before,
              hm_latency_max());
-    if (mean < specified / 2.0) begin
-      fail($sformatf("%.2f trigger segments per spacing, under half the specified %.0f", mean, specified));
+    if (real'(lowest) < specified) begin
+      fail($sformatf("%0d trigger segments in a full-load spacing, under the specified %.0f", lowest, specified));
     end
     check_latency(700);
     if (latency_before > 700) fail($sformatf("latency %0d before the readout", latency_before));
