@@ -2,7 +2,8 @@ Acceptance table, stub packer and framer
 ========================================
 
 This note describes how the back end of the chain is built: the acceptance table (``hsl_table`` with eight
-``hsl_table_lane`` instances and one ``hsl_table_ctrl``), the stub packer (``hsl_packer``) and the framer (``hsl_framer``). What you see
+``hsl_table_lane`` instances and one ``hsl_table_ctrl``), the stub packer (``hsl_packer``), the framer (``hsl_framer``), the
+spy readout, the raw segment sender and the triggered readout buffer. What you see
 at the chip ports is specified in the interface specification. This note adds the internal behaviour that you
 need when you integrate, debug or extend these units.
 
@@ -241,16 +242,59 @@ last, which is free exactly when fewer than two captures are held, because captu
 window's last slot the capture's record (crossing number, bus, word count and dropped count) is stored with the
 half. The half states, the records and the capture counters are triplicated.
 
-``hsl_spy_sender`` sends one segment per grant. Its sequencer issues the header, up to 16 buffer reads, the
-trailer header and the two body words, one per cycle. The words pass through two register stages, in which the
-buffer output is decoded, so a granted segment leaves without gaps three cycles after the grant. The CRC is
-taken over the words as they leave, and the CRC half of the last word is formed from it combinationally on the
-way out. After the last segment of a capture the sender frees its half and turns to the other one.
+``hsl_spy`` offers each segment of a held capture to the shared raw segment sender and answers its reads from
+the half being sent, each word two cycles after the read, decoded and with its error flags. It frees a half
+after the last segment of its capture has been sent.
 
-The framer grants a segment only in its idle state and only when neither a stub nor an end record is waiting,
-which gives stub frames priority. In its spy state it passes the sender's words to the output register and
-returns to idle after the last one. A stub frame that becomes ready during a segment therefore waits at most 23
-cycles. Spy words bypass the framer's CRC and do not count as frames.
+Raw segment sender
+------------------
+
+``hsl_raw_sender`` sends the segments of the spy and of the trigger buffer, one segment per grant. Each source
+offers a segment descriptor (frame type, crossing number, layer and bus, segment index, word count, the 16-bit
+field of its trailer body and its flags) and returns every hit word two cycles after the sender reads it. When
+both sources are ready the one that did not send the last segment goes first, and the spy goes first after
+reset. The sequencer issues the header, up to 16 reads, the eight count words of a trigger crossing's last
+segment, the trailer header and the two body words, one per cycle, and reads the first hit word with the header
+so that it returns in time for its slot. The CRC is taken over the words as they leave, and the CRC half of the
+last word is formed from it on the way out. Single errors are counted by the source, and a double error sets
+the segment's flag.
+
+The framer grants a segment only in its idle state, only when neither a stub nor an end record is waiting and
+only while no crossing whose window has ended still waits for its stub frame, which gives stub frames priority
+and keeps raw segments off the latency path. It notes the crossings in that state in a triplicated mask, one
+bit per crossing slot, set from the window's last slot and cleared by the last word of the crossing's frame. In
+its raw state the framer passes the sender's words to the output register and returns to idle after the last
+one. A segment that is in progress at a window end ends at most 28 words later, and an assertion checks that
+no stub of that crossing is offered before then. Raw words bypass the framer's CRC and do not count as frames.
+
+Triggered readout buffer
+------------------------
+
+``hsl_trigger`` holds 16 ring lanes (``hsl_trigger_lane``), one per bus, and the slot and readout control
+(``hsl_trigger_ctrl``). It takes the same raw words and received flags as the spy, one cycle after the slot
+view, and the trigger and resync pulses of crossing control two cycles after their decode, in the cycle in
+which a start decoded in the same cycle shows in the slot view. The control registers both pulses once more
+and applies them in this order: the release after a segment end, the resync, the trigger, then any start in
+that cycle. A start that shows in the cycle of the trigger pulse has therefore moved the write slot and aged
+every slot before the trigger is resolved, and a start one cycle after the pulse comes after it.
+
+Each lane counts the words of its bus in the current window, keeps the first 512 and writes each kept word
+with its SECDED code into its ring at ``{write slot, word index}``, one register stage after the received
+flag, so a word sampled from the pins at edge ``t`` is written at edge ``t + 4``. A lane reads its ring only
+in cycles without a write, for the crossing being sent, one word per cycle into a prefetch queue of 16 words
+through a register on the RAM output. The queue flags its head segment ready once it holds 16 words or every
+word left of the lane. The unit returns a word of the lane being sent two cycles after each read, decoded, with
+its error flags.
+
+The control keeps, for every slot, a matching bit and an age in crossing starts, which stops one past the
+largest latency. A start moves the write slot to the next slot that is not held, sets its age to zero and its
+matching bit, and ages the other slots. A trigger names the matching slot whose age equals the latency, so at
+most one slot can be named. At the window's last slot the control freezes the kept counts and truncation marks
+of all 16 lanes and the crossing number from its tag into the slot's record, which a held crossing keeps until
+its release. The readout steps through rounds and lanes as the specification gives and offers the segment at
+the lane pointer once that lane's queue is ready. A resync clears every matching bit and drops a waiting
+crossing. The assertions check that the slot being written is never held, that at most two crossings are held
+and that reads stay within the taken segment.
 
 Triplicated state
 -----------------
@@ -269,10 +313,17 @@ Triplicated state
        admitted plus one, truncated and dropped counts
    * - Framer
      - frame state, slot and body word index, record-arrived bits of every slot
+   * - Framer
+     - crossings whose window has ended and whose stub frame has not been sent
    * - Spy
      - front slot copy, sampling decision of each slot, half states, next half, capture flag, half, layer,
-       bus, word and dropped counts, capture records, sender state, half, segment, word index and segment
-       counts
+       bus, word and dropped counts, capture records, segment being sent and its word index
+   * - Raw segment sender
+     - sequencer state, source, source that sent last, words left and count word index
+   * - Trigger buffer
+     - slot view copy, freeze request, write slot, matching bits and ages of the slots, readout phase,
+       crossing being sent and waiting, lane pointer, round, segment offer, taken and sent flags, each lane's
+       write count and truncation mark, read index, queue level and pointers
 
 The stub and end-record queues inside the lanes and the packer (``hsl_fifo``) keep their pointers and count in
 a triplicated register, and their entries are plain flops.
