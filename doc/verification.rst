@@ -1263,6 +1263,14 @@ against the same C model where it covers the unit, or against a model of their o
      - Stub packer under backpressure, framer, and the testbench's own frame checker
    * - ``spy_readout``, ``histogram``
      - Spy capture and segments, histogram bins
+   * - ``trigger_readout``
+     - Triggered readout buffer against a model of its own, with the testbench as segment sender (random
+       start delays and gaps between reads). It checks the slot each crossing takes, triggers at every
+       latency and in the cycle of an inserted start, two crossings held and a third refused, a slot taken
+       by the start in the trigger cycle, a resync while one crossing is sent and one waits, a reset in
+       mid-readout followed by a start in the first cycle, crossings with no word and with over 512 words on
+       a bus, planted single and double ring errors, and random traffic. Every descriptor, word, count
+       word, event count and the status are compared.
    * - ``slow_ctrl``, ``slow_counters``
      - I2C target, register bank and counters
    * - ``counter_clear_events``
