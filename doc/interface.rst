@@ -764,7 +764,7 @@ A trigger is resolved in the cycle in which it is decoded, by the first rule of 
      - Outcome
    * - ``TRIGGER_CONTROL.enable`` is clear
      - Refused, ``CNT_TRIG_REFUSED_OFF`` increments.
-   * - The named crossing is not in the ring: fewer than ``TRIGGER_LATENCY`` starts have been counted since
+   * - The named crossing is not in the ring: ``TRIGGER_LATENCY`` or fewer starts have been counted since
        the last reset or resync, or a later crossing has taken its slot, by a start in the same cycle
        included
      - Refused, ``CNT_TRIG_REFUSED_GONE`` increments.

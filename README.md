@@ -9,7 +9,8 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
  hit buses 2 x 8 ─> intake ─> mask ─> time corr ─> clusterers ─┬─> top store ────┐
  (one word per bus per cycle, never stalled)        16 + merge  │                 ├─> correlator ─> table ─> packer ─> framer ─> 32-bit words
                                                                 └─> bottom store ─┘    8 lanes      2 copies  1,024 stubs
- fast commands ─> crossing control (numbers, window, watchdog, resync, swap)  ─> every unit
+ hit buses ─> spy capture, trigger rings (16 x 4 crossings) ─> raw segment sender ─> framer (between stub frames)
+ fast commands ─> crossing control (numbers, window, watchdog, resync, swap, trigger) ─> every unit
  I2C ─> slow control (triplicated registers, counters, mask and table access) ─> every unit
 ```
 
@@ -34,14 +35,20 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 - Raw-hit spy readout of one bus in one crossing of 2^k, sent between stub frames in segments with their own
   CRC (build option).
 - Occupancy histograms with a 16-bit saturating bin per column per layer, read over I2C (build option).
+- Triggered readout buffer: the raw words of the last four crossings of every bus in a SECDED ring per bus, and
+  a trigger fast command that sends one earlier crossing in full as raw segments, with at most two crossings
+  held and every refused or dropped trigger counted (build option).
+- Raw segments of the spy and the trigger buffer share one sender and start only where they cannot delay a
+  stub frame.
 - Triplicated configuration registers, state machines, crossing sequencers, queue pointers and credit
   counters, a triplicated reset synchronizer, and SEU and SECDED counters.
 
 ## Release
 
-This is release 1.0 of the block, and the `VERSION` register reads `0x0100`. It contains every feature above.
-`rtl/hsl_default.f` builds it with the spy readout, the time-walk correction and the histograms, and
-`rtl/hsl_reduced.f` without them. Every figure under Measured results was measured on this RTL, and no test
+The main branch holds release 1.0 of the block with the triggered readout buffer added after it, and the
+`VERSION` register reads `0x0100` until the next release. `rtl/hsl_default.f` builds it with the spy readout,
+the time-walk correction, the histograms and the triggered readout buffer, and `rtl/hsl_reduced.f` without
+them. Every figure under Measured results was measured on this RTL, and no test
 shows a frame that differs from the model's without an error flag, or a hang. The release misses two of the
 specification's targets, the trailer latency with dense boundary columns and the area budget. Known issues
 lists them with every check that was skipped, waived or missed.
@@ -54,7 +61,7 @@ lists them with every check that was skipped, waived or missed.
 | Front end | `doc/front_end.rst` | Design note of crossing control, intake, masking, time correction and histograms |
 | Clusterer design note | `doc/clusterer.rst` | Design note of the clusterers and boundary mergers |
 | Cluster stores and stub correlator | `doc/correlator.rst` | Design note of the stores and correlator lanes |
-| Acceptance table, stub packer and framer | `doc/table_and_frame.rst` | Design note of the table, packer, framer and spy readout |
+| Acceptance table, stub packer and framer | `doc/table_and_frame.rst` | Design note of the table, packer, framer, spy readout, raw segment sender and triggered readout buffer |
 | Slow control | `doc/slow_control.rst` | Design note of the I2C target, registers and counters |
 | Layout by units | `doc/layout.rst` | Layout units, their budgets and the layout result of every unit |
 | Verification plan | `doc/verification.rst` | Test plan, testbench and results |
