@@ -116,9 +116,12 @@ Each counter adds its event increment from the cycle before and saturates at 65,
 registers ``events_i`` first. A clear request zeroes every counter and drops the events of its own
 cycle, and events from the next cycle on are counted. Counters are data and are not triplicated.
 
-The read decoder knows four counter pages of 16 addresses: ``PageRejects`` (0x080x), ``PageControl``
-(0x081x), ``PageMemory`` (0x082x, the SRAM error counters and ``CNT_CLUSTER_TABLE_FULL``) and
-``PageAutomaskSpy`` (0x083x, the auto-mask counters in the lower half and the spy counters in the upper half).
+The read decoder knows five counter pages of 16 addresses: ``PageRejects`` (0x080x), ``PageControl``
+(0x081x), ``PageMemory`` (0x082x, the SRAM error counters and ``CNT_CLUSTER_TABLE_FULL``),
+``PageAutomaskSpy`` (0x083x, the auto-mask counters in the lower half and the spy counters in the upper half)
+and ``PageTrigger`` (0x084x, the nine counters of the triggered readout buffer in the order of
+``trigger_events_t``). With the trigger option absent the events of that page stay zero, so its counters read
+zero.
 
 Protection
 ----------
