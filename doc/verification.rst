@@ -883,7 +883,8 @@ SRAM errors and stub buffer
      - Two flipped bits in each of many words of every kind of SRAM (mask, fragment stores, edge-column stores,
        body queues, cluster stores, table banks, stub buffer, spy buffer), an eighth of the flips each, during
        ten crossings with the spy on, checked by the rule of `Random double flips`_. ``make sram-flips-full``
-       runs 200 crossings outside CI.
+       runs 200 crossings outside CI. The trigger rings are left out, because this test sends no trigger and
+       their words are read only for a triggered crossing. ``trigger_ring_errors`` plants their errors.
      - No silent corruption from a double flip
    * - ``store_double_uncounted``
      - A double flip in the store word of a top cluster at the right edge of region 3, with bottoms in regions

@@ -238,6 +238,7 @@
     int           value;
     int           counted[FlipKinds];
     int           detected;
+    int           skipped_rings;
     string        kind_names[FlipKinds] = '{"mask", "fragment store", "cluster store", "table",
                                             "stub buffer", "body queue", "edge store", "spy buffer"};
     int           double_addrs[FlipKinds] = '{RegCntMaskDouble, RegCntFragDouble, RegCntStoreDouble,
@@ -257,13 +258,19 @@
     if (!$value$plusargs("flips=%d", count)) count = 300;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 10;
 
-    // Sort the RAMs by kind, so that every kind gets an eighth of the flips
+    // Sort the RAMs by kind, so that every kind gets an eighth of the flips. The trigger rings are
+    // read only for a triggered crossing, which this test sends none of; trigger_ring_errors plants
+    // their errors instead.
     foreach (ram_paths[index]) begin
       int depth;
       int width;
       int kind;
       string path;
       void'($sscanf(ram_paths[index], "%d x %d %s", depth, width, path));
+      if (contains(path, "u_trigger.")) begin
+        skipped_rings++;
+        continue;
+      end
       kind = sram_kind(path);
       if (kind < 0) begin
         fail($sformatf("RAM %s is of no known kind", path));
@@ -278,6 +285,7 @@
       depths.push_back(depth);
       widths.push_back(width);
     end
+    $display("tb: %0d trigger ring RAMs left out", skipped_rings);
     foreach (by_kind[kind]) begin
       $display("tb: %0d %s RAMs", by_kind[kind].size(), kind_names[kind]);
       if (by_kind[kind].size() == 0) fail($sformatf("no %s RAM registered", kind_names[kind]));

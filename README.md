@@ -168,6 +168,9 @@ is in Layout by units under Results, and the results by test in the Verification
   the stage that was hit. In its long run none of the 88 body-queue flips was detected (`CNT_QUEUE_DOUBLE`
   stayed at zero), so double errors in body-queue words are shown only by `top/body_queue_errors`, which
   plants them in words that wait in the queue.
+- `top/sram_double_flips` and `make sram-flips-full` flip no word of the trigger rings, because they send no
+  trigger. Single and double errors in ring words are shown only by `top/trigger_ring_errors` and
+  `unit/trigger_readout`, which plant them in the words of a triggered crossing.
 - Some cases have no test: those listed under Not covered in the Verification plan. Among them are I2C with
   the unequal SCL phases of fast mode plus, which the specification does not state (`top/i2c_fast_plus` runs
   1 MHz with equal phases), and the exact cycle in which a register write takes effect, which the
