@@ -712,9 +712,8 @@ The buffer has two halves of 512 words, and each capture takes one half, half 0 
 reset and then the halves in turn. Kept word ``k`` of a capture (from 0) is written to word ``k`` of its half.
 A word sampled from the spied bus at clock edge ``t`` is written into the buffer at edge ``t + 4``. The last
 write of a capture is therefore at most four edges after the last edge of its window, and no word of the capture
-is written again until the half has been freed. The words of a segment are read in order, one per cycle, the
-first at the edge before the one that puts the segment header on ``out_data_o``, so each word is read two edges
-before it appears there. A word is never read before its window has closed.
+is written again until the half has been freed. The words of a segment are read in order, one per cycle, each
+three edges before it appears on ``out_data_o``. A word is never read before its window has closed.
 
 Clearing ``SPY_CONTROL.enable`` stops new captures. A capture in progress is completed and every held capture
 is sent. A resync or a clear of ``CONTROL.run_enable`` closes the window as usual, which ends the capture
@@ -1000,9 +999,11 @@ Raw segments and stub frames
 
 Spy and trigger segments are raw segments, and stub frames go first. A raw segment starts only in a cycle in
 which no stub frame is being sent or waiting to be sent, and never from the last cycle of a window until the
-last word of that crossing's stub frame has been sent. A raw segment that is in progress when a window ends
-therefore ends at most 28 words, plus any idle words inside it, after that window's last cycle, well before the
-crossing can offer its first stub, so a raw segment never delays a stub frame. The link's free cycles between
+last word of that crossing's stub frame has been sent. At the pins, the header of a raw segment appears on
+``out_data_o`` at most 10 cycles after the last cycle of a window whose stub frame has not been sent, and a
+segment that is in progress then has at most 28 words, plus any idle words inside it. It ends well before
+the crossing can offer its first stub (at least 55 cycles after the window's last cycle in the top-level
+tests), so a raw segment never delays a stub frame. The link's free cycles between
 the end of a stub frame and the next window end still carry segments. When a spy segment and a trigger
 segment are both ready, they go in turn, the spy first after reset.
 
