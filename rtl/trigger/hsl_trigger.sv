@@ -183,6 +183,7 @@ module hsl_trigger
   end
 
   `HSL_ASSERT_NEVER(ReadPastSegment, read_i && !start_i && (reads_left_q == '0), clk_i, rst_ni)
+  `HSL_ASSERT(SegmentReadInFull, sent_i |-> (reads_left_q == '0), clk_i, rst_ni)
 `endif
 
   `HSL_ASSERT(ReadWhileTaken, read_i |-> taken || start_i, clk_i, rst_ni)
