@@ -302,6 +302,7 @@ equiv-units: tools-check synth-tools-check
 # where it changes the netlist: the clusterers of the first and last bus have no
 # neighbour on one side, and the inner buses differ from each other only in constants.
 PNR_UNITS ?= hsl_reset_sync hsl_top_ctrl hsl_crossing_ctrl hsl_slow_ctrl hsl_histogram_ctrl hsl_spy \
+  hsl_raw_sender hsl_trigger \
   hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 \
   hsl_clusterer:Bus=0,NumBanks=2 hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=7,NumBanks=2 \
   hsl_boundary_merger:NumBanks=2 hsl_cluster_body_queue hsl_cluster_body_stage hsl_cluster_layer_ctrl \
@@ -326,7 +327,7 @@ PNR_SUMMARY := $(PNR_DIR)/flow/reports/ihp-sg13g2/$(PNR_TOP)/base/unit_summary.r
 
 # Units that make pnr starts first, largest first, so that the long runs
 # overlap when PNR_JOBS units are laid out side by side
-PNR_FIRST ?= hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=0,NumBanks=2 \
+PNR_FIRST ?= hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=0,NumBanks=2 hsl_trigger \
   hsl_front_layer:Layer=1 hsl_front_layer:Layer=0 hsl_clusterer:Bus=7,NumBanks=2 \
   hsl_cluster_store:Layer=1 hsl_correlator_lane
 PNR_JOBS ?= 1

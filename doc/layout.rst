@@ -61,7 +61,11 @@ boundary mergers differ only in the constant of their boundary.
    * - ``hsl_histogram_ctrl``
      - ``hsl_histogram_ctrl``, ``hsl_tmr_reg``
    * - ``hsl_spy``
-     - ``hsl_spy``, ``hsl_spy_sender``, RAM wrappers, SECDED, ``hsl_tmr_reg``
+     - ``hsl_spy``, RAM wrappers, SECDED, ``hsl_tmr_reg``
+   * - ``hsl_raw_sender``
+     - ``hsl_raw_sender``, ``hsl_tmr_reg``
+   * - ``hsl_trigger``
+     - ``hsl_trigger``, ``hsl_trigger_lane``, ``hsl_trigger_ctrl``, RAM wrappers, SECDED, ``hsl_tmr_reg``
    * - ``hsl_front_layer:Layer=0``, ``hsl_front_layer:Layer=1``
      - ``hsl_front_layer``, ``hsl_intake``, ``hsl_mask``, ``hsl_automask``, ``hsl_time_corr``,
        ``hsl_hit_stats``, ``hsl_histogram``, RAM wrappers, SECDED, ``hsl_tmr_reg``

@@ -41,6 +41,9 @@ module hsl_raw_sender
 
   typedef struct packed {
     send_state_e                  state;
+    logic                         request;
+    logic [RawSources-1:0]        start;
+    raw_segment_t                 segment;
     logic                         source;
     logic                         previous;
     logic [RawWordCountWidth-1:0] left;
@@ -65,6 +68,7 @@ module hsl_raw_sender
   sequencer_t                   seq_q;
   sequencer_t                   seq_d;
   raw_segment_t                 segment;
+  raw_segment_t                 source_segment;
   logic                         both_ready;
   logic                         pick;
   logic                         issue;
@@ -76,7 +80,8 @@ module hsl_raw_sender
   logic         [HalfWidth-1:0] count_high;
   logic         [HalfWidth-1:0] count_low;
 
-  assign segment = segment_i[seq_q.source];
+  assign segment = seq_q.segment;
+  assign source_segment = segment_i[seq_q.source];
   assign both_ready = &ready_i;
   assign pick = both_ready ? !seq_q.previous : ready_i[RawSourceTrigger];
 
@@ -87,8 +92,8 @@ module hsl_raw_sender
   // Step through the words of a segment, one per cycle once granted
   always_comb begin
     seq_d = seq_q;
-    request_o = 1'b0;
-    start_o = '0;
+    seq_d.request = 1'b0;
+    seq_d.start = '0;
     issue = 1'b0;
     issue_kind = KindFixed;
     issue_word = '0;
@@ -96,12 +101,16 @@ module hsl_raw_sender
     read = 1'b0;
     sent = 1'b0;
     case (seq_q.state)
+      // Request and start from flops, and take the descriptor with the grant, so that no path
+      // runs from a source's port through this unit to the framer or back
       SendIdle: begin
-        request_o = |ready_i;
-        if (request_o && grant_i) begin
-          seq_d.state   = SendHeader;
-          seq_d.source  = pick;
-          start_o[pick] = 1'b1;
+        seq_d.request = |ready_i;
+        if (seq_q.request && grant_i) begin
+          seq_d.request = 1'b0;
+          seq_d.state = SendHeader;
+          seq_d.source = pick;
+          seq_d.start[pick] = 1'b1;
+          seq_d.segment = segment_i[pick];
         end
       end
       // Read the first hit word with the header, so that it returns in time for its slot
@@ -184,6 +193,9 @@ module hsl_raw_sender
       .q_o       (seq_q),
       .mismatch_o(seu_o)
   );
+
+  assign request_o = seq_q.request;
+  assign start_o   = seq_q.start;
 
   // Route the read and the end of the segment to the source being sent
   always_comb begin
@@ -273,14 +285,14 @@ module hsl_raw_sender
 
   `HSL_ASSERT(GrantOnRequest, grant_i |-> request_o, clk_i, rst_ni)
   `HSL_ASSERT(StartWhenReady, |start_o |-> |(start_o & ready_i), clk_i, rst_ni)
-  `HSL_ASSERT(SegmentHeld, (seq_q.state != SendIdle) && !sent |=> $stable(segment), clk_i, rst_ni)
+  `HSL_ASSERT(RequestWhileReady, request_o |-> |ready_i, clk_i, rst_ni)
+  `HSL_ASSERT(SegmentHeld, (seq_q.state != SendIdle) && !sent |=> $stable(source_segment), clk_i,
+              rst_ni)
   `HSL_ASSERT(SegmentBounded, segment.count <= RawWordCountWidth'(RawSegmentWords), clk_i, rst_ni)
   `HSL_ASSERT(SpyHasNoCounts, seq_q.source == 1'(RawSourceSpy) |-> !segment.count_words, clk_i,
               rst_ni)
-  `HSL_ASSERT_NEVER(
-      TakeTurnsWhenBothReady,
-      both_ready && start_o[RawSourceTrigger] && (seq_q.previous == 1'(RawSourceTrigger)), clk_i,
-      rst_ni)
+  `HSL_ASSERT(TakeTurnsWhenBothReady,
+              request_o && grant_i && both_ready |-> (pick != seq_q.previous), clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutputKnown, {word_valid_o, word_last_o, request_o, start_o, read_o, sent_o},
                     clk_i, rst_ni)
 

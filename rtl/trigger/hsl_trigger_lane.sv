@@ -105,6 +105,8 @@ module hsl_trigger_lane
       .check_o(check)
   );
 
+  // Load the address and word in every cycle and gate only the write flag. The received flag
+  // arrives late in the cycle, and as the enable of 48 flops it missed the slow corner.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_write_q <= 1'b0;
@@ -112,10 +114,8 @@ module hsl_trigger_lane
       ring_write_data_q <= '0;
     end else begin
       ring_write_q <= keep;
-      if (keep) begin
-        ring_write_addr_q <= {write_slot_i, word_index};
-        ring_write_data_q <= {check, raw_i};
-      end
+      ring_write_addr_q <= {write_slot_i, word_index};
+      ring_write_data_q <= {check, raw_i};
     end
   end
 

@@ -128,8 +128,10 @@ hsl_raw_sender u_dut (
     end
   end
 
-  // Return each read word two cycles after the read, with noise in the other cycles
+  // Return each read word two cycles after the read, with noise in the other cycles. The sender
+  // picks its source in the cycle of the grant and starts it in the next one.
   raw_word_t return_q[RawSources];
+  bit        grant_both;
 
   always @(posedge clk) begin
     for (int source = 0; source < RawSources; source++) begin
@@ -144,10 +146,10 @@ hsl_raw_sender u_dut (
       for (int source = 0; source < RawSources; source++) begin
         if (start[source]) begin
           if (!ready[source]) fail($sformatf("source %0d started while not ready", source));
-          if (ready[0] && ready[1] && (source == previous)) begin
+          if (grant_both && (source == previous)) begin
             fail($sformatf("source %0d started twice in turn while both were ready", source));
           end
-          if (ready[0] && ready[1]) turns++;
+          if (grant_both) turns++;
           taken[source] = 1'b1;
           reads_left[source] = offers[source][0].header.count;
           previous = source;
@@ -177,6 +179,7 @@ hsl_raw_sender u_dut (
         end
       end
     end
+    grant_both = rst_n && grant && request && ready[0] && ready[1];
   end
 
   // Compare every output segment with the segment started
