@@ -1,13 +1,22 @@
 #!/usr/bin/env bash
 # Unit and top-level test runner
-# Usage: dv/run_tests.sh [--list] [--verilator] [PATTERN...]
+# Usage: dv/run_tests.sh [--list] [--verilator] [--exact] [PATTERN...]
+#   --exact  take each pattern as a whole test name, or as a unit test name
+#            without its seed for every seed
 set -euo pipefail
 
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
-verilator=0 list_only=0
-[[ ${1:-} == --list ]] && list_only=1 && shift
-[[ ${1:-} == --verilator ]] && verilator=1 && shift
+verilator=0 list_only=0 exact=0
+while (($# > 0)); do
+  case $1 in
+    --list) list_only=1 ;;
+    --verilator) verilator=1 ;;
+    --exact) exact=1 ;;
+    *) break ;;
+  esac
+  shift
+done
 out=$build/tests
 ((verilator)) && out=$build/tests-verilator
 ((verilator || list_only)) || [[ -n ${SIM_RUN:-} ]] || { echo "run_tests: SIM_RUN is not set; run through make test" >&2; exit 2; }
@@ -20,7 +29,11 @@ done
 add_test() {
   local pattern matched=$(($# == 4))
   for pattern in "${@:5}"; do
-    [[ $1 == *"$pattern"* ]] && matched=1 used[$pattern]=1
+    if ((exact)); then
+      [[ $1 == "$pattern" || ${1%%:*} == "$pattern" ]] && matched=1 used[$pattern]=1
+    else
+      [[ $1 == *"$pattern"* ]] && matched=1 used[$pattern]=1
+    fi
   done
   ((matched)) || return 0
   names+=("$1")
