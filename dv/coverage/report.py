@@ -185,6 +185,8 @@ def main():
     parser.add_argument("--missed", required=True, help="output list of the points not reached")
     parser.add_argument("--covers", required=True, help="output list of the cover points")
     parser.add_argument("--config", required=True, help="Verilator configuration of the coverage build")
+    parser.add_argument("--files", action="append", default=[], metavar="PREFIX",
+                        help="also list the files under PREFIX with their own subtotal")
     args = parser.parse_args()
 
     rules = read_exclusions(args.exclusions)
@@ -265,13 +267,28 @@ def main():
         show(folder, folders[folder])
     show("Total", grand)
 
+    # List the chosen files apart, so that one unit's own figures can be read
+    status = 0
+    for prefix in args.files:
+        chosen = [path for path in sorted(totals) if path.startswith(prefix)]
+        print()
+        if not chosen:
+            print(f"coverage: no counted file under {prefix}")
+            status = 1
+            continue
+        subtotal = empty()
+        for path in chosen:
+            show(path, totals[path])
+            add(subtotal, totals[path])
+        show(f"Total under {prefix}", subtotal)
+
     with open(args.missed, "w", encoding="utf-8") as handle:
         handle.writelines(text + "\n" for text in missed)
     print(f"coverage: {len(missed)} points not reached, listed in {args.missed}")
 
     # A module that no test elaborates has no point, so it would drop out of the totals.
     # A file that holds no statement can be exempted by name, with its reason.
-    status = config_status
+    status |= config_status
     silent = sorted(str(path) for path in Path(args.prefix).rglob("*.sv") if str(path) not in totals)
     for path in silent:
         if path.endswith("_pkg.sv"):

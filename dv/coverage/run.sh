@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Line, branch and cover-point coverage of every test
 #
-# Usage: dv/coverage/run.sh [--resume | --report] [PATTERN...]
+# Usage: dv/coverage/run.sh [--tests FILE] [--files PREFIX]... [--resume | --report] [PATTERN...]
+#   --tests   run and report on the tests listed in FILE only, into a folder of
+#             their own, instead of the whole suite
+#   --files   also print the files under PREFIX with their own subtotal
 #   --resume  keep the benches, results and data of earlier runs and add to them
 #   --report  run nothing, and report on the results and data of earlier runs
 #   PATTERN   run only the tests whose name contains one of the patterns
-# The report always covers the whole suite, so it fails while any test has no
-# passing result and no data.
+# The report always covers the whole suite or the whole list, so it fails while
+# any of its tests has no passing result and no data.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -15,13 +18,41 @@ BUILD=${BUILD:-build}
 THRESHOLD=${COVERAGE_THRESHOLD:-90}
 # Coverage counting slows the top-level tests, so they get a longer time-out
 export SIM_TIMEOUT=${SIM_TIMEOUT:-6000}
+resume=0 run=1 list="" files=()
+while (($# > 0)); do
+  case $1 in
+    --tests) list=${2:-}; shift ;;
+    --files) files+=(--files "${2:-}"); shift ;;
+    --resume) resume=1 ;;
+    --report) resume=1 run=0 ;;
+    *) break ;;
+  esac
+  shift
+done
 out=$BUILD/coverage
+[[ -z $list ]] || out=$BUILD/coverage-$(basename "$list" .txt)
 report=$out/report
 results=$out/results
-resume=0 run=1
-[[ ${1:-} == --resume ]] && resume=1 && shift
-[[ ${1:-} == --report ]] && resume=1 run=0 && shift
 start=$SECONDS
+
+# Read the test list: a test name, then the reason it is in
+names=()
+if [[ -n $list ]]; then
+  [[ -f $list ]] || { echo "coverage: FAILED, no test list $list"; exit 1; }
+  (($# == 0)) || { echo "coverage: a test list takes no name patterns"; exit 2; }
+  declare -A seen=()
+  number=0
+  while read -r name reason || [[ -n $name ]]; do
+    number=$((number + 1))
+    [[ -z $name || $name == \#* ]] && continue
+    [[ -n $reason ]] || { echo "coverage: FAILED, $list:$number gives no reason for $name"; exit 1; }
+    [[ -z ${seen[$name]+set} ]] || { echo "coverage: FAILED, $list:$number lists $name twice"; exit 1; }
+    seen[$name]=1
+    names+=("$name")
+  done <"$list"
+  ((${#names[@]} > 0)) || { echo "coverage: FAILED, $list names no test"; exit 1; }
+  set -- --exact "${names[@]}"
+fi
 
 # Start afresh unless asked to resume
 ((resume)) || rm -rf "$out"
@@ -42,10 +73,15 @@ if ((run)); then
   echo "coverage: tests took $((SECONDS - start)) s"
 fi
 
-# Every test of the suite must have passed and left its data
+# Every test of the suite or of the list must have passed and left its data
 data=()
 incomplete=0
-listing=$(dv/run_tests.sh --list) || { echo "$listing"; echo "coverage: FAILED, no test list"; exit 1; }
+if [[ -n $list ]]; then
+  listing=$(dv/run_tests.sh --list --exact "${names[@]}") \
+    || { echo "$listing"; echo "coverage: FAILED, no test list"; exit 1; }
+else
+  listing=$(dv/run_tests.sh --list) || { echo "$listing"; echo "coverage: FAILED, no test list"; exit 1; }
+fi
 mapfile -t suite <<<"$listing"
 for name in "${suite[@]}"; do
   safe=${name//\//_} verdict="" reason=""
@@ -69,6 +105,13 @@ if [[ ${#data[@]} -eq 0 ]]; then
   exit 1
 fi
 
+# Name the longest tests, which set the run time
+echo "coverage: longest tests"
+for name in "${suite[@]}"; do
+  safe=${name//\//_}
+  [[ ! -f $results/$safe.result ]] || printf '%s %s\n' "$(cut -f2 "$results/$safe.result")" "$name"
+done | sort -k1,1nr | head -5 | awk '{ printf "  %6d s  %s\n", $1, $2 }'
+
 # Merge the runs and annotate the sources
 echo "coverage: merging ${#data[@]} of ${#suite[@]} runs"
 verilator_coverage --write "$report/merged.dat" "${data[@]}" >"$report/merge.log" 2>&1 \
@@ -85,7 +128,8 @@ python3 dv/coverage/report.py "$report/merged.dat" \
   --threshold "$THRESHOLD" \
   --missed "$report/missed.txt" \
   --covers "$report/covers.txt" \
-  --config dv/coverage/testbench.vlt | tee "$report/summary.txt" || report_status=$?
+  --config dv/coverage/testbench.vlt \
+  "${files[@]}" | tee "$report/summary.txt" || report_status=$?
 
 echo "coverage: annotated sources in $report/annotated"
 echo "coverage: finished in $((SECONDS - start)) s"
