@@ -45,7 +45,11 @@ LINT_STAMPS := $(LINT_MODULE_STAMPS)
 ELAB_STAMPS := $(ELAB_MODULE_STAMPS)
 endif
 
-FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# The longest proofs start first, so that none of them starts late and runs
+# alone at the end
+FORMAL_FIRST := secded_70 secded_64 swap_table secded_71
+FORMAL_ALL := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_JOBS := $(filter $(FORMAL_ALL),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 
 .PHONY: ci lint lint-modules test test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
@@ -66,10 +70,13 @@ ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
 	done; \
 	exit $$failed
 
+# Each step runs up to JOBS jobs of its own rather than sharing the jobserver,
+# so the proofs and both lint builds start at once instead of waiting for the
+# job slots that the other steps hold.
 $(BUILD)/ci/%.status: FORCE
 	@mkdir -p $(@D)
 	@start=$$SECONDS; status=0; \
-	$(MAKE) --no-print-directory $* >$(@D)/$*.log 2>&1 || status=$$?; \
+	$(MAKE) --no-print-directory -j$(JOBS) $* >$(@D)/$*.log 2>&1 || status=$$?; \
 	cat $(@D)/$*.log; \
 	echo "$$status $$((SECONDS - start))" >$@
 
@@ -157,10 +164,10 @@ $(BUILD)/formal/%: FORCE
 	@mkdir -p $(@D)
 	@echo "formal: $*"
 	@rm -rf $@
-	@status=0; \
+	@status=0; start=$$SECONDS; \
 	sby -f -d $@ dv/formal/$*.sby >$@.log 2>&1 || status=$$?; \
 	if ((status == 0)) && grep -q 'DONE (PASS' $@.log; then \
-	  echo "formal: $* passed ($$(grep -o 'summary: engine.*' $@.log | head -1))"; \
+	  echo "formal: $* passed in $$((SECONDS - start)) s ($$(grep -o 'summary: engine.*' $@.log | head -1))"; \
 	else \
 	  tail -30 $@.log; echo "formal: $* FAILED (status $$status)"; exit 1; \
 	fi
