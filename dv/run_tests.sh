@@ -280,7 +280,8 @@ builds=""
 if ((verilator)); then
   top_builds $(grep '^top_' <<<"$benches" || true) &
   builds="$builds $!"
-  pool verilator_build $(grep -v '^top_' <<<"$benches" || true) &
+  # BUILD_JOBS bounds the unit benches verilated at once, whose memory adds to that of a top-level verilation
+  JOBS=${BUILD_JOBS:-${JOBS:-$(nproc)}} pool verilator_build $(grep -v '^top_' <<<"$benches" || true) &
   builds="$builds $!"
 fi
 
