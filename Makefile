@@ -57,9 +57,9 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 # The steps run side by side, each into its own log, which is printed whole
 # when the step ends, and a table of step times closes the output. The mutants
 # wait for the tests and take their results as the unchanged design's baseline.
-# Coverage runs outside CI until it passes: each of its two top-level Verilator
-# builds takes about 6 GB and 11 CPU minutes to verilate, and more to compile.
-CI_STEPS := lint elab formal test mutants
+# The coverage step is listed first, because its top-level Verilator build is
+# the longest serial job of the run and make starts the steps in this order.
+CI_STEPS := coverage-ci formal test lint elab mutants
 
 ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
 	@failed=0; \
@@ -148,12 +148,19 @@ test: tools-check
 test-verilator: tools-check
 	@dv/run_tests.sh --verilator $(TESTS)
 
-.PHONY: coverage
+.PHONY: coverage coverage-ci
 
 # Line, branch and cover-point coverage of the RTL over every test
 # (COVERAGE_ARGS="--resume PATTERN" adds tests to an earlier run)
 coverage: tools-check
 	@dv/coverage/run.sh $(COVERAGE_ARGS)
+
+# The same over the tests of dv/coverage/ci_tests.txt, the CI selection
+# (COVERAGE_ARGS="--files rtl/back/" also lists the files of one folder)
+# Two unit benches verilate at once beside the top-level bench, because some
+# take 3.7 GB each and the top-level verilation 11 GB.
+coverage-ci: tools-check
+	@BUILD_JOBS=2 dv/coverage/run.sh --tests dv/coverage/ci_tests.txt $(COVERAGE_ARGS)
 
 # Formal proofs
 formal: tools-check $(FORMAL_STAMPS)
