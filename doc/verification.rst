@@ -1368,17 +1368,85 @@ one-line faults of ``dv/mutants/mutants.tsv`` as the Mutation tests guide in ``d
 Coverage
 --------
 
-``make coverage`` builds every unit bench and both top-level benches in Verilator, runs every test of the suite
-and merges the results into one report, which the Coverage guide in ``dv/coverage/`` describes. It fails on a test that did
-not run, did not pass or left no data, on a line or branch figure under 90%, and on a cover property that was
-not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and ``--report`` reports on what was
-collected so far. The target runs outside CI because of its run time.
+Coverage is measured in Verilator by two targets. ``make coverage-ci`` is a step of ``make ci`` and runs the
+tests listed in ``dv/coverage/ci_tests.txt``. ``make coverage`` builds every unit bench and both top-level
+benches and runs every test of the suite, and it stays outside CI because of its run time. Each merges its
+results into one report, which the Coverage guide in ``dv/coverage/`` describes, and each fails on a test that
+did not run, did not pass or left no data, on a line or branch figure under 90%, and on a cover property that
+was not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and ``--report`` reports on what was
+collected so far.
 
 Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The excluded points are the checkers inside
 ```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros. Five files hold no point at all and
 are exempted by name: ``hsl_ram_sp_tile.sv``, which holds only a macro instance, and ``hsl_top.sv``,
 ``hsl_correlation.sv``, ``hsl_cluster_edges.sv`` and ``hsl_cluster_edge_column.sv``, which hold only instances
 and continuous assignments.
+
+CI selection
+~~~~~~~~~~~~
+
+The unit tests reach every cover property but three, and the list adds one top-level test of the default
+build for each of those three. It holds no test of the reduced build, because ``unit/front_layer_reduced`` and ``unit/slow_ctrl`` reach
+the arms of the disabled options, and the selection counts the same 900 lines and 1,268 branches as the full
+run over both builds. A unit bench is listed when it reaches a point or a cover
+property that no other listed test reaches, or when it is the only bench that elaborates a file. The other 23
+unit benches add nothing to the figures and are left out to save their builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top-level test
+     - Cover property that only it hits
+     - Test time
+   * - ``scrub_repair_dropped``
+     - ``hsl_table_ctrl.RepairDropped``
+     - 676 s
+   * - ``time_corr_burst``
+     - ``hsl_time_corr.QueueFull``
+     - 387 s
+   * - ``store_double_uncounted``
+     - ``hsl_correlation_reads.NeighbourReadDouble``
+     - 141 s
+
+The list holds 34 tests: the three above and 31 unit tests on 15 benches. The figures below were merged from
+the data of these tests, and all 24 cover properties were hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - Lines
+     - Branches
+   * - ``rtl/back/``
+     - 99.6% (273 of 274)
+     - 98.1% (453 of 462)
+   * - ``rtl/cluster/``
+     - 100.0% (337 of 337)
+     - 99.6% (512 of 514)
+   * - ``rtl/common/``
+     - 100.0% (23 of 23)
+     - 100.0% (38 of 38)
+   * - ``rtl/ctrl/``
+     - 83.1% (123 of 148)
+     - 87.5% (91 of 104)
+   * - ``rtl/front/``
+     - 98.3% (114 of 116)
+     - 98.6% (146 of 148)
+   * - Total, with ``rtl/hsl_top_ctrl.sv``
+     - 96.9% (872 of 900)
+     - 97.9% (1,242 of 1,268)
+
+Of the 54 points that the selection misses, 36 lie in ``hsl_regbank``, at register addresses that only the
+register tests of the full suite reach.
+
+The step was timed in parts on an eight-core machine that other runs loaded to an average of 20 to 40. The
+top-level bench took 3,194 s to verilate, at a peak of 11 GB, and 893 s to compile with three jobs. The unit
+benches built beside it, two or three at a time, the longest (``edge_store_errors``) in 1,015 s. The
+top-level tests ran three at a time, with times as in the table above, and the unit tests took 358 s of
+simulation in all. The top-level build is therefore most of the step.
+
+Full run
+~~~~~~~~
 
 The figures below are those of ``make coverage`` on the release RTL, over all 181 tests of both builds. The
 unit tests and the top-level tests ran as two runs of ``dv/coverage/run.sh`` side by side, and one report
@@ -1439,9 +1507,14 @@ exactly those bodies.
 CI run time
 -----------
 
-``make ci`` starts lint, elab, formal and the tests at once, and prints each step's log whole when that step
-ends. The mutants wait for the tests and read their results as the baseline of the unchanged design, so the
-named tests do not run twice. A table of steps, results and times closes the output. The tests and the mutants
+``make ci`` starts the coverage step, the proofs, the tests, lint and elab at once, and prints each step's log
+whole when that step ends. The mutants wait for the tests and read their results as the baseline of the
+unchanged design, so the named tests do not run twice. A table of steps, results and times closes the output.
+Each step runs up to ``JOBS`` jobs of its own, so that the proofs and the two lint builds do not wait for job
+slots held by the other steps. The proofs start longest first (``secded_70``, ``secded_64``, ``swap_table`` and
+``secded_71``), which makes the step as long as its longest proof. Run alone with three jobs at a load average
+of 20 to 40, it took 735 s, all in ``secded_64``, which took 377 s in an earlier run with three jobs at a load
+of 5 to 11, when none of the other 13 proofs took over 256 s. The tests and the mutants
 each run ``JOBS`` simulations at once, and the runner starts the tests in the order of
 ``dv/tests/run_times.txt``, longest first, so that ``hist_bins`` starts at once instead of after the other
 top-level tests. A mutant's test run stops at its first failure that is not a time-out. ``.ci/run`` raises the

@@ -76,17 +76,24 @@ it needs and calls it.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the build without options |
-| `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
+| `make coverage-ci` | The tests of `dv/coverage/ci_tests.txt` in Verilator, against 90% of the RTL's lines and branches and every cover property |
 | `make formal` | SymbiYosys proofs of the SECDED code, the voter, swap at a crossing boundary and packer conservation |
 | `make test` | Every unit and top-level test on fixed seeds with assertions on |
+| `make lint` | Verilator `-Wall` and slang on the default build and on the build without options |
+| `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
+
+Of the steps timed on their own, the coverage step is the longest. On an eight-core machine shared with other
+runs at a load average of 20 to 40, its top-level Verilator build took 3,194 s to verilate and 893 s to compile,
+and its longest test took 676 s (`make coverage-ci`). Under the same load the proofs took 735 s (`make formal`),
+lint 234 s (`make lint`) and synthesis lint 5 s (`make elab`). The tests and the mutants were not timed alone on
+the current RTL.
 
 These targets run on their own, outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make coverage` | Every test in Verilator with line and branch coverage of the RTL against 90% |
+| `make coverage` | Every test of both builds in Verilator with line and branch coverage of the RTL against 90% |
 | `make seu-full` | The top-level upset test with 20,000 upsets |
 | `make sram-flips-full` | The top-level double-flip test over 200 frames |
 | `make synth` | Synthesis of the default build and timing at the slow and fast corners before placement |
@@ -121,7 +128,7 @@ is in Layout by units under Results, and the results by test in the Verification
 | Netlist upset run, no output difference | Met: 200 upsets in triplicated flops of the synthesized netlist over a recorded case of 48,757 cycles, 106 frame words and 3 trailers, no difference. The same with the routed netlists of 20 layout units in their 40 instances and the rest in RTL | `make gate-seu`, `make gate-seu GATE_UNITS=...` |
 | Netlist from unknown state, every control output known after reset | Met: from unknown state every control output is known from the release of reset on and equal to the recording, for the synthesized netlist and for the 20 routed units | `make gate-reset`, `make gate-reset GATE_UNITS=...` |
 | Routed netlists equal to the RTL | Met: all 23 layout units proved equal, the boundary merger with an X of its RTL taken as a don't care (see Known issues). The nine synthesized units of `make equiv-units` proved equal | `make pnr`, `make equiv-units` |
-| 90% of lines and branches, every cover property hit | Met: over all 181 tests of both builds, 99.7% of lines (897 of 900) and 99.6% of branches (1,263 of 1,268), and 24 of 24 cover properties hit, `ReadbackRestart` and `RepairDropped` included | `make coverage` |
+| 90% of lines and branches, every cover property hit | Met: over the 34 tests of the CI selection, 96.9% of lines (872 of 900) and 97.9% of branches (1,242 of 1,268), and 24 of 24 cover properties hit. Over all 181 tests of both builds, 99.7% of lines (897 of 900) and 99.6% of branches (1,263 of 1,268) | `make coverage-ci`, `make coverage` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
 | Correlator window occupancy with 256 clusters in every region | At most 28 tops of one band in a bottom's reach, against 32 entries, so nothing is dropped | `make test` (`top/even_regions`) |
@@ -147,8 +154,6 @@ is in Layout by units under Results, and the results by test in the Verification
   CI (`dv/mutants/eqy/prove.sh`). The proof of M61 covers the synthesized logic only. The proof of M81 assumes
   three properties of the correlation sequencer's inputs, which `dv/tb/hsl_end_record_check.sv` asserts in
   every top-level test but which are not proved for the design.
-- `make coverage` runs outside CI, because its top-level tests alone took 92 minutes with six simulations at
-  once. Five branches and three lines of the RTL are not reached (Coverage in the Verification plan).
 - The netlist upset run uses the project simulator, not Icarus Verilog as specified: Icarus 13 was killed
   for lack of memory while it compiled the netlist of 4.4 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
