@@ -217,6 +217,7 @@ top_builds() {
       touch "$out/$bench.built"
     fi
   done
+  touch "$out/top.verilated"
   wait
 }
 
@@ -280,8 +281,14 @@ builds=""
 if ((verilator)); then
   top_builds $(grep '^top_' <<<"$benches" || true) &
   builds="$builds $!"
-  # BUILD_JOBS bounds the unit benches verilated at once, whose memory adds to that of a top-level verilation
-  JOBS=${BUILD_JOBS:-${JOBS:-$(nproc)}} pool verilator_build $(grep -v '^top_' <<<"$benches" || true) &
+  # BUILD_JOBS bounds the unit benches verilated at once, and UNITS_AFTER_TOP=1 holds them until the
+  # top-level verilations have ended, so that their memory does not add to that of a top-level verilation
+  {
+    while [[ ${UNITS_AFTER_TOP:-0} == 1 && ! -f $out/top.verilated ]]; do
+      sleep 5
+    done
+    JOBS=${BUILD_JOBS:-${JOBS:-$(nproc)}} pool verilator_build $(grep -v '^top_' <<<"$benches" || true)
+  } &
   builds="$builds $!"
 fi
 
