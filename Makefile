@@ -157,10 +157,11 @@ coverage: tools-check
 
 # The same over the tests of dv/coverage/ci_tests.txt, the CI selection
 # (COVERAGE_ARGS="--files rtl/back/" also lists the files of one folder)
-# Two unit benches verilate at once beside the top-level bench, because some
-# take 3.7 GB each and the top-level verilation 11 GB.
+# The unit benches verilate two at a time once the top-level bench has been
+# verilated, because some take 3.7 GB each and the top-level verilation 11 GB,
+# beside the simulations of the test step
 coverage-ci: tools-check
-	@BUILD_JOBS=2 dv/coverage/run.sh --tests dv/coverage/ci_tests.txt $(COVERAGE_ARGS)
+	@UNITS_AFTER_TOP=1 BUILD_JOBS=2 dv/coverage/run.sh --tests dv/coverage/ci_tests.txt $(COVERAGE_ARGS)
 
 # Formal proofs
 formal: tools-check $(FORMAL_STAMPS)
