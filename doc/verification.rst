@@ -1436,12 +1436,13 @@ the data of these tests, and all 24 cover properties were hit.
      - 96.9% (872 of 900)
      - 97.9% (1,242 of 1,268)
 
-Of the 54 points that the selection misses, 36 lie in ``hsl_regbank``, at register addresses that only the
-register tests of the full suite reach.
+Of the 54 points that the selection misses, 36 lie in ``hsl_regbank``, in the writes and reads of the
+auto-mask, histogram and spy registers, which the top-level tests of those features reach in the full run.
 
 The step was timed in parts on an eight-core machine that other runs loaded to an average of 20 to 40. The
 top-level bench took 3,194 s to verilate, at a peak of 11 GB, and 893 s to compile with three jobs. The unit
-benches built beside it, two or three at a time, the longest (``edge_store_errors``) in 1,015 s. The
+benches built beside it in that run, three at a time, the longest (``edge_store_errors``) in 1,015 s, and the
+step now verilates them after the top-level bench, two at a time, which was not timed. The
 top-level tests ran three at a time, with times as in the table above, and the unit tests took 358 s of
 simulation in all. The top-level build is therefore most of the step.
 
