@@ -1444,7 +1444,9 @@ top-level bench took 3,194 s to verilate, at a peak of 11 GB, and 893 s to compi
 benches built beside it in that run, three at a time, the longest (``edge_store_errors``) in 1,015 s, and the
 step now verilates them after the top-level bench, two at a time, which was not timed. The
 top-level tests ran three at a time, with times as in the table above, and the unit tests took 358 s of
-simulation in all. The top-level build is therefore most of the step.
+simulation in all. A later run of ``make coverage-ci`` on the benches already built passed with the figures
+above, and its tests took 355 s with three at once, 351 s of it in ``scrub_repair_dropped``. The top-level
+build is therefore most of the step.
 
 Full run
 ~~~~~~~~
