@@ -45,7 +45,11 @@ LINT_STAMPS := $(LINT_MODULE_STAMPS)
 ELAB_STAMPS := $(ELAB_MODULE_STAMPS)
 endif
 
-FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# The longest proofs start first, so that none of them starts late and runs
+# alone at the end
+FORMAL_FIRST := secded_70 secded_64 swap_table secded_71
+FORMAL_ALL := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_JOBS := $(filter $(FORMAL_ALL),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 
 .PHONY: ci lint lint-modules test test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
@@ -53,9 +57,9 @@ FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 # The steps run side by side, each into its own log, which is printed whole
 # when the step ends, and a table of step times closes the output. The mutants
 # wait for the tests and take their results as the unchanged design's baseline.
-# Coverage runs outside CI until it passes: each of its two top-level Verilator
-# builds takes about 6 GB and 11 CPU minutes to verilate, and more to compile.
-CI_STEPS := lint elab formal test mutants
+# The coverage step is listed first, because its top-level Verilator build is
+# the longest serial job of the run and make starts the steps in this order.
+CI_STEPS := coverage-ci formal test lint elab mutants
 
 ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
 	@failed=0; \
@@ -66,10 +70,13 @@ ci: $(CI_STEPS:%=$(BUILD)/ci/%.status)
 	done; \
 	exit $$failed
 
+# Each step runs up to JOBS jobs of its own rather than sharing the jobserver,
+# so the proofs and both lint builds start at once instead of waiting for the
+# job slots that the other steps hold.
 $(BUILD)/ci/%.status: FORCE
 	@mkdir -p $(@D)
 	@start=$$SECONDS; status=0; \
-	$(MAKE) --no-print-directory $* >$(@D)/$*.log 2>&1 || status=$$?; \
+	$(MAKE) --no-print-directory -j$(JOBS) $* >$(@D)/$*.log 2>&1 || status=$$?; \
 	cat $(@D)/$*.log; \
 	echo "$$status $$((SECONDS - start))" >$@
 
@@ -141,12 +148,20 @@ test: tools-check
 test-verilator: tools-check
 	@dv/run_tests.sh --verilator $(TESTS)
 
-.PHONY: coverage
+.PHONY: coverage coverage-ci
 
 # Line, branch and cover-point coverage of the RTL over every test
 # (COVERAGE_ARGS="--resume PATTERN" adds tests to an earlier run)
 coverage: tools-check
 	@dv/coverage/run.sh $(COVERAGE_ARGS)
+
+# The same over the tests of dv/coverage/ci_tests.txt, the CI selection
+# (COVERAGE_ARGS="--files rtl/back/" also lists the files of one folder)
+# The unit benches verilate two at a time once the top-level bench has been
+# verilated, because some take 3.7 GB each and the top-level verilation 11 GB,
+# beside the simulations of the test step
+coverage-ci: tools-check
+	@UNITS_AFTER_TOP=1 BUILD_JOBS=2 dv/coverage/run.sh --tests dv/coverage/ci_tests.txt $(COVERAGE_ARGS)
 
 # Formal proofs
 formal: tools-check $(FORMAL_STAMPS)
@@ -157,10 +172,10 @@ $(BUILD)/formal/%: FORCE
 	@mkdir -p $(@D)
 	@echo "formal: $*"
 	@rm -rf $@
-	@status=0; \
+	@status=0; start=$$SECONDS; \
 	sby -f -d $@ dv/formal/$*.sby >$@.log 2>&1 || status=$$?; \
 	if ((status == 0)) && grep -q 'DONE (PASS' $@.log; then \
-	  echo "formal: $* passed ($$(grep -o 'summary: engine.*' $@.log | head -1))"; \
+	  echo "formal: $* passed in $$((SECONDS - start)) s ($$(grep -o 'summary: engine.*' $@.log | head -1))"; \
 	else \
 	  tail -30 $@.log; echo "formal: $* FAILED (status $$status)"; exit 1; \
 	fi

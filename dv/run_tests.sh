@@ -1,13 +1,22 @@
 #!/usr/bin/env bash
 # Unit and top-level test runner
-# Usage: dv/run_tests.sh [--list] [--verilator] [PATTERN...]
+# Usage: dv/run_tests.sh [--list] [--verilator] [--exact] [PATTERN...]
+#   --exact  take each pattern as a whole test name, or as a unit test name
+#            without its seed for every seed
 set -euo pipefail
 
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
-verilator=0 list_only=0
-[[ ${1:-} == --list ]] && list_only=1 && shift
-[[ ${1:-} == --verilator ]] && verilator=1 && shift
+verilator=0 list_only=0 exact=0
+while (($# > 0)); do
+  case $1 in
+    --list) list_only=1 ;;
+    --verilator) verilator=1 ;;
+    --exact) exact=1 ;;
+    *) break ;;
+  esac
+  shift
+done
 out=$build/tests
 ((verilator)) && out=$build/tests-verilator
 ((verilator || list_only)) || [[ -n ${SIM_RUN:-} ]] || { echo "run_tests: SIM_RUN is not set; run through make test" >&2; exit 2; }
@@ -20,7 +29,11 @@ done
 add_test() {
   local pattern matched=$(($# == 4))
   for pattern in "${@:5}"; do
-    [[ $1 == *"$pattern"* ]] && matched=1 used[$pattern]=1
+    if ((exact)); then
+      [[ $1 == "$pattern" || ${1%%:*} == "$pattern" ]] && matched=1 used[$pattern]=1
+    else
+      [[ $1 == *"$pattern"* ]] && matched=1 used[$pattern]=1
+    fi
   done
   ((matched)) || return 0
   names+=("$1")
@@ -204,6 +217,7 @@ top_builds() {
       touch "$out/$bench.built"
     fi
   done
+  touch "$out/top.verilated"
   wait
 }
 
@@ -267,7 +281,14 @@ builds=""
 if ((verilator)); then
   top_builds $(grep '^top_' <<<"$benches" || true) &
   builds="$builds $!"
-  pool verilator_build $(grep -v '^top_' <<<"$benches" || true) &
+  # BUILD_JOBS bounds the unit benches verilated at once, and UNITS_AFTER_TOP=1 holds them until the
+  # top-level verilations have ended, so that their memory does not add to that of a top-level verilation
+  {
+    while [[ ${UNITS_AFTER_TOP:-0} == 1 && ! -f $out/top.verilated ]]; do
+      sleep 5
+    done
+    JOBS=${BUILD_JOBS:-${JOBS:-$(nproc)}} pool verilator_build $(grep -v '^top_' <<<"$benches" || true)
+  } &
   builds="$builds $!"
 fi
 
