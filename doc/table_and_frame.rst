@@ -279,8 +279,9 @@ that cycle. A start that shows in the cycle of the trigger pulse has therefore m
 every slot before the trigger is resolved, and a start one cycle after the pulse comes after it.
 
 Each lane counts the words of its bus in the current window, keeps the first 512 and writes each kept word
-with its SECDED code into its ring at ``{write slot, word index}``, one register stage after the received
-flag, so a word sampled from the pins at edge ``t`` is written at edge ``t + 4``. A lane reads its ring only
+with its SECDED code into its ring at ``{write slot, word index}``. The word is registered, then encoded and
+registered again before the write, because the encoder after the late-arriving input did not meet the slow
+corner across the unit's die, so a word sampled from the pins at edge ``t`` is written at edge ``t + 5``. A lane reads its ring only
 in cycles without a write, for the crossing being sent, one word per cycle into a prefetch queue of 16 words
 through a register on the RAM output. The queue flags its head segment ready once it holds 16 words or every
 word left of the lane. The unit returns a word of the lane being sent two cycles after each read, decoded, with

@@ -92,30 +92,44 @@ module hsl_trigger_lane
   assign count_o = write_q.count;
   assign truncated_o = write_q.truncated;
 
-  // Encode the kept word and write it in the next cycle
+  // Register the kept word, then encode it and write it in the next cycle. The word arrives late
+  // in the cycle, and the encoder behind it missed the slow corner across the unit's wide die.
+  logic                         stage_write_q;
+  logic [ TriggerAddrWidth-1:0] stage_addr_q;
+  logic [ TriggerDataWidth-1:0] stage_word_q;
   logic [TriggerCheckWidth-1:0] check;
   logic                         ring_write_q;
   logic [ TriggerAddrWidth-1:0] ring_write_addr_q;
   logic [  TriggerRamWidth-1:0] ring_write_data_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= 1'b0;
+      stage_addr_q  <= '0;
+      stage_word_q  <= '0;
+    end else begin
+      stage_write_q <= keep;
+      stage_addr_q  <= {write_slot_i, word_index};
+      stage_word_q  <= raw_i;
+    end
+  end
+
   hsl_secded_enc #(
       .DataWidth(TriggerDataWidth)
   ) u_encode (
-      .data_i (raw_i),
+      .data_i (stage_word_q),
       .check_o(check)
   );
 
-  // Load the address and word in every cycle and gate only the write flag. The received flag
-  // arrives late in the cycle, and as the enable of 48 flops it missed the slow corner.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_write_q <= 1'b0;
       ring_write_addr_q <= '0;
       ring_write_data_q <= '0;
     end else begin
-      ring_write_q <= keep;
-      ring_write_addr_q <= {write_slot_i, word_index};
-      ring_write_data_q <= {check, raw_i};
+      ring_write_q <= stage_write_q;
+      ring_write_addr_q <= stage_addr_q;
+      ring_write_data_q <= {check, stage_word_q};
     end
   end
 
