@@ -807,12 +807,12 @@ Trigger rate
 Trigger segments use the link only where stub frames leave it free (see `Raw segments and stub frames`_). The
 rate that the link sustains is set by full load at the minimum crossing spacing of 640 cycles with about 500
 stubs passed in every crossing. The stub frame then ends about 615 cycles after the crossing's last hit, which
-leaves about 30 cycles before the next window end. A segment of 16 words takes 23 cycles of the link with its
-grant, so two segments start in each spacing. A full-load crossing has 512 words on every bus, which is 512
+leaves about 30 cycles before the next window end. A segment of 16 words takes 24 cycles of the link with its
+request and grant, so two segments start in each spacing. A full-load crossing has 512 words on every bus, which is 512
 segments, so it takes 256 spacings (about 164,000 cycles, or 1.7 ms) to send. At full load the link therefore
 sustains one trigger in 256 crossings, and triggers beyond that rate find two crossings held and are refused
-and counted in ``CNT_TRIG_REFUSED_BUSY``. At 960-cycle spacing under the same load 15 segments start in each
-spacing, and a full-load crossing takes about 35 spacings.
+and counted in ``CNT_TRIG_REFUSED_BUSY``. At 960-cycle spacing under the same load 14 segments start in each
+spacing, and a full-load crossing takes about 37 spacings.
 
 Occupancy histograms
 --------------------

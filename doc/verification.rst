@@ -1789,8 +1789,8 @@ full-load spacings while one triggered crossing is sent beside 504-stub frames.
      - 2
      - 614 cycles
    * - 960 cycles
-     - 15 in every spacing
-     - 15
+     - 14 in every spacing
+     - 14
      - 614 cycles
 
 Each test fails when any full-load spacing carries fewer segments than the specification gives. A full-load

@@ -200,7 +200,7 @@
 
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 640;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 12;
-    specified = spacing == 640 ? 2.0 : 15.0;
+    specified = spacing == 640 ? 2.0 : 14.0;
     bring_up();
     i2c.reg_write(RegIdleClose, 8);
     i2c.reg_write(RegBendWindow, 1);
