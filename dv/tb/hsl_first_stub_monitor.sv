@@ -3,11 +3,12 @@
 module hsl_first_stub_monitor
   import hsl_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input front_slot_t                 slot_i,
-    input logic                        stub_valid_i,
-    input logic        [SlotWidth-1:0] frame_slot_i
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 slot_last_i,
+    input logic [SlotWidth-1:0] slot_index_i,
+    input logic                 stub_valid_i,
+    input logic [SlotWidth-1:0] frame_slot_i
 );
 
   longint unsigned cycle;
@@ -36,9 +37,9 @@ module hsl_first_stub_monitor
           earliest <= cycle - window_end[frame_slot_i];
         end
       end
-      if (slot_i.last) begin
-        window_end[slot_i.index] <= cycle;
-        waiting[slot_i.index] <= 1'b1;
+      if (slot_last_i) begin
+        window_end[slot_index_i] <= cycle;
+        waiting[slot_index_i] <= 1'b1;
       end
     end
   end
@@ -58,7 +59,8 @@ endmodule
 bind hsl_framer hsl_first_stub_monitor u_first_stub_monitor (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .slot_i      (slot_i),
+    .slot_last_i (slot_i.last),
+    .slot_index_i(slot_i.index),
     .stub_valid_i(stub_valid_i),
     .frame_slot_i(seq_q.slot)
 );
