@@ -105,13 +105,16 @@ module hsl_trigger_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_write_q <= 1'b0;
-      stage_addr_q  <= '0;
-      stage_word_q  <= '0;
     end else begin
       stage_write_q <= keep;
-      stage_addr_q  <= {write_slot_i, word_index};
-      stage_word_q  <= raw_i;
     end
+  end
+
+  // The word and address registers are data and take no reset, which keeps the reset net off
+  // 80 flops of every lane
+  always_ff @(posedge clk_i) begin
+    stage_addr_q <= {write_slot_i, word_index};
+    stage_word_q <= raw_i;
   end
 
   hsl_secded_enc #(
@@ -124,13 +127,14 @@ module hsl_trigger_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_write_q <= 1'b0;
-      ring_write_addr_q <= '0;
-      ring_write_data_q <= '0;
     end else begin
       ring_write_q <= stage_write_q;
-      ring_write_addr_q <= stage_addr_q;
-      ring_write_data_q <= {check, stage_word_q};
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ring_write_addr_q <= stage_addr_q;
+    ring_write_data_q <= {check, stage_word_q};
   end
 
   // Prefetch the crossing being sent in cycles without a write. The kept count is taken one
