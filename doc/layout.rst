@@ -107,15 +107,18 @@ the few gates named above, so every module that holds logic lies in one of the u
 Results
 -------
 
-The table gives the rows that ``make pnr PNR_JOBS=3 PNR_CORES=2`` printed on the current RTL and settings. The
-whole run took 1,616 s on eight cores, and every unit passed. Slacks are in ns, worst and total, after route
-with extracted parasitics, recovery and removal included. Time is the wall time of the unit from synthesis to
-the end of the proof, with two other units running beside it. Every net of every unit is routed.
+The table gives the row that layout printed for every unit on the current RTL and settings. Slacks are in ns,
+worst and total, after route with extracted parasitics, recovery and removal included. Time is the wall time of
+the unit from synthesis to the end of the proof. Every net of every unit is routed.
 
-The rows of ``hsl_boundary_merger:NumBanks=2`` and ``hsl_correlator_lane`` were printed later by ``make pnr-unit
-PNR_CORES=2``, each run alone, after the merger's left walk queue was given a defined read at every pointer value
-and the lane's read issue became a module of its own. No other unit holds a FIFO whose depth is not a power of
-two, so the FIFO change leaves their netlists as they were.
+The rows come from three kinds of run. The units that the triggered readout buffer did not change were laid
+out by one ``make pnr PNR_JOBS=3 PNR_CORES=2``, with two other units running beside each. The boundary merger
+and the correlator lane were laid out again by ``make pnr-unit PNR_CORES=2`` after the merger's left walk queue
+was given a defined read at every pointer value and the lane's read issue became a module of its own. No other
+unit holds a FIFO whose depth is not a power of two, so the FIFO change leaves their netlists as they were.
+``hsl_crossing_ctrl``, ``hsl_slow_ctrl``, ``hsl_spy`` and ``hsl_framer``, which the trigger buffer changed, were
+laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` and ``hsl_trigger`` by
+``make pnr-unit``, with other runs on the machine beside them.
 
 .. list-table::
    :header-rows: 1

@@ -1827,7 +1827,9 @@ word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make tes
    * - ``even_regions_offset_high_latency`` (row tolerance 511)
      - 673 cycles, 512 stubs
    * - ``spy_latency``
-     - 639 cycles, 504 stubs
+     - 620 cycles, 504 stubs
+   * - ``trigger_full_load_640``, ``trigger_full_load_960``
+     - 614 cycles, 504 stubs, while a triggered crossing is sent
    * - ``spy_full_load``
      - 460 cycles, 23 stubs
    * - ``hot_right_column_latency``

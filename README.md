@@ -125,7 +125,7 @@ is in Layout by units under Results, and the results by test in the Verification
 | Target | Figure | Make target |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 902 with 472 stubs in back-to-back crossings of that kind, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 639 with the spy sampling every crossing, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load. `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles (see Known issues) | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
+| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 902 with 472 stubs in back-to-back crossings of that kind, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 620 with the spy sampling every crossing, 614 with 504 stubs while a triggered crossing is sent, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load. `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles (see Known issues) | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, and `CNT_SEU`, which counts the cycles in which a voter sees a mismatch, at 39,998 | `make seu-full` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic (of the 12,000 drawn, the others came after the last crossing, found no access in time or hit a word that already held a pair), 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit. Single flips were corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
@@ -176,6 +176,12 @@ is in Layout by units under Results, and the results by test in the Verification
 - `top/sram_double_flips` and `make sram-flips-full` flip no word of the trigger rings, because they send no
   trigger. Single and double errors in ring words are shown only by `top/trigger_ring_errors` and
   `unit/trigger_readout`, which plant them in the words of a triggered crossing.
+- The trigger model sees a crossing released only when its last word leaves the output, a few cycles after
+  the design releases the slot, so the testbench cannot know the outcome of a start or trigger within 12 cycles
+  of a release. The trigger tests keep them apart, and the model fails a test that comes that close.
+  `unit/trigger_readout` checks releases closer to a start, but never in the cycle of a trigger or resync.
+- The random double flips, the 20,000-upset run and the gate-level upset and reset runs were not run on the
+  current RTL, which adds the triggered readout buffer (see the rows of Measured results).
 - Some cases have no test: those listed under Not covered in the Verification plan. Among them are I2C with
   the unequal SCL phases of fast mode plus, which the specification does not state (`top/i2c_fast_plus` runs
   1 MHz with equal phases), and the exact cycle in which a register write takes effect, which the
