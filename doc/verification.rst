@@ -1747,27 +1747,26 @@ unit.
    * - Run
      - Result
      - Make target
-   * - Every unit and top-level test on the default and reduced builds
-     - 177 passed, and the 4 latency tests of ``dv/tests/known_failures.txt`` failed as listed there
+   * - Every unit and top-level test on the default and reduced builds, in ``make ci`` on the RTL before the
+       trigger ring's write word was given its input register and lost its reset
+     - 200 passed, and the 4 latency tests of ``dv/tests/known_failures.txt`` failed as listed there.
+       ``trigger_full_load_960`` failed at 14 segments a spacing against the 15 that the specification then
+       gave, because the raw segment sender's request had moved into a flop. The specification now gives 14,
+       and the test passes
      - ``make test``
-   * - Tests added after that run: ``unit/correlation_read_events``, ``top/watchdog_enable_between``,
-       ``top/hist_read_counting``, ``top/i2c_fast_plus`` and ``top/spy_hist_write_at_start``
-     - All pass in the simulator. ``unit/correlation_read_events`` also passes in Verilator, and
-       ``unit/correlation_abort`` and ``unit/correlation_abort_timing`` still pass in both with its change to
-       their shared bench. The full suite was not rerun.
-     - ``make test`` and ``make test-verilator``, with ``TESTS`` naming the tests
-   * - The thirteen ``trigger_*`` top-level tests on the design with the triggered readout buffer, with
-       ``fcmd_invalid``, ``counter_saturation`` and ``unit/frame_checker``, whose benches the trigger model
-       changed
-     - All pass in the simulator. The eleven cases other than ``trigger_stop_run`` and ``trigger_random``
-       also pass with a second seed each. They were not run in Verilator, and the full suite was not rerun.
+   * - After the two changes of the trigger ring's write path: ``unit/trigger_readout`` and the top-level
+       tests ``trigger_window_cut``, ``trigger_inserted_start``, ``trigger_ring_errors``, ``trigger_random``,
+       ``trigger_reset_mid``, ``trigger_truncated``, ``trigger_resync_held``, ``trigger_full_load_640``,
+       ``trigger_full_load_960``, ``startup`` and ``reset_mid``
+     - All pass in the simulator
      - ``make test`` with ``TESTS`` naming the tests
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
    * - Mutants
-     - 66 rows: 61 killed and 5 survivors proved equivalent by proofs run outside CI
-       (``dv/mutants/eqy/prove.sh``), none waived
+     - 72 rows: 67 killed and 5 survivors proved equivalent by proofs run outside CI
+       (``dv/mutants/eqy/prove.sh``), none waived. M89 to M95 are the rows drawn on the trigger buffer and
+       the raw segment sender
      - ``make mutants``
 
 Trigger rate
