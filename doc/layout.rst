@@ -120,6 +120,13 @@ unit holds a FIFO whose depth is not a power of two, so the FIFO change leaves t
 laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` and ``hsl_trigger`` by
 ``make pnr-unit``, with other runs on the machine beside them.
 
+Every unit but ``hsl_trigger`` meets both corners. ``hsl_trigger`` holds 16 ring macros on a die of 20.4 mm²,
+and its triplicated reset reaches the read state of one lane 0.227 ns late for recovery at the slow corner,
+while one ring SRAM input misses hold at the fast corner by 0.005 ns. Three changes to its RTL moved the worst
+path from the write enable (-0.128 ns) to the encoder (-0.291 ns) and then to the reset net (-0.024 ns and
+-0.227 ns in two layouts). Laying out its lanes and its control as units of their own, with the read path
+moved into the control, is the change left to make.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 8 7 5 7 5 10 10 10 10 5 5 6
@@ -164,31 +171,31 @@ laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` an
      - yes
      - 43
    * - ``hsl_crossing_ctrl``
-     - 12,991
-     - 2,392
+     - 12,967
+     - 2,404
      - 0
-     - 0.4419
-     - 56.6
-     - +0.911 / 0
-     - +3.329 / 0
-     - +0.195 / 0
-     - +0.190 / 0
+     - 0.4445
+     - 56.5
+     - +1.040 / 0
+     - +3.356 / 0
+     - +0.256 / 0
+     - +0.192 / 0
      - 0, 0
      - yes
-     - 57
+     - 144
    * - ``hsl_slow_ctrl``
-     - 15,063
-     - 2,382
+     - 15,950
+     - 2,544
      - 0
-     - 0.4857
-     - 55.7
-     - +0.080 / 0
-     - +2.757 / 0
-     - +0.255 / 0
-     - +0.169 / 0
+     - 0.5198
+     - 55.6
+     - +0.133 / 0
+     - +2.773 / 0
+     - +0.229 / 0
+     - +0.188 / 0
      - 0, 0
      - yes
-     - 64
+     - 80
    * - ``hsl_histogram_ctrl``
      - 461
      - 64
@@ -203,18 +210,44 @@ laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` an
      - yes
      - 43
    * - ``hsl_spy``
-     - 5,686
-     - 649
+     - 4,833
+     - 537
      - 2
-     - 0.8650
+     - 0.8392
      - 47.8
-     - +0.304 / 0
-     - +2.841 / 0
-     - +0.244 / 0
-     - +0.123 / 0
+     - +0.059 / 0
+     - +2.734 / 0
+     - +0.267 / 0
+     - +0.177 / 0
      - 0, 0
      - yes
-     - 67
+     - 314
+   * - ``hsl_trigger``
+     - 96,376
+     - 15,107
+     - 16
+     - 20.4073
+     - 47.1
+     - -0.227 / -5.705
+     - +2.787 / 0
+     - +0.262 / 0
+     - -0.005 / -0.005
+     - 0, 0
+     - yes
+     - 315
+   * - ``hsl_raw_sender``
+     - 2,310
+     - 296
+     - 0
+     - 0.0781
+     - 58.3
+     - +0.517 / 0
+     - +2.931 / 0
+     - +0.244 / 0
+     - +0.203 / 0
+     - 0, 0
+     - yes
+     - 126
    * - ``hsl_front_layer:Layer=0``
      - 166,824
      - 27,745
@@ -424,18 +457,18 @@ laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` an
      - yes
      - 102
    * - ``hsl_framer``
-     - 16,545
-     - 2,587
+     - 16,375
+     - 2,602
      - 0
-     - 0.5063
-     - 58.4
-     - +0.859 / 0
-     - +3.078 / 0
-     - +0.204 / 0
-     - +0.184 / 0
+     - 0.5080
+     - 58.5
+     - +0.612 / 0
+     - +2.983 / 0
+     - +0.237 / 0
+     - +0.197 / 0
      - 0, 0
      - yes
-     - 88
+     - 183
 
 
 Margins

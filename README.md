@@ -126,18 +126,19 @@ is in Layout by units under Results, and the results by test in the Verification
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
 | Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns: 749 cycles with a full column of fragments on both sides of every boundary and 512 stubs, 904 with overflowing one-row edge fragments and 472 stubs, 902 with 472 stubs in back-to-back crossings of that kind, 889 at random edge density with 254 stubs. Met in every other latency test, at worst 694 cycles with 512 stubs and `REGION_OFFSET` -16 in every region, 686 with 512 stubs at a row tolerance of 511, 620 with the spy sampling every crossing, 614 with 504 stubs while a triggered crossing is sent, 621 with 504 stubs, 576 with 480 stubs at full rate and 445 under full load. `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles (see Known issues) | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
-| 20,000 upsets in triplicated flops under traffic, no output difference | Met: 20,000 upsets over 277 frames, every frame equal to the model's, and `CNT_SEU`, which counts the cycles in which a voter sees a mismatch, at 39,998 | `make seu-full` |
-| No silent corruption from single or double flips in SRAM words | Met in the runs made: 1,215 double flips in random words of every kind of SRAM over 200 frames under traffic (of the 12,000 drawn, the others came after the last crossing, found no access in time or hit a word that already held a pair), 40 frames equal to the model's and 160 carrying the double-error flag of the SRAM hit, checked up to the stage hit. Single flips were corrected with every frame exact | `make sram-flips-full`, `make test` (`top/sram_single_flips`, `top/sram_double_flips`) |
+| 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
+| No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met after route by every one of the 23 layout units, at worst +0.011 ns setup and +0.023 ns hold at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +1.128 ns at the slow corner and +4.725 ns at the fast corner | `make pnr PNR_JOBS=3`, `make synth` |
-| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,388,332 cells, 673,075 flops and 247 SRAM macros (87.2 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,706,844 | `make pnr`, `make synth` |
-| Triplication survives synthesis | Met: 764 triplicated registers, 73,713 of 73,713 copy bits with a flop of their own in the synthesized netlist | `make gate-seu`, which runs the check of `make gate-tmr` first |
-| Netlist upset run, no output difference | Met: 200 upsets in triplicated flops of the synthesized netlist over a recorded case of 48,757 cycles, 106 frame words and 3 trailers, no difference. The same with the routed netlists of 20 layout units in their 40 instances and the rest in RTL | `make gate-seu`, `make gate-seu GATE_UNITS=...` |
-| Netlist from unknown state, every control output known after reset | Met: from unknown state every control output is known from the release of reset on and equal to the recording, for the synthesized netlist and for the 20 routed units | `make gate-reset`, `make gate-reset GATE_UNITS=...` |
-| Routed netlists equal to the RTL | Met: all 23 layout units proved equal, each with every X of its RTL matched by any value, the boundary merger and the correlator lane in later runs of `make pnr-unit`. The nine synthesized units of `make equiv-units` proved equal | `make pnr`, `make pnr-unit`, `make equiv-units` |
+| Both corners close at 96 MHz | Not met by one unit: after route 24 of the 25 layout units meet both corners, at worst +0.011 ns setup and +0.023 ns hold at the slow corner, with no DRC or antenna violation. `hsl_trigger` misses the slow corner by 0.227 ns (recovery of its triplicated reset) and fast-corner hold by 0.005 ns (see Known issues). The whole design is timed only before placement, with ideal clocks: worst setup slack +0.718 ns at the slow corner and +4.720 ns at the fast corner | `make pnr`, `make pnr-unit`, `make synth` |
+| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,451,957 cells, 688,553 flops and 263 SRAM macros (96.2 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,705,832. The triggered readout buffer has 96,376 cells, 15,107 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
+| Triplication survives synthesis | Met: 800 triplicated registers, 75,882 of 75,882 copy bits with a flop of their own in the synthesized netlist | `make gate-tmr` |
+| Netlist upset run, no output difference | Not run on the current RTL | `make gate-seu` |
+| Netlist from unknown state, every control output known after reset | Not run on the current RTL | `make gate-reset` |
+| Routed netlists equal to the RTL | Met: all 25 layout units proved equal, with every X of the RTL matched by any value. The nine synthesized units of `make equiv-units` were proved equal on the release RTL and not rerun | `make pnr`, `make pnr-unit` |
 | 90% of lines and branches, every cover property hit | Met: over the 34 tests of the CI selection, 96.9% of lines (872 of 900) and 97.9% of branches (1,242 of 1,268), and 24 of 24 cover properties hit. Over all 181 tests of both builds, 99.7% of lines (897 of 900) and 99.6% of branches (1,263 of 1,268) | `make coverage-ci`, `make coverage` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
+| Trigger rate beside 504-stub frames at full load | 2 trigger segments in every 640-cycle spacing and 14 in every 960-cycle spacing, as the specification gives, with every stub frame within 614 cycles, so a full-load crossing takes 256 spacings at 640 cycles | `make test` (`top/trigger_full_load_640`, `top/trigger_full_load_960`) |
 | Correlator window occupancy with 256 clusters in every region | At most 28 tops of one band in a bottom's reach, against 32 entries, so nothing is dropped | `make test` (`top/even_regions`) |
 
 ## Known issues
@@ -148,13 +149,18 @@ is in Layout by units under Results, and the results by test in the Verification
   store region one per cycle. `top/edge_columns_overflow_latency` (904 cycles), `top/edge_columns_back_to_back`
   (902) and `top/edge_density_random_latency` (889) fail for the same reason and are listed known failures.
   Meeting 700 needs about four clusters per cycle from the flush into the store, which is not built.
-- The design misses the specification's area budget: 4,388,332 cells before placement against 2.5 million, and
+- The design misses the specification's area budget: 4,451,957 cells before placement against 2.5 million, and
   one inner clusterer has 220,152 cells and 23,875 flops after route against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
   cycle.
+- `hsl_trigger`, laid out whole with its 16 ring macros on a die of 20.4 mm², misses the slow corner by
+  0.227 ns on the recovery of its triplicated reset at one lane's read state, and the fast corner's hold by
+  0.005 ns at one ring SRAM input (`make pnr-unit PNR_UNIT=hsl_trigger`). Three RTL changes moved the worst
+  path from the write enable (-0.128 ns) to the encoder (-0.291 ns) and to the reset net (-0.024 ns and
+  -0.227 ns in two layouts). Laying out its lanes and its control as units of their own is not done.
 - The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
   wires between them. Before placement `make synth` shows negative hold at SRAM inputs, output ports and short
-  register paths (worst -0.998 ns at the slow corner), which the router's repair of each unit removes.
+  register paths (worst -1.009 ns at the slow corner), which the router's repair of each unit removes.
 - Mutants M13, M50, M61, M78 and M81 survive their tests and are proved equivalent by proofs that run outside
   CI (`dv/mutants/eqy/prove.sh`). The proof of M61 covers the synthesized logic only. The proof of M81 assumes
   three properties of the correlation sequencer's inputs, which `dv/tb/hsl_end_record_check.sv` asserts in
