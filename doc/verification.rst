@@ -1861,14 +1861,12 @@ their own, the result of the upset replay and the result of the replay from unkn
 
    * - Netlist
      - Result
+   * - Whole design (``make gate-tmr``)
+     - 800 registers and 75,882 of 75,882 copy bits with a flop of their own
    * - Whole design (``make gate-seu``, ``make gate-reset``)
-     - 764 registers and 73,713 of 73,713 copy bits with a flop of their own, 200 upsets over 48,757 cycles with
-       no difference in 106 frame words and 3 trailers, every control output known after reset
-   * - ``GATE_UNITS`` of the 20 layout units that hold triplicated registers, all at once (every unit of
-       ``PNR_UNITS`` but ``hsl_reset_sync``, ``hsl_cluster_body_stage`` and ``hsl_table_lane``, which hold none
-       and which the check of the copy bits refuses), in 40 instances with the rest in RTL
-     - 559 registers and 63,048 of 63,048 copy bits with a flop of their own, 200 upsets with no difference in
-       106 frame words and 3 trailers, every control output known after reset
+     - Not run on the current RTL
+   * - ``GATE_UNITS`` of the layout units that hold triplicated registers
+     - Not run on the current RTL
 
 Equivalence
 ~~~~~~~~~~~
@@ -1880,9 +1878,9 @@ Equivalence
    * - Unit
      - Result
    * - Every unit of ``make equiv-units``
-     - 9 of 9 proved equal, in 4 minutes 10 seconds
-   * - Every unit of ``make pnr``
-     - 23 of 23 routed netlists proved equal (Layout by units, Results)
+     - Not run on the current RTL
+   * - Every layout unit (``make pnr``, ``make pnr-unit``)
+     - 25 of 25 routed netlists proved equal (Layout by units, Results)
 
 
 Not covered
