@@ -90,11 +90,13 @@ it needs and calls it.
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
 
-Of the steps timed on their own, the coverage step is the longest. On an eight-core machine shared with other
-runs at a load average of 20 to 40, its top-level Verilator build took 3,194 s to verilate and 893 s to compile,
-and its longest test took 676 s (`make coverage-ci`). Under the same load the proofs took 735 s (`make formal`),
-lint 234 s (`make lint`) and synthesis lint 5 s (`make elab`). The tests and the mutants were not timed alone on
-the current RTL.
+`.ci/run` in a fresh clone on an eight-core machine, with synthesis and layout runs beside it, took 39 minutes
+with these step times: tests 1,684 s and mutants 436 s after them, proofs 1,684 s (all but 400 s of it in
+`secded_64`), lint 651 s and synthesis lint 6 s. Its coverage step stopped early on a testbench fault that is
+now fixed. Run on its own afterwards on the same RTL, the coverage step took 2,324 s, of which the top-level
+Verilator build took 2,070 s, with its tests running beside the build. The longest chain of CI is therefore the
+coverage step, at about 40 minutes, which misses the requirements' aim of half an hour. The proofs start
+longest first, every step runs its own jobs, and the tests start in the order of their recorded run times.
 
 These targets run on their own, outside CI:
 
