@@ -1554,8 +1554,9 @@ unit benches add nothing to the figures and are left out to save their builds.
      - ``hsl_correlation_reads.NeighbourReadDouble``
      - 141 s
 
-The list holds 34 tests: the three above and 31 unit tests on 15 benches. The figures below were merged from
-the data of these tests, and all 24 cover properties were hit.
+The list also holds ``trigger_inserted_start``, the only test that hits ``hsl_crossing_ctrl.TriggerWithStart``,
+and the unit tests of the trigger buffer and the raw segment sender. The figures below were merged from the
+data of these 38 tests on the current RTL, and all 28 cover properties were hit (``make coverage-ci``).
 
 .. list-table::
    :header-rows: 1
@@ -1564,8 +1565,8 @@ the data of these tests, and all 24 cover properties were hit.
      - Lines
      - Branches
    * - ``rtl/back/``
-     - 99.6% (273 of 274)
-     - 98.1% (453 of 462)
+     - 100.0% (284 of 284)
+     - 99.4% (477 of 480)
    * - ``rtl/cluster/``
      - 100.0% (337 of 337)
      - 99.6% (512 of 514)
@@ -1573,16 +1574,19 @@ the data of these tests, and all 24 cover properties were hit.
      - 100.0% (23 of 23)
      - 100.0% (38 of 38)
    * - ``rtl/ctrl/``
-     - 83.1% (123 of 148)
-     - 87.5% (91 of 104)
+     - 84.2% (133 of 158)
+     - 88.4% (99 of 112)
    * - ``rtl/front/``
-     - 98.3% (114 of 116)
+     - 98.3% (115 of 117)
      - 98.6% (146 of 148)
+   * - ``rtl/trigger/``
+     - 100.0% (40 of 40)
+     - 100.0% (68 of 68)
    * - Total, with ``rtl/hsl_top_ctrl.sv``
-     - 96.9% (872 of 900)
-     - 97.9% (1,242 of 1,268)
+     - 97.2% (934 of 961)
+     - 98.5% (1,342 of 1,362)
 
-Of the 54 points that the selection misses, 36 lie in ``hsl_regbank``, in the writes and reads of the
+Of the 47 points that the selection misses, most lie in ``hsl_regbank``, in the writes and reads of the
 auto-mask, histogram and spy registers, which the top-level tests of those features reach in the full run.
 
 The step was timed in parts on an eight-core machine that other runs loaded to an average of 20 to 40. The
@@ -1597,7 +1601,7 @@ build is therefore most of the step.
 Full run
 ~~~~~~~~
 
-The figures below are those of ``make coverage`` on the release RTL, over all 181 tests of both builds. The
+The figures below are those of ``make coverage`` on the release RTL, over all 181 tests of both builds, and were not measured again on the current RTL. The
 unit tests and the top-level tests ran as two runs of ``dv/coverage/run.sh`` side by side, and one report
 merged the data of both. The top-level tests took 92 minutes with six simulations at once, on a machine that
 ran ``make ci`` at the same time. The four known latency failures run to their verdict and leave data.

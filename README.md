@@ -137,7 +137,7 @@ is in Layout by units under Results, and the results by test in the Verification
 | Netlist upset run, no output difference | Not run on the current RTL | `make gate-seu` |
 | Netlist from unknown state, every control output known after reset | Not run on the current RTL | `make gate-reset` |
 | Routed netlists equal to the RTL | Met: all 25 layout units proved equal, with every X of the RTL matched by any value. The nine synthesized units of `make equiv-units` were proved equal on the release RTL and not rerun | `make pnr`, `make pnr-unit` |
-| 90% of lines and branches, every cover property hit | Met: over the 34 tests of the CI selection, 96.9% of lines (872 of 900) and 97.9% of branches (1,242 of 1,268), and 24 of 24 cover properties hit. Over all 181 tests of both builds, 99.7% of lines (897 of 900) and 99.6% of branches (1,263 of 1,268) | `make coverage-ci`, `make coverage` |
+| 90% of lines and branches, every cover property hit | Met over the 38 tests of the CI selection: 97.2% of lines (934 of 961) and 98.5% of branches (1,342 of 1,362), and 28 of 28 cover properties hit. The trigger buffer's files are at 100% of lines and branches. The full run over every test was not made on the current RTL | `make coverage-ci` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
 | Trigger rate beside 504-stub frames at full load | 2 trigger segments in every 640-cycle spacing and 14 in every 960-cycle spacing, as the specification gives, with every stub frame within 614 cycles, so a full-load crossing takes 256 spacings at 640 cycles | `make test` (`top/trigger_full_load_640`, `top/trigger_full_load_960`) |
