@@ -178,15 +178,15 @@ first of these events:
 * A resync command arrives. The resync cycle is outside the window.
 * The next crossing start arrives. Its cycle belongs to the new crossing.
 
-Crossing starts must be at least 640 cycles apart, and ``WD_PERIOD`` must be at least 640. The one exception is
-a real start that arrives just after the guard interval of an inserted one (see `Watchdog`_), so no more than two
-crossing starts ever fall within 640 cycles. Inside the block each crossing occupies one of four crossing slots,
-used in turn from slot 0 after reset. A slot holds its crossing's number, flags and trailer counts until the
-trailer has been sent, and the crossing four starts later takes the slot again, at least 2,560 cycles after the
-first one started. The output cannot fall that far behind, because the stub buffer truncates a crossing rather
-than hold it back and the spy skips a sampled crossing while its buffer is busy. A hit word that arrives while no window is open is rejected
-as out of window (see `Hit intake`_). It belongs to no crossing and is counted only in the layer's
-``CNT_REJ_WINDOW`` counter.
+Crossing starts must be at least 640 cycles apart, and ``WD_PERIOD`` must be at least 640. The one exception is a
+real start in any cycle after the guard interval of an inserted start (see `Watchdog`_), while real starts stay at
+least 640 cycles apart. No more than two crossing starts therefore ever fall within 640 cycles. Inside the block
+each crossing occupies one of four crossing slots, used in turn from slot 0 after reset. A slot holds its
+crossing's number, flags and trailer counts until the trailer has been sent, and the crossing four starts later
+takes the slot again, at least 2,560 cycles after the first one started. The output cannot fall that far behind,
+because the stub buffer truncates a crossing rather than hold it back and the spy skips a sampled crossing while
+its buffer is busy. A hit word that arrives while no window is open is rejected as out of window (see
+`Hit intake`_). It belongs to no crossing and is counted only in the layer's ``CNT_REJ_WINDOW`` counter.
 
 Crossing number and id check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -216,10 +216,11 @@ between two starts counts from the cycle of the write, not from the previous sta
 
 The watchdog timer restarts at every crossing start, inserted or real, so a start is inserted in cycle
 ``S + WD_PERIOD + WD_TOLERANCE + 1`` after the previous start in cycle ``S``. A real start or a resync in that
-cycle wins and nothing is inserted. If a write lowers ``WD_PERIOD`` or ``WD_TOLERANCE`` below the cycles already
-counted since the previous start, the start is inserted in the cycle after the new value applies. An inserted
-start closes an open window just as a real start does, and a calibration command in the same cycle applies to the
-inserted crossing. The watchdog is disarmed while the block is not running.
+cycle wins and nothing is inserted. A late real start also restarts the watchdog timer. If a write lowers
+``WD_PERIOD`` or ``WD_TOLERANCE`` below the cycles already counted since the previous start, the start is inserted
+in the cycle after the new value applies. An inserted start closes an open window just as a real start does, and a
+calibration command in the same cycle applies to the inserted crossing. The watchdog is disarmed while the block
+is not running.
 
 Resync and calibration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -907,12 +908,13 @@ Trailer body fields, in order:
    * - 32
      - CRC-16
 
-Every count is the crossing's own and saturates at 65,535. The counts that are not split by layer are the sums
+Every count is the crossing's own and saturates at 65,535. Fields 17 and 18 count every cluster after the
+boundary merge, wide and table-full clusters included. The counts that are not split by layer are the sums
 of both layers. Idle words can appear inside a frame, and they are skipped by the CRC. The error flags are, from bit 15 down:
 ``stub_buffer_double``, ``mask_double``, ``stub_truncated``, ``table_double``, ``correlation_aborted``,
 ``window_overflow``, ``store_double``, ``store_region_full``, ``cluster_table_full``, ``hit_cap_reached``,
 ``fragment_double`` (bit 5), ``queue_double`` (bit 4), ``edge_double`` (bit 3) and three zero bits. Each flag is set when the matching event happened in the
-crossing.
+crossing. ``window_overflow`` is set exactly when ``window_dropped`` is not zero.
 
 The CRC-16 uses the polynomial 0x1021 and the initial value 0xFFFF, with no reflection and no final XOR. It
 covers every word of the frame from the header to the last trailer body word, each taken most significant bit
@@ -1010,11 +1012,11 @@ segment are both ready, they go in turn, the spy first after reset.
 Latency
 -------
 
-The last trailer word of a crossing that passes at most 512 stubs leaves within 700 cycles of the crossing's
-last hit. Latency is counted from the cycle of the last hit word on ``hit_valid_i`` to the cycle of the last
-trailer body word on ``out_data_o``. The budget below holds when the last cycle of the window falls within 16
-cycles of the last hit (through ``IDLE_CLOSE`` or the window length) and the stored
-clusters are spread evenly over the regions (at most 256 per region, as in `Stub formation`_), at any
+Under the conditions of the budget below, the last trailer word of a crossing that passes at most 512 stubs leaves
+within 700 cycles of the crossing's last hit. Latency is counted from the cycle of the last hit word on
+``hit_valid_i`` to the cycle of the last trailer body word on ``out_data_o``. The budget below holds when the last
+cycle of the window falls within 16 cycles of the last hit (through ``IDLE_CLOSE`` or the window length) and the
+stored clusters are spread evenly over the regions (at most 256 per region, as in `Stub formation`_), at any
 ``BEND_WINDOW`` and ``ROW_TOLERANCE`` with the same ``REGION_OFFSET`` in every region.
 
 .. list-table::
@@ -1610,7 +1612,9 @@ register address is kept between transfers. ``TABLE_ADDR`` advances after every 
 one that the table refuses. A STOP ends any transfer, and a
 half-written word is discarded. SCL and SDA are sampled at 96 MHz through synchronizers and a glitch filter
 that ignores pulses shorter than four clock cycles. Standard mode and fast mode are supported, and the target
-also works with SCL half periods down to 12 clock cycles, which the testbench uses to load tables quickly.
+also works with SCL half periods down to 12 clock cycles, which the testbench uses to load tables quickly. At
+half periods shorter than those of fast mode, keep SCL high for at least 12 cycles before and after each START
+and STOP, and SDA high for at least 12 cycles between a STOP and the next START.
 
 Where requests meet
 -------------------
@@ -1633,7 +1637,8 @@ Where requests meet
      - The write waits until no window is open. Up to two writes per layer wait, so a burst of any length is
        applied in full.
    * - Shadow table write while a swap is pending
-     - Refused and flagged. Software must wait for ``STATUS.swap_pending`` to clear.
+     - Refused and flagged until the first crossing with the new bank has begun its lookups, which is after
+       ``STATUS.swap_pending`` clears. Check ``STATUS.shadow_refused`` after the writes and repeat a refused one.
    * - Shadow table write during a readback
      - Refused and flagged. The readback goes on, and software must wait for ``STATUS.readback_busy`` to clear.
    * - Swap request during a readback
@@ -1682,7 +1687,8 @@ Reset and start-up
 
 A reset clears every register, counter and histogram bin and stops the block. While ``rst_ni`` is low and until its release has
 been synchronized, no port accepts anything: hit words and fast commands are ignored, the I2C target does not
-acknowledge and the output sends idle words.
+acknowledge and the output sends idle words. Hit words on the first two rising edges of ``clk_i`` after
+``rst_ni`` rises are ignored, and from the third edge on they are counted in ``CNT_REJ_WINDOW``.
 
 From the release of reset the I2C target works. At the same time the block writes every mask word and every word
 of both table banks, which takes about 1,030 cycles, and then sets ``STATUS.init_done``. No register write can
