@@ -357,7 +357,8 @@ Edge-column stores
 ~~~~~~~~~~~~~~~~~~
 
 Each edge column of a bus has one single-port SRAM of 128 words through the RAM wrapper, 64 groups of four
-rows per crossing bank. A word holds ``{time, number}`` for its four rows (56 data bits and 7 check bits in the
+rows per crossing bank. The RAM wrapper, with or without macros, holds its read data until its next read.
+A word holds ``{time, number}`` for its four rows (56 data bits and 7 check bits in the
 first column, 64 and 8 in the last), and the present mask of 256 bits per bank, in flops, says which rows hold
 a hit. Rows arrive in row order and are registered once before they enter a write buffer of four entries,
 in which the rows of one group gather. The buffer is written as one word, once, when a row of another group
