@@ -311,17 +311,20 @@ equiv-units: tools-check synth-tools-check
 .PHONY: pnr pnr-unit pnr-tools-check
 
 # Units laid out by make pnr, each as UNIT or UNIT:NAME=VALUE[,NAME=VALUE]
-# with the parameters of its instance in the top. The full design is too large for the
-# layout flow on one machine, so it is laid out unit by unit, and every module that holds
-# logic lies in one of these units (doc/layout.rst). A parameter is given only
-# where it changes the netlist: the clusterers of the first and last bus have no
-# neighbour on one side, and the inner buses differ from each other only in constants.
-PNR_UNITS ?= hsl_reset_sync hsl_top_ctrl hsl_crossing_ctrl hsl_slow_ctrl hsl_histogram_ctrl hsl_spy \
-  hsl_raw_sender hsl_trigger \
+# with the parameters of its instance in the default build. The full design is too large for
+# the layout flow on one machine, so it is laid out unit by unit, and every module that holds
+# logic lies in one of these units (doc/layout.rst). A parameter is given wherever the default
+# build sets it to other than the module default, and an instance parameter that changes
+# the netlist beyond a constant gets one entry per distinct netlist: the clusterers of the
+# first and last bus and the correlator lanes of the first and last region have no
+# neighbour on one side, and the inner ones differ from each other only in constants.
+PNR_UNITS ?= hsl_reset_sync hsl_top_ctrl:NumSeuSources=14 hsl_crossing_ctrl:TriggerEnable=1 \
+  hsl_slow_ctrl hsl_histogram_ctrl hsl_spy hsl_raw_sender hsl_trigger \
   hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 \
   hsl_clusterer:Bus=0,NumBanks=2 hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=7,NumBanks=2 \
   hsl_boundary_merger:NumBanks=2 hsl_cluster_body_queue hsl_cluster_body_stage hsl_cluster_layer_ctrl \
-  hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1 hsl_correlation_ctrl hsl_correlator_lane \
+  hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1 hsl_correlation_ctrl \
+  hsl_correlator_lane:Region=0 hsl_correlator_lane:Region=3 hsl_correlator_lane:Region=7 \
   hsl_table_lane hsl_table_ctrl hsl_packer_stage hsl_framer
 PNR_UNIT ?= $(firstword $(PNR_UNITS))
 PNR_CORES ?= 3
@@ -344,7 +347,8 @@ PNR_SUMMARY := $(PNR_DIR)/flow/reports/ihp-sg13g2/$(PNR_TOP)/base/unit_summary.r
 # overlap when PNR_JOBS units are laid out side by side
 PNR_FIRST ?= hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=0,NumBanks=2 hsl_trigger \
   hsl_front_layer:Layer=1 hsl_front_layer:Layer=0 hsl_clusterer:Bus=7,NumBanks=2 \
-  hsl_cluster_store:Layer=1 hsl_correlator_lane
+  hsl_cluster_store:Layer=1 hsl_correlator_lane:Region=3 hsl_correlator_lane:Region=7 \
+  hsl_correlator_lane:Region=0
 PNR_JOBS ?= 1
 
 # Synthesis, layout, summary and equivalence of every unit, PNR_JOBS at a
