@@ -38,10 +38,12 @@ per side.
 Units
 -----
 
-Each unit is given with the parameters of its instances in the top. A parameter is listed only where it
-changes the netlist beyond a constant. The clusterers of the first and the last bus have no neighbour on one
-side, and the inner buses differ from each other only in constants, so three clusterers cover the eight. The
-boundary mergers differ only in the constant of their boundary.
+Each unit is laid out with the parameters of its instances in the default build. A parameter is listed where
+the default build gives it a value other than the module's default, and where its instances differ in more
+than a constant. The clusterers of the first and the last bus and the correlator lanes of the first and the
+last region have no neighbour on one side, and the inner ones differ from each other only in constants, so
+three clusterers cover the eight buses and three lanes cover the eight regions. The boundary mergers differ
+only in the constant of their boundary.
 
 .. list-table::
    :header-rows: 1
@@ -51,12 +53,12 @@ boundary mergers differ only in the constant of their boundary.
      - Modules
    * - ``hsl_reset_sync``
      - ``hsl_reset_sync``
-   * - ``hsl_top_ctrl``
+   * - ``hsl_top_ctrl:NumSeuSources=14``
      - ``hsl_top_ctrl``, ``hsl_tmr_reg``
    * - ``hsl_slow_ctrl``
      - ``hsl_slow_ctrl``, ``hsl_regbank``, ``hsl_counter_bank``, ``hsl_i2c_target``, ``hsl_i2c_filter``,
        ``hsl_sync``, ``hsl_tmr_reg``
-   * - ``hsl_crossing_ctrl``
+   * - ``hsl_crossing_ctrl:TriggerEnable=1``
      - ``hsl_crossing_ctrl``, ``hsl_tmr_reg``
    * - ``hsl_histogram_ctrl``
      - ``hsl_histogram_ctrl``, ``hsl_tmr_reg``
@@ -87,7 +89,8 @@ boundary mergers differ only in the constant of their boundary.
      - ``hsl_cluster_store``, ``hsl_cluster_store_region``, RAM wrappers, SECDED, ``hsl_tmr_reg``
    * - ``hsl_correlation_ctrl``
      - ``hsl_correlation_ctrl``, ``hsl_correlation_reads``, ``hsl_fifo``, ``hsl_tmr_reg``
-   * - ``hsl_correlator_lane``
+   * - ``hsl_correlator_lane:Region=0``, ``hsl_correlator_lane:Region=3``,
+       ``hsl_correlator_lane:Region=7``
      - ``hsl_correlator_lane``, ``hsl_correlator_issue``, ``hsl_correlator_bottom``,
        ``hsl_correlator_window``, ``hsl_correlator_compare``, ``hsl_correlator_rank``, ``hsl_fifo``,
        ``hsl_tmr_reg``
@@ -111,14 +114,15 @@ The table gives the row that layout printed for every unit on the current RTL an
 worst and total, after route with extracted parasitics, recovery and removal included. Time is the wall time of
 the unit from synthesis to the end of the proof. Every net of every unit is routed.
 
-The rows come from three kinds of run. The units that the triggered readout buffer did not change were laid
+The rows come from four kinds of run. The units that the triggered readout buffer did not change were laid
 out by one ``make pnr PNR_JOBS=3 PNR_CORES=2``, with two other units running beside each. The boundary merger
-and the correlator lane were laid out again by ``make pnr-unit PNR_CORES=2`` after the merger's left walk queue
-was given a defined read at every pointer value and the lane's read issue became a module of its own. No other
-unit holds a FIFO whose depth is not a power of two, so the FIFO change leaves their netlists as they were.
-``hsl_crossing_ctrl``, ``hsl_slow_ctrl``, ``hsl_spy`` and ``hsl_framer``, which the trigger buffer changed, were
-laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` and ``hsl_trigger`` by
-``make pnr-unit``, with other runs on the machine beside them.
+was laid out again by ``make pnr-unit PNR_CORES=2`` after its left walk queue was given a defined read at every
+pointer value. No other unit holds a FIFO whose depth is not a power of two, so the FIFO change leaves their
+netlists as they were. ``hsl_slow_ctrl``, ``hsl_spy`` and ``hsl_framer``, which the trigger buffer changed,
+were laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` and ``hsl_trigger`` by
+``make pnr-unit``, with other runs on the machine beside them. ``hsl_top_ctrl:NumSeuSources=14``,
+``hsl_crossing_ctrl:TriggerEnable=1`` and the three correlator lanes were laid out by
+``make pnr-unit PNR_CORES=2``, two at a time, with other runs on the machine beside them.
 
 Every unit but ``hsl_trigger`` meets both corners. ``hsl_trigger`` holds 16 ring macros on a die of 20.4 mm²,
 and its triplicated reset reaches the read state of one lane 0.227 ns late for recovery at the slow corner,
@@ -157,32 +161,32 @@ moved into the control, is the change left to make.
      - 0, 0
      - yes
      - 45
-   * - ``hsl_top_ctrl``
-     - 1,076
+   * - ``hsl_top_ctrl:NumSeuSources=14``
+     - 1,086
      - 139
      - 0
      - 0.0576
      - 45.7
-     - +2.066 / 0
-     - +3.577 / 0
-     - +0.229 / 0
-     - +0.213 / 0
+     - +2.090 / 0
+     - +3.589 / 0
+     - +0.239 / 0
+     - +0.203 / 0
      - 0, 0
      - yes
-     - 43
-   * - ``hsl_crossing_ctrl``
-     - 12,967
+     - 116
+   * - ``hsl_crossing_ctrl:TriggerEnable=1``
+     - 12,862
      - 2,404
      - 0
-     - 0.4445
+     - 0.4441
      - 56.5
-     - +1.040 / 0
-     - +3.356 / 0
-     - +0.256 / 0
-     - +0.192 / 0
+     - +0.849 / 0
+     - +3.317 / 0
+     - +0.260 / 0
+     - +0.197 / 0
      - 0, 0
      - yes
-     - 144
+     - 121
    * - ``hsl_slow_ctrl``
      - 15,950
      - 2,544
@@ -404,7 +408,7 @@ moved into the control, is the change left to make.
      - 0, 0
      - yes
      - 165
-   * - ``hsl_correlator_lane``
+   * - ``hsl_correlator_lane:Region=0``
      - 124,603
      - 16,430
      - 0
@@ -416,7 +420,33 @@ moved into the control, is the change left to make.
      - +0.141 / 0
      - 0, 0
      - yes
-     - 452
+     - 637
+   * - ``hsl_correlator_lane:Region=3``
+     - 124,608
+     - 16,430
+     - 0
+     - 3.6784
+     - 53.3
+     - +0.146 / 0
+     - +2.715 / 0
+     - +0.491 / 0
+     - +0.112 / 0
+     - 0, 0
+     - yes
+     - 710
+   * - ``hsl_correlator_lane:Region=7``
+     - 124,491
+     - 16,430
+     - 0
+     - 3.6777
+     - 53.2
+     - +0.432 / 0
+     - +2.942 / 0
+     - +0.477 / 0
+     - +0.127 / 0
+     - 0, 0
+     - yes
+     - 755
    * - ``hsl_table_lane``
      - 10,618
      - 874
@@ -474,10 +504,10 @@ moved into the control, is the change left to make.
 Margins
 -------
 
-Every unit meets setup and hold at both corners. The thinnest setup margins at the slow corner are those of the
-inner clusterer (+0.011 ns, ``hsl_clusterer:Bus=3,NumBanks=2``) and the last clusterer (+0.046 ns,
-``hsl_clusterer:Bus=7,NumBanks=2``). The lanes and the correlation control exchange requests, marks, start, abort and
-read results only from flops, as Cluster stores and stub correlator describes under Lane reads, so no path crosses
-between the two units within a cycle.
+Every unit but ``hsl_trigger``, whose misses are given under Results, meets setup and hold at both corners.
+Of these units, the inner clusterer (``hsl_clusterer:Bus=3,NumBanks=2``) and the last clusterer
+(``hsl_clusterer:Bus=7,NumBanks=2``) have the thinnest setup margins at the slow corner. The lanes and the
+correlation control exchange requests, marks, start, abort and read results only from flops, as Cluster stores
+and stub correlator describes under Lane reads, so no path crosses between the two units within a cycle.
 
 Every unit is proved with each X of its RTL matched by any value.
