@@ -49,8 +49,13 @@ module hsl_front_layer
   localparam int unsigned FlushStage = 1;
   localparam int unsigned IntakeStatsStage = 2;
   localparam int unsigned MaskStatsStage = 6;
-  localparam int unsigned AutomaskStage = MaskStatsStage - 1;
   localparam int unsigned OutputStage = 7;
+
+  // The auto-mask decides a held hit three cycles after the intake decision that releases it.
+  // This tap then shows the cycle before the releasing word, which lies in the hit's own window,
+  // and the last slot arrives with the decision of the crossing's flushed final hit, one cycle
+  // before the first hit of the next crossing can be decided.
+  localparam int unsigned AutomaskStage = 4;
 
   typedef struct packed {
     logic                 last;
