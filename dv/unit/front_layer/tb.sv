@@ -14,39 +14,42 @@ module tb #(
   localparam int unsigned NumCauses = 6;
   localparam int unsigned PinToLast = 9;
 
-  logic          [               2:0]                    rst_tmr_n;
-  logic                                                  rst_n;
-  logic          [               7:0]                    fast_cmd;
-  logic          [     NumLayers-1:0][BusesPerLayer-1:0] hit_valid;
-  hit_word_t     [ BusesPerLayer-1:0]                    hit_data;
-  logic                                                  run;
-  cfg_front_t                                            cfg_front;
-  watchdog_cfg_t                                         watchdog_cfg;
-  front_slot_t                                           slot;
-  crossing_tag_t [      NumSlots-1:0]                    tags;
-  cfg_front_t                                            cfg_front_slot;
-  cfg_back_t     [      NumSlots-1:0]                    cfg_back_out;
-  logic                                                  window_idle;
-  logic                                                  swap_pending;
-  logic                                                  bank_select;
-  logic          [               4:0]                    ctrl_events;
-  logic                                                  ctrl_seu;
-  mask_access_t                                          mask_access;
-  logic                                                  mask_busy;
-  logic          [MaskWordPixels-1:0]                    mask_rdata;
-  tc_access_t                                            tc_access;
-  logic          [               7:0]                    tc_rdata;
-  logic          [ BusesPerLayer-1:0]                    valid;
-  timed_hit_t    [ BusesPerLayer-1:0]                    hit;
-  logic                                                  last;
-  logic          [     SlotWidth-1:0]                    out_slot;
-  front_stats_t                                          stats;
-  logic                                                  stats_valid;
-  logic          [               5:0][              3:0] rejects;
-  logic          [               2:0]                    mask_single;
-  logic          [               2:0]                    mask_double;
-  logic                                                  init_done;
-  logic                                                  seu;
+  logic             [               2:0]                    rst_tmr_n;
+  logic                                                     rst_n;
+  logic             [               7:0]                    fast_cmd;
+  logic             [     NumLayers-1:0][BusesPerLayer-1:0] hit_valid;
+  hit_word_t        [ BusesPerLayer-1:0]                    hit_data;
+  logic                                                     run;
+  cfg_front_t                                               cfg_front;
+  watchdog_cfg_t                                            watchdog_cfg;
+  front_slot_t                                              slot;
+  crossing_tag_t    [      NumSlots-1:0]                    tags;
+  cfg_front_t                                               cfg_front_slot;
+  cfg_back_t        [      NumSlots-1:0]                    cfg_back_out;
+  logic                                                     window_idle;
+  logic                                                     swap_pending;
+  logic                                                     bank_select;
+  logic             [               4:0]                    ctrl_events;
+  logic                                                     ctrl_seu;
+  mask_access_t                                             mask_access;
+  logic                                                     mask_busy;
+  logic             [MaskWordPixels-1:0]                    mask_rdata;
+  tc_access_t                                               tc_access;
+  logic             [               7:0]                    tc_rdata;
+  logic             [ BusesPerLayer-1:0]                    valid;
+  timed_hit_t       [ BusesPerLayer-1:0]                    hit;
+  logic                                                     last;
+  logic             [     SlotWidth-1:0]                    out_slot;
+  front_stats_t                                             stats;
+  logic                                                     stats_valid;
+  logic             [               5:0][              3:0] rejects;
+  logic             [               2:0]                    mask_single;
+  logic             [               2:0]                    mask_double;
+  logic                                                     init_done;
+  logic                                                     seu;
+  automask_access_t                                         automask_access;
+  automask_status_t                                         automask_status;
+  automask_events_t                                         automask_events;
 
   hsl_crossing_ctrl u_ctrl (
       .clk_i              (clk),
@@ -91,9 +94,9 @@ module tb #(
       .mask_access_i      (mask_access),
       .mask_busy_o        (mask_busy),
       .mask_rdata_o       (mask_rdata),
-      .automask_access_i  ('0),
-      .automask_status_o  (),
-      .automask_events_o  (),
+      .automask_access_i  (automask_access),
+      .automask_status_o  (automask_status),
+      .automask_events_o  (automask_events),
       .tc_access_i        (tc_access),
       .tc_rdata_o         (tc_rdata),
       .valid_o            (valid),
@@ -128,25 +131,31 @@ module tb #(
     bit            mask_double;
   } crossing_t;
 
-  crossing_t  expected_out    [            $];
-  crossing_t  expected_stats  [            $];
-  hit_word_t  sent            [BusesPerLayer] [$];
+  crossing_t  expected_out             [            $];
+  crossing_t  expected_stats           [            $];
+  hit_word_t  sent                     [BusesPerLayer] [$];
   int         now;
   int         crossings;
   int         slot_next;
-  longint     reject_expected [    NumCauses];
-  longint     reject_seen     [    NumCauses];
+  longint     reject_expected          [    NumCauses];
+  longint     reject_seen              [    NumCauses];
   longint     single_expected;
   longint     double_expected;
   longint     single_seen;
   longint     double_seen;
-  timed_hit_t collected       [BusesPerLayer] [$];
+  timed_hit_t collected                [BusesPerLayer] [$];
   int         last_seen_cycle;
   int         frames_checked;
   int         seu_cycles;
   int         upsets;
   longint     clustered_total;
   longint     masked_total;
+
+  // Pixels that the auto-mask must mask in the next modelled crossing, worked out by hand
+  int         automask_expected        [BusesPerLayer] [$];
+  longint     automask_masked_expected;
+  longint     automask_masked_seen;
+  longint     automask_entered_seen;
 
   function automatic void check(input bit condition, input string what);
     if (!condition) begin
@@ -227,6 +236,14 @@ module tb #(
           crossing.mask_double = 1'b1;
           masked = 1'b0;
         end
+        if (!masked) begin
+          int local_pixel;
+          local_pixel = int'({accepted[index].col[LocalColWidth-1:0], accepted[index].row});
+          foreach (automask_expected[bus][listed]) begin
+            if (automask_expected[bus][listed] == local_pixel) masked = 1'b1;
+          end
+          if (masked) automask_masked_expected++;
+        end
         if (masked) begin
           crossing.counts.masked++;
         end else begin
@@ -237,6 +254,7 @@ module tb #(
         end
       end
       sent[bus].delete();
+      automask_expected[bus].delete();
     end
     clustered_total += crossing.counts.clustered;
     masked_total += crossing.counts.masked;
@@ -266,6 +284,8 @@ module tb #(
       if (seu || ctrl_seu) seu_cycles++;
       single_seen += mask_single;
       double_seen += mask_double;
+      automask_masked_seen += automask_events.masked;
+      automask_entered_seen += automask_events.entered;
       for (int bus = 0; bus < BusesPerLayer; bus++) begin
         if (valid[bus]) collected[bus].push_back(hit[bus]);
       end
@@ -456,6 +476,53 @@ module tb #(
     end
   endtask
 
+  // Drive one word and keep it for the model
+  task automatic drive(input int bus, input int local_col, input int row, input int toa);
+    hit_valid[Layer][bus] = 1'b1;
+    hit_data[bus] = make_word(bus * ColsPerBus + local_col, row, toa, 3, 1'b0);
+    sent[bus].push_back(hit_data[bus]);
+  endtask
+
+  // A crossing with one pixel on every bus at a fixed offset, started a fixed time before the next
+  task automatic pixel_crossing(input int local_col, input int row, input int offset,
+                                input int spacing, input bit expect_masked);
+    int start_cycle;
+    start_cycle = now;
+    fast_cmd = command(3'b011, 4'(crossings));
+    for (int cycle = 0; cycle < 512; cycle++) begin
+      if (cycle == offset) begin
+        for (int bus = 0; bus < BusesPerLayer; bus++) drive(bus, local_col, row, 20);
+      end
+      step();
+    end
+    if (expect_masked) begin
+      for (int bus = 0; bus < BusesPerLayer; bus++) begin
+        automask_expected[bus].push_back(int'({6'(local_col), 8'(row)}));
+      end
+    end
+    model_crossing(slot_next, start_cycle + 511, 512);
+    slot_next = (slot_next + 1) % NumSlots;
+    crossings++;
+    repeat (spacing - 512) step();
+  endtask
+
+  task automatic automask_clear();
+    int limit;
+    automask_access = '{clear: 1'b1, layer: 1'b0, index: '0};
+    step();
+    automask_access = '0;
+    step();
+    limit = 0;
+    while (automask_status.clear_pending && limit < 1000) begin
+      step();
+      limit++;
+    end
+    check(!automask_status.clear_pending, "auto-mask clear never applied");
+    repeat (4) step();
+    check(automask_status.used == '0 && automask_status.candidates == '0,
+          "auto-mask state left after a clear");
+  endtask
+
   `include "hsl_unit_reset.svh"
 
   task automatic model_reset();
@@ -466,6 +533,7 @@ module tb #(
       end
       sent[bus].delete();
       collected[bus].delete();
+      automask_expected[bus].delete();
     end
     foreach (time_walk_model[index]) time_walk_model[index] = '0;
     foreach (offset_model[index]) offset_model[index] = '0;
@@ -525,12 +593,16 @@ module tb #(
             ~dut.u_time_corr.g_offset[5].u_entry.copy2_q[bit_index];
       end
       3: begin
-        int bit_index = random_range(StreamUpset, 0, $bits(dut.g_lane[2].u_mask.u_access.copy0_q) - 1);
+        int bit_index = random_range(
+            StreamUpset, 0, $bits(dut.g_lane[2].u_mask.u_access.copy0_q) - 1
+        );
         dut.g_lane[2].u_mask.u_access.copy0_q[bit_index] =
             ~dut.g_lane[2].u_mask.u_access.copy0_q[bit_index];
       end
       4: begin
-        int bit_index = random_range(StreamUpset, 0, $bits(dut.g_lane[6].u_mask.u_init_count.copy1_q) - 1);
+        int bit_index = random_range(
+            StreamUpset, 0, $bits(dut.g_lane[6].u_mask.u_init_count.copy1_q) - 1
+        );
         dut.g_lane[6].u_mask.u_init_count.copy1_q[bit_index] =
             ~dut.g_lane[6].u_mask.u_init_count.copy1_q[bit_index];
       end
@@ -563,6 +635,10 @@ module tb #(
     run = 1'b0;
     mask_access = '0;
     tc_access = '0;
+    automask_access = '0;
+    automask_masked_expected = 0;
+    automask_masked_seen = 0;
+    automask_entered_seen = 0;
     cfg_front = '{window_length: 10'd200, idle_close: 8'd0, hit_cap: 10'd512, automask: '0};
     watchdog_cfg = '{enable: 1'b0, period: 16'd960, tolerance: 8'd16, guard: 8'd32};
     reject_expected = '{default: 0};
@@ -756,6 +832,91 @@ module tb #(
       end
     join
     check(seu_cycles == upsets, $sformatf("%0d upsets seen in %0d cycles", upsets, seu_cycles));
+
+    // Pixel A (local column 5, row 39) must be masked from the fourth crossing in which it fires
+    // with N and T of 3. Pixel B (local column 9, row 12) releases A when it follows it.
+    $display("tb: auto-mask set of a hit held from the window's first cycle");
+    automask_masked_expected = 0;
+    automask_masked_seen = 0;
+    automask_entered_seen = 0;
+    cfg_front.window_length = 10'd512;
+    cfg_front.automask = '{enable: 1'b1, crossings: 10'd3, threshold: 10'd3};
+    begin
+      int start_cycle;
+      start_cycle = now;
+      fast_cmd = command(3'b011, 4'(crossings));
+      for (int cycle = 0; cycle < 512; cycle++) begin
+        for (int bus = 0; bus < BusesPerLayer; bus++) begin
+          if (cycle == 0) drive(bus, 5, 39, 20);
+          if (cycle == 1 && bus < 4) drive(bus, 9, 12, 20);
+        end
+        step();
+      end
+      model_crossing(slot_next, start_cycle + 511, 512);
+      slot_next = (slot_next + 1) % NumSlots;
+      crossings++;
+      repeat (Spacing - 512) step();
+    end
+    pixel_crossing(5, 39, 10, Spacing, 1'b0);
+    pixel_crossing(5, 39, 10, Spacing, 1'b0);
+    check(automask_entered_seen == BusesPerLayer, $sformatf(
+          "%0d auto-mask entries written, expected %0d", automask_entered_seen, BusesPerLayer));
+    pixel_crossing(5, 39, 10, Spacing, 1'b1);
+    check(automask_masked_seen == automask_masked_expected, $sformatf(
+          "%0d hits auto-masked, expected %0d", automask_masked_seen, automask_masked_expected));
+
+    // The watchdog inserts a start at S + 641 and a real start follows in the next cycle, so the
+    // inserted crossing ends just before the first hits of the real one are decided
+    $display("tb: auto-mask end step of an inserted crossing before a real start one cycle later");
+    automask_clear();
+    automask_masked_expected = 0;
+    automask_masked_seen = 0;
+    automask_entered_seen = 0;
+    watchdog_cfg = '{enable: 1'b1, period: 16'd640, tolerance: 8'd0, guard: 8'd0};
+    begin
+      int start_cycle;
+      start_cycle = now;
+      fast_cmd = command(3'b011, 4'(crossings));
+      repeat (512) step();
+      model_crossing(slot_next, start_cycle + 511, 512);
+      slot_next = (slot_next + 1) % NumSlots;
+      crossings++;
+      repeat (641 - 512) step();
+      for (int bus = 0; bus < 4; bus++) drive(bus, 2, 0, 20);
+      step();
+      model_crossing(slot_next, start_cycle + 641, 512);
+      slot_next = (slot_next + 1) % NumSlots;
+      crossings++;
+      start_cycle = now;
+      fast_cmd = command(3'b011, 4'(crossings));
+      for (int cycle = 0; cycle < 512; cycle++) begin
+        for (int bus = 0; bus < BusesPerLayer; bus++) begin
+          if (cycle == ((bus < 4) ? 0 : 5)) drive(bus, 5, 39, 20);
+          if (cycle == ((bus < 4) ? 1 : 6)) drive(bus, 9, 12, 20);
+        end
+        step();
+      end
+      model_crossing(slot_next, start_cycle + 511, 512);
+      slot_next = (slot_next + 1) % NumSlots;
+      crossings++;
+      repeat (641 - 512) step();
+    end
+    pixel_crossing(5, 39, 10, 641, 1'b0);
+    pixel_crossing(5, 39, 10, 641, 1'b0);
+    check(automask_entered_seen == BusesPerLayer, $sformatf(
+          "%0d auto-mask entries written, expected %0d", automask_entered_seen, BusesPerLayer));
+    fork
+      pixel_crossing(5, 39, 10, Spacing, 1'b1);
+      begin
+        @(posedge clk);
+        #2;
+        watchdog_cfg.enable = 1'b0;
+      end
+    join
+    check(automask_masked_seen == automask_masked_expected, $sformatf(
+          "%0d hits auto-masked, expected %0d", automask_masked_seen, automask_masked_expected));
+    cfg_front.automask = '0;
+    automask_clear();
 
     $display("tb: reset in mid-window");
     fast_cmd = command(3'b011, 4'(crossings));
