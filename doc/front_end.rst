@@ -157,8 +157,10 @@ results are registered. The decision stage (R + 5) runs in the same cycle as the
 decoded programmed-mask bit to decide whether the hit takes part, and applies at most one of the actions of the
 specification: mask, count a candidate, or take a slot. A qualifying candidate writes the lowest free entry in
 the same cycle, so one hit per cycle can never produce two entry writes. The stage ends with the end-of-crossing
-step when the end marker tap ``AutomaskStage`` (one ahead of the mask statistics tap) shows the last slot, which
-is the cycle of the crossing's final hit at this stage.
+step when the end-marker tap ``AutomaskStage`` (two ahead of the mask statistics tap) shows the last slot. That is
+the cycle in which the hit flushed after the window's last cycle is decided, and that hit is applied before the
+step. A hit of the next crossing is decided one cycle later at the earliest, also when the next start directly
+follows the window, because the intake holds the first word of a crossing until the next word or the flush.
 
 Each compare and update is one 14-bit compare or one 10-bit decrement. The candidate keeps the hits it still
 needs and its slack as down counters, loaded with ``T - 1`` and ``N - T`` when it takes its slot, so the
@@ -175,8 +177,10 @@ cycle cannot be taken again before the next.
 
 The crossing's settings are taken from the front configuration set. When a crossing's first slot reaches the
 intake, the front layer stores ``enable``, ``T - 1`` and ``N - T`` for its crossing slot, and the decision
-stage reads them by the slot number of the end-marker tap. The register bank clamps ``N`` and ``T`` before the
-crossing controller takes the set.
+stage reads them by the slot number of the same end-marker tap. A held hit is decided in cycle ``R + 5``, when the
+tap shows cycle ``R - 1``. The hit's word arrived in that cycle or earlier in the same window, so the tap names the
+hit's own crossing, also for a hit held from the window's first cycle and for a hit flushed after its last. The
+register bank clamps ``N`` and ``T`` before the crossing controller takes the set.
 
 A clear from the register bank is held in a triplicated flag per layer until ``window_idle_i`` is set and is then
 applied to every lane at once. Because the lane pipelines are empty then, no hit sees a partial clear.
@@ -284,8 +288,9 @@ reference written from the specification.
      - Every reject cause, duplicate merge in the last slot and across a crossing boundary, hit caps of 5,
        0 and over 512, mask writes and table writes between windows and during a window, clamping at both
        ends, single and double errors injected into the mask SRAM, fetches, 60 bit flips in copies of
-       triplicated registers under traffic with no output difference, a mask write in the first cycle
-       after reset, and reset in mid-window.
+       triplicated registers under traffic with no output difference, the auto-mask set of a hit held from
+       the window's first cycle, the end step of a watchdog crossing followed one cycle later by a real start,
+       a mask write in the first cycle after reset, and reset in mid-window.
    * - ``automask``
      - 3,000 crossings per seed on five seeds: pool pixels that fire in 95, 55 and 15 percent of crossings, noise
        bursts that fill the slots, clamped and changing ``N`` and ``T``, disabled crossings, programmed-masked

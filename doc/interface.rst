@@ -295,9 +295,10 @@ has fired in ``T`` of them (``AUTOMASK_T``). A pixel is identified within its la
 (``column - 64b``) and its row, and pixels are ordered by column, then row, as on the bus.
 
 The auto-mask works only in crossings whose configuration set has ``AUTOMASK_CONTROL.enable`` set. ``enable``,
-``N`` and ``T`` belong to the configuration set taken at each crossing start. ``N`` of 0 is taken as 1. ``T``
-of 0 is taken as 1 and ``T`` larger than ``N`` is taken as ``N``. In a crossing with ``enable`` clear, no entry
-masks, no hit reaches a candidate, and the end-of-crossing step below is skipped, so that crossing does not
+``N`` and ``T`` belong to the configuration set taken at each crossing start, and a hit is decided with the set of
+the crossing in whose window its word arrived, in whichever cycle of the window that was. ``N`` of 0 is taken as
+1. ``T`` of 0 is taken as 1 and ``T`` larger than ``N`` is taken as ``N``. In a crossing with ``enable`` clear, no
+entry masks, no hit reaches a candidate, and the end-of-crossing step below is skipped, so that crossing does not
 count for any candidate. Entries, candidates and the pointer keep their state.
 
 A lane holds this state:
@@ -341,7 +342,8 @@ a free entry, the lowest-numbered free entry becomes pending with the candidate'
 ``CNT_AUTOMASK_FULL`` increments. The pixel can then take a candidate slot again and qualify again, and each time
 it is counted.
 
-At the end of every enabled crossing, after its last hit, the lane takes these steps in order:
+At the end of every enabled crossing, after its last hit and before any hit of the next crossing, also when the
+next start directly follows the window, the lane takes these steps in order:
 
 #. If a candidate slot is free, the pointer is cleared, so the next search starts again at the first pixel of
    the bus.
