@@ -296,8 +296,8 @@ has fired in ``T`` of them (``AUTOMASK_T``). A pixel is identified within its la
 
 The auto-mask works only in crossings whose configuration set has ``AUTOMASK_CONTROL.enable`` set. ``enable``,
 ``N`` and ``T`` belong to the configuration set taken at each crossing start, and a hit is decided with the set of
-the crossing in whose window its word arrived, in whichever cycle of the window that was. ``N`` of 0 is taken as
-1. ``T`` of 0 is taken as 1 and ``T`` larger than ``N`` is taken as ``N``. In a crossing with ``enable`` clear, no
+the crossing in whose window its word arrived, in whichever cycle of the window that was. ``N`` of 0 is taken
+as 1. ``T`` of 0 is taken as 1 and ``T`` larger than ``N`` is taken as ``N``. In a crossing with ``enable`` clear, no
 entry masks, no hit reaches a candidate, and the end-of-crossing step below is skipped, so that crossing does not
 count for any candidate. Entries, candidates and the pointer keep their state.
 
