@@ -506,6 +506,20 @@ module tb #(
     repeat (spacing - 512) step();
   endtask
 
+  // Entries and candidate slots in use in the whole layer
+  task automatic check_automask_use(input int used, input int candidates);
+    check(
+        automask_status.used == AutomaskLayerCountWidth'(used) &&
+              automask_status.candidates == AutomaskLayerCountWidth'(candidates),
+        $sformatf(
+        "auto-mask holds %0d entries and %0d candidates, expected %0d and %0d",
+        automask_status.used,
+        automask_status.candidates,
+        used,
+        candidates
+        ));
+  endtask
+
   task automatic automask_clear();
     int limit;
     automask_access = '{clear: 1'b1, layer: 1'b0, index: '0};
@@ -857,8 +871,11 @@ module tb #(
       crossings++;
       repeat (Spacing - 512) step();
     end
+    check_automask_use(0, BusesPerLayer + 4);
     pixel_crossing(5, 39, 10, Spacing, 1'b0);
+    check_automask_use(0, BusesPerLayer);
     pixel_crossing(5, 39, 10, Spacing, 1'b0);
+    check_automask_use(BusesPerLayer, 0);
     check(automask_entered_seen == BusesPerLayer, $sformatf(
           "%0d auto-mask entries written, expected %0d", automask_entered_seen, BusesPerLayer));
     pixel_crossing(5, 39, 10, Spacing, 1'b1);
