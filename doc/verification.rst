@@ -1236,7 +1236,8 @@ against the same C model where it covers the unit, or against a model of their o
      - Shared blocks: CRC-16, triplicated FIFO under upsets, RAM wrapper and macro tiles, reset synchronizers,
        SECDED code at every width in use, voter
    * - ``front_layer``, ``front_layer_reduced``, ``front_crossing``, ``front_crossing_swap``
-     - Intake, masking, time correction and crossing control, with and without the build options
+     - Intake, masking, the auto-mask set and end step of held hits, time correction and crossing control,
+       with and without the build options
    * - ``automask``
      - Auto-mask rule against the model, back-to-back crossings
    * - ``clusterer_smoke``, ``cluster_layer``, ``cluster_storage``, ``cluster_merges``, ``cluster_body_queue``,
