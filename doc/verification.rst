@@ -651,6 +651,13 @@ Clustering and boundary merge
        at row tolerances of 8, 8 and 12, each with the layers as placed and swapped, at a bend window of 15
        with a table that accepts every bend. Every frame must be exact.
      - Requirement corner case
+   * - ``inserted_start_boundary_banks``
+     - At ``WD_PERIOD`` 640 and a ``WD_GUARD`` of 0, a real start one cycle after an inserted one, where it and
+       the crossing before carry the edge columns of every boundary on both layers, the earlier one up to its
+       last window cycle. At the default ``ROW_TOLERANCE`` and at 0, every frame must match the model, no
+       assertion may fire and all 896 merges of each crossing must be made. At 0 the real start must also pass
+       its 128 stubs with ``window_dropped`` 0.
+     - Boundary stores of crossings two slots apart
 
 Body queues
 ~~~~~~~~~~~
@@ -988,6 +995,15 @@ Auto-mask
        the clear after the crossing and one from 24 cycles on before it, and the model must leave exactly the
        starts from 17 to 23 cycles free. A resync after each real crossing disarms the watchdog.
      - Auto-mask clear held over a window
+   * - ``automask_held_first_hit``
+     - With ``N`` and ``T`` of 3, a pixel sent in the first cycle of the first crossing after reset and
+       released from the intake by the next hit of its bus must be masked on every bus in crossing 3.
+       Trailers and ``CNT_AUTOMASK_MASKED0`` against the model.
+     - Settings of a held hit
+   * - ``automask_held_inserted_start``
+     - The same pixel in the first cycle of a real start one cycle after an inserted one, the later starts in
+       the watchdog's insertion cycle. It must be masked on all 16 buses in the fourth crossing.
+     - End of crossing for a held hit
 
 Spy readout
 ~~~~~~~~~~~

@@ -89,6 +89,14 @@ static int errors, frames_checked, latency_max, passed_max, tolerant_all, idle_f
 static int exact_required, exact_frames, loose_frames, window_drop_frames, window_drop_total;
 static int band_load_max;
 
+/* Trailer fields of the crossings closed last, for tests that name a crossing */
+#define CLOSED_HISTORY 64
+static struct {
+  int number;
+  int field[TRAILER_FIELDS];
+} closed_history[CLOSED_HISTORY];
+static int closed_count;
+
 /* SRAM errors planted by the testbench: kind 1 single, 2 double */
 static unsigned char mask_error[HM_LAYERS][HM_BUSES][HM_MASK_WORDS];
 static int store_error_kind[HM_LAYERS], store_error_col[HM_LAYERS], store_error_row[HM_LAYERS];
@@ -172,6 +180,7 @@ void hm_model_reset(int twe) {
   }
   memset(queue, 0, sizeof(queue));
   queue_head = queue_count = 0;
+  closed_count = 0;
   config_defaults(&live);
   written_window_length = live.window_length;
   written_hit_cap = live.hit_cap;
@@ -902,6 +911,9 @@ void hm_xing_close(int handle, int close_offset, int resync) {
   expect.start_cycle = xing->start_cycle;
   expect.window_end_cycle = xing->start_cycle + end - 1;
   if (passed > passed_max) passed_max = passed;
+  closed_history[closed_count % CLOSED_HISTORY].number = expect.number;
+  memcpy(closed_history[closed_count % CLOSED_HISTORY].field, expect.field, sizeof(expect.field));
+  closed_count++;
   for (int index = 0; index < pstats.table_double; index++) counter_inc(0x25);
   for (int index = 0; index < expect.field[20]; index++) counter_inc(0x2A);
   expect_push(&expect);
@@ -1425,6 +1437,18 @@ int hm_buffer_truncated_frames(void) { return buffer_truncated_frames; }
 
 int hm_buffer_double_dropped(void) { return buffer_double_dropped; }
 void hm_require_exact(int on) { exact_required = on; }
+
+/* Trailer field of the last closed crossing with this number; -1 when none is kept */
+int hm_expected_field(int number, int index) {
+  int oldest = closed_count > CLOSED_HISTORY ? closed_count - CLOSED_HISTORY : 0;
+  if (index < 0 || index >= TRAILER_FIELDS) return -1;
+  for (int at = closed_count - 1; at >= oldest; at--) {
+    if (closed_history[at % CLOSED_HISTORY].number == (number & 0xFFFF)) {
+      return closed_history[at % CLOSED_HISTORY].field[index];
+    }
+  }
+  return -1;
+}
 
 int hm_exact_frames(void) { return exact_frames; }
 

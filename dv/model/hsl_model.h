@@ -109,6 +109,7 @@ void hm_set_buffer_loose(int on);
 int hm_buffer_truncated_frames(void);
 int hm_buffer_double_dropped(void);
 void hm_require_exact(int on);
+int hm_expected_field(int number, int index);
 int hm_exact_frames(void);
 int hm_loose_frames(void);
 int hm_window_drop_frames(void);

@@ -50,6 +50,7 @@ package hsl_tb_pkg;
   import "DPI-C" function int hm_expected_rej_total(input int layer, input int cause);
   import "DPI-C" function void hm_set_tolerant(input int on);
   import "DPI-C" function void hm_require_exact(input int on);
+  import "DPI-C" function int hm_expected_field(input int number, input int index);
   import "DPI-C" function int hm_exact_frames();
   import "DPI-C" function int hm_loose_frames();
   import "DPI-C" function int hm_window_drop_frames();

@@ -894,6 +894,136 @@
     sb.check_reject_counters();
   endtask
 
+  // Hits that the intake holds from the first cycle of a window
+
+  localparam int HeldCol = 5;
+  localparam int HeldRow = 39;
+  localparam int ReleaseCol = 9;
+  localparam int ReleaseRow = 12;
+  localparam int HeldToa = 20;
+  localparam int HeldTot = 5;
+  localparam int HeldN = 3;
+  localparam int HeldT = 3;
+  localparam int HeldLater = 10;
+  localparam int HeldPeriod = 640;
+  localparam int HeldClustered0 = 9;
+  localparam int HeldMasked0 = 10;
+  localparam int HeldClustered1 = 1;
+  localparam int HeldMasked1 = 2;
+
+  // Pixel A on every bus of one layer at one offset, and pixel B in the next cycle on buses 0 to
+  // release_buses - 1, where B's arrival releases the held A
+  function automatic void held_pixels(input int handle, input int layer, input int offset,
+                                      input int release_buses);
+    for (int bus = 0; bus < 8; bus++) begin
+      push_hit(handle, layer, offset, 64 * bus + HeldCol, HeldRow, HeldToa, HeldTot);
+      if (bus < release_buses) begin
+        push_hit(handle, layer, offset + 1, 64 * bus + ReleaseCol, ReleaseRow, HeldToa, HeldTot);
+      end
+    end
+  endfunction
+
+  // Auto-mask counters of one layer against the model, once the model has been seen to count the
+  // masked hits that the case is built for
+  task automatic held_masked_counter(input int layer, input int built);
+    int expected;
+    expected = hm_reg_expect(RegCntAutomask + 4 + layer);
+    $display("tb: CNT_AUTOMASK_MASKED%0d: model %0d, case built for %0d", layer, expected, built);
+    if (expected != built) begin
+      fail($sformatf("the model gives CNT_AUTOMASK_MASKED%0d %0d, the case is built for %0d", layer, expected,
+                     built));
+    end
+    i2c.reg_check_model(RegCntAutomask + 4 + layer, $sformatf("CNT_AUTOMASK_MASKED%0d", layer));
+  endtask
+
+  // Crossing 0 is the first after reset and sends A in its first cycle, so A is held until B arrives
+  // one cycle later on buses 0 to 3, and until the window ends on buses 4 to 7. A takes a slot in
+  // crossing 0 with N and T of 3, fires in crossings 1 and 2 and is masked on all eight buses in
+  // crossing 3.
+  task automatic test_automask_held_first_hit();
+    int handle;
+    int first;
+
+    bring_up(1'b0);
+    automask_setup(1'b1, HeldN, HeldT);
+    set_control(1'b1, 1'b0);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
+    trailers_keep(1'b1);
+
+    first = hm_counter();
+    handle = hm_xing_new();
+    held_pixels(handle, 0, 0, 4);
+    $display("tb: crossing %0d: A in the first cycle on every bus of layer 0, B in the second on buses 0 to 3", first);
+    hits.run_crossing(handle, xing_defaults(HeldPeriod));
+    for (int index = 1; index < 4; index++) begin
+      handle = hm_xing_new();
+      held_pixels(handle, 0, HeldLater, 0);
+      $display("tb: crossing %0d: A alone %0d cycles after the start", first + index, HeldLater);
+      hits.run_crossing(handle, xing_defaults(HeldPeriod));
+    end
+    sb.drain();
+
+    trailer_expect_model(first + 3, '{HeldClustered0, HeldMasked0}, '{0, 8}, "A masked on every bus");
+    trailers_keep(1'b0);
+    held_masked_counter(0, 8);
+    am_check_summary();
+    am_check_lane(0, 0);
+    am_check_lane(0, 4);
+    sb.check_reject_counters();
+  endtask
+
+  // A real start one cycle after an inserted one, at a WD_GUARD of 0, opens crossing Y, whose first
+  // cycle carries A on every bus of layer 0 with B one cycle later, so the release of A meets the end
+  // of the inserted crossing. Layer 1 sends them five cycles later. The next three starts come in the
+  // cycles of the watchdog's insertion, with A alone, and A is masked on all 16 buses in the last.
+  task automatic test_automask_held_inserted_start();
+    int handle;
+    int held;
+    int last;
+    xing_opts_t opts;
+
+    bring_up();
+    automask_setup(1'b1, HeldN, HeldT);
+    burst_write(RegWdPeriod, '{HeldPeriod, 0, 0});
+    set_control(1'b1, 1'b1);
+    trailers_keep(1'b1);
+
+    $display("tb: crossing %0d: real start without hits", hm_counter());
+    hits.run_crossing(hm_xing_new(), xing_defaults(HeldPeriod + 1));
+    $display("tb: crossing %0d: inserted by the watchdog", hm_counter());
+    opts = xing_defaults(1);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    hits.run_crossing(hm_xing_new(), opts);
+
+    held = hm_counter();
+    handle = hm_xing_new();
+    held_pixels(handle, 0, 0, 8);
+    held_pixels(handle, 1, 5, 8);
+    $display("tb: crossing %0d: real start one cycle after the inserted one, A and B from its first cycle in layer 0 and five cycles later in layer 1",
+             held);
+    hits.run_crossing(handle, xing_defaults(HeldPeriod + 1));
+    for (int index = 1; index < 4; index++) begin
+      handle = hm_xing_new();
+      held_pixels(handle, 0, HeldLater, 0);
+      held_pixels(handle, 1, HeldLater, 0);
+      $display("tb: crossing %0d: start in the insertion cycle, A alone %0d cycles after it", held + index,
+               HeldLater);
+      hits.run_crossing(handle, xing_defaults(HeldPeriod + 1));
+    end
+    last = held + 3;
+    random_with_write(3, HeldPeriod + 1, RegControl, 1);
+    sb.drain();
+
+    trailer_expect_model(last, '{HeldClustered1, HeldMasked1, HeldClustered0, HeldMasked0}, '{0, 8, 0, 8},
+                         "A masked on every bus");
+    trailers_keep(1'b0);
+    for (int layer = 0; layer < 2; layer++) held_masked_counter(layer, 8);
+    am_check_summary();
+    i2c.reg_check_model(RegCntWatchdog, "CNT_WATCHDOG");
+    sb.check_reject_counters();
+  endtask
+
   task automatic run_automask_test(input string name);
     case (name)
       "automask_hot_busy": test_automask_hot_busy();
@@ -906,6 +1036,8 @@
       "automask_clear_free": test_automask_clear_free();
       "automask_clear_sweep": test_automask_clear_sweep();
       "automask_clear_after_window": test_automask_clear_after_window();
+      "automask_held_first_hit": test_automask_held_first_hit();
+      "automask_held_inserted_start": test_automask_held_inserted_start();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

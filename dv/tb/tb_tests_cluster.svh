@@ -464,6 +464,184 @@
     check_latency(700);
   endtask
 
+  // Boundary columns of two crossings one cycle after an inserted start
+
+  localparam int BankPeriod = 640;
+  localparam int BankWindow = 512;
+  localparam int BankRegion = 3;
+  localparam int BankDtBin = 4;
+  localparam int BankEarlyToa = 100;
+  localparam int BankLateToa = 90;
+  localparam int BankTot = 5;
+  localparam int BankSmallToa = 60;
+
+  // Trailer fields, counted from 0
+  localparam int FieldClusters1 = 16;
+  localparam int FieldClusters0 = 17;
+  localparam int FieldMerged = 18;
+  localparam int FieldWindowDropped = 24;
+  localparam int FieldPassed = 26;
+  localparam int FieldEmitted = 27;
+
+  // One table word that accepts every entry of one region at bend 0 and the dt bin of dt 0
+  task automatic write_region_word(input int region);
+    int words[$];
+    logic [63:0] value;
+    bit acked;
+    for (int entry = 0; entry < 16; entry++) value[4*entry+:4] = 4'(8 | (entry & 7));
+    words = {(region << 8) | BankDtBin};
+    for (int half = 0; half < 4; half++) words.push_back(int'(value[16*half+:16]));
+    i2c.write(RegTableAddr, words, acked);
+    if (!acked) fail("table write not acknowledged");
+  endtask
+
+  // Both layers alike: the last column of buses 0 to 6 in every second row and the first column of
+  // buses 1 to 7 in every fourth row, one hit per cycle. Early, every bus ends in the last cycle of the
+  // window; otherwise every bus starts in the first cycle, and bus 7 sends its last column too.
+  function automatic int bank_boundary_crossing(input int toa, input bit early);
+    int handle;
+    handle = hm_xing_new();
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int bus = 0; bus < 8; bus++) begin
+        int cols[$];
+        int rows[$];
+        int first;
+        if (bus > 0) begin
+          for (int row = 0; row < 256; row += 4) begin
+            cols.push_back(64 * bus);
+            rows.push_back(row);
+          end
+        end
+        if (bus < 7 || !early) begin
+          for (int row = 0; row < 256; row += 2) begin
+            cols.push_back(64 * bus + 63);
+            rows.push_back(row);
+          end
+        end
+        first = early ? BankWindow - cols.size() : 0;
+        foreach (cols[index]) push_hit(handle, layer, first + index, cols[index], rows[index], toa, BankTot);
+      end
+    end
+    return handle;
+  endfunction
+
+  // Two square clusters on each bus and a two-pixel cluster across each boundary, both layers alike
+  function automatic int bank_small_crossing();
+    int handle;
+    handle = hm_xing_new();
+    for (int layer = 0; layer < 2; layer++) begin
+      for (int bus = 0; bus < 8; bus++) begin
+        int offset;
+        offset = 10;
+        if (bus > 0) begin
+          push_hit(handle, layer, offset, 64 * bus, 100, BankSmallToa, BankTot);
+          offset += 4;
+        end
+        for (int square = 0; square < 2; square++) begin
+          for (int col = 0; col < 2; col++) begin
+            for (int row = 0; row < 2; row++) begin
+              push_hit(handle, layer, offset, 64 * bus + 20 + 20 * square + col, 50 + 100 * square + row,
+                       BankSmallToa, BankTot);
+              offset += 4;
+            end
+          end
+        end
+        if (bus < 7) push_hit(handle, layer, offset, 64 * bus + 63, 100, BankSmallToa, BankTot);
+      end
+    end
+    return handle;
+  endfunction
+
+  // Crossing P ends its hits in the last cycle of its window, the watchdog inserts a start 641 cycles
+  // after P, and R starts one cycle later, past a guard of 0, with boundary columns from its first
+  // cycle. Two crossings with a few clusters follow, each in the cycle of the watchdog's insertion.
+  task automatic bank_round(output int early_number, output int late_number);
+    xing_opts_t opts;
+    int handle;
+
+    early_number = hm_counter();
+    handle = bank_boundary_crossing(BankEarlyToa, 1'b1);
+    $display("tb: crossing %0d: %0d words in both edge columns of every boundary, ending in the last window cycle",
+             early_number, hm_xing_total(handle));
+    hits.run_crossing(handle, xing_defaults(BankPeriod + 1));
+
+    $display("tb: crossing %0d: inserted by the watchdog", hm_counter());
+    opts = xing_defaults(1);
+    opts.send_start = 1'b0;
+    opts.inserted = 1'b1;
+    hits.run_crossing(hm_xing_new(), opts);
+
+    late_number = hm_counter();
+    handle = bank_boundary_crossing(BankLateToa, 1'b0);
+    $display("tb: crossing %0d: real start one cycle after the inserted one, %0d words in the edge columns from its first cycle",
+             late_number, hm_xing_total(handle));
+    hits.run_crossing(handle, xing_defaults(BankPeriod + 1));
+
+    for (int index = 0; index < 2; index++) hits.run_crossing(bank_small_crossing(), xing_defaults(BankPeriod + 1));
+  endtask
+
+  // Default settings first, whose band loads of 34 leave window drops free, then the same with a
+  // ROW_TOLERANCE of 0, which keeps each band at its 32 entries, so nothing may be dropped
+  task automatic test_inserted_start_boundary_banks();
+    int addrs[$];
+    string names[$];
+    int early_number[2];
+    int late_number[2];
+    int merged;
+
+    addrs = {RegCntWatchdog, RegCntLateStart, RegCntIdMismatch, RegCntEdgeSingle, RegCntEdgeDouble,
+             RegCntFragSingle, RegCntFragDouble};
+    names = {"CNT_WATCHDOG", "CNT_LATE_START", "CNT_ID_MISMATCH", "CNT_EDGE_SINGLE", "CNT_EDGE_DOUBLE",
+             "CNT_FRAG_SINGLE", "CNT_FRAG_DOUBLE"};
+    // Every first-column run pairs with the last-column run of the same row, in both layers
+    merged = 2 * 7 * 64;
+
+    apply_reset();
+    i2c.wait_status_bit(StatusInitDone, 1'b1);
+    write_region_word(BankRegion);
+    set_control(1'b0, 1'b0, 1'b1);
+    burst_write(RegWdPeriod, '{BankPeriod, 0, 0});
+    set_control(1'b1, 1'b1);
+    i2c.wait_status_bit(StatusRunning, 1'b1);
+    trailers_keep(1'b1);
+
+    $display("tb: round 0: default ROW_TOLERANCE");
+    bank_round(early_number[0], late_number[0]);
+    random_with_write(3, BankPeriod + 1, RegRowTolerance, 0);
+    $display("tb: round 1: ROW_TOLERANCE 0");
+    bank_round(early_number[1], late_number[1]);
+    random_with_write(3, BankPeriod + 1, RegControl, 1);
+    sb.drain();
+
+    // The early crossing's correlation may be cut when the real start takes its store buffer, so only its
+    // merges are fixed. Only the crossings of round 1 are clear of the window limit.
+    for (int round = 0; round < 2; round++) begin
+      int fields[$];
+      int built[$];
+      fields = {FieldClusters1, FieldClusters0, FieldMerged};
+      built = {896, 896, merged};
+      trailer_expect_model(early_number[round], fields, built, $sformatf("round %0d early crossing", round));
+      built = {1024, 1024, merged};
+      if (round == 1) begin
+        fields = {fields, FieldWindowDropped, FieldPassed, FieldEmitted};
+        built = {built, 0, 128, 128};
+      end
+      trailer_expect_model(late_number[round], fields, built, $sformatf("round %0d real start after the inserted one", round));
+    end
+    foreach (seen_trailers[index]) begin
+      if (seen_trailers[index].number == late_number[0] || seen_trailers[index].number == late_number[1]) begin
+        $display("tb: frame %0d of the real start after the inserted one: window_dropped %0d, %0d stubs passed (model %0d)",
+                 seen_trailers[index].number, seen_trailers[index].field[FieldWindowDropped],
+                 seen_trailers[index].field[FieldPassed],
+                 hm_expected_field(seen_trailers[index].number, FieldPassed));
+      end
+    end
+    trailers_keep(1'b0);
+    check_counters(addrs, names);
+    sb.check_reject_counters();
+    report_checks("inserted_start_boundary_banks");
+  endtask
+
   task automatic run_cluster_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -474,6 +652,7 @@
       "edge_columns_overflow_latency": test_edge_columns_overflow_latency();
       "edge_columns_back_to_back": test_edge_columns_back_to_back();
       "edge_density_random_latency": test_edge_density_random_latency();
+      "inserted_start_boundary_banks": test_inserted_start_boundary_banks();
       default: found = 1'b0;
     endcase
   endtask

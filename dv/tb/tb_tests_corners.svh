@@ -94,6 +94,25 @@
     if (found != 1) fail($sformatf("%s: %0d frames numbered %0d, expected 1", label, found, number));
   endtask
 
+  // Trailer fields of one stub frame against the model, once the model has been seen to give the values
+  // that the case is built for
+  task automatic trailer_expect_model(input int number, input int fields[$], input int built[$],
+                                      input string label);
+    int values[$];
+    foreach (fields[entry]) begin
+      int expected;
+      expected = hm_expected_field(number, fields[entry]);
+      $display("tb: %s: frame %0d trailer field %0d, model %0d, case built for %0d", label, number,
+               fields[entry] + 1, expected, built[entry]);
+      if (expected != built[entry]) begin
+        fail($sformatf("%s: the model gives %0d in trailer field %0d of frame %0d, the case is built for %0d",
+                       label, expected, fields[entry] + 1, number, built[entry]));
+      end
+      values.push_back(expected);
+    end
+    trailer_expect(number, fields, values, label);
+  endtask
+
   // Readback restart
 
   // Cycles from the call of a register read to the cycle in which its value is sampled
