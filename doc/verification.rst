@@ -1002,7 +1002,7 @@ Auto-mask
      - Settings of a held hit
    * - ``automask_held_inserted_start``
      - The same pixel in the first cycle of a real start one cycle after an inserted one, the later starts in
-       the watchdog's insertion cycle. It must be masked on all 16 buses in the fourth crossing.
+       the watchdog's insertion cycle. It must be masked on all 16 buses three crossings later.
      - End of crossing for a held hit
 
 Spy readout
