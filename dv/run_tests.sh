@@ -113,6 +113,19 @@ take_slot() {
   done
 }
 
+# Print the failure lines of a run: the runner's reason unless it is the testbench's own failure exit, a
+# line for a missing verdict, every error that the simulator, an assertion, the testbench or the model
+# printed, without the simulator's prefix, and every TEST FAILED line
+failure_lines() {
+  [[ $2 == "exit status 1" || $2 == "reported TEST FAILED" ]] || echo "$2"
+  [[ -f $1 ]] || return 0
+  grep -qE '^TEST (PASSED|FAILED)' "$1" || echo "no verdict line"
+  perl -ne 'print if s/^(?:\[\d+\] )?%(?:Error|Fatal)[^:]*: (?:\S+:\d+: )?(?:Assertion failed in \S+: )?//
+    || s/^(?:ERROR|FATAL): (?:\S+:\d+: )?//
+    || /^(?:TEST FAILED|model: ERROR )/
+    || /^\S+:\d+:(?:\d+:)? (?:error|fatal)\b/i' "$1"
+}
+
 run_test() {
   local name=$1 bench=${test_bench[$1]} seed=${test_seed[$1]} start=$SECONDS status=0 reason="" verdict=PASS
   local log=$out/${1//\//_}.log binary=$build/verilator/${test_bench[$1]}/Vtb extra=()
@@ -156,6 +169,22 @@ run_test() {
   fi
   [[ -z $reason ]] || verdict=FAIL
   [[ -z ${known[$name]+set}${known[${name%%:*}]+set} ]] || verdict=KNOWN-$verdict
+
+  # Hold a listed test to its listed failure: every failure line must match the pattern
+  if [[ $verdict == KNOWN-FAIL ]]; then
+    local pattern=${known[$name]-${known[${name%%:*}]-}} line unlisted=() lines=0
+    while IFS= read -r line; do
+      lines=$((lines + 1))
+      [[ $line =~ $pattern ]] || unlisted+=("$line")
+    done < <(failure_lines "$log" "$reason")
+    if ((lines == 0)); then
+      verdict=FAIL reason+=", no failure line found"
+    elif ((${#unlisted[@]} > 0)); then
+      verdict=FAIL reason+=", ${#unlisted[@]} of $lines failure lines not listed, the first: ${unlisted[0]}"
+    else
+      reason+=", as listed"
+    fi
+  fi
   printf '%s\t%d\t%s\n' "$verdict" $((SECONDS - start)) "$reason" >"$out/${name//\//_}.result"
   printf '%-12s %s (%d s)%s\n' "$verdict" "$name" $((SECONDS - start)) "${reason:+: $reason, log $log}"
 }
@@ -224,7 +253,7 @@ top_builds() {
 # A mutant needs one failing test only, so its run can stop at the first
 # failure that is not a time-out
 stop_requested() {
-  [[ ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(KNOWN-)?FAIL\t\d+\t(?!timed out)' "$out"/*.result
+  [[ ${STOP_AFTER_FAILURE:-0} == 1 ]] && grep -qsP '^(FAIL|KNOWN-PASS)\t\d+\t(?!timed out)' "$out"/*.result
 }
 
 # Run a function over words, at most JOBS at a time
@@ -269,12 +298,19 @@ ready_pool() {
   wait
 }
 
-# Known failures: a test, or a unit test for every seed, then a reason
-while read -r name reason; do
-  [[ -z $name || $name == \#* ]] && continue
-  [[ -n $reason ]] || { echo "run_tests: known failure $name gives no reason"; exit 2; }
-  known[$name]=$reason
-done <dv/tests/known_failures.txt
+# Known failures: a test, or a unit test for every seed, then the pattern of its failure lines and the
+# reason. The rows of mutants belong to the mutant runner.
+known_list=${KNOWN_FAILURES:-dv/tests/known_failures.txt}
+[[ -f $known_list ]] || { echo "run_tests: no known-failure list $known_list"; exit 2; }
+while read -r name rest; do
+  [[ -z $name || $name == \#* || $name == mutants/* ]] && continue
+  [[ $rest =~ ^/(\^.*\$)/[[:space:]]+[^[:space:]] ]] \
+    || { echo "run_tests: known failure $name needs a pattern /^...$/ and a reason"; exit 2; }
+  known[$name]=${BASH_REMATCH[1]}
+  status=0
+  [[ "" =~ ${known[$name]} ]] || status=$?
+  ((status < 2)) || { echo "run_tests: the pattern of known failure $name is not a regular expression"; exit 2; }
+done <"$known_list"
 
 echo "run_tests: ${#names[@]} tests on $(wc -w <<<"$benches") testbenches, ${JOBS:-$(nproc)} at a time"
 builds=""
@@ -319,4 +355,4 @@ for name in "${names[@]}"; do
 done
 ((${#known_failed[@]} == 0)) || echo "known failures, not counted below: ${known_failed[*]}"
 echo "$passed passed, $failed failed"
-((failed == 0 && passed > 0))
+((failed == 0 && passed + ${#known_failed[@]} > 0))
