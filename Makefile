@@ -52,7 +52,7 @@ FORMAL_ALL := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_JOBS := $(filter $(FORMAL_ALL),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))
 
-.PHONY: ci lint lint-modules test test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
+.PHONY: ci lint lint-modules test test-known-failures test-verilator elab elab-modules formal tools-check filelist-check clean FORCE
 
 # The steps run side by side, each into its own log, which is printed whole
 # when the step ends, and a table of step times closes the output. The mutants
@@ -140,9 +140,32 @@ $(BUILD)/elab/module_%: FORCE
 	@$(SYNTH_LINT) $* $@.log $(SYNTH_MODEL_ARGS) -- +define+HSL_RAM_MACROS $(MODULE_SOURCES) \
 	  || { cat $@.log; exit 1; }
 
-# Unit and top-level tests in the simulator (TESTS="unit/common top/latency" picks some)
+# Unit and top-level tests in the simulator (TESTS="unit/common top/latency" picks some). The whole
+# suite also runs the known-failure check.
 test: tools-check
-	@dv/run_tests.sh $(TESTS)
+	@status=0; \
+	dv/run_tests.sh $(TESTS) || status=1; \
+	$(if $(TESTS),,$(MAKE) --no-print-directory test-known-failures || status=1;) \
+	exit $$status
+
+# A listed test that also fails for another reason must fail. The case list gives the latency row of
+# edge_columns_latency to a run of that test that the cycle watchdog stops during bring-up.
+KNOWN_CASES := dv/tests/cases/known_failures
+KNOWN_RESULT := $(BUILD)/known-failures/tests/top_edge_columns_latency_watchdog.result
+
+test-known-failures: tools-check
+	@echo "known failures: a listed test stopped by the watchdog must fail"
+	@rm -rf $(dir $(KNOWN_RESULT))
+	@status=0 verdict="" reason=""; \
+	BUILD=$(BUILD)/known-failures CASE_DIR=$(KNOWN_CASES) KNOWN_FAILURES=$(KNOWN_CASES)/known_failures.txt \
+	  dv/run_tests.sh --exact top/edge_columns_latency_watchdog || status=$$?; \
+	[[ ! -f $(KNOWN_RESULT) ]] || IFS=$$'\t' read -r verdict _ reason <$(KNOWN_RESULT); \
+	if ((status == 1)) && [[ $$verdict == FAIL && $$reason == *"not listed, the first: TEST FAILED: no progress"* ]]; then \
+	  echo "known failures: passed, the watchdog failed the listed test"; \
+	else \
+	  echo "known failures: FAILED, expected FAIL on the watchdog, saw $${verdict:-no result} $$reason"; \
+	  exit 1; \
+	fi
 
 # The same tests built in Verilator, which also measures coverage
 test-verilator: tools-check
