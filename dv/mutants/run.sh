@@ -52,8 +52,9 @@ done
 rm -rf "$out"
 mkdir -p "$out"
 
-# Every named test must pass on the unchanged design. The test step leaves its
-# results in MUTANT_BASELINE; without them the named tests are run here.
+# Every named test must pass on the unchanged design, or fail there as its row of
+# the known failures lists. The test step leaves its results in MUTANT_BASELINE;
+# without them the named tests are run here.
 mapfile -t patterns < <(printf '%s\n' ${tests[@]} | grep . | sort -u)
 baseline=${MUTANT_BASELINE:-$out/baseline/tests}
 if [[ -z ${MUTANT_BASELINE:-} && ${#patterns[@]} -gt 0 ]]; then
@@ -65,12 +66,12 @@ for pattern in "${patterns[@]}"; do
   for result in "$baseline"/*"${pattern//\//_}"*.result; do
     [[ -f $result ]] || continue
     IFS=$'\t' read -r verdict spent _ <"$result"
-    [[ $verdict == PASS ]] || { sum=-1; break; }
+    [[ $verdict == PASS || $verdict == KNOWN-FAIL ]] || { sum=-1; break; }
     sum=$((sum + spent))
     seconds[$pattern]=$sum
   done
   ((sum >= 0)) || seconds[$pattern]=-1
-  ((seconds[$pattern] >= 0)) || echo "mutants: $pattern does not pass on the unchanged design (see $baseline)"
+  ((seconds[$pattern] >= 0)) || echo "mutants: $pattern neither passes nor fails as listed on the unchanged design (see $baseline)"
 done
 
 # Print the compile errors of the testbenches that a copy's tests used, built
@@ -86,16 +87,19 @@ compile_errors() {
 
 # List the failed tests of a copy's log of one kind: failed (a failure that
 # the test reported or an error exit of the simulator), timed_out, or broken (the
-# test could not start, or the simulator was killed or not found)
+# test could not start, or the simulator was killed or not found). A known
+# failure that failed as listed did not fail, and one that passed did.
 failures() {
   awk -v kind="$2" '
-    /^(FAIL|KNOWN-FAIL) / {
+    /^(FAIL|KNOWN-PASS) / {
       found = "broken"
-      if (/: timed out, log /) {
-        found = "timed_out"
-      } else if (/: (reported TEST FAILED|ended without TEST PASSED), log /) {
+      if (/^KNOWN-PASS /) {
         found = "failed"
-      } else if (match($0, /: exit status [0-9]+, log /) && substr($0, RSTART + 14, RLENGTH - 20) + 0 < 126) {
+      } else if (/: timed out, /) {
+        found = "timed_out"
+      } else if (/: (reported TEST FAILED|ended without TEST PASSED), /) {
+        found = "failed"
+      } else if (match($0, /: exit status [0-9]+, /) && substr($0, RSTART + 14, RLENGTH - 16) + 0 < 126) {
         found = "failed"
       }
       if (found == kind) printf "%s ", $2
@@ -104,7 +108,7 @@ failures() {
 
 # Plant a mutant in a copy and run its tests there
 run_mutant() {
-  local id=$1 copy=$out/$1 start=$SECONDS verdict="" detail="" limit=600 total=0 pattern at failed timed_out broken
+  local id=$1 copy=$out/$1 start=$SECONDS verdict="" detail="" limit=600 total=0 pattern at failed timed_out broken status
   [[ -n ${tests[$id]// /} ]] || verdict="no test" detail="the table names no test for $id"
   for pattern in ${tests[$id]}; do
     ((seconds[$pattern] >= 0)) || verdict="no baseline" detail="$pattern fails unchanged"
@@ -136,7 +140,8 @@ run_mutant() {
   # in the mutated file count, so that a compile of the unchanged tree that fails
   # for another reason (a loaded machine) cannot turn a kill into "no build".
   if [[ -z $verdict ]]; then
-    (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit STOP_AFTER_FAILURE=1 dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || true
+    status=0
+    (cd "$copy" && BUILD=$copy/build JOBS=1 SIM_TIMEOUT=$limit STOP_AFTER_FAILURE=1 dv/run_tests.sh ${tests[$id]}) >"$copy.log" 2>&1 || status=$?
     failed=$(failures "$copy.log" failed)
     timed_out=$(failures "$copy.log" timed_out)
     broken=$(failures "$copy.log" broken)
@@ -149,8 +154,8 @@ run_mutant() {
       verdict="no run" detail+="${broken% } could not run, see $copy.log"
     elif [[ -n $timed_out ]]; then
       verdict=timeout detail+="${timed_out% } ran past $limit s"
-    elif grep -qE '^[1-9][0-9]* passed, 0 failed$' "$copy.log"; then
-      verdict=survived detail+="${tests[$id]} passed"
+    elif ((status == 0)) && grep -qE '^[0-9]+ passed, 0 failed$' "$copy.log"; then
+      verdict=survived detail+="${tests[$id]} passed or failed as listed"
     else
       verdict="no run" detail+="see $copy.log"
     fi
