@@ -326,6 +326,12 @@ Tests
 Each top-level test is a file in ``dv/tests/cases`` with a fixed seed, and ``make test`` runs every one. ``R``
 and the other letters with numbers refer to the findings in Design review.
 
+``edge_columns_latency``, ``edge_columns_overflow_latency``, ``edge_columns_back_to_back`` and
+``edge_density_random_latency`` miss the latency target and are listed in ``dv/tests/known_failures.txt``.
+Their rows accept the latency error and a verdict of one testbench error, and nothing else, so any other
+failure of these tests (a frame that differs from the model, a counter, a design assertion, the cycle
+watchdog) still fails ``make test``. The Tests guide in ``dv/tests/`` gives the rule.
+
 
 Start-up, reset and random traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -611,8 +617,7 @@ Clustering and boundary merge
        The right side is then shifted by two rows, so each right cluster touches two left ones, without and
        with one time for every hit. Last, one full column a side at every boundary and 64 pairs in column 20,
        which pass 512 stubs. Two crossings of each, 640 cycles apart. Every frame must be exact, and the
-       latency from the last hit to the last trailer word must not exceed 700 cycles. The test is listed in
-       ``dv/tests/known_failures.txt``.
+       latency from the last hit to the last trailer word must not exceed 700 cycles.
      - Latency target, boundary merge
    * - ``edge_columns_overflow_latency``
      - Both edge columns of every boundary full on both layers in one-row clusters, with one row in four or
