@@ -653,12 +653,45 @@ module hsl_boundary_merger
   logic unused;
   assign unused = ^{right_fetch_q.run.eoc, left_fetch_q.run.eoc};
 
-  `HSL_ASSERT_NEVER(LeftStoreBusy,
-                    left_valid_i && 32'(SlotWidth'(left_tag_i - ctrl_q.walk_tag)) >= NumBanks,
-                    clk_i, rst_ni)
-  `HSL_ASSERT_NEVER(RightStoreBusy,
-                    right_valid_i && 32'(SlotWidth'(right_tag_i - ctrl_q.walk_tag)) >= NumBanks,
-                    clk_i, rst_ni)
+`ifndef SYNTHESIS
+  // Count the crossings from the walked one to the one written on each side beyond the width of a
+  // tag. A side writes its fragments in crossing order, so each write is placed at the first
+  // crossing with its tag that is not older than the last one written. A side that writes nothing
+  // for a whole round of slots makes the count one round short, which can hide a reuse but never
+  // report a false one.
+  logic [1:0]                write_side;
+  logic [1:0][SlotWidth-1:0] write_tag;
+  logic [1:0][  SlotWidth:0] written_q;
+  logic [1:0][  SlotWidth:0] written;
+
+  assign write_side = {right_valid_i, left_valid_i};
+  assign write_tag  = {right_tag_i, left_tag_i};
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      written[side] = written_q[side];
+      if (write_side[side]) begin
+        written[side] = written_q[side] + (SlotWidth + 1)'(SlotWidth'(
+            write_tag[side] - ctrl_q.walk_tag - written_q[side][SlotWidth-1:0]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      for (int side = 0; side < 2; side++) begin
+        written_q[side] <= (walk_done && written[side] != '0) ? written[side] - 1'b1 : written[side];
+      end
+    end
+  end
+`endif
+
+  `HSL_ASSERT_NEVER(LeftStoreBusy, left_valid_i && 32'(written[SideLeft]) >= NumBanks, clk_i,
+                    rst_ni)
+  `HSL_ASSERT_NEVER(RightStoreBusy, right_valid_i && 32'(written[SideRight]) >= NumBanks, clk_i,
+                    rst_ni)
   `HSL_ASSERT_NEVER(LeftHeadEmpty, !left_head_valid_q && !left_fifo_empty, clk_i, rst_ni)
   `HSL_ASSERT(
       LeftCreditKept,

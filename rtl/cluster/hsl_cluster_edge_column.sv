@@ -177,7 +177,26 @@ module hsl_cluster_edge_column
 
   assign seu_o = scan_seu || store_seu;
 
-  `HSL_ASSERT_NEVER(ColumnBankBusy, write_i && 32'(SlotWidth'(in_tag_i - close_tag_o)) >= NumBanks,
-                    clk_i, rst_ni)
+`ifndef SYNTHESIS
+  // Count the crossings from the scanned one to the written one beyond the width of a tag, since
+  // a bank per slot makes the tag difference wrap exactly where a bank is reused
+  logic [SlotWidth-1:0] in_tag_q;
+  logic [  SlotWidth:0] ahead_q;
+  logic [  SlotWidth:0] ahead;
+
+  assign ahead = ahead_q + (SlotWidth + 1)'(in_tag_i != in_tag_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_tag_q <= '0;
+      ahead_q  <= '0;
+    end else begin
+      in_tag_q <= in_tag_i;
+      ahead_q  <= ahead - (SlotWidth + 1)'(close_o);
+    end
+  end
+`endif
+
+  `HSL_ASSERT_NEVER(ColumnBankBusy, write_i && 32'(ahead) >= NumBanks, clk_i, rst_ni)
 
 endmodule

@@ -4,9 +4,10 @@ module hsl_cluster_layer
   import hsl_pkg::*;
 #(
     parameter int unsigned Layer = 0,
-    // Crossing banks of the boundary-column rows and the merger stores. Two are enough when
-    // crossing starts keep their 640-cycle spacing, and each unit asserts it.
-    localparam int unsigned CrossingBanks = 2,
+    // Crossing banks of the boundary-column rows and the merger stores, one per crossing slot. A real
+    // start just after the guard of an inserted one can write its boundary rows 642 cycles after the
+    // start of the crossing two slots earlier, while that crossing is still walked.
+    localparam int unsigned CrossingBanks = NumSlots,
     localparam int unsigned RawWidth = $bits(cluster_raw_t),
     localparam int unsigned RunWidth = $bits(cluster_run_t)
 ) (
@@ -387,7 +388,7 @@ module hsl_cluster_layer
                     last_run_tag[BusesPerLayer-1], to_left_store[BusesPerLayer-1], emit_raw};
 
   `HSL_ASSERT_INIT(LayerInRange, Layer < NumLayers)
-  `HSL_ASSERT_INIT(BanksInRange, CrossingBanks == 2 || CrossingBanks == NumSlots)
+  `HSL_ASSERT_INIT(BanksInRange, CrossingBanks == NumSlots)
   `HSL_ASSERT_NEVER(PopWithoutHead, (body_pop & ~body_head_valid) != '0, clk_i, rst_ni)
 
 endmodule
