@@ -356,7 +356,7 @@ The link, linked and leave arrays are cleared with the present mask when the sca
 Edge-column stores
 ~~~~~~~~~~~~~~~~~~
 
-Each edge column of a bus has one single-port SRAM of 128 words through the RAM wrapper, 64 groups of four
+Each edge column of a bus has one single-port SRAM of 256 words through the RAM wrapper, 64 groups of four
 rows per crossing bank. A word holds ``{time, number}`` for its four rows (56 data bits and 7 check bits in the
 first column, 64 and 8 in the last), and the present mask of 256 bits per bank, in flops, says which rows hold
 a hit. Rows arrive in row order and are registered once before they enter a write buffer of four entries,
@@ -399,7 +399,7 @@ errors of each column, with the crossing tag of the double error, and the layer 
 Edge store ports
 ~~~~~~~~~~~~~~~~
 
-``hsl_cluster_edge_store`` has the parameters ``NumBanks`` (crossing banks, 2 by default in the layer) and
+``hsl_cluster_edge_store`` has the parameters ``NumBanks`` (crossing banks, four in the layer) and
 ``NumberWidth`` (6 bits in the first column, 8 in the last). Cycles below are counted from the cycle in which
 an input is first seen high at a rising edge. ``bound_o``, ``single_o`` and ``double_o`` are registered, and
 the other outputs are decoded from registers in the same cycle.
@@ -683,8 +683,9 @@ flops, against the specification's budget of 80,000 cells and 12,000 flops. Its 
 -1.35 ns, runs from the column flags of the label stage through the overflow test into the close groups of the
 open table. The layouts of ``make pnr`` time the clusterers after route.
 
-The link arrays, the masks and the numbers of the table entries hold about 5,000 flops of each clusterer, and
-the rows of both edge columns sit in SRAM. The pick of the next group is registered, the root look-up takes two
+The link arrays and their linked and leave masks hold 12,288 flops of a clusterer with both edge columns, the
+present and pending masks of the edge stores 2,560 and the numbers of the table entries 1,056, and the rows
+of both edge columns sit in SRAM. The pick of the next group is registered, the root look-up takes two
 cycles and the links of a merge are registered, so that no path runs from the read position of an edge store
 through the pick and the root look-up into the link array. A boundary merger starts its walk from flops and
 forms the bounds of each left run from a registered window, so no merger path is among the worst of the layer.
@@ -707,9 +708,9 @@ before they compare it, and the read of a body queue adds its two reads in fligh
 same way. They are the only stages of the layer with an add and a compare in series, and they are left so
 because the operands are at most five bits wide.
 
-The link array of a last column is 256 x 8 bits per bank, 4,096 bits for both banks, which is the
-specification's limit for a flop array. It takes up to four link writes and one write-back per cycle, which a
-single-port SRAM cannot serve.
+The link array of a last column is 256 x 8 bits per bank, 8,192 bits for the four banks, which is above the
+4,096 bits up to which the RAM wrapper keeps an array in flops. It stays in flops because it takes up to four
+link writes and one write-back per cycle, which a single-port SRAM cannot serve.
 
 The look-up stage reads the link array three times per cycle: the first step of the queue head and of the
 held segment, and the second step of the held segment. The writes of the array come from the link register
@@ -718,28 +719,22 @@ and the scan's own write-back, so no path runs from the record stage into the ar
 A row of the open group waits in the write buffer until a later group starts or the column is sealed, so the
 last-column scan can end a run only once the column has moved one group past it.
 
-The first-column and last-column rows of each clusterer and the two stores of each merger (256 words per
-bank) are kept per crossing bank. A right store uses only its first 64 words per bank, since first-column
-numbers stay below 64. The local parameter ``CrossingBanks``
-of ``hsl_cluster_layer`` sets the number of banks, and bank ``slot mod CrossingBanks`` serves a crossing slot.
+The first-column and last-column rows of each clusterer, their links and masks, and the two stores of each
+merger (256 words per bank) are kept per crossing bank, one bank per crossing slot. The local parameter
+``CrossingBanks`` of ``hsl_cluster_layer`` sets the number of banks, and it must equal the number of slots,
+because a crossing's bank is its slot. A right store uses only its first 64 words per bank, since first-column
+numbers stay below 64.
 
-.. list-table::
-   :header-rows: 1
+Each crossing keeps its banks from its first boundary row until its scans and walks have ended, about 210
+cycles after its last hit. While crossing starts keep the 640-cycle spacing, no more than two crossings hold
+banks at once. A real start just after the guard interval of an inserted one breaks the spacing. With
+``WD_PERIOD`` at 640 and ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, a real crossing that starts in cycle ``S`` is
+followed by an inserted one in cycle ``S + 641`` and by the next real one in ``S + 642``, while the rows of the
+first are still being walked. Three crossings then hold banks, and the one
+that starts two slots after a crossing must find a bank of its own. The crossing four slots later starts at
+least 1,283 cycles after it, long after its walk has ended.
 
-   * - ``CrossingBanks``
-     - Crossings in flight
-     - Store words per merger
-   * - 2 (default)
-     - 2
-     - 2 x 512
-   * - 4
-     - 4, one per crossing slot
-     - 2 x 1,024
-
-Two banks are enough when crossing starts keep the 640-cycle spacing of the specification, because a
-crossing's window is at most 512 cycles and its merge ends about 210 cycles after its end. Each clusterer
-asserts ``ColumnBankBusy`` in the column concerned when a crossing writes a boundary-column row before
-the scan of the crossing two banks earlier has ended, and each merger asserts ``LeftStoreBusy`` and
-``RightStoreBusy`` when a fragment is written before the walk of that crossing has ended. Four banks are
-kept as an option for traffic that breaks the spacing, and you select them by changing the local parameter,
-since no build overrides it.
+Each clusterer asserts ``ColumnBankBusy`` in the column concerned when a crossing writes a boundary-column row
+while the scan of the crossing four slots earlier has not ended, and each merger asserts ``LeftStoreBusy`` and
+``RightStoreBusy`` when a fragment is written before the walk of that crossing has ended. The assertions count
+crossings beyond the width of a slot number, because the slot numbers of the two crossings are then equal.

@@ -1736,8 +1736,8 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
    * - Fragment stores
      - ``{check[7:0], data[70:0]}`` (left), ``{check[7:0], data[69:0]}`` (right)
      - ``g_layer[l].u_cluster.g_merger[b].u_merger.u_left_store.u_ram`` holds the last-column fragments
-       of bus ``b - 1`` and ``u_right_store.u_ram`` the first-column fragments of bus ``b``, 512 words
-       each. Fragment ``n`` of its side is at address ``{s[0], n[7:0]}`` for crossing slot ``s``. Within a
+       of bus ``b - 1`` and ``u_right_store.u_ram`` the first-column fragments of bus ``b``, 1,024 words
+       each. Fragment ``n`` of its side is at address ``{s[1:0], n[7:0]}`` for crossing slot ``s``. Within a
        crossing, the hits of a boundary column are given numbers from 0 in row order: a hit that is not a
        table-full hit gets the next number when none of the clusters it joins has a hit in that column yet.
        A fragment's number is the number of its topmost hit in the column, so numbers of clusters that later
@@ -1747,8 +1747,8 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
    * - Edge-column stores
      - ``{check[6:0], data[55:0]}`` (first column), ``{check[7:0], data[63:0]}`` (last column)
      - ``g_layer[l].u_cluster.g_bus[b].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram`` holds the
-       first-column rows of bus ``b`` and ``g_last.u_column.u_rows.u_ram`` the last-column rows, 128 words
-       each. Rows ``4g`` to ``4g + 3`` of crossing slot ``s`` are at address ``{s[0], g[5:0]}``, each row as
+       first-column rows of bus ``b`` and ``g_last.u_column.u_rows.u_ram`` the last-column rows, 256 words
+       each. Rows ``4g`` to ``4g + 3`` of crossing slot ``s`` are at address ``{s[1:0], g[5:0]}``, each row as
        ``{time[7:0], number}`` at bits ``14k`` (first column, 6-bit number) or ``16k`` (last column, 8-bit
        number) for row ``4g + k``. The time of a row is the earliest time of the rows from it upward in the
        same word that have a hit and the same number without a gap. The fields of a row that has no hit are

@@ -1411,7 +1411,8 @@ leaves uncounted the later words of that side. One case keeps a fragment that me
 bad word, and a clean crossing follows the errors.
 
 The edge store stream testbench (``dv/unit/edge_store_stream``) drives two ``hsl_cluster_edge_store``
-instances through their ports, one with first-column and one with last-column numbers, with two crossing banks.
+instances through their ports, one with first-column and one with last-column numbers, with four crossing
+banks as in the cluster layer.
 It writes columns one row per cycle and checks every row delivered, its time and number, the error counts and
 that the store writes one word per present group. Adjacent rows carry different numbers, so every segment is
 one row, and its first and last rows must be equal. The rule that a read needs room for four segments for each
@@ -1426,8 +1427,8 @@ word in flight and for the new one gives the figures it checks:
   groups are done without a pop, 30 one-row groups need one pop and nine full groups four. At rest ``bound_o``
   is the first row of the next group to read, or 256 once done. After the stall every row follows the one
   before it in the next cycle.
-* While the other bank is written with full groups, one row per cycle, each write takes one cycle of the
-  port, so the 64 one-row words of the streamed bank leave over 84 cycles.
+* While the bank two slots on is written with full groups, one row per cycle, each write takes one cycle of
+  the port, so the 64 one-row words of the streamed bank leave over 84 cycles.
 * In every cycle, a row below ``bound_o`` that has not been delivered must be at the head.
 
 The error cases plant one or two flipped bits in chosen words half a cycle after their write. A single error
@@ -1445,6 +1446,11 @@ body clusters wait in the SRAM meanwhile. For each of these crossings the cluste
 less some that are missing, with none changed or added, ``queue_double`` must be set exactly when a cluster is
 missing, and the cluster count must be the model's less the missing clusters. The case fails unless a double
 error was counted and a crossing flagged.
+
+The same testbench then sends, four times, a crossing with dense boundary columns that ends in the last cycle of
+its window, an empty inserted crossing 641 cycles after its start and a crossing with the same boundary
+columns in the next cycle. The third crossing writes its boundary rows and fragments while the first is still
+being walked, in the slot two after it, and every cluster of both must equal the model's.
 
 The correlation unit testbench (``dv/unit/correlation``) checks every candidate of the block against the model.
 Its band-edge crossings put a top cluster on the last row of one band and on the first row of the next, at
