@@ -119,6 +119,7 @@ module tb;
     int    lead;
     int    extra_spacing;
     int    reset_after;
+    bit    after_inserted;
   } job_t;
 
   typedef struct {
@@ -224,28 +225,28 @@ module tb;
     end
     logic       left_written = 1'b0;
     logic       right_written = 1'b0;
-    logic [8:0] left_address;
-    logic [8:0] right_address;
+    int         left_address;
+    int         right_address;
 
     always @(posedge clk) begin
       left_written <= (store_error_bits != 0) &&
                       dut.g_merger[boundary].u_merger.u_left_store.u_ram.req_i &&
                       dut.g_merger[boundary].u_merger.u_left_store.u_ram.we_i;
-      left_address <= 9'(dut.g_merger[boundary].u_merger.u_left_store.u_ram.addr_i);
+      left_address <= int'(dut.g_merger[boundary].u_merger.u_left_store.u_ram.addr_i);
       right_written <= (store_error_bits != 0) &&
                        dut.g_merger[boundary].u_merger.u_right_store.u_ram.req_i &&
                        dut.g_merger[boundary].u_merger.u_right_store.u_ram.we_i;
-      right_address <= 9'(dut.g_merger[boundary].u_merger.u_right_store.u_ram.addr_i);
+      right_address <= int'(dut.g_merger[boundary].u_merger.u_right_store.u_ram.addr_i);
     end
 
     always @(negedge clk) begin
       if (left_written) begin
         dut.g_merger[boundary].u_merger.u_left_store.u_ram.mem[left_address] ^=
-            error_mask(int'(left_address), boundary, 0, left_width);
+            error_mask(left_address, boundary, 0, left_width);
       end
       if (right_written) begin
         dut.g_merger[boundary].u_merger.u_right_store.u_ram.mem[right_address] ^=
-            error_mask(int'(right_address), boundary, 1, right_width);
+            error_mask(right_address, boundary, 1, right_width);
       end
     end
   end
@@ -497,11 +498,17 @@ module tb;
     longint finish;
 
     name = $sformatf("%0d:%s", index, job.name);
+    // A real start may follow an inserted one in the next cycle
+    if (job.after_inserted) next_start = previous_start + 1;
     while (cycle < next_start || crossings_started - crossings_done >= MaxInFlight) @(posedge clk);
 
     // Space the crossing starts
     start = cycle;
-    if (previous_start >= 0) begin
+    if (job.after_inserted && start - previous_start != 1) begin
+      fail($sformatf("%s starts %0d cycles after the inserted crossing, expected 1", name,
+                     start - previous_start));
+    end
+    if (previous_start >= 0 && !job.after_inserted) begin
       if (start - previous_start < CrossingSpacing) begin
         fail($sformatf(
              "%s starts %0d cycles after the previous crossing", name, start - previous_start));
@@ -686,9 +693,10 @@ module tb;
 
   function automatic job_t make_job(string name, int kind, int param, int toa_window,
                                     int gap_percent, int tail, int lead = 0, int extra_spacing = 0,
-                                    int reset_after = -1);
+                                    int reset_after = -1, bit after_inserted = 1'b0);
     job_t job;
     job.reset_after = reset_after;
+    job.after_inserted = after_inserted;
     job.name = name;
     job.kind = kind;
     job.param = param;
@@ -821,6 +829,7 @@ module tb;
     jobs.push_back(make_job("boundary_dense_late_2", KindBoundaryDense, 0, 4, 0, 0, LeadLate));
     jobs.push_back(make_job("short_merge_after_dense", KindShortMerge, 0, 4, 0, 0));
 
+
     // Random crossings on this seed
     for (int index = 0; index < random_crossings; index++) begin
       automatic int toa_choice = int'(random_range(StreamMain, 9));
@@ -908,6 +917,21 @@ module tb;
     drive(make_job("queue_clean_after_errors", KindShapes, 0, 4, 0, 0));
     drain();
     if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
+
+    // A real start in the cycle after an inserted one, which came 641 cycles after a late crossing
+    // with dense boundary columns. The real crossing takes the slot two after the dense one and
+    // writes its boundary rows and fragments while the dense crossing is still being walked. The
+    // three crossings are sent four times, so that the dense one takes every slot.
+    $display("tb: real starts in the cycle after an inserted start");
+    for (int index = 0; index < 4; index++) begin
+      drive(make_job($sformatf("boundary_dense_before_inserted_%0d", index), KindBoundaryDense, 1, 4,
+                     0, 0, LeadLate, 1));
+      drive(make_job($sformatf("inserted_%0d", index), KindEmpty, 0, 4, 0, 0));
+      drive(make_job($sformatf("boundary_dense_after_inserted_%0d", index), KindBoundaryDense, 2, 4,
+                     0, 0, 0, 0, -1, 1'b1));
+    end
+    drive(make_job("shapes_after_inserted", KindShapes, 0, 4, 0, 0));
+    drain();
 `endif
 
     if (crossings_done != crossings_started) begin

@@ -284,12 +284,24 @@ static void make_review_case3(int first_row) {
 }
 
 /* Dense boundary columns with alternating rows on both sides */
-static void make_boundary_dense(void) {
+static void make_boundary_dense(int variant) {
   int bus, r;
-  for (bus = 1; bus < HM_BUSES; bus++) {
+  if (variant == 0) {
+    for (bus = 1; bus < HM_BUSES; bus++) {
+      for (r = 0; r < 256; r += 2) {
+        grid_put(bus * HM_COLS_PER_BUS - 1, r, 30 + (r & 4), 1);
+        grid_put(bus * HM_COLS_PER_BUS, r + 1 < 256 ? r + 1 : r, 30, 1);
+      }
+    }
+    return;
+  }
+  /* Variants 1 and 2: last columns every second row, first columns every fourth row, so the first-column
+     runs reach the bottom row and are walked until the merge ends. Variant 2 also fills the last column
+     of the last bus. */
+  for (bus = 0; bus < HM_BUSES; bus++) {
     for (r = 0; r < 256; r += 2) {
-      grid_put(bus * HM_COLS_PER_BUS - 1, r, 30 + (r & 4), 1);
-      grid_put(bus * HM_COLS_PER_BUS, r + 1 < 256 ? r + 1 : r, 30, 1);
+      if (bus < HM_BUSES - 1 || variant == 2) grid_put((bus + 1) * HM_COLS_PER_BUS - 1, r, variant == 1 ? 100 : 90, 1);
+      if (bus > 0 && (r & 2) == 0) grid_put(bus * HM_COLS_PER_BUS, r, variant == 1 ? 100 : 90, 1);
     }
   }
 }
@@ -771,7 +783,7 @@ int tbc_generate(int slot, int kind, int seed, int param) {
     case KIND_EMPTY:
       break;
     case KIND_BOUNDARY_DENSE:
-      make_boundary_dense();
+      make_boundary_dense(param);
       break;
     case KIND_LAST_COLUMN_SPLIT: {
       /* Column 62 rows 80 to 83 and column 63 rows 80 and 83: the hit at (63, 83) touches (62, 82)

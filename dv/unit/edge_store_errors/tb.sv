@@ -56,29 +56,29 @@ module tb;
 
   logic       right_written = 1'b0;
   logic       left_written = 1'b0;
-  logic [6:0] right_address;
-  logic [6:0] left_address;
+  int         right_address;
+  int         left_address;
 
   always @(posedge clk) begin
     right_written <= dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.req_i &&
                      dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.we_i;
-    right_address <= 7'(dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.addr_i);
+    right_address <= int'(dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.addr_i);
     left_written <= dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.req_i &&
                     dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.we_i;
-    left_address <= 7'(dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.addr_i);
+    left_address <= int'(dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.addr_i);
   end
 
   always @(negedge clk) begin
-    if (right_written && right_plan[right_address[5:0]] != 0) begin
+    if (right_written && right_plan[right_address % NumGroups] != 0) begin
       dut.g_bus[Boundary].u_clusterer.u_edges.g_first.u_column.u_rows.u_ram.mem[right_address] ^=
-          error_mask(int'(right_plan[right_address[5:0]]), int'(right_address[5:0]), right_width);
-      right_plan[right_address[5:0]] = '0;
+          error_mask(int'(right_plan[right_address % NumGroups]), right_address % NumGroups, right_width);
+      right_plan[right_address % NumGroups] = '0;
       planted++;
     end
-    if (left_written && left_plan[left_address[5:0]] != 0) begin
+    if (left_written && left_plan[left_address % NumGroups] != 0) begin
       dut.g_bus[Boundary-1].u_clusterer.u_edges.g_last.u_column.u_rows.u_ram.mem[left_address] ^=
-          error_mask(int'(left_plan[left_address[5:0]]), int'(left_address[5:0]), left_width);
-      left_plan[left_address[5:0]] = '0;
+          error_mask(int'(left_plan[left_address % NumGroups]), left_address % NumGroups, left_width);
+      left_plan[left_address % NumGroups] = '0;
       planted++;
     end
   end

@@ -9,7 +9,7 @@ module tb;
 
   typedef int row_list_t[$];
 
-  localparam int NumBanks = 2;
+  localparam int NumBanks = NumSlots;
   localparam int BankWidth = $clog2(NumBanks);
   localparam int RowsPerGroup = 4;
   localparam int NumGroups = NumRows / RowsPerGroup;
@@ -515,7 +515,8 @@ module tb;
     end_stream(bank);
   endtask
 
-  // Rows of one bank stream while the other bank is written with full groups, one row per cycle
+  // Rows of one bank stream while the bank of the crossing two slots later is written with full
+  // groups, one row per cycle
   task automatic stream_beside_writes(string name, int bank, int salt);
     int seal_at;
     int other_seal_at;
@@ -523,16 +524,18 @@ module tb;
     int groups[$];
     int counts[$];
     int span;
+    int other;
     row_list_t rows;
     row_list_t other_rows;
+    other = (bank + 2) % NumBanks;
     rows = one_row_groups(NumGroups, 1);
     other_rows = full_groups(NumGroups);
     prepare(name, bank, rows, rows, salt);
     ready = 1'b1;
     write_column(bank, rows, seal_at);
-    set_other_bank(1 - bank, other_rows, salt);
+    set_other_bank(other, other_rows, salt);
     fork
-      write_column(1 - bank, other_rows, other_seal_at);
+      write_column(other, other_rows, other_seal_at);
       begin
         repeat (16) @(negedge clk);
         start_stream(bank, 1'b1, start_at);
@@ -549,19 +552,19 @@ module tb;
       end
     end
     $display("tb: %s: %0d rows of bank %0d over %0d cycles beside the writes of bank %0d", name, rows.size(),
-             bank, pop_cycles[0][$] - pop_cycles[0][0], 1 - bank);
+             bank, pop_cycles[0][$] - pop_cycles[0][0], other);
     check_counts(0, 0);
     end_stream(bank);
 
     // The other bank then streams its full groups at one row per cycle
-    prepare({name, "_other_bank"}, 1 - bank, other_rows, other_rows, salt);
-    set_other_bank(1 - bank, other_rows, salt);
-    start_stream(1 - bank, 1'b1, start_at);
+    prepare({name, "_other_bank"}, other, other_rows, other_rows, salt);
+    set_other_bank(other, other_rows, salt);
+    start_stream(other, 1'b1, start_at);
     wait_done();
     wait_drained();
     check_intervals(0);
     check_counts(0, 0);
-    end_stream(1 - bank);
+    end_stream(other);
   endtask
 
   // Errors planted by word write index: the rows before the first double error are delivered and
@@ -691,6 +694,8 @@ module tb;
     stream_after_seal("three_rows_every_group", 1, rows_per_group(NumGroups, 3), 13, 1'b0);
     stream_after_seal("full_groups", 0, full_groups(NumGroups), 14, 1'b0);
     stream_after_seal("full_groups_bank1", 1, full_groups(NumGroups), 15, 1'b0);
+    stream_after_seal("one_row_every_group_bank2", 2, one_row_groups(NumGroups, 1), 60, 1'b1);
+    stream_after_seal("full_groups_bank3", 3, full_groups(NumGroups), 61, 1'b0);
 
     // Stalled consumers
     stream_stalled("one_row_stalled", 0, one_row_groups(NumGroups, 1), 16, 6);
@@ -704,9 +709,11 @@ module tb;
     stream_stalled("two_rows_stalled", 1, rows_per_group(NumGroups, 2), 24, 8);
     stream_stalled("random_rows_stalled", 0, random_rows(), 25, 12);
 
-    // The other bank is written meanwhile
+    // The bank of the crossing two slots later is written meanwhile
     stream_beside_writes("one_row_beside_writes", 0, 26);
     stream_beside_writes("one_row_beside_writes_bank1", 1, 27);
+    stream_beside_writes("one_row_beside_writes_bank2", 2, 62);
+    stream_beside_writes("one_row_beside_writes_bank3", 3, 63);
 
     // Random columns and consumers
     for (int k = 0; k < 4; k++) stream_random_ready($sformatf("random_consumer_%0d", k), k % NumBanks,
