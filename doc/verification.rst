@@ -866,7 +866,7 @@ SRAM errors and stub buffer
      - Edge-column store SECDED
    * - ``edge_double_reuse``
      - Double errors in the words of rows 40 to 43 of the same pattern (right in layer 0, left in layer 1),
-       then three clean crossings, so the third takes the slot half of the first again. Every frame must equal
+       then four clean crossings, so the last takes the slot of the first again. Every frame must equal
        the model's, only the first frame carries ``edge_double``, and ``CNT_EDGE_DOUBLE`` reads 2.
      - Edge-column store state after a double error
    * - ``stub_buffer_full``

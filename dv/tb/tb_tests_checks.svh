@@ -400,6 +400,7 @@
   localparam int FragBoundary = 3;
   localparam int FragCount = 16;
   localparam int FragStoreSlotWords = 256;
+  localparam int FragStoreDepth = 4 * FragStoreSlotWords;
 
   function automatic int frag_row(input int index);
     return 10 + 14 * index;
@@ -437,7 +438,7 @@
     planted = 1'b0;
     for (int write = 0; write <= target; write++) begin
       int waited;
-      ram_error(path, 512, 0, -1, write == target ? mask : '0, RamFlipAfterWrite, 1);
+      ram_error(path, FragStoreDepth, 0, -1, write == target ? mask : '0, RamFlipAfterWrite, 1);
       waited = 0;
       while (ram_applied == 0 && waited < 400) begin
         @(posedge clk);

@@ -4,9 +4,10 @@
                                              input int kind);
 
   localparam int EdgeBoundary = 5;
-  localparam int EdgeRamDepth = 128;
+  localparam int EdgeRamDepth = 256;
   localparam int EdgeGroupRows = 4;
   localparam int EdgeGroupsPerSlot = 64;
+  localparam int EdgeSlots = 4;
   localparam int EdgeFirstGroup = 2;
 
   // Rows of the fragments on each side of the boundary, in row order. Row 99 of the left side lies in
@@ -75,7 +76,7 @@
         return;
       end
       slot = ram_last_index / EdgeGroupsPerSlot;
-      $display("tb: edge store %s: group %0d written at cycle %0d, slot bit %0d", path, EdgeFirstGroup, cycle,
+      $display("tb: edge store %s: group %0d written at cycle %0d, slot %0d", path, EdgeFirstGroup, cycle,
                slot);
     end else if (error.group == EdgeFirstGroup) begin
       fail("a top group error must be the first of its crossing");
@@ -209,9 +210,9 @@
     sb.check_reject_counters();
   endtask
 
-  // A double error in a left word of layer 1 and in a right word of layer 0, then three clean crossings
-  // of the same hits. The third crossing takes the slot half of the first again, where the fragments
-  // that the bad words left unpassed had been written.
+  // A double error in a left word of layer 1 and in a right word of layer 0, then four clean crossings
+  // of the same hits. The last crossing takes the slot of the first again, where the fragments that
+  // the bad words left unpassed had been written.
   task automatic test_edge_double_reuse();
     int          addrs[$];
     string       names[$];
@@ -228,7 +229,7 @@
       capture_trailers();
     join_none
 
-    for (int step = 0; step < 4; step++) begin
+    for (int step = 0; step < EdgeSlots + 1; step++) begin
       $display("tb: crossing %0d: %s", step, step == 0 ?
                "double errors in the words of rows 40 to 43, right in layer 0 and left in layer 1" : "no error");
       if (step == 0) begin
@@ -256,7 +257,9 @@
     trailer_capture = 1'b0;
 
     // Only the first frame carries the flag
-    if (seen_trailers.size() != 4) fail($sformatf("%0d frames seen, expected 4", seen_trailers.size()));
+    if (seen_trailers.size() != EdgeSlots + 1) begin
+      fail($sformatf("%0d frames seen, expected %0d", seen_trailers.size(), EdgeSlots + 1));
+    end
     foreach (seen_trailers[index]) begin
       $display("tb: frame %0d: clusters %0d top, %0d bottom, %0d merged, flags 0x%04h", index,
                seen_trailers[index].field[16], seen_trailers[index].field[17], seen_trailers[index].field[18],
