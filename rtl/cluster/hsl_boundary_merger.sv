@@ -247,10 +247,12 @@ module hsl_boundary_merger
       .double_o     (left_rdouble)
   );
 
+  // Right fragments carry first-column numbers, so each bank needs only their words
   hsl_cluster_fragment_store #(
-      .Width      (RightWidth),
-      .NumBanks   (NumBanks),
-      .RecentDepth(RecentDepth)
+      .Width       (RightWidth),
+      .NumBanks    (NumBanks),
+      .NumFragments(FirstFragments),
+      .RecentDepth (RecentDepth)
   ) u_right_store (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -5,6 +5,7 @@ module hsl_cluster_fragment_store
 #(
     parameter int unsigned Width = 1,
     parameter int unsigned NumBanks = NumSlots,
+    parameter int unsigned NumFragments = NumRows,
     parameter int unsigned RecentDepth = 4
 ) (
     input  logic                 clk_i,
@@ -29,7 +30,8 @@ module hsl_cluster_fragment_store
   `include "hsl_assert.svh"
 
   localparam int unsigned BankWidth = $clog2(NumBanks);
-  localparam int unsigned Depth = NumBanks * NumRows;
+  localparam int unsigned FragWidth = $clog2(NumFragments);
+  localparam int unsigned Depth = NumBanks * NumFragments;
   localparam int unsigned IndexWidth = $clog2(Depth);
   localparam int unsigned CheckWidth = secded_check_width(Width);
   localparam int unsigned CodeWidth = CheckWidth + Width;
@@ -41,8 +43,8 @@ module hsl_cluster_fragment_store
   logic [ CodeWidth-1:0] code_q;
   logic [     Width-1:0] decoded;
 
-  assign addr = write_i ? {write_tag_i[BankWidth-1:0], write_frag_i} :
-                          {fetch_tag_i[BankWidth-1:0], fetch_frag_i};
+  assign addr = write_i ? {write_tag_i[BankWidth-1:0], write_frag_i[FragWidth-1:0]} :
+                          {fetch_tag_i[BankWidth-1:0], fetch_frag_i[FragWidth-1:0]};
 
   hsl_secded_enc #(
       .DataWidth(Width)
@@ -125,6 +127,8 @@ module hsl_cluster_fragment_store
 
   assign word_o = word_recent_i ? code_q[Width-1:0] : decoded;
 
+  `HSL_ASSERT_NEVER(FragmentInRange, (write_i && 32'(write_frag_i) >= NumFragments) ||
+                    (read_i && 32'(fetch_frag_i) >= NumFragments), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(WriteWithRead, write_i && read_i, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(ReadOfRecentWord, read_i && recent_hit_o, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(RequestKnown, {write_i, read_i}, clk_i, rst_ni)
