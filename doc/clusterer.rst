@@ -720,10 +720,10 @@ A row of the open group waits in the write buffer until a later group starts or 
 last-column scan can end a run only once the column has moved one group past it.
 
 The first-column and last-column rows of each clusterer, their links and masks, and the two stores of each
-merger (256 words per bank) are kept per crossing bank, one bank per crossing slot. The local parameter
-``CrossingBanks`` of ``hsl_cluster_layer`` sets the number of banks, and it must equal the number of slots,
-because a crossing's bank is its slot. A right store uses only its first 64 words per bank, since first-column
-numbers stay below 64.
+merger are kept per crossing bank, one bank per crossing slot. The local parameter ``CrossingBanks`` of
+``hsl_cluster_layer`` sets the number of banks, and it must equal the number of slots, because a crossing's
+bank is its slot. A left store holds 256 words per bank, one per last-column number, and a right store 64,
+since first-column numbers stay below 64 (parameter ``NumFragments`` of ``hsl_cluster_fragment_store``).
 
 Each crossing keeps its banks from its first boundary row until its scans and walks have ended, about 210
 cycles after its last hit. While crossing starts keep the 640-cycle spacing, no more than two crossings hold

@@ -1736,8 +1736,9 @@ The SRAM words below are laid out so that a testbench can plant errors in them. 
    * - Fragment stores
      - ``{check[7:0], data[70:0]}`` (left), ``{check[7:0], data[69:0]}`` (right)
      - ``g_layer[l].u_cluster.g_merger[b].u_merger.u_left_store.u_ram`` holds the last-column fragments
-       of bus ``b - 1`` and ``u_right_store.u_ram`` the first-column fragments of bus ``b``, 1,024 words
-       each. Fragment ``n`` of its side is at address ``{s[1:0], n[7:0]}`` for crossing slot ``s``. Within a
+       of bus ``b - 1`` and ``u_right_store.u_ram`` the first-column fragments of bus ``b``, 1,024 and 256
+       words. Fragment ``n`` is at address ``{s[1:0], n[7:0]}`` (left) or ``{s[1:0], n[5:0]}`` (right) for
+       crossing slot ``s``. Within a
        crossing, the hits of a boundary column are given numbers from 0 in row order: a hit that is not a
        table-full hit gets the next number when none of the clusters it joins has a hit in that column yet.
        A fragment's number is the number of its topmost hit in the column, so numbers of clusters that later

@@ -399,7 +399,7 @@
 
   localparam int FragBoundary = 3;
   localparam int FragCount = 16;
-  localparam int FragStoreSlotWords = 256;
+  localparam int FragStoreSlotWords = 64;
   localparam int FragStoreDepth = 4 * FragStoreSlotWords;
 
   function automatic int frag_row(input int index);
