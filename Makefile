@@ -344,8 +344,8 @@ equiv-units: tools-check synth-tools-check
 PNR_UNITS ?= hsl_reset_sync hsl_top_ctrl:NumSeuSources=14 hsl_crossing_ctrl:TriggerEnable=1 \
   hsl_slow_ctrl hsl_histogram_ctrl hsl_spy hsl_raw_sender hsl_trigger \
   hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 \
-  hsl_clusterer:Bus=0,NumBanks=2 hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=7,NumBanks=2 \
-  hsl_boundary_merger:NumBanks=2 hsl_cluster_body_queue hsl_cluster_body_stage hsl_cluster_layer_ctrl \
+  hsl_clusterer:Bus=0 hsl_clusterer:Bus=3 hsl_clusterer:Bus=7 \
+  hsl_boundary_merger hsl_cluster_body_queue hsl_cluster_body_stage hsl_cluster_layer_ctrl \
   hsl_cluster_store:Layer=0 hsl_cluster_store:Layer=1 hsl_correlation_ctrl \
   hsl_correlator_lane:Region=0 hsl_correlator_lane:Region=3 hsl_correlator_lane:Region=7 \
   hsl_table_lane hsl_table_ctrl hsl_packer_stage hsl_framer
@@ -368,8 +368,8 @@ PNR_SUMMARY := $(PNR_DIR)/flow/reports/ihp-sg13g2/$(PNR_TOP)/base/unit_summary.r
 
 # Units that make pnr starts first, largest first, so that the long runs
 # overlap when PNR_JOBS units are laid out side by side
-PNR_FIRST ?= hsl_clusterer:Bus=3,NumBanks=2 hsl_clusterer:Bus=0,NumBanks=2 hsl_trigger \
-  hsl_front_layer:Layer=1 hsl_front_layer:Layer=0 hsl_clusterer:Bus=7,NumBanks=2 \
+PNR_FIRST ?= hsl_clusterer:Bus=3 hsl_clusterer:Bus=0 hsl_trigger \
+  hsl_front_layer:Layer=1 hsl_front_layer:Layer=0 hsl_clusterer:Bus=7 \
   hsl_cluster_store:Layer=1 hsl_correlator_lane:Region=3 hsl_correlator_lane:Region=7 \
   hsl_correlator_lane:Region=0
 PNR_JOBS ?= 1

@@ -71,12 +71,12 @@ only in the constant of their boundary.
    * - ``hsl_front_layer:Layer=0``, ``hsl_front_layer:Layer=1``
      - ``hsl_front_layer``, ``hsl_intake``, ``hsl_mask``, ``hsl_automask``, ``hsl_time_corr``,
        ``hsl_hit_stats``, ``hsl_histogram``, RAM wrappers, SECDED, ``hsl_tmr_reg``
-   * - ``hsl_clusterer:Bus=0,NumBanks=2``, ``hsl_clusterer:Bus=3,NumBanks=2``,
-       ``hsl_clusterer:Bus=7,NumBanks=2``
+   * - ``hsl_clusterer:Bus=0``, ``hsl_clusterer:Bus=3``,
+       ``hsl_clusterer:Bus=7``
      - ``hsl_clusterer`` and the ``hsl_cluster_*`` modules below it (edges, edge columns, links, scan and
        store, emitter, labeller, line buffer, numbers, records, roots, window, close keys), RAM wrappers,
        SECDED, ``hsl_tmr_reg``
-   * - ``hsl_boundary_merger:NumBanks=2``
+   * - ``hsl_boundary_merger``
      - ``hsl_boundary_merger``, ``hsl_boundary_walk``, ``hsl_boundary_output``,
        ``hsl_cluster_fragment_store``, RAM wrappers, SECDED, ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_cluster_body_queue``
@@ -278,7 +278,7 @@ moved into the control, is the change left to make.
      - 0, 0
      - yes
      - 300
-   * - ``hsl_clusterer:Bus=0,NumBanks=2``
+   * - ``hsl_clusterer:Bus=0``
      - 195,765
      - 20,892
      - 2
@@ -291,7 +291,7 @@ moved into the control, is the change left to make.
      - 0, 0
      - yes
      - 469
-   * - ``hsl_clusterer:Bus=3,NumBanks=2``
+   * - ``hsl_clusterer:Bus=3``
      - 220,152
      - 23,875
      - 3
@@ -304,7 +304,7 @@ moved into the control, is the change left to make.
      - 0, 0
      - yes
      - 507
-   * - ``hsl_clusterer:Bus=7,NumBanks=2``
+   * - ``hsl_clusterer:Bus=7``
      - 151,385
      - 16,081
      - 1
@@ -317,7 +317,7 @@ moved into the control, is the change left to make.
      - 0, 0
      - yes
      - 358
-   * - ``hsl_boundary_merger:NumBanks=2``
+   * - ``hsl_boundary_merger``
      - 25,584
      - 3,701
      - 4
@@ -505,8 +505,8 @@ Margins
 -------
 
 Every unit but ``hsl_trigger``, whose misses are given under Results, meets setup and hold at both corners.
-Of these units, the inner clusterer (``hsl_clusterer:Bus=3,NumBanks=2``) and the last clusterer
-(``hsl_clusterer:Bus=7,NumBanks=2``) have the thinnest setup margins at the slow corner. The lanes and the
+Of these units, the inner clusterer (``hsl_clusterer:Bus=3``) and the last clusterer
+(``hsl_clusterer:Bus=7``) have the thinnest setup margins at the slow corner. The lanes and the
 correlation control exchange requests, marks, start, abort and read results only from flops, as Cluster stores
 and stub correlator describes under Lane reads, so no path crosses between the two units within a cycle.
 

@@ -1740,7 +1740,7 @@ for ``hsl_framer``) and the RTL module with ``_rtl`` added to its name, so no mo
 wrapper with the name, parameters and ports of the RTL module takes the netlist where the parameters match and
 the RTL module elsewhere. For example, ``GATE_UNITS=hsl_cluster_store:Layer=0`` runs the routed bottom-layer
 store in ``u_correlation.g_store[0].u_store``, while the top-layer store in ``g_store[1]`` stays RTL, and
-``GATE_UNITS=hsl_boundary_merger:NumBanks=2`` runs the netlist in the merger of boundary 1 of each layer, the
+``GATE_UNITS=hsl_boundary_merger`` runs the netlist in the merger of boundary 1 of each layer, the
 default ``Boundary`` of the module. Two netlists of one module with different parameters can be named together.
 
 The recording reports the instances whose parameters match, and the run stops if a unit has none. In the
@@ -1748,7 +1748,7 @@ replay, each wrapper that takes a netlist reports its instance, and the run fail
 instances of the recording. The triplicated registers are named from the RTL instance, while their flops lie
 one level down in the replay (``g_routed_0.u_unit``), where the upsets are forced.
 
-The inner clusterer laid out with ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3,NumBanks=2`` can replace only
+The inner clusterer laid out with ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3`` can replace only
 the clusterers of bus 3, one in each layer. The bus number sets the first column of the bus, which every
 cluster record carries, so the clusterers of buses 1, 2 and 4 to 6 have the same structure but other
 constants, and each of them would need a layout of its own.

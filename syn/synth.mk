@@ -40,6 +40,6 @@ SYNTH_MACRO_LIBS_fast := $(foreach macro,$(SYNTH_MACROS),$(KIT_REF)/sg13g2_sram/
 # Units whose netlists are proved equal to their RTL one at a time, each with
 # the parameters of its instance in the default build (UNIT or UNIT:NAME=VALUE,NAME=VALUE)
 EQUIV_UNITS := hsl_framer hsl_packer hsl_crossing_ctrl:TriggerEnable=1 hsl_slow_ctrl hsl_table \
-  hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 hsl_boundary_merger:NumBanks=2 \
-  hsl_clusterer:Bus=3,NumBanks=2
+  hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 hsl_boundary_merger \
+  hsl_clusterer:Bus=3
 EQUIV_FILELIST := rtl/hsl_files.f
