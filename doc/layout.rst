@@ -253,31 +253,31 @@ moved into the control, is the change left to make.
      - yes
      - 126
    * - ``hsl_front_layer:Layer=0``
-     - 166,824
+     - 165,466
      - 27,745
      - 8
-     - 7.8461
+     - 7.8476
      - 51.4
-     - +0.261 / 0
-     - +2.949 / 0
-     - +0.534 / 0
-     - +0.123 / 0
+     - +0.524 / 0
+     - +3.043 / 0
+     - +0.542 / 0
+     - +0.129 / 0
      - 0, 0
      - yes
-     - 312
+     - 966
    * - ``hsl_front_layer:Layer=1``
-     - 167,521
+     - 170,253
      - 27,745
      - 8
-     - 7.8544
-     - 51.7
-     - +0.402 / 0
-     - +3.016 / 0
-     - +0.393 / 0
-     - +0.117 / 0
+     - 7.8603
+     - 51.4
+     - +0.504 / 0
+     - +3.030 / 0
+     - +0.427 / 0
+     - +0.069 / 0
      - 0, 0
      - yes
-     - 300
+     - 764
    * - ``hsl_clusterer:Bus=0``
      - 195,765
      - 20,892
@@ -318,18 +318,18 @@ moved into the control, is the change left to make.
      - yes
      - 358
    * - ``hsl_boundary_merger``
-     - 25,584
+     - 25,676
      - 3,701
      - 4
-     - 1.6481
-     - 51.5
-     - +0.696 / 0
-     - +3.001 / 0
-     - +0.107 / 0
-     - +0.167 / 0
+     - 1.8199
+     - 50.7
+     - +0.846 / 0
+     - +3.058 / 0
+     - +0.242 / 0
+     - +0.177 / 0
      - 0, 0
      - yes
-     - 165
+     - 147
    * - ``hsl_cluster_body_queue``
      - 7,882
      - 869
