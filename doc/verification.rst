@@ -565,6 +565,14 @@ Throughput and latency
        crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
        that a slot keeps its tag until the trailer header is sent must hold, and every frame balances.
      - D6, crossing slots
+   * - ``late_starts_slot_reuse``
+     - At ``WD_PERIOD`` 640 with ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, every real start comes one cycle after
+       the watchdog's insertion, so a slot is taken again 1,284 cycles after it was last taken. The real starts
+       carry heavy crossings of five kinds in turn: 504 pairs, full bus rate, full edge columns, overflowing edge
+       columns, and 1,016 pairs at a ``STUB_LIMIT`` of 1,024, the first two of them 641 cycles apart to put the
+       output behind. Every frame must match the model, with one frame per crossing in crossing order and the
+       ``inserted`` flag on the inserted crossings only. It is a known failure.
+     - Crossing slots, watchdog
 
 Clustering and boundary merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
