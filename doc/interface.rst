@@ -183,9 +183,13 @@ real start in any cycle after the guard interval of an inserted start (see `Watc
 least 640 cycles apart. No more than two crossing starts therefore ever fall within 640 cycles. Inside the block
 each crossing occupies one of four crossing slots, used in turn from slot 0 after reset. A slot holds its
 crossing's number, flags and trailer counts until the trailer has been sent, and the crossing four starts later
-takes the slot again, at least 2,560 cycles after the first one started. The output cannot fall that far behind,
-because the stub buffer truncates a crossing rather than hold it back and the spy skips a sampled crossing while
-its buffer is busy. A hit word that arrives while no window is open is rejected as out of window (see
+takes the slot again. With starts 640 cycles apart that is at least 2,560 cycles after the first one started,
+and the output cannot fall that far behind, because the stub buffer truncates a crossing rather than hold it back
+and the spy skips a sampled crossing while its buffer is busy. Real starts that each arrive just after the guard
+interval of an inserted start give two starts every ``WD_PERIOD + WD_TOLERANCE + WD_GUARD + 2`` cycles, so a slot
+can be taken again after twice that (1,284 cycles at a ``WD_PERIOD`` of 640 with ``WD_TOLERANCE`` and
+``WD_GUARD`` at 0). The block does not hold a slot whose frame has not yet left. With such starts and
+``STUB_LIMIT`` raised to 1,024, frames can be lost or carry another crossing's counts. A hit word that arrives while no window is open is rejected as out of window (see
 `Hit intake`_). It belongs to no crossing and is counted only in the layer's ``CNT_REJ_WINDOW`` counter.
 
 Crossing number and id check
