@@ -708,6 +708,21 @@ module tb;
     return job;
   endfunction
 
+  // A real start in the cycle after an inserted one, which came 641 cycles after a late crossing
+  // with dense boundary columns. The real crossing takes the slot two after the dense one and
+  // writes its boundary rows and fragments while the dense crossing is still being walked. The
+  // three crossings are sent four times, so that the dense one takes every slot.
+  function automatic void push_inserted(ref job_t jobs[$]);
+    for (int index = 0; index < 4; index++) begin
+      jobs.push_back(make_job($sformatf("boundary_dense_before_inserted_%0d", index), KindBoundaryDense,
+                              1, 4, 0, 0, LeadLate, 1));
+      jobs.push_back(make_job($sformatf("inserted_%0d", index), KindEmpty, 0, 4, 0, 0));
+      jobs.push_back(make_job($sformatf("boundary_dense_after_inserted_%0d", index),
+                              KindBoundaryDense, 2, 4, 0, 0, 0, 0, -1, 1'b1));
+    end
+    jobs.push_back(make_job("shapes_after_inserted", KindShapes, 0, 4, 0, 0));
+  endfunction
+
   initial begin
     job_t jobs[$];
     int random_crossings;
@@ -829,6 +844,10 @@ module tb;
     jobs.push_back(make_job("boundary_dense_late_2", KindBoundaryDense, 0, 4, 0, 0, LeadLate));
     jobs.push_back(make_job("short_merge_after_dense", KindShortMerge, 0, 4, 0, 0));
 
+    // Inserted starts ahead of the random crossings, so that these are drawn with other indices
+`ifdef CLUSTER_INSERTED_FIRST
+    push_inserted(jobs);
+`endif
 
     // Random crossings on this seed
     for (int index = 0; index < random_crossings; index++) begin
@@ -918,19 +937,10 @@ module tb;
     drain();
     if (resets != 2) fail($sformatf("%0d resets applied, expected 2", resets));
 
-    // A real start in the cycle after an inserted one, which came 641 cycles after a late crossing
-    // with dense boundary columns. The real crossing takes the slot two after the dense one and
-    // writes its boundary rows and fragments while the dense crossing is still being walked. The
-    // three crossings are sent four times, so that the dense one takes every slot.
     $display("tb: real starts in the cycle after an inserted start");
-    for (int index = 0; index < 4; index++) begin
-      drive(make_job($sformatf("boundary_dense_before_inserted_%0d", index), KindBoundaryDense, 1, 4,
-                     0, 0, LeadLate, 1));
-      drive(make_job($sformatf("inserted_%0d", index), KindEmpty, 0, 4, 0, 0));
-      drive(make_job($sformatf("boundary_dense_after_inserted_%0d", index), KindBoundaryDense, 2, 4,
-                     0, 0, 0, 0, -1, 1'b1));
-    end
-    drive(make_job("shapes_after_inserted", KindShapes, 0, 4, 0, 0));
+    jobs.delete();
+    push_inserted(jobs);
+    foreach (jobs[index]) drive(jobs[index]);
     drain();
 `endif
 
