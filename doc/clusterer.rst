@@ -389,6 +389,12 @@ open group, one cycle late. It reports the column done once it is sealed, its la
 is pending and no word is in flight. The run scan then closes the column with its end-of-column marker and
 clears the present, pending, linked and leave masks of the bank.
 
+A row whose segment has entered the queue counts as passed, and the column can be reported done while the
+queue still holds the segments of its last word. A run whose look-up stage is empty therefore ends on a
+passed row or a done column only when the queue is empty too. Otherwise the last group of a column, read
+after the seal, would be cut off from the run above it whenever the run's fragment leaves before that word
+is read, and the merger would see two runs where the specification has one.
+
 A single error in a word read is corrected and counted. The first word read with a double error stops the read
 side for that crossing: it is counted, its rows and every later row are dropped, the words still in flight are
 neither counted nor passed on, and the column is reported done once they have drained. Every row that the

@@ -116,8 +116,11 @@ module hsl_cluster_edge_scan
   assign free = !ctrl_q.run_valid || run_ready_i;
   assign fits = ctrl_q.running && ctrl_q.held && final_i && root_i == root_q &&
                 {1'b0, hold_q.first} == {1'b0, ctrl_q.last} + 1'b1;
-  // The row below the run is absent once the stream has passed it
-  assign row_absent = ctrl_q.held || done_i || ({1'b0, ctrl_q.last} + 1'b1) < bound_i;
+  // The row below the run is absent once the stream has passed it. Segments still in the queue
+  // count as passed and the column can already be done, so a run with an empty look-up stage
+  // waits until the queue is empty too.
+  assign row_absent = ctrl_q.held ||
+                      (!head_valid_i && (done_i || ({1'b0, ctrl_q.last} + 1'b1) < bound_i));
   assign extend = fits;
   assign cut = ctrl_q.running && !fits && free && row_absent;
   assign start = ctrl_q.held && final_i && (!ctrl_q.running || cut);
