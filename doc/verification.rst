@@ -1261,8 +1261,8 @@ against the same C model where it covers the unit, or against a model of their o
        with and without the build options
    * - ``automask``
      - Auto-mask rule against the model, back-to-back crossings
-   * - ``clusterer_smoke``, ``cluster_layer``, ``cluster_storage``, ``cluster_merges``, ``cluster_body_queue``,
-       ``edge_store_errors``, ``edge_store_stream``
+   * - ``clusterer_smoke``, ``cluster_layer``, ``cluster_layer_inserted``, ``cluster_storage``,
+       ``cluster_merges``, ``cluster_body_queue``, ``edge_store_errors``, ``edge_store_stream``
      - Clusterer and cluster layer (described below)
    * - ``cluster_crossing_end``
      - Back-to-back crossings in the cluster layer: each crossing's hits touch the rows that the one before
@@ -1299,6 +1299,13 @@ against the same C model where it covers the unit, or against a model of their o
    * - ``counter_clear_events``
      - Counter clear beside events: an event three cycles before the clear is cleared, one after it is counted,
        and one in the cycles between is counted at most once
+
+The unit test ``dv/unit/cluster_layer_inserted`` runs the cluster layer testbench with the real start in the
+cycle after an inserted one placed ahead of the random crossings instead of at the end, at seeds 2 and 3, so
+that the random crossings are drawn differently. On seed 2 its crossing ``random_7`` has a last-column
+fragment of bus 3 whose rows 119 to 121 lie in two groups of the edge store, and the second group is read
+after the fragment has left. The run must still reach the merger as one run with the earliest time of all
+three rows.
 
 The cluster storage unit test (``dv/unit/cluster_storage``) runs the cluster layer testbench on its own
 crossings, which probe stored line-buffer rows, labels and the open-cluster table of the clusterer. Every
