@@ -45,13 +45,17 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 
 ## Release
 
-The main branch holds release 1.0 of the block with the triggered readout buffer added after it, and the
-`VERSION` register reads `0x0100` until the next release. `rtl/hsl_default.f` builds it with the spy readout,
-the time-walk correction, the histograms and the triggered readout buffer, and `rtl/hsl_reduced.f` without
-them. Every figure under Measured results was measured on this RTL, and no test
-shows a frame that differs from the model's without an error flag, or a hang. The release misses two of the
-specification's targets, the trailer latency with dense boundary columns or unevenly spread clusters and the
-area budget. Known issues lists them with every check that was skipped, waived or missed.
+The main branch holds release 1.0 of the block with the triggered readout buffer added after it, one
+crossing bank per slot in the boundary stores, auto-mask decisions of held hits taken with their own
+crossing's settings and a corrected end of edge-column runs. The `VERSION` register reads `0x0100` until the
+next release. `rtl/hsl_default.f` builds it with the spy readout, the time-walk correction, the histograms and
+the triggered readout buffer, and `rtl/hsl_reduced.f` without them. Every figure under Measured results was
+measured on this RTL. One test shows frames that differ from the model's with no error flag:
+`top/late_starts_slot_reuse`, in which real starts each follow a watchdog insertion and `STUB_LIMIT` is raised
+to 1,024, so that a crossing slot is taken again before its frame has left. No test shows a hang. The block
+misses three of the specification's targets, the trailer latency with dense boundary columns or unevenly spread
+clusters, the slow corner of the inner clusterer and the area budget. Known issues lists them with every check
+that was skipped, waived or missed.
 
 ## Documents
 
@@ -85,7 +89,7 @@ it needs and calls it.
 |---|---|
 | `make coverage-ci` | The tests of `dv/coverage/ci_tests.txt` in Verilator, against 90% of the RTL's lines and branches and every cover property |
 | `make formal` | SymbiYosys proofs of the SECDED code, the voter, swap at a crossing boundary and packer conservation |
-| `make test` | Every unit and top-level test on fixed seeds with assertions on |
+| `make test` | Every unit and top-level test on fixed seeds with assertions on, then a check that a listed known failure which also fails for an unlisted reason fails (`make test-known-failures`) |
 | `make lint` | Verilator `-Wall` and slang on the default build and on the build without options |
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
@@ -152,8 +156,8 @@ is in Layout by units under Results, and the results by test in the Verification
   (902) and `top/edge_density_random_latency` (889) fail for the same reason and are listed known failures.
   Meeting 700 needs about four clusters per cycle from the flush into the store, which is not built.
 - Two more crossings with dense boundary columns and 512 stubs passed miss 700 cycles. The suite has no test
-  of either, and their figures were measured outside it, so `make test` does not check them. The first takes
-  752 cycles. Three-row fragments fill rows 4f to 4f + 2 of both columns of every boundary for every f (bus 7
+  of either, so `make test` does not check them, and their figures were not measured on the current RTL. The
+  first takes 752 cycles. Three-row fragments fill rows 4f to 4f + 2 of both columns of every boundary for every f (bus 7
   with its first column only), every bus has its last hit in the window's last cycle, `BEND_WINDOW` is 0 and
   `ROW_TOLERANCE` 8. The second takes 751 cycles. Every row of both columns of the seven boundaries holds
   clusters of four rows split by ToA 20 and 40, column 20 holds 64 one-pixel clusters with ToA 30, and two such
@@ -184,7 +188,7 @@ is in Layout by units under Results, and the results by test in the Verification
   column 185). Region 3 holds a bottom and a top one-pixel cluster in every column from 192 to 255, in rows
   64k in even columns and 64k + 32 in odd columns. Every cluster has ToA 100, `BEND_WINDOW` is 2,
   `ROW_TOLERANCE` 64 and `IDLE_CLOSE` 8, and the table accepts bends 0, -2 and +2 in region 3, so each bottom
-  passes two stubs. The suite has no test of this crossing, and its figure was measured outside it.
+  passes two stubs. The suite has no test of this crossing, and its figure was not measured on the current RTL.
 - The latency budget is stated for equal region offsets: with offsets of 15 and -16 side by side, a lane
   starts comparing late, though every crossing of `top/even_regions` stays within 700 cycles.
 - The body queue depth of 512 rests on the longest merge found, not on a proof.
@@ -202,8 +206,22 @@ is in Layout by units under Results, and the results by test in the Verification
   the design releases the slot, so the testbench cannot know the outcome of a start or trigger within 12 cycles
   of a release. The trigger tests keep them apart, and the model fails a test that comes that close.
   `unit/trigger_readout` checks releases closer to a start, but never in the cycle of a trigger or resync.
-- The random double flips, the 20,000-upset run and the gate-level upset and reset runs were not run on the
-  current RTL, which adds the triggered readout buffer (see the rows of Measured results).
+- A crossing slot is not held until its frame has left. When real starts each arrive just after the guard
+  interval of an inserted start, two crossings start every 642 cycles at a `WD_PERIOD` of 640, and a slot is
+  taken again 1,284 cycles after it was last taken. With `STUB_LIMIT` at 1,024 and full crossings the output
+  falls further behind than that. In `top/late_starts_slot_reuse` three frames are lost and others carry another
+  crossing's header or counts, with no flag at the pins, while the framer's assertions `SlotHeldToTrailer`,
+  `RecordOverrun` and `PendingFrameOverrun` fire in simulation. The test is a listed known failure.
+- After an inserted start, a real start in any cycle after the guard interval opens a crossing that takes the
+  cluster-store buffer of the crossing two starts before it. If that crossing is still being correlated, its
+  correlation is aborted, counted in `bottoms_unprocessed` and flagged `correlation_aborted`, as the
+  specification gives. In `top/inserted_start_boundary_banks` the crossing before the inserted start passes
+  none of its 128 stubs for this reason.
+- In the Verilator runs of `make coverage` and `make coverage-ci`, a design assertion that fails in a test which
+  still prints `TEST PASSED` does not fail that test, because such a run goes on past a failed check and ends
+  with exit status 0 (seen in a small probe, not in a project test). `make test` fails such a test.
+- The random double flips, the 20,000-upset run and the gate-level upset and reset runs of the whole
+  synthesized netlist were not run on the current RTL (see the rows of Measured results).
 - Some cases have no test: those listed under Not covered in the Verification plan. Among them are I2C with
   the unequal SCL phases of fast mode plus, which the specification does not state (`top/i2c_fast_plus` runs
   1 MHz with equal phases), and the exact cycle in which a register write takes effect, which the
