@@ -114,22 +114,25 @@ The table gives the row that layout printed for every unit on the current RTL an
 worst and total, after route with extracted parasitics, recovery and removal included. Time is the wall time of
 the unit from synthesis to the end of the proof. Every net of every unit is routed.
 
-The rows come from four kinds of run. The units that the triggered readout buffer did not change were laid
-out by one ``make pnr PNR_JOBS=3 PNR_CORES=2``, with two other units running beside each. The boundary merger
-was laid out again by ``make pnr-unit PNR_CORES=2`` after its left walk queue was given a defined read at every
-pointer value. No other unit holds a FIFO whose depth is not a power of two, so the FIFO change leaves their
-netlists as they were. ``hsl_slow_ctrl``, ``hsl_spy`` and ``hsl_framer``, which the trigger buffer changed,
-were laid out again by ``make pnr PNR_JOBS=2 PNR_CORES=2``, and ``hsl_raw_sender`` and ``hsl_trigger`` by
-``make pnr-unit``, with other runs on the machine beside them. ``hsl_top_ctrl:NumSeuSources=14``,
-``hsl_crossing_ctrl:TriggerEnable=1`` and the three correlator lanes were laid out by
-``make pnr-unit PNR_CORES=2``, two at a time, with other runs on the machine beside them.
+Every row was made by ``make pnr-unit`` or ``make pnr`` with ``PNR_CORES=2``, with other units and
+simulations running on the machine beside it. A unit is laid out again whenever a change touches its RTL or its
+parameters.
 
-Every unit but ``hsl_trigger`` meets both corners. ``hsl_trigger`` holds 16 ring macros on a die of 20.4 mm²,
-and its triplicated reset reaches the read state of one lane 0.227 ns late for recovery at the slow corner,
-while one ring SRAM input misses hold at the fast corner by 0.005 ns. Three changes to its RTL moved the worst
-path from the write enable (-0.128 ns) to the encoder (-0.291 ns) and then to the reset net (-0.024 ns and
--0.227 ns in two layouts). Laying out its lanes and its control as units of their own, with the read path
-moved into the control, is the change left to make.
+Every unit but ``hsl_trigger`` and the inner clusterer meets both corners. ``hsl_trigger`` holds 16 ring macros
+on a die of 20.4 mm², and its triplicated reset reaches the read state of one lane 0.227 ns late for recovery at
+the slow corner, while one ring SRAM input misses hold at the fast corner by 0.005 ns. Three changes to its RTL
+moved the worst path from the write enable (-0.128 ns) to the encoder (-0.291 ns) and then to the reset net
+(-0.024 ns and -0.227 ns in two layouts). Laying out its lanes and its control as units of their own, with the
+read path moved into the control, is the change left to make.
+
+The inner clusterer (``hsl_clusterer:Bus=3``) misses the slow corner by 0.322 ns on the path from its label
+stage to ``overflow_o``. That output is formed from the hit, its neighbours and the table-full count over the 66
+open-table entries, and the count runs straight to the port, whose budget leaves about 2.9 ns after the clock
+tree. One crossing bank per slot grew the unit from 220,152 to 283,629 cells and its die from 6.40 to
+7.97 mm², which lengthened that path. Two attempts did not close it: reading the line-buffer rows one stage
+early, with the table-full count selected late, reached -0.139 ns, and a denser core at 67% utilisation reached
+-0.124 ns. Neither is in the design. The change left to make is a table-full flag for each column step
+registered from the next state of the table, so that ``overflow_o`` leaves a gate or two after flops.
 
 .. list-table::
    :header-rows: 1
@@ -279,44 +282,44 @@ moved into the control, is the change left to make.
      - yes
      - 764
    * - ``hsl_clusterer:Bus=0``
-     - 195,765
-     - 20,892
+     - 246,465
+     - 26,657
      - 2
-     - 5.4958
-     - 53.4
-     - +0.067 / 0
-     - +2.756 / 0
-     - +0.459 / 0
-     - +0.134 / 0
+     - 6.7278
+     - 55.7
+     - +0.195 / 0
+     - +2.720 / 0
+     - +0.512 / 0
+     - +0.156 / 0
      - 0, 0
      - yes
-     - 469
+     - 3708
    * - ``hsl_clusterer:Bus=3``
-     - 220,152
-     - 23,875
+     - 283,629
+     - 31,309
      - 3
-     - 6.3959
-     - 53.0
-     - +0.011 / 0
-     - +2.690 / 0
-     - +0.023 / 0
-     - +0.104 / 0
+     - 7.9740
+     - 54.1
+     - -0.322 / -0.381
+     - +2.488 / 0
+     - +0.647 / 0
+     - +0.152 / 0
      - 0, 0
      - yes
-     - 507
+     - 4264
    * - ``hsl_clusterer:Bus=7``
-     - 151,385
-     - 16,081
+     - 162,652
+     - 17,749
      - 1
-     - 4.3446
+     - 4.6798
      - 52.9
-     - +0.046 / 0
-     - +2.683 / 0
-     - +0.449 / 0
-     - +0.147 / 0
+     - +0.151 / 0
+     - +2.712 / 0
+     - +0.442 / 0
+     - +0.125 / 0
      - 0, 0
      - yes
-     - 358
+     - 3001
    * - ``hsl_boundary_merger``
      - 25,676
      - 3,701
@@ -504,9 +507,9 @@ moved into the control, is the change left to make.
 Margins
 -------
 
-Every unit but ``hsl_trigger``, whose misses are given under Results, meets setup and hold at both corners.
-Of these units, the inner clusterer (``hsl_clusterer:Bus=3``) and the last clusterer
-(``hsl_clusterer:Bus=7``) have the thinnest setup margins at the slow corner. The lanes and the
+Every unit but ``hsl_trigger`` and the inner clusterer, whose misses are given under Results, meets setup and
+hold at both corners. Of these units, the spy readout (+0.059 ns), the table control (+0.102 ns) and the slow
+control (+0.133 ns) have the thinnest setup margins at the slow corner. The lanes and the
 correlation control exchange requests, marks, start, abort and read results only from flops, as Cluster stores
 and stub correlator describes under Lane reads, so no path crosses between the two units within a cycle.
 

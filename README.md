@@ -135,12 +135,12 @@ is in Layout by units under Results, and the results by test in the Verification
 | 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Not met by one unit: after route 24 of the 25 layout units meet both corners, at worst +0.011 ns setup and +0.023 ns hold at the slow corner, with no DRC or antenna violation. `hsl_trigger` misses the slow corner by 0.227 ns (recovery of its triplicated reset) and fast-corner hold by 0.005 ns (see Known issues). The whole design is timed only before placement, with ideal clocks: worst setup slack +0.718 ns at the slow corner and +4.720 ns at the fast corner | `make pnr`, `make pnr-unit`, `make synth` |
-| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 220,152 cells and 23,875 flops after route. The whole design has 4,451,957 cells, 688,553 flops and 263 SRAM macros (96.2 mm²) before placement, against 2.5 million cells, of which the 16 clusterers hold 2,705,832. The triggered readout buffer has 96,376 cells, 15,107 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
-| Triplication survives synthesis | Met: 800 triplicated registers, 75,882 of 75,882 copy bits with a flop of their own in the synthesized netlist | `make gate-tmr` |
-| Netlist upset run, no output difference | Not run on the current RTL | `make gate-seu` |
-| Netlist from unknown state, every control output known after reset | Not run on the current RTL | `make gate-reset` |
-| Routed netlists equal to the RTL | Met: all 25 layout units proved equal, with every X of the RTL matched by any value. The nine synthesized units of `make equiv-units` were proved equal on the release RTL and not rerun | `make pnr`, `make pnr-unit` |
+| Both corners close at 96 MHz | Not met by two units: after route 25 of the 27 layout units meet both corners, at worst +0.059 ns setup and +0.051 ns hold, both at the slow corner, with no DRC or antenna violation. The inner clusterer `hsl_clusterer:Bus=3` misses the slow corner by 0.322 ns at `overflow_o`, and `hsl_trigger` misses the slow corner by 0.227 ns (recovery of its triplicated reset) and fast-corner hold by 0.005 ns (see Known issues). The whole design is timed only before placement, with ideal clocks, on the RTL before the last one-line change of the edge-column scan: worst setup slack +0.718 ns at the slow corner and +4.720 ns at the fast corner | `make pnr`, `make pnr-unit`, `make synth` |
+| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 283,629 cells and 31,309 flops after route. Synthesis of the whole design on the RTL before the last one-line change of the edge-column scan gave 5,071,282 cells, 792,629 flops and 263 SRAM macros before placement, against 2.5 million cells, of which the 16 clusterers hold 3,323,892 and 464,510 flops. `make synth` was not run on the current RTL. The triggered readout buffer has 96,376 cells, 15,107 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
+| Triplication survives synthesis | Met in the routed netlists of both front layers, the boundary merger, the crossing and top controls and three correlator lanes, which replace their RTL in nine instances: 34,362 of 34,362 copy bits with a flop of their own. The whole synthesized netlist of the current RTL was not checked | `make gate-tmr` with `GATE_UNITS` |
+| Netlist upset run, no output difference | Met with the same nine routed instances in place of their RTL: 200 upsets in their triplicated flops, every output word equal to the recording. The whole synthesized netlist was not run on the current RTL | `make gate-seu` with `GATE_UNITS` |
+| Netlist from unknown state, every control output known after reset | Met with the same nine routed instances, started from X with the rest of the design. The whole synthesized netlist was not run on the current RTL | `make gate-reset` with `GATE_UNITS` |
+| Routed netlists equal to the RTL | Met: all 27 layout units proved equal, with every X of the RTL matched by any value. `make equiv-units` was not rerun on the current RTL | `make pnr`, `make pnr-unit` |
 | 90% of lines and branches, every cover property hit | Met over the 38 tests of the CI selection: 97.2% of lines (934 of 961) and 98.5% of branches (1,342 of 1,362), and 28 of 28 cover properties hit. The trigger buffer's files are at 100% of lines and branches. The full run over every test was not made on the current RTL | `make coverage-ci` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
@@ -162,10 +162,17 @@ is in Layout by units under Results, and the results by test in the Verification
   `ROW_TOLERANCE` 8. The second takes 751 cycles. Every row of both columns of the seven boundaries holds
   clusters of four rows split by ToA 20 and 40, column 20 holds 64 one-pixel clusters with ToA 30, and two such
   crossings are sent 640 cycles apart with `IDLE_CLOSE` 8.
-- The design misses the specification's area budget: 4,451,957 cells before placement against 2.5 million, and
-  one inner clusterer has 220,152 cells and 23,875 flops after route against 80,000 and 12,000, because the
+- The design misses the specification's area budget. Synthesis of the whole design, on the RTL before the last
+  one-line change of the edge-column scan, gave 5,071,282 cells before placement against 2.5 million, and one
+  inner clusterer has 283,629 cells and 31,309 flops after route against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
-  cycle.
+  cycle. One crossing bank per slot in the boundary stores, which a real start just after an inserted one needs,
+  added about 7,400 flops to each inner clusterer and about 104,000 to the design.
+- The inner clusterer `hsl_clusterer:Bus=3` misses the slow corner by 0.322 ns on the path from its label stage
+  through the table-full count to `overflow_o` (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3`). The crossing banks
+  grew its die from 6.40 to 7.97 mm². Two attempts reached -0.139 ns (line-buffer rows read one stage early
+  with a late table-full select) and -0.124 ns (a denser core), and neither is in the design. A table-full flag
+  registered from the next state of the open-cluster table is the change left to make.
 - `hsl_trigger`, laid out whole with its 16 ring macros on a die of 20.4 mm², misses the slow corner by
   0.227 ns on the recovery of its triplicated reset at one lane's read state, and the fast corner's hold by
   0.005 ns at one ring SRAM input (`make pnr-unit PNR_UNIT=hsl_trigger`). Three RTL changes moved the worst
