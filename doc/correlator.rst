@@ -383,9 +383,9 @@ the specification), and it is compared with the bounds in the cycle after it arr
 The lanes take their settings from the sequencer's slot, which changes only when an end record is accepted and
 is then held through three setup cycles. The lanes start no earlier than the cycle in which both layers have
 finished the crossing, which is at least the flush and the merge after the crossing start. A slot's set is
-rewritten only when the crossing four starts later takes the slot, at least 2,560 cycles on, while the slot's
-own crossing holds it until its trailer has been sent. No crossing can therefore be stored or compared with
-another crossing's settings.
+rewritten only when the crossing four starts later takes the slot, at least 1,284 cycles on (2,560 at the
+640-cycle spacing), long after the slot's own crossing has been stored and compared. No crossing can therefore be
+stored or compared with another crossing's settings.
 
 Assertions check both ends of this argument in every simulation. ``SettingsSettled`` in each store requires
 that the set of the slot being written has not changed in the three cycles before a cluster is registered, and
