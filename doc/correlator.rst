@@ -384,8 +384,9 @@ The lanes take their settings from the sequencer's slot, which changes only when
 is then held through three setup cycles. The lanes start no earlier than the cycle in which both layers have
 finished the crossing, which is at least the flush and the merge after the crossing start. A slot's set is
 rewritten only when the crossing four starts later takes the slot, at least 1,284 cycles on (2,560 at the
-640-cycle spacing), long after the slot's own crossing has been stored and compared. No crossing can therefore be
-stored or compared with another crossing's settings.
+640-cycle spacing). The block does not hold a slot for a crossing whose frame has not left (Readout window in
+the specification), so only a crossing that is still being compared that late can meet another crossing's
+settings.
 
 Assertions check both ends of this argument in every simulation. ``SettingsSettled`` in each store requires
 that the set of the slot being written has not changed in the three cycles before a cluster is registered, and
