@@ -1908,11 +1908,15 @@ their own, the result of the upset replay and the result of the replay from unkn
 
    * - Netlist
      - Result
-   * - Whole design (``make gate-tmr``)
-     - 800 registers and 75,882 of 75,882 copy bits with a flop of their own
-   * - Whole design (``make gate-seu``, ``make gate-reset``)
+   * - Whole design (``make gate-tmr``, ``make gate-seu``, ``make gate-reset``)
      - Not run on the current RTL
-   * - ``GATE_UNITS`` of the layout units that hold triplicated registers
+   * - ``GATE_UNITS="hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 hsl_boundary_merger
+       hsl_crossing_ctrl:TriggerEnable=1 hsl_top_ctrl:NumSeuSources=14 hsl_correlator_lane:Region=0
+       hsl_correlator_lane:Region=3 hsl_correlator_lane:Region=7"``, nine instances
+       (``make gate-seu``, ``make gate-reset``)
+     - 373 registers and 34,362 of 34,362 copy bits with a flop of their own, 200 upsets with every output
+       word equal to the recording, and every control output known from the release of reset
+   * - ``GATE_UNITS`` with the other layout units
      - Not run on the current RTL
 
 Equivalence
@@ -1927,7 +1931,7 @@ Equivalence
    * - Every unit of ``make equiv-units``
      - Not run on the current RTL
    * - Every layout unit (``make pnr``, ``make pnr-unit``)
-     - 25 of 25 routed netlists proved equal (Layout by units, Results)
+     - 27 of 27 routed netlists proved equal (Layout by units, Results)
 
 
 Not covered
