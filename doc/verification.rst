@@ -1794,26 +1794,17 @@ unit.
    * - Run
      - Result
      - Make target
-   * - Every unit and top-level test on the default and reduced builds, in ``make ci`` on the RTL before the
-       trigger ring's write word was given its input register and lost its reset
-     - 200 passed, and the 4 latency tests of ``dv/tests/known_failures.txt`` failed as listed there.
-       ``trigger_full_load_960`` failed at 14 segments a spacing against the 15 that the specification then
-       gave, because the raw segment sender's request had moved into a flop. The specification now gives 14,
-       and the test passes
+   * - Every unit and top-level test on the default and reduced builds, in ``make ci``
+     - 206 passed, and the 5 tests of ``dv/tests/known_failures.txt`` failed for their listed failure lines
+       alone. The known-failure check passed: ``edge_columns_latency_watchdog``, stopped by the cycle watchdog,
+       failed although its latency row is listed
      - ``make test``
-   * - After the two changes of the trigger ring's write path: ``unit/trigger_readout`` and the top-level
-       tests ``trigger_window_cut``, ``trigger_inserted_start``, ``trigger_ring_errors``, ``trigger_random``,
-       ``trigger_reset_mid``, ``trigger_truncated``, ``trigger_resync_held``, ``trigger_full_load_640``,
-       ``trigger_full_load_960``, ``startup`` and ``reset_mid``
-     - All pass in the simulator
-     - ``make test`` with ``TESTS`` naming the tests
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
    * - Mutants
-     - 72 rows: 67 killed and 5 survivors proved equivalent by proofs run outside CI
-       (``dv/mutants/eqy/prove.sh``), none waived. M89 to M95 are the rows drawn on the trigger buffer and
-       the raw segment sender
+     - 78 rows: 73 killed and 5 survivors proved equivalent by proofs run outside CI
+       (``dv/mutants/eqy/prove.sh``), none waived
      - ``make mutants``
 
 Trigger rate
