@@ -1599,7 +1599,9 @@ unit benches add nothing to the figures and are left out to save their builds.
 
 The list also holds ``trigger_inserted_start``, the only test that hits ``hsl_crossing_ctrl.TriggerWithStart``,
 and the unit tests of the trigger buffer and the raw segment sender. The figures below were merged from the
-data of these 38 tests on the current RTL, and all 28 cover properties were hit (``make coverage-ci``).
+data of these 38 tests on the RTL before its latest changes, and all 28 cover properties were hit
+(``make coverage-ci``). They were not measured again on the current RTL, because the coverage step of its CI
+run lost its top-level Verilator build for lack of memory beside three unit layouts.
 
 .. list-table::
    :header-rows: 1
