@@ -97,7 +97,7 @@ it needs and calls it.
 `.ci/run` in a fresh clone on an eight-core machine, with three unit layouts running beside it, took 68 minutes
 with these step times: tests 3,013 s and mutants 689 s after them, proofs 2,880 s (most of it in `secded_64`),
 lint 1,501 s and synthesis lint 21 s. Its coverage step failed after 4,064 s, because the top-level Verilator
-build was killed for lack of memory beside the layouts. Its run on its own afterwards had not ended when these figures were given. The longest chain of CI is the
+build was killed for lack of memory beside the layouts. The coverage step has not been run to its end on the current RTL. The longest chain of CI is the
 coverage step, which misses the requirements' aim of half an hour. The proofs start longest first, every step
 runs its own jobs, and the tests start in the order of their recorded run times.
 
@@ -140,7 +140,7 @@ is in Layout by units under Results, and the results by test in the Verification
 | Netlist upset run, no output difference | Met with the same nine routed instances in place of their RTL: 200 upsets in their triplicated flops, every output word equal to the recording. The whole synthesized netlist was not run on the current RTL | `make gate-seu` with `GATE_UNITS` |
 | Netlist from unknown state, every control output known after reset | Met with the same nine routed instances, started from X with the rest of the design. The whole synthesized netlist was not run on the current RTL | `make gate-reset` with `GATE_UNITS` |
 | Routed netlists equal to the RTL | Met: all 27 layout units proved equal, with every X of the RTL matched by any value. `make equiv-units` was not rerun on the current RTL | `make pnr`, `make pnr-unit` |
-| 90% of lines and branches, every cover property hit | Not measured on the current RTL: the coverage step of its CI run failed when its top-level Verilator build was killed for lack of memory beside three unit layouts, and its run on its own had not ended | `make coverage-ci` |
+| 90% of lines and branches, every cover property hit | Not measured on the current RTL: the coverage step of its CI run failed when its top-level Verilator build was killed for lack of memory beside three unit layouts, and it has not been run to its end on this RTL | `make coverage-ci` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
 | Trigger rate beside 504-stub frames at full load | 2 trigger segments in every 640-cycle spacing and 14 in every 960-cycle spacing, as the specification gives, with every stub frame within 614 cycles, so a full-load crossing takes 256 spacings at 640 cycles | `make test` (`top/trigger_full_load_640`, `top/trigger_full_load_960`) |
