@@ -54,7 +54,7 @@ measured on this RTL. One test shows frames that differ from the model's with no
 `top/late_starts_slot_reuse`, in which real starts each follow a watchdog insertion and `STUB_LIMIT` is raised
 to 1,024, so that a crossing slot is taken again before its frame has left. No test shows a hang. The block
 misses three of the specification's targets, the trailer latency with dense boundary columns or unevenly spread
-clusters, the slow corner of the inner clusterer and the area budget. Known issues lists them with every check
+clusters, the slow corner of the inner clusterer and of the trigger buffer, and the area budget. Known issues lists them with every check
 that was skipped, waived or missed.
 
 ## Documents
