@@ -50,7 +50,7 @@ crossing bank per slot in the boundary stores, auto-mask decisions of held hits 
 crossing's settings and a corrected end of edge-column runs. The `VERSION` register reads `0x0100` until the
 next release. `rtl/hsl_default.f` builds it with the spy readout, the time-walk correction, the histograms and
 the triggered readout buffer, and `rtl/hsl_reduced.f` without them. Every figure under Measured results was
-measured on this RTL. One test shows frames that differ from the model's with no error flag:
+measured on this RTL unless its row says otherwise. One test shows frames that differ from the model's with no error flag:
 `top/late_starts_slot_reuse`, in which real starts each follow a watchdog insertion and `STUB_LIMIT` is raised
 to 1,024, so that a crossing slot is taken again before its frame has left. No test shows a hang. The block
 misses three of the specification's targets, the trailer latency with dense boundary columns or unevenly spread
