@@ -684,11 +684,10 @@ end is limited in the same way, because its body queue and its region output als
 Bringing the last trailer of ``top/edge_columns_latency`` within 700 cycles needs the layers done within about
 40 cycles of ``last_i``, which is about four clusters per cycle from the flush through to the store.
 
-``make synth-unit UNIT=hsl_cluster_layer`` synthesizes the layer at the slow corner with each clusterer built
-apart. One clusterer of buses 1 to 6, which has both edge columns, has 178,068 to 178,586 cells and 23,783
-flops, against the specification's budget of 80,000 cells and 12,000 flops. Its worst path, estimated at
--1.35 ns, runs from the column flags of the label stage through the overflow test into the close groups of the
-open table. The layouts of ``make pnr`` time the clusterers after route.
+The clusterers are timed and sized after route by ``make pnr``, and Layout by units gives their rows under
+Results. A clusterer of buses 1 to 6, which has both edge columns, is well over the specification's budget of
+80,000 cells and 12,000 flops. The worst path of the one laid out (bus 3) runs from the label stage through
+the table-full count to ``overflow_o`` and misses the slow corner.
 
 The link arrays and their linked and leave masks hold 12,288 flops of a clusterer with both edge columns, the
 present and pending masks of the edge stores 2,560 and the numbers of the table entries 1,056, and the rows
@@ -737,9 +736,9 @@ cycles after its last hit. While crossing starts keep the 640-cycle spacing, no 
 banks at once. A real start just after the guard interval of an inserted one breaks the spacing. With
 ``WD_PERIOD`` at 640 and ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, a real crossing that starts in cycle ``S`` is
 followed by an inserted one in cycle ``S + 641`` and by the next real one in ``S + 642``, while the rows of the
-first are still being walked. Three crossings then hold banks, and the one
-that starts two slots after a crossing must find a bank of its own. The crossing four slots later starts at
-least 1,283 cycles after it, long after its walk has ended.
+first are still being walked. Three crossings then hold banks, and the one that starts two slots after a
+crossing must find a bank of its own. The crossing four slots later starts at least 1,284 cycles after it, long
+after its walk has ended.
 
 Each clusterer asserts ``ColumnBankBusy`` in the column concerned when a crossing writes a boundary-column row
 while the scan of the crossing four slots earlier has not ended, and each merger asserts ``LeftStoreBusy`` and
