@@ -358,9 +358,12 @@ specification gives. ``stop_during_output`` and ``spy_hold_edge`` were added for
    * - D6
      - Nothing stops crossing N + 4 from taking the slot of crossing N before N's trailer is sent.
      - Low
-     - None in the logic. The stub buffer truncates and the spy skips, so the output stays within four
-       crossings. The framer asserts that the tag of the slot it frames is unchanged until the trailer header.
-     - ``slot_reuse_overload``, ``stub_buffer_full``, ``spy_full_load``
+     - None in the logic. At the 640-cycle spacing the stub buffer truncates and the spy skips, so the output
+       stays within four crossings. Real starts that each follow an inserted start take a slot again sooner
+       (Readout window in the interface specification), and with ``STUB_LIMIT`` at 1,024 frames can then be
+       lost or carry another crossing's counts, a known issue of the README. The framer asserts that the tag
+       of the slot it frames is unchanged until the trailer header.
+     - ``slot_reuse_overload``, ``stub_buffer_full``, ``spy_full_load``, ``late_starts_slot_reuse``
    * - D7
      - An upset in the correlation unit's settings copies or the stores' keep bounds changes stubs for up to
        three cycles.
@@ -406,8 +409,8 @@ specification gives. ``stop_during_output`` and ``spy_hold_edge`` were added for
      - Medium
      - Each body queue holds 512 clusters in a SECDED single-port SRAM with a four-entry write stage and an
        eight-entry head in flops. Errors are counted and flagged (``queue_double``).
-     - ``cluster_body_queue``, ``cluster_layer``, ``body_queue_errors``, ``body_queue_inserted_backlog``,
-       ``inserted_first_column_stream``, ``sram_single_flips``
+     - ``cluster_body_queue``, ``cluster_layer``, ``cluster_layer_inserted``, ``body_queue_errors``,
+       ``body_queue_inserted_backlog``, ``inserted_first_column_stream``, ``sram_single_flips``
 
 Layout units and register slices
 --------------------------------

@@ -572,7 +572,7 @@ Throughput and latency
        columns, and 1,016 pairs at a ``STUB_LIMIT`` of 1,024, the first two of them 641 cycles apart to put the
        output behind. Every frame must match the model, with one frame per crossing in crossing order and the
        ``inserted`` flag on the inserted crossings only. It is a known failure.
-     - Crossing slots, watchdog
+     - D6, crossing slots, watchdog
 
 Clustering and boundary merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -665,11 +665,11 @@ Clustering and boundary merge
        with a table that accepts every bend. Every frame must be exact.
      - Requirement corner case
    * - ``inserted_start_boundary_banks``
-     - At ``WD_PERIOD`` 640 and a ``WD_GUARD`` of 0, a real start one cycle after an inserted one, where it and
-       the crossing before carry the edge columns of every boundary on both layers, the earlier one up to its
-       last window cycle. At the default ``ROW_TOLERANCE`` and at 0, every frame must match the model, no
-       assertion may fire and all 896 merges of each crossing must be made. At 0 the real start must also pass
-       its 128 stubs with ``window_dropped`` 0.
+     - At ``WD_PERIOD`` 640 with ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, a real start one cycle after an
+       inserted one, where it and the crossing before carry the edge columns of every boundary on both layers,
+       the earlier one up to its last window cycle. At the default ``ROW_TOLERANCE`` and at 0, every frame must
+       match the model, no assertion may fire and all 896 merges of each crossing must be made. At 0 the real
+       start must also pass its 128 stubs with ``window_dropped`` 0.
      - Boundary stores of crossings two slots apart
 
 Body queues
@@ -1472,9 +1472,9 @@ The error cases plant one or two flipped bits in chosen words half a cycle after
 is corrected and counted once per word. From the first double error on, no row is delivered and no later
 error is counted, including those of the words in flight behind it, the double error is counted once, and
 the column is reported done with ``bound_o`` at 256, also with the consumer stalled and when the error is
-read while the column is still written. Clean columns in both banks follow. A reset in the middle of a
-stream must leave the head empty and done clear, and a column written from the first cycle after it, in the
-other bank, streams alone.
+read while the column is still written. Clean columns in banks 0 and 1 follow. A reset in the middle of a
+stream of bank 0 must leave the head empty and done clear, and a column of bank 1 written from the first cycle
+after it streams alone.
 
 The cluster layer testbench (``dv/unit/cluster_layer``) also plants two flipped bits in each cluster of every
 body queue word right after its write. It runs, twice, a dense boundary crossing with its hits at the end of
