@@ -115,7 +115,8 @@ take_slot() {
 
 # Print the failure lines of a run: the runner's reason unless it is the testbench's own failure exit, a
 # line for a missing verdict, every error that the simulator, an assertion, the testbench or the model
-# printed, without the simulator's prefix, and every TEST FAILED line
+# printed, without the simulator's prefix, and every TEST FAILED line. The simulator's own errors are
+# kept, because a fault in foreign code can end a run with the testbench's exit status after its verdict.
 failure_lines() {
   [[ $2 == "exit status 1" || $2 == "reported TEST FAILED" ]] || echo "$2"
   [[ -f $1 ]] || return 0
@@ -123,7 +124,8 @@ failure_lines() {
   perl -ne 'print if s/^(?:\[\d+\] )?%(?:Error|Fatal)[^:]*: (?:\S+:\d+: )?(?:Assertion failed in \S+: )?//
     || s/^(?:ERROR|FATAL): (?:\S+:\d+: )?//
     || /^(?:TEST FAILED|model: ERROR )/
-    || /^\S+:\d+:(?:\d+:)? (?:error|fatal)\b/i' "$1"
+    || /^\S+:\d+:(?:\d+:)? (?:error|fatal)\b/i
+    || /^[\w.-]+: (?:error|fatal): /' "$1"
 }
 
 run_test() {
@@ -170,12 +172,13 @@ run_test() {
   [[ -z $reason ]] || verdict=FAIL
   [[ -z ${known[$name]+set}${known[${name%%:*}]+set} ]] || verdict=KNOWN-$verdict
 
-  # Hold a listed test to its listed failure: every failure line must match the pattern
+  # Hold a listed test to its listed failure: every failure line must match the pattern whole. The
+  # pattern is grouped before it is matched, so that a top-level alternative cannot leave an end open.
   if [[ $verdict == KNOWN-FAIL ]]; then
     local pattern=${known[$name]-${known[${name%%:*}]-}} line unlisted=() lines=0
     while IFS= read -r line; do
       lines=$((lines + 1))
-      [[ $line =~ $pattern ]] || unlisted+=("$line")
+      [[ $line =~ ^($pattern)$ ]] || unlisted+=("$line")
     done < <(failure_lines "$log" "$reason")
     if ((lines == 0)); then
       verdict=FAIL reason+=", no failure line found"
