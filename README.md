@@ -166,18 +166,16 @@ plan under Results.
   one-line change of the edge-column scan, gave 5,071,282 cells before placement against 2.5 million, and one
   inner clusterer has 283,629 cells and 31,309 flops after route against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
-  cycle. One crossing bank per slot in the boundary stores, which a real start just after an inserted one needs,
-  added about 7,400 flops to each inner clusterer and about 104,000 to the design.
+  cycle.
 - The inner clusterer `hsl_clusterer:Bus=3` misses the slow corner by 0.322 ns on the path from its label stage
-  through the table-full count to `overflow_o` (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3`). The crossing banks
-  grew its die from 6.40 to 7.97 mm². Two attempts reached -0.139 ns (line-buffer rows read one stage early
-  with a late table-full select) and -0.124 ns (a denser core), and neither is in the design. A table-full flag
+  through the table-full count to `overflow_o` (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3`), on a die of
+  7.97 mm². The best of two attempts still missed, by 0.124 ns with a denser core (0.139 ns with the line-buffer
+  rows read one stage early and a late table-full select), so neither is in the design. A table-full flag
   registered from the next state of the open-cluster table is the change left to make.
 - `hsl_trigger`, laid out whole with its 16 ring macros on a die of 20.4 mm², misses the slow corner by
   0.227 ns on the recovery of its triplicated reset at one lane's read state, and the fast corner's hold by
-  0.005 ns at one ring SRAM input (`make pnr-unit PNR_UNIT=hsl_trigger`). Three RTL changes moved the worst
-  path from the write enable (-0.128 ns) to the encoder (-0.291 ns) and to the reset net (-0.024 ns and
-  -0.227 ns in two layouts). Laying out its lanes and its control as units of their own is not done.
+  0.005 ns at one ring SRAM input (`make pnr-unit PNR_UNIT=hsl_trigger`). Laying out its lanes and its control
+  as units of their own is not done.
 - The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
   wires between them. Before placement `make synth` shows negative hold at SRAM inputs, output ports and short
   register paths (worst -1.009 ns at the slow corner), which the router's repair of each unit removes.
@@ -186,7 +184,7 @@ plan under Results.
   three properties of the correlation sequencer's inputs, which `dv/tb/hsl_end_record_check.sv` asserts in
   every top-level test but which are not proved for the design.
 - The netlist upset run uses the project simulator, not Icarus Verilog as specified: Icarus 13 was killed
-  for lack of memory while it compiled the netlist of 4.4 million cells (`GATE_SIMULATOR=icarus make gate-seu`).
+  for lack of memory while it compiled the whole synthesized netlist (`GATE_SIMULATOR=icarus make gate-seu`).
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
 - The latency budget holds only when clusters are spread evenly over the regions. A crossing outside that
@@ -203,9 +201,8 @@ plan under Results.
   or a second `MASK_DATA` write over I2C comes later than a held mask write is applied. A refused fetch is seen
   at the top (`top/mask_fetch_refused`).
 - `top/sram_double_flips` checks a frame flagged by a fragment-store, cluster-store or table flip only up to
-  the stage that was hit. In its long run none of the 88 body-queue flips was detected (`CNT_QUEUE_DOUBLE`
-  stayed at zero), so double errors in body-queue words are shown only by `top/body_queue_errors`, which
-  plants them in words that wait in the queue.
+  the stage that was hit. Its random flips seldom land in a body-queue word while the word waits in the queue,
+  so double errors in body-queue words are shown by `top/body_queue_errors`, which plants them in waiting words.
 - `top/sram_double_flips` and `make sram-flips-full` flip no word of the trigger rings, because they send no
   trigger. Single and double errors in ring words are shown only by `top/trigger_ring_errors` and
   `unit/trigger_readout`, which plant them in the words of a triggered crossing.
