@@ -960,6 +960,7 @@
   `include "tb_tests_cluster.svh"
   `include "tb_tests_edge.svh"
   `include "tb_tests_offsets.svh"
+  `include "tb_tests_latency.svh"
   `include "tb_tests_registers.svh"
   `include "tb_tests_timing.svh"
   `include "tb_tests_trigger.svh"
@@ -1002,6 +1003,7 @@
         if (!found) run_cluster_test(name, found);
         if (!found) run_edge_test(name, found);
         if (!found) run_offset_test(name, found);
+        if (!found) run_latency_test(name, found);
         if (!found) run_register_test(name, found);
         if (!found) run_timing_test(name, found);
         if (!found) run_trigger_test(name, found);
