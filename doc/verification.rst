@@ -326,8 +326,9 @@ Tests
 Each top-level test is a file in ``dv/tests/cases`` with a fixed seed, and ``make test`` runs every one. ``R``
 and the other letters with numbers refer to the findings in Design review.
 
-``edge_columns_latency``, ``edge_columns_overflow_latency``, ``edge_columns_back_to_back`` and
-``edge_density_random_latency`` miss the latency target and are listed in ``dv/tests/known_failures.txt``.
+``edge_columns_latency``, ``edge_columns_overflow_latency``, ``edge_columns_back_to_back``,
+``edge_density_random_latency``, ``three_row_edges_latency``, ``edge_columns_idle_close_latency`` and
+``uneven_regions_latency`` miss the latency target and are listed in ``dv/tests/known_failures.txt``.
 Their rows accept the latency error and a verdict of one testbench error, and nothing else, so any other
 failure of these tests (a frame that differs from the model, a counter, a design assertion, the cycle
 watchdog) still fails ``make test``. The Tests guide in ``dv/tests/`` gives the rule.
@@ -560,6 +561,16 @@ Throughput and latency
      - The same with every ``REGION_OFFSET`` at 15 and a table of bends -3 and -1, so that the best tops lie
        seven and eight columns right of their bottoms. The crossings pass 505 and 512 stubs.
      - Latency target at the highest region offset
+   * - ``uneven_regions_latency``
+     - Region 2 holds 201 one-pixel top clusters three rows apart (86 in column 189, 86 in column 187 and 29
+       in column 185), and region 3 a one-pixel bottom and top in every column from 192 to 255, in rows
+       ``64k`` of even columns and ``64k + 32`` of odd ones, all at ToA 100. Every bus sends one hit per
+       cycle from the start, with ``BEND_WINDOW`` 2, ``ROW_TOLERANCE`` 64 and ``IDLE_CLOSE`` 8, and the
+       table accepts bends -2, 0 and 2, so every bottom passes two stubs. Columns 187 and 189 each leave 22
+       table-full clusters. Two crossings 1,400 cycles apart. Every frame must be exact, each must pass 512
+       stubs with no full store region and no dropped top, and the latency must not exceed 700 cycles. It is
+       a known failure.
+     - Latency target with clusters spread unevenly over the regions
    * - ``slot_reuse_overload``
      - Eight crossings of 1,016 passing stubs at 640-cycle spacing with ``STUB_LIMIT`` at 1,024 and every
        crossing spied on a full bus, so the output lags as far as the buffers allow. The framer's assertion
@@ -650,6 +661,20 @@ Clustering and boundary merge
        rate. Every frame must be exact, and every crossing that passes at most 512 stubs must meet the
        latency target. ``+first`` and ``+spacing`` replay one crossing alone.
      - Latency target, boundary merge
+   * - ``three_row_edges_latency``
+     - Three-row fragments in rows ``4f`` to ``4f + 2`` of both edge columns of every boundary on both layers,
+       with times alternating 20 and 40 from one fragment to the next, and 64 one-pixel clusters in column
+       20 with the same times. Bus 7 has hits in its first column only, and every bus sends one hit per
+       cycle up to the last cycle of the window. At a bend window of 0 and a row tolerance of 8 every bottom
+       has one top in time, so 512 stubs pass. Two crossings 1,400 cycles apart. Every frame must be exact,
+       each must pass 512 stubs with no table-full cluster, full store region or dropped top, and the
+       latency must not exceed 700 cycles. It is a known failure.
+     - Latency target, boundary merge
+   * - ``edge_columns_idle_close_latency``
+     - Two of the 512-stub crossings of ``edge_columns_latency`` 640 cycles apart with ``IDLE_CLOSE`` set to
+       8. Every frame must be exact, each must pass 512 stubs with no table-full cluster, full store region
+       or dropped top, and the latency must not exceed 700 cycles. It is a known failure.
+     - Latency target, boundary merge at the minimum spacing
    * - ``boundary_neighbour``
      - At every bus boundary, bottom clusters merged across it (one to four columns, one or two rows) whose top
        match lies in the neighbouring region, some of them merged too, without and with region offsets of
@@ -1881,6 +1906,12 @@ word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make tes
      - 902 cycles, 472 stubs, and 792 cycles with 512 stubs (known failure)
    * - ``edge_density_random_latency``
      - 889 cycles, 254 stubs (known failure)
+   * - ``three_row_edges_latency``
+     - 749 cycles, 512 stubs (known failure)
+   * - ``edge_columns_idle_close_latency``
+     - 749 cycles, 512 stubs (known failure)
+   * - ``uneven_regions_latency``
+     - 749 cycles, 512 stubs (known failure)
 
 Layout
 ~~~~~~
