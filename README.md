@@ -131,7 +131,7 @@ plan under Results.
 | Target | Figure | Make target |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns or unevenly spread clusters: 749 cycles in `top/edge_columns_latency` (a full column of fragments on both sides of every boundary, 512 stubs), 904 in `top/edge_columns_overflow_latency` (overflowing one-row edge fragments, 472 stubs), 902 in `top/edge_columns_back_to_back` (472 stubs in back-to-back crossings of that kind) and 889 in `top/edge_density_random_latency` (random edge density, 254 stubs). `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles, and Known issues describes three crossings without a test that missed it in runs outside the suite, which were not made on the current RTL. Met in every other latency test, at worst 694 cycles in `top/even_regions_offset_low_latency` (512 stubs, `REGION_OFFSET` -16 in every region), 686 in `top/even_regions_wide_latency` (512 stubs, row tolerance 511), 621 in `top/latency` (504 stubs), 620 in `top/spy_latency` (the spy sampling every crossing), 614 in `top/trigger_full_load_640` (504 stubs while a triggered crossing is sent), 576 in `top/cluster_rate` (480 stubs at full rate) and 445 in `top/full_load` | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
+| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns or unevenly spread clusters: 749 cycles in `top/edge_columns_latency` (a full column of fragments on both sides of every boundary, 512 stubs), 904 in `top/edge_columns_overflow_latency` (overflowing one-row edge fragments, 472 stubs), 902 in `top/edge_columns_back_to_back` (472 stubs in back-to-back crossings of that kind) and 889 in `top/edge_density_random_latency` (random edge density, 254 stubs). 749 cycles with 512 stubs also in `top/three_row_edges_latency`, `top/edge_columns_idle_close_latency` and `top/uneven_regions_latency` (clusters spread unevenly over the regions). `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles. Met in every other latency test, at worst 694 cycles in `top/even_regions_offset_low_latency` (512 stubs, `REGION_OFFSET` -16 in every region), 686 in `top/even_regions_wide_latency` (512 stubs, row tolerance 511), 621 in `top/latency` (504 stubs), 620 in `top/spy_latency` (the spy sampling every crossing), 614 in `top/trigger_full_load_640` (504 stubs while a triggered crossing is sent), 576 in `top/cluster_rate` (480 stubs at full rate) and 445 in `top/full_load` | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/three_row_edges_latency`, `top/edge_columns_idle_close_latency`, `top/uneven_regions_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
@@ -155,13 +155,9 @@ plan under Results.
   store region one per cycle. `top/edge_columns_overflow_latency` (904 cycles), `top/edge_columns_back_to_back`
   (902) and `top/edge_density_random_latency` (889) fail for the same reason and are listed known failures.
   Meeting 700 needs about four clusters per cycle from the flush into the store, which is not built.
-- Two more crossings with dense boundary columns and 512 stubs passed missed 700 cycles in runs outside the
-  suite. The suite has no test of either, so `make test` does not check them, and neither has been run on the
-  current RTL. The first took 752 cycles. Three-row fragments fill rows 4f to 4f + 2 of both columns of every
-  boundary for every f (bus 7 with its first column only), every bus has its last hit in the window's last
-  cycle, `BEND_WINDOW` is 0 and `ROW_TOLERANCE` 8. The second took 751 cycles. Every row of both columns of the
-  seven boundaries holds clusters of four rows split by ToA 20 and 40, column 20 holds 64 one-pixel clusters
-  with ToA 30, and two such crossings are sent 640 cycles apart with `IDLE_CLOSE` 8.
+- `top/three_row_edges_latency` (three-row fragments in both edge columns of every boundary, every bus ending
+  in the window's last cycle) and `top/edge_columns_idle_close_latency` (two full-edge crossings 640 cycles apart
+  with `IDLE_CLOSE` 8) also take 749 cycles with 512 stubs and are listed known failures.
 - The design misses the specification's area budget. Synthesis of the whole design, on the RTL before the last
   one-line change of the edge-column scan, gave 5,071,282 cells before placement against 2.5 million, and one
   inner clusterer has 283,629 cells and 31,309 flops after route against 80,000 and 12,000, because the
@@ -187,13 +183,13 @@ plan under Results.
   for lack of memory while it compiled the whole synthesized netlist (`GATE_SIMULATOR=icarus make gate-seu`).
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
-- The latency budget holds only when clusters are spread evenly over the regions. A crossing outside that
-  condition passed 512 stubs and took 749 cycles in a run outside the suite, although no region overflowed and
-  no window dropped a top. Region 2 holds 201 isolated top clusters at rows 3 apart (86 in column 189, 86 in
-  column 187 and 29 in column 185). Region 3 holds a bottom and a top one-pixel cluster in every column from
-  192 to 255, in rows 64k in even columns and 64k + 32 in odd columns. Every cluster has ToA 100, `BEND_WINDOW`
-  is 2, `ROW_TOLERANCE` 64 and `IDLE_CLOSE` 8, and the table accepts bends 0, -2 and +2 in region 3, so each
-  bottom passes two stubs. The suite has no test of this crossing, and it has not been run on the current RTL.
+- The latency budget holds only when clusters are spread evenly over the regions. `top/uneven_regions_latency`
+  takes 749 cycles with 512 stubs although no store region fills and no window drops a top: region 2 holds 201
+  isolated top clusters in three columns and region 3 a bottom and a top in each of its 64 columns, and every
+  bottom passes two stubs. It is a listed known failure.
+- In these three tests a 512-stub frame takes 529 cycles from its header to its last trailer word, at one word
+  per cycle, and its header leaves 220 cycles after the last hit. To meet 700 cycles with 512 stubs, the header
+  must leave within 171 cycles.
 - The latency budget is stated for equal region offsets: with offsets of 15 and -16 side by side, a lane
   starts comparing late, though every crossing of `top/even_regions` stays within 700 cycles.
 - The body queue depth of 512 rests on the longest merge found, not on a proof.
