@@ -120,18 +120,15 @@ parameters.
 
 Every unit but ``hsl_trigger`` and the inner clusterer meets both corners. ``hsl_trigger`` holds 16 ring macros
 on a die of 20.4 mm², and its triplicated reset reaches the read state of one lane 0.227 ns late for recovery at
-the slow corner, while one ring SRAM input misses hold at the fast corner by 0.005 ns. Three changes to its RTL
-moved the worst path from the write enable (-0.128 ns) to the encoder (-0.291 ns) and then to the reset net
-(-0.024 ns and -0.227 ns in two layouts). Laying out its lanes and its control as units of their own, with the
-read path moved into the control, is the change left to make.
+the slow corner, while one ring SRAM input misses hold at the fast corner by 0.005 ns. Laying out its lanes and
+its control as units of their own, with the read path moved into the control, is the change left to make.
 
 The inner clusterer (``hsl_clusterer:Bus=3``) misses the slow corner by 0.322 ns on the path from its label
 stage to ``overflow_o``. That output is formed from the hit, its neighbours and the table-full count over the 66
 open-table entries, and the count runs straight to the port, whose budget leaves about 2.9 ns after the clock
-tree. One crossing bank per slot grew the unit from 220,152 to 283,629 cells and its die from 6.40 to
-7.97 mm², which lengthened that path. Two attempts did not close it: reading the line-buffer rows one stage
-early, with the table-full count selected late, reached -0.139 ns, and a denser core at 67% utilisation reached
--0.124 ns. Neither is in the design. The change left to make is a table-full flag for each column step
+tree, on a die of 7.97 mm² that the crossing banks of one bank per slot make long. Two attempts did not close
+it: reading the line-buffer rows one stage early, with the table-full count selected late, reached -0.139 ns,
+and a denser core at 67% utilisation reached -0.124 ns, so neither is in the design. The change left to make is a table-full flag for each column step
 registered from the next state of the table, so that ``overflow_o`` leaves a gate or two after flops.
 
 .. list-table::

@@ -33,40 +33,8 @@ Every lane has the same netlist. The copy that candidate 0 reads is the lane inp
 the table ties high for regions 4 to 7.
 
 Each unit is laid out alone with the unit constraints (``syn/hsl_unit.sdc``) and the default floorplan of
-``syn/pnr/config.mk``, in which the automatic macro placement places the lane's eight macros. The figures below
-are after route, with setup and hold slack in ns at the slow and fast corners. Both units have no router DRC or
-antenna violation and every net routed, and their routed netlists are proved equal to the RTL.
-
-.. list-table:: Table unit layouts
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Macros
-     - Die (mm²)
-     - Utilisation
-     - Setup slow / fast
-     - Hold slow / fast
-     - Target
-   * - ``hsl_table_lane``
-     - 10,524
-     - 874
-     - 8
-     - 1.29
-     - 48.6%
-     - +1.125 / +3.438
-     - +0.169 / +0.108
-     - ``make pnr-unit PNR_UNIT=hsl_table_lane``
-   * - ``hsl_table_ctrl``
-     - 5,411
-     - 428
-     - 0
-     - 0.13
-     - 65.9%
-     - +0.526 / +3.226
-     - +0.213 / +0.194
-     - ``make pnr-unit PNR_UNIT=hsl_table_ctrl``
+``syn/pnr/config.mk``, in which the automatic macro placement places the lane's eight macros. Their figures
+after route are given in Layout by units, under Results.
 
 Each region lane owns macro ``r`` of both copies and both banks, which is four 256 x 72 single-port RAMs
 (64 data bits and 8 SECDED check bits). A lane accepts one candidate pair per cycle. Candidate 0 is looked up in
