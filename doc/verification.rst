@@ -329,7 +329,7 @@ and the other letters with numbers refer to the findings in Design review.
 ``edge_columns_latency``, ``edge_columns_overflow_latency``, ``edge_columns_back_to_back``,
 ``edge_density_random_latency``, ``three_row_edges_latency``, ``edge_columns_idle_close_latency`` and
 ``uneven_regions_latency`` miss the latency target and are listed in ``dv/tests/known_failures.txt``.
-Their rows accept the latency error and a verdict of one testbench error, and nothing else, so any other
+Their rows accept the latency error with the figure it gives and a verdict of one testbench error, and nothing else, so any other
 failure of these tests (a frame that differs from the model, a counter, a design assertion, the cycle
 watchdog) still fails ``make test``. The Tests guide in ``dv/tests/`` gives the rule.
 
