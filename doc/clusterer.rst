@@ -598,14 +598,14 @@ Body queue depth
 A body cluster leaves only when its crossing is the one in front, so the body queue of a bus must hold the
 clusters of the next crossing that close before the crossing in front has left every region output and every
 merger. The crossing in front completes once its merge has ended and its own clusters have left, and clusters
-of the next crossing that stream in meanwhile do not hold it. Its merge ends up to 213 cycles after ``last_i``
-in the figures measured below, and the crossing in front of ``body_queue_backlog`` completed 149 cycles after
-``last_i``. With crossing starts 640 cycles apart and windows of at most 512 cycles, at least 128 of those
+of the next crossing that stream in meanwhile do not hold it. Its merge has ended by ``done_o``, which the
+figures measured below give at most 214 cycles after ``last_i``. With crossing starts 640 cycles apart and windows of at most 512 cycles, at least 128 of those
 cycles pass before the next crossing's first hit, which leaves up to about 100 clusters to queue. The watchdog
 removes that gap. A real start that arrives just after the guard interval of an inserted crossing opens the
 next crossing in the cycle after the inserted one's last hit, and the inserted crossing, up to 256 cycles
 long, can carry the dense boundary columns that give the longest merge. A bus can close one cluster per cycle,
-so its queue must then take about 215 clusters, with the three settle cycles, before any can leave. A flop
+so its queue must then take up to 217 clusters, over those 214 cycles and the three settle cycles, before any
+can leave. A flop
 queue within 4,096 bits holds at most 102 clusters of 40 bits, so the body queue is in SRAM.
 
 The queue holds 512 clusters, as many as one bus can give in a whole crossing, in one 256-word single-port
@@ -665,6 +665,8 @@ to 3).
    * - Largest delay from ``last_i`` to ``done_o``
      - 207 cycles (dense boundary columns with alternating rows), 214 cycles when every fragment store word
        of that crossing has a double error
+   * - Largest delay from ``last_i`` to ``done_o`` with random boundary runs
+     - 210 cycles (``unit/cluster_merges``, seed 2, random runs at a ``TOA_WINDOW`` of 2)
 
 The dense case keeps its delay for two reasons. The last bus has hits in its first column only, so its 64 first-column
 fragments stay open until the crossing ends and are walked after it. The walk also takes one left run per cycle
@@ -731,8 +733,9 @@ merger are kept per crossing bank, one bank per crossing slot. The local paramet
 bank is its slot. A left store holds 256 words per bank, one per last-column number, and a right store 64,
 since first-column numbers stay below 64 (parameter ``NumFragments`` of ``hsl_cluster_fragment_store``).
 
-Each crossing keeps its banks from its first boundary row until its scans and walks have ended, about 210
-cycles after its last hit. While crossing starts keep the 640-cycle spacing, no more than two crossings hold
+Each crossing keeps its banks from its first boundary row until its scans and walks have ended, which the
+layer has done at most 214 cycles after its last hit in the figures measured by ``make test`` (Measured
+figures). While crossing starts keep the 640-cycle spacing, no more than two crossings hold
 banks at once. A real start just after the guard interval of an inserted one breaks the spacing. With
 ``WD_PERIOD`` at 640 and ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, a real crossing that starts in cycle ``S`` is
 followed by an inserted one in cycle ``S + 641`` and by the next real one in ``S + 642``, while the rows of the

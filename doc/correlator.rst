@@ -451,8 +451,8 @@ measures these figures in ``unit/corr_smoke``:
 
 At any row tolerance a lane needs about the tail length plus the larger of its bottom and top counts. With 256
 tops per region, a bend window of 15 and equal region offsets, the head copy shortens the window fill,
-whose budget the specification's section Latency gives. In crossing 1 of ``even_regions_wide_latency`` the
-slowest lane compares its first bottom cluster 61 cycles after it receives ``start`` (``make test``).
+whose budget the specification's section Latency gives. No top-level test reports the cycle in which a
+lane makes its first comparison.
 
 Testing
 -------

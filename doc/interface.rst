@@ -1086,7 +1086,7 @@ and with the left runs walked after it. In ``edge_columns_latency`` (crossing 3)
 of bus 7 have no later hit on their bus, and their 64 merged clusters all go to region 6, one per cycle. The
 Merge stage then runs far past its budget, the window fill does too because the clusters are not spread evenly
 over the regions, and with 512 stubs passed the last trailer word leaves 749 cycles after the last hit (``make test``), which
-misses the 700 cycles above. The longest Merge stage is that of the cluster layer's unit case
+misses the 700 cycles above. A long Merge stage is that of the cluster layer's unit case
 ``boundary_dense_late``: hits on alternate rows fill both columns of every boundary, bus 7 again has hits in
 its first column only, and the 128 left runs of boundary 7 are walked after the window end, so the layer is
 done 207 cycles after the crossing end reaches it (``make test``, ``unit/cluster_layer``). A left column of 256 runs in that position takes the stage

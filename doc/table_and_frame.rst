@@ -312,7 +312,8 @@ Tests
        of single errors within 4,200 cycles under lookup load
    * - ``unit/packer_flow``
      - Conservation and crossing order of stubs from all lanes, truncation by limit (exact count) and by a
-       full buffer, a double and a single error in a buffered word, and an intake of 480 stubs in 241 cycles
+       full buffer, a double and a single error in a buffered word, and an intake of at least 1.9 stubs per
+       cycle (480 stubs in 241 or 242 cycles, depending on the seed, in ``make test``)
    * - ``unit/framer_frames``
      - Frame layout, header and trailer fields, and the CRC against a bit-serial CRC written from the
        specification, over 40 crossings with records arriving before and after the stubs, empty crossings

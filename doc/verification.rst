@@ -920,8 +920,8 @@ SRAM errors and stub buffer
        the full buffer.
      - Stub packing
    * - ``sram_single_flips``
-     - A single flip in each of 245 random words of the 127 RAMs (half of them among the first 32 words of a
-       RAM) during eight random crossings, never twice in one word. Every frame must be exact, and no
+     - A single flip in each of 245 random words of the 171 RAMs (half of them among the first 32 words of a
+       RAM) during eight random crossings, never twice in one word, both counts as ``make test`` prints them. Every frame must be exact, and no
        double-error counter may move.
      - No silent corruption from a single flip
    * - ``sram_double_flips``
@@ -1121,8 +1121,8 @@ Triggered readout
        spacing, with ``IDLE_CLOSE`` 8. Each bus is filled up with out-of-time blocks of pixels that form one wide
        cluster each, so that no store overflows and every stub frame is full. Triggers in crossings 2, 3 and 4
        name the crossing before: the first is sent, the second waits and the third is refused busy. The
-       testbench counts the trigger segments of each spacing from crossing 3 on and reports them against the
-       specified rate (three at 640 and about 17 at 960), and fails below half of it. Every trailer must leave
+       testbench counts the trigger segments of each spacing from crossing 3 on and fails when any spacing
+       carries fewer than the specified rate (two at 640 and 14 at 960). Every trailer must leave
        within 700 cycles. Both held crossings are then sent on an idle link and checked word by word.
      - T2, T5, trigger rate, latency with triggers
    * - ``trigger_resync_held``
@@ -1895,7 +1895,7 @@ word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make tes
    * - ``trigger_full_load_640``, ``trigger_full_load_960``
      - 614 cycles, 504 stubs, while a triggered crossing is sent
    * - ``spy_full_load``
-     - 460 cycles, 23 stubs
+     - 460 cycles, 25 stubs
    * - ``hot_right_column_latency``
      - 420 cycles, 189 stubs
    * - ``edge_columns_latency``
