@@ -1,8 +1,8 @@
 Layout by units
 ===============
 
-The whole design is over four million cells, too large for one run of the layout flow on a 24 GB machine, so
-``make pnr`` lays it out unit by unit. Every unit is synthesized alone and taken through the stock flow at the
+The whole design is too large for one run of the layout flow on a 24 GB machine, so ``make pnr`` lays it out
+unit by unit. Every unit is synthesized alone and taken through the stock flow at the
 slow and fast corners with the same settings (``syn/pnr/config.mk``) and the same constraints
 (``syn/hsl_unit.sdc``), and its routed netlist is proved equal to its RTL. A unit passes when every net is
 routed, the router reports no DRC or antenna violation, setup and hold slack are not negative at either corner
@@ -126,10 +126,9 @@ its control as units of their own, with the read path moved into the control, is
 The inner clusterer (``hsl_clusterer:Bus=3``) misses the slow corner by 0.322 ns on the path from its label
 stage to ``overflow_o``. That output is formed from the hit, its neighbours and the table-full count over the 66
 open-table entries, and the count runs straight to the port, whose budget leaves about 2.9 ns after the clock
-tree, on a die of 7.97 mm² that the crossing banks of one bank per slot make long. Two attempts did not close
-it: reading the line-buffer rows one stage early, with the table-full count selected late, reached -0.139 ns,
-and a denser core at 67% utilisation reached -0.124 ns, so neither is in the design. The change left to make is a table-full flag for each column step
-registered from the next state of the table, so that ``overflow_o`` leaves a gate or two after flops.
+tree, on a die of 7.97 mm² that the crossing banks of one bank per slot make long. The change left to make is
+a table-full flag for each column step registered from the next state of the table, so that ``overflow_o``
+leaves a gate or two after flops.
 
 .. list-table::
    :header-rows: 1
