@@ -10,8 +10,12 @@ that were shown, each with its failing case.
 The RTL of the output path (crossing control, stub packer, framer and spy readout, with their wiring in the
 top level) was read against the specification on the release RTL. No fault was found. The reading found one rule
 missing from the specification, how the watchdog counts while it is disabled, which Watchdog in the interface
-specification gives. ``stop_during_output`` and ``spy_hold_edge`` were added for cases that no test checked. Tests are named by their folder under ``dv/unit/`` or their case file under
-``dv/tests/cases/`` and run in ``make test``. Other runs are named by their make target.
+specification gives. ``stop_during_output`` and ``spy_hold_edge`` were added for cases that no test checked.
+The framer, spy readout and crossing control of the current RTL differ from the release, and the raw segment
+sender is new. The reading has not been repeated on them.
+
+Tests are named by their folder under ``dv/unit/`` or their case file under ``dv/tests/cases/`` and run in
+``make test``. Other runs are named by their make target.
 
 .. list-table::
    :header-rows: 1
@@ -294,7 +298,7 @@ specification gives. ``stop_during_output`` and ``spy_hold_edge`` were added for
      - Plain line-buffer storage, merges in the open-cluster table, edge stores and body queues in SRAM, and a
        budget of 80,000 cells and 12,000 flops per clusterer. The budget is missed, as the README's Known
        issues state.
-     - ``make synth-unit UNIT=hsl_cluster_layer``
+     - ``make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3`` (Layout by units)
    * - P2
      - With one column-parity bit per stored row, a row two columns back looks current, so a hit joins a
        cluster it does not touch.
