@@ -1556,9 +1556,9 @@ The table names the test aimed at each.
      - ``even_regions`` (row tolerance 511), ``correlation`` (row tolerances 9 and 140)
    * - ``hsl_correlator_lane.TwoCandidates``
      - ``latency``
-   * - ``hsl_correlation.NeighbourReadDouble``
+   * - ``hsl_correlation_reads.NeighbourReadDouble``
      - ``store_double_uncounted``
-   * - ``hsl_correlation.AbortRunning``, ``AbortWaiting``
+   * - ``hsl_correlation_ctrl.AbortRunning``, ``AbortWaiting``
      - ``aborted_correlation``, ``correlation_abort``, ``correlation_abort_timing``
    * - ``hsl_table_ctrl.RepairWritten``
      - ``table_scrub``
@@ -1591,20 +1591,18 @@ was not hit. ``dv/coverage/run.sh --resume`` adds tests to an earlier run, and `
 collected so far.
 
 Every exclusion in ``dv/coverage/exclusions.txt`` gives its reason. The excluded points are the checkers inside
-```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros. Five files hold no point at all and
+```ifndef SYNTHESIS`` and the constant functions that size the SRAM macros. Four files hold no point at all and
 are exempted by name: ``hsl_ram_sp_tile.sv``, which holds only a macro instance, and ``hsl_top.sv``,
-``hsl_correlation.sv``, ``hsl_cluster_edges.sv`` and ``hsl_cluster_edge_column.sv``, which hold only instances
-and continuous assignments.
+``hsl_correlation.sv`` and ``hsl_cluster_edges.sv``, which hold only instances and continuous assignments.
 
 CI selection
 ~~~~~~~~~~~~
 
 The unit tests reach every cover property but three, and the list adds one top-level test of the default
-build for each of those three. It holds no test of the reduced build, because ``unit/front_layer_reduced`` and ``unit/slow_ctrl`` reach
-the arms of the disabled options, and the selection counts the same 900 lines and 1,268 branches as the full
-run over both builds. A unit bench is listed when it reaches a point or a cover
-property that no other listed test reaches, or when it is the only bench that elaborates a file. The other 23
-unit benches add nothing to the figures and are left out to save their builds.
+build for each of those three. It holds no test of the reduced build, because ``unit/front_layer_reduced``
+and ``unit/slow_ctrl`` reach the arms of the disabled options. A unit bench is listed when it reaches a point
+or a cover property that no other listed test reaches, or when it is the only bench that elaborates a file.
+The other 24 unit benches are left out to save their builds.
 
 .. list-table::
    :header-rows: 1
@@ -1614,19 +1612,18 @@ unit benches add nothing to the figures and are left out to save their builds.
      - Test time
    * - ``scrub_repair_dropped``
      - ``hsl_table_ctrl.RepairDropped``
-     - 676 s
+     - 317 s
    * - ``time_corr_burst``
      - ``hsl_time_corr.QueueFull``
-     - 387 s
+     - 225 s
    * - ``store_double_uncounted``
      - ``hsl_correlation_reads.NeighbourReadDouble``
-     - 141 s
+     - 140 s
 
 The list also holds ``trigger_inserted_start``, the only test that hits ``hsl_crossing_ctrl.TriggerWithStart``,
-and the unit tests of the trigger buffer and the raw segment sender. The figures below were merged from the
-data of these 38 tests on the RTL before its latest changes, and all 28 cover properties were hit
-(``make coverage-ci``). They were not measured again on the current RTL, because the coverage step of its CI
-run lost its top-level Verilator build for lack of memory beside three unit layouts.
+and the unit tests of the trigger buffer and the raw segment sender. ``make coverage-ci`` runs these 40 tests
+on the current RTL with every test passing, merges their data into the figures below and finds all 28 cover
+properties hit.
 
 .. list-table::
    :header-rows: 1
@@ -1656,56 +1653,22 @@ run lost its top-level Verilator build for lack of memory beside three unit layo
      - 97.2% (934 of 961)
      - 98.5% (1,342 of 1,362)
 
-Of the 47 points that the selection misses, most lie in ``hsl_regbank``, in the writes and reads of the
-auto-mask, histogram and spy registers, which the top-level tests of those features reach in the full run.
+Of the 47 points that the selection misses, 36 lie in ``hsl_regbank``, in the writes and reads of the
+auto-mask, histogram and spy registers, whose top-level tests are not in the selection.
 
-The step was timed in parts on an eight-core machine that other runs loaded to an average of 20 to 40. The
-top-level bench took 3,194 s to verilate, at a peak of 11 GB, and 893 s to compile with three jobs. The unit
-benches built beside it in that run, three at a time, the longest (``edge_store_errors``) in 1,015 s, and the
-step now verilates them after the top-level bench, two at a time, which was not timed. The
-top-level tests ran three at a time, with times as in the table above, and the unit tests took 358 s of
-simulation in all. A later run of ``make coverage-ci`` on the benches already built passed with the figures
-above, and its tests took 355 s with three at once, 351 s of it in ``scrub_repair_dropped``. The top-level
-build is therefore most of the step.
+In ``make ci`` on eight cores, beside the other steps, the top-level bench took about 3,520 s to verilate, at
+a peak resident size of 10.8 GiB, and 4,808 s to build with its compile. The unit benches were built after
+it, two at a time, the longest (``cluster_layer``) in 612 s. The top-level tests took the times in the table
+above and ``trigger_inserted_start`` 216 s, and the unit tests took 124 s of simulation in all. The top-level
+build is therefore most of the step, whose time CI run time gives.
 
 Full run
 ~~~~~~~~
 
-The figures below are those of ``make coverage`` on the release RTL, over all 181 tests of both builds, and were not measured again on the current RTL. The
-unit tests and the top-level tests ran as two runs of ``dv/coverage/run.sh`` side by side, and one report
-merged the data of both. The top-level tests took 92 minutes with six simulations at once, on a machine that
-ran ``make ci`` at the same time. The four known latency failures run to their verdict and leave data.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Folder
-     - Lines
-     - Branches
-   * - ``rtl/back/``
-     - 100.0% (274 of 274)
-     - 99.8% (461 of 462)
-   * - ``rtl/cluster/``
-     - 100.0% (337 of 337)
-     - 99.6% (512 of 514)
-   * - ``rtl/common/``
-     - 100.0% (23 of 23)
-     - 100.0% (38 of 38)
-   * - ``rtl/ctrl/``
-     - 99.3% (147 of 148)
-     - 100.0% (104 of 104)
-   * - ``rtl/front/``
-     - 98.3% (114 of 116)
-     - 98.6% (146 of 148)
-   * - Total, with ``rtl/hsl_top_ctrl.sv``
-     - 99.7% (897 of 900)
-     - 99.6% (1,263 of 1,268)
-
-All 24 cover properties were hit, ``ReadbackRestart`` and ``RepairDropped`` included. The 8 points not
-reached are three saturating counts that never reach their limit (``hsl_table_ctrl``,
-``hsl_cluster_layer_ctrl`` and ``hsl_hit_stats``), the clear and forward arms of one ``hsl_histogram``
-register, the ``default`` arm of the I2C target's state machine, the arm of ``hsl_crossing_ctrl`` where the
-watchdog timer has saturated and one link test of ``hsl_cluster_edge_links``.
+``make coverage`` runs all tests of both builds. The unit tests and the top-level tests can run as two runs of
+``dv/coverage/run.sh`` side by side, and one report then merges the data of both, as the Coverage guide
+describes. The listed known failures run to their verdict and leave data. ``make coverage`` has not been run
+on the current RTL, so no figures of the full run are given.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
@@ -1735,13 +1698,41 @@ whole when that step ends. The mutants wait for the tests and read their results
 unchanged design, so the named tests do not run twice. A table of steps, results and times closes the output.
 Each step runs up to ``JOBS`` jobs of its own, so that the proofs and the two lint builds do not wait for job
 slots held by the other steps. The proofs start longest first (``secded_70``, ``secded_64``, ``swap_table`` and
-``secded_71``), which makes the step as long as its longest proof. Run alone with three jobs at a load average
-of 20 to 40, it took 735 s, all in ``secded_64``, which took 377 s in an earlier run with three jobs at a load
-of 5 to 11, when none of the other 13 proofs took over 256 s. The tests and the mutants
-each run ``JOBS`` simulations at once, and the runner starts the tests in the order of
-``dv/tests/run_times.txt``, longest first, so that ``hist_bins`` starts at once instead of after the other
-top-level tests. A mutant's test run stops at its first failure that is not a time-out. ``.ci/run`` raises the
-time-out of one simulation to an hour, because ``hist_bins`` reads every bin over I2C.
+``secded_71``), which makes the step as long as its longest proof. The tests and the mutants each run
+``JOBS`` simulations at once, and the runner starts the tests in the order of ``dv/tests/run_times.txt``,
+longest first, so that ``hist_bins`` starts at once instead of after the other top-level tests. A mutant's
+test run stops at its first failure that is not a time-out. ``.ci/run`` raises the time-out of one simulation
+to an hour, because ``hist_bins`` reads every bin over I2C.
+
+The steps of ``make ci`` on the current RTL, on eight cores with ``JOBS=8``, took the times below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time
+   * - ``coverage-ci``
+     - Passed
+     - 5,146 s
+   * - ``formal``
+     - Passed
+     - 1,851 s, all in ``secded_64``
+   * - ``test``
+     - Passed
+     - 2,108 s
+   * - ``lint``
+     - Passed
+     - 730 s
+   * - ``elab``
+     - Passed
+     - 13 s
+   * - ``mutants``
+     - Passed
+     - 511 s, after the tests
+
+The longest tests were ``automask_clear_sweep`` (681 s), ``seu_every_register`` (611 s) and ``hist_bins``
+(554 s). The Formal proofs guide in ``dv/formal/`` gives the time of each proof.
 
 Gate-level runs
 ---------------
@@ -1821,24 +1812,28 @@ unit.
    * - Run
      - Result
      - Make target
-   * - Every unit and top-level test on the default and reduced builds, in ``make ci``
-     - 206 passed, and the 5 tests of ``dv/tests/known_failures.txt`` failed for their listed failure lines
-       alone. The known-failure check passed: ``edge_columns_latency_watchdog``, stopped by the cycle watchdog,
-       failed although its latency row is listed
+   * - Unit and top-level tests on the default and reduced builds, in ``make ci``
+     - 211 tests: 206 passed, and the 5 listed known failures (``late_starts_slot_reuse`` and four latency
+       tests) failed for their listed failure lines alone. The known-failure check passed:
+       ``edge_columns_latency_watchdog``, stopped by the cycle watchdog, failed although its latency row is
+       listed. ``three_row_edges_latency``, ``edge_columns_idle_close_latency`` and ``uneven_regions_latency``,
+       also listed known failures, are not part of that run, and their rows under Latency come from
+       ``make test`` runs of each test alone
      - ``make test``
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
    * - Mutants
-     - 78 rows: 73 killed and 5 survivors proved equivalent by proofs run outside CI
-       (``dv/mutants/eqy/prove.sh``), none waived
+     - 78 rows: 73 killed and 5 survivors (M13, M50, M61, M78 and M81), none waived. The step checks that
+       each survivor has a proof on record in ``dv/mutants/proved.txt``. The proofs are run outside CI by
+       ``dv/mutants/eqy/prove.sh``, and those of M13 and M78 have not been run on the current RTL
      - ``make mutants``
 
 Trigger rate
 ~~~~~~~~~~~~
 
 ``trigger_full_load_640`` and ``trigger_full_load_960`` count the trigger segments sent in each of nine
-full-load spacings while one triggered crossing is sent beside 504-stub frames.
+full-load spacings while one triggered crossing is sent beside 504-stub frames (``make test``).
 
 .. list-table::
    :header-rows: 1
