@@ -1826,7 +1826,8 @@ unit.
    * - Mutants
      - 78 rows: 73 killed and 5 survivors (M13, M50, M61, M78 and M81), none waived. The step checks that
        each survivor has a proof on record in ``dv/mutants/proved.txt``. The proofs are run outside CI by
-       ``dv/mutants/eqy/prove.sh``, and those of M13 and M78 have not been run on the current RTL
+       ``dv/mutants/eqy/prove.sh``, and on the current RTL those of M13, M50 and M61 passed, that of M78 had not ended after an hour and is
+       undecided, and that of M81 was not run
      - ``make mutants``
 
 Trigger rate

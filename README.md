@@ -94,12 +94,12 @@ it needs and calls it.
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
 
-`.ci/run` in a fresh clone on an eight-core machine, with three unit layouts running beside it, took 68 minutes
-with these step times: tests 3,013 s and mutants 689 s after them, proofs 2,880 s (most of it in `secded_64`),
-lint 1,501 s and synthesis lint 21 s. Its coverage step failed after 4,064 s, because the top-level Verilator
-build was killed for lack of memory beside the layouts. The coverage step has not been run to its end on the current RTL. The longest chain of CI is the
-coverage step, which misses the requirements' aim of half an hour. The proofs start longest first, every step
-runs its own jobs, and the tests start in the order of their recorded run times.
+`.ci/run` in a fresh clone on an eight-core machine took 86 minutes with these step times: coverage 5,146 s,
+tests 2,108 s and mutants 511 s after them, proofs 1,851 s (most of it in `secded_64`), lint 730 s and synthesis
+lint 13 s. That run was made before the three latency tests `top/three_row_edges_latency`,
+`top/edge_columns_idle_close_latency` and `top/uneven_regions_latency` were added, on the same RTL. The longest
+chain of CI is the coverage step, which misses the requirements' aim of half an hour. The proofs start longest
+first, every step runs its own jobs, and the tests start in the order of their recorded run times.
 
 These targets run on their own, outside CI:
 
@@ -135,13 +135,13 @@ plan under Results.
 | 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Not met by two units: after route 25 of the 27 layout units meet both corners, at worst +0.059 ns setup and +0.051 ns hold, both at the slow corner, with no DRC or antenna violation. The inner clusterer `hsl_clusterer:Bus=3` misses the slow corner by 0.322 ns at `overflow_o`, and `hsl_trigger` misses the slow corner by 0.227 ns (recovery of its triplicated reset) and fast-corner hold by 0.005 ns (see Known issues). The whole design is timed only before placement, with ideal clocks, on the RTL before the last one-line change of the edge-column scan: worst setup slack +0.718 ns at the slow corner and +4.720 ns at the fast corner | `make pnr`, `make pnr-unit`, `make synth` |
-| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 283,629 cells and 31,309 flops after route. Synthesis of the whole design on the RTL before the last one-line change of the edge-column scan gave 5,071,282 cells, 792,629 flops and 263 SRAM macros before placement, against 2.5 million cells, of which the 16 clusterers hold 3,323,892 and 464,510 flops. `make synth` was not run on the current RTL. The triggered readout buffer has 96,376 cells, 15,107 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
+| Both corners close at 96 MHz | Not met by two units: after route 25 of the 27 layout units meet both corners, at worst +0.059 ns setup and +0.051 ns hold, both at the slow corner, with no DRC or antenna violation. The inner clusterer `hsl_clusterer:Bus=3` misses the slow corner by 0.322 ns at `overflow_o`, and `hsl_trigger` misses the slow corner by 0.227 ns (recovery of its triplicated reset) and fast-corner hold by 0.005 ns (see Known issues). The whole design is timed only before placement, with ideal clocks: worst setup slack +0.718 ns at the slow corner and +4.720 ns at the fast corner | `make pnr`, `make pnr-unit`, `make synth` |
+| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 283,629 cells and 31,309 flops after route. Synthesis of the whole design gives 5,073,064 cells, 792,629 flops and 263 SRAM macros before placement, against 2.5 million cells, of which the 16 clusterers hold 3,326,186 cells and 464,510 flops. The triggered readout buffer has 96,376 cells, 15,107 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
 | Triplication survives synthesis | Met in the routed netlists of both front layers, the boundary merger, the crossing and top controls and three correlator lanes, which replace their RTL in nine instances: 34,362 of 34,362 copy bits with a flop of their own. The whole synthesized netlist of the current RTL was not checked | `make gate-tmr` with `GATE_UNITS` |
 | Netlist upset run, no output difference | Met with the same nine routed instances in place of their RTL: 200 upsets in their triplicated flops, every output word equal to the recording. The whole synthesized netlist was not run on the current RTL | `make gate-seu` with `GATE_UNITS` |
 | Netlist from unknown state, every control output known after reset | Met with the same nine routed instances, started from X with the rest of the design. The whole synthesized netlist was not run on the current RTL | `make gate-reset` with `GATE_UNITS` |
 | Routed netlists equal to the RTL | Met: all 27 layout units proved equal, with every X of the RTL matched by any value. `make equiv-units` was not rerun on the current RTL | `make pnr`, `make pnr-unit` |
-| 90% of lines and branches, every cover property hit | Not measured on the current RTL: the coverage step of its CI run failed when its top-level Verilator build was killed for lack of memory beside three unit layouts, and it has not been run to its end on this RTL | `make coverage-ci` |
+| 90% of lines and branches, every cover property hit | Met by the CI selection: 97.2% of lines (934 of 961) and 98.5% of branches (1,342 of 1,362), 28 of 28 cover properties hit. `make coverage` over every test was not run on the current RTL | `make coverage-ci` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
 | Trigger rate beside 504-stub frames at full load | 2 trigger segments in every 640-cycle spacing and 14 in every 960-cycle spacing, as the specification gives, with every stub frame within 614 cycles, so a full-load crossing takes 256 spacings at 640 cycles | `make test` (`top/trigger_full_load_640`, `top/trigger_full_load_960`) |
@@ -158,8 +158,7 @@ plan under Results.
 - `top/three_row_edges_latency` (three-row fragments in both edge columns of every boundary, every bus ending
   in the window's last cycle) and `top/edge_columns_idle_close_latency` (two full-edge crossings 640 cycles apart
   with `IDLE_CLOSE` 8) also take 749 cycles with 512 stubs and are listed known failures.
-- The design misses the specification's area budget. Synthesis of the whole design, on the RTL before the last
-  one-line change of the edge-column scan, gave 5,071,282 cells before placement against 2.5 million, and one
+- The design misses the specification's area budget. Synthesis of the whole design gives 5,073,064 cells before placement against 2.5 million, and one
   inner clusterer has 283,629 cells and 31,309 flops after route against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
   cycle.
@@ -175,8 +174,9 @@ plan under Results.
 - The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
   wires between them. Before placement `make synth` shows negative hold at SRAM inputs, output ports and short
   register paths (worst -1.009 ns at the slow corner), which the router's repair of each unit removes.
-- Mutants M13, M50, M61, M78 and M81 survive their tests and are proved equivalent by proofs that run outside
-  CI (`dv/mutants/eqy/prove.sh`). The proof of M61 covers the synthesized logic only. The proof of M81 assumes
+- Mutants M13, M50, M61, M78 and M81 survive their tests and have proofs of equivalence that run outside CI
+  (`dv/mutants/eqy/prove.sh`). On the current RTL the proofs of M13, M50 and M61 passed, the proof of M78 had not
+  ended after an hour and is undecided, and the proof of M81 was not run. The proof of M61 covers the synthesized logic only. The proof of M81 assumes
   three properties of the correlation sequencer's inputs, which `dv/tb/hsl_end_record_check.sv` asserts in
   every top-level test but which are not proved for the design.
 - The netlist upset run uses the project simulator, not Icarus Verilog as specified: Icarus 13 was killed
