@@ -545,8 +545,17 @@ module hsl_clusterer
     end
   end
 
-  assign overflow_o = overflow;
-  assign overflow_tag_o = ctrl_q.in_tag;
+  // Report table-full hits one cycle late from flops. The free count over the open table is too
+  // deep to reach the port within its budget, and the layer's count settles long after.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_o <= 1'b0;
+      overflow_tag_o <= '0;
+    end else begin
+      overflow_o <= overflow;
+      overflow_tag_o <= ctrl_q.in_tag;
+    end
+  end
 
   // Edge columns
   logic edges_seu;
