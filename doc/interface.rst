@@ -188,8 +188,12 @@ and the output cannot fall that far behind, because the stub buffer truncates a 
 and the spy skips a sampled crossing while its buffer is busy. Real starts that each arrive just after the guard
 interval of an inserted start give two starts every ``WD_PERIOD + WD_TOLERANCE + WD_GUARD + 2`` cycles, so a slot
 can be taken again after twice that (1,284 cycles at a ``WD_PERIOD`` of 640 with ``WD_TOLERANCE`` and
-``WD_GUARD`` at 0). The block does not hold a slot whose frame has not yet left. With such starts and
-``STUB_LIMIT`` raised to 1,024, frames can be lost or carry another crossing's counts. A hit word that arrives while no window is open is rejected as out of window (see
+``WD_GUARD`` at 0). So that every frame leaves before its slot is needed again, a crossing whose frame has not
+left is cut at the earlier of two starts: 576 cycles after the crossing two starts later opens, or when the
+crossing three starts later opens (see `Stub packing`_). A cut frame has at least 64 cycles to leave, because
+no three starts fall within 640 cycles. At the specified load no frame is cut: with starts 640 cycles apart a
+crossing is cut 1,856 cycles after its own start, and with real starts just after inserted ones 1,218 cycles
+after it, while a frame within the latency budget has left 1,211 cycles after its start. A hit word that arrives while no window is open is rejected as out of window (see
 `Hit intake`_). It belongs to no crossing and is counted only in the layer's ``CNT_REJ_WINDOW`` counter.
 
 Crossing number and id check
@@ -659,9 +663,11 @@ four stubs, so it counts as full with 1,021 to 1,024 stubs in it. Each stub in t
 SECDED code and is checked once, when it is read for sending. A single error is corrected and counted in
 ``CNT_STUB_BUFFER_SINGLE``, so both stub-buffer counters count stubs, not buffer words. A stub read from the
 buffer with a double error is dropped, counted in ``CNT_STUB_BUFFER_DOUBLE``, counted as truncated and flagged
-(``stub_buffer_double``). The trailer counts passed, emitted
-and truncated stubs, and ``stubs_emitted + stubs_truncated = stubs_passed`` always holds. Which stubs of a
-crossing are truncated is not specified.
+(``stub_buffer_double``). When a crossing's frame is cut (see `Readout window`_), the stubs of that crossing
+still in the buffer are dropped at once and counted as truncated, and its frame ends with its trailer. The
+stub already on its way to the output is still sent. The trailer counts passed, emitted and truncated stubs,
+and ``stubs_emitted + stubs_truncated = stubs_passed`` always holds. Which stubs of a crossing are truncated
+is not specified.
 
 Spy readout
 -----------

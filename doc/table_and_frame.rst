@@ -161,6 +161,16 @@ stubs end, and it is passed to the framer only after the last stub of the crossi
 framer sees the stubs of one crossing followed by its end record. Crossing slots are taken in turn from 0
 after reset, and the packer checks that each end record carries the slot it expects.
 
+The packer also cuts frames that would still be in the buffer when their slot is taken again. It watches the
+crossing starts in the slot view and keeps a cut bit per slot and a timer of the cycles since the latest start.
+A start sets the cut bit of the slot three starts back and clears its own, and the timer sets the bit of the
+slot two starts back after 576 cycles. While the end record at the head of the queue belongs to a cut slot, the
+reader waits for its read in flight and for the crossing's last stub to reach the RAM, then moves the fetch and
+emit pointers to the record's stream position in one cycle, clears the word queue and returns the space of the
+words passed. The stubs skipped count as truncated, without ``stub_buffer_double``. The end record then leaves
+as usual, so the framer closes the frame with its own trailer before the slot holds another crossing, and the
+records that the framer and the other units keep per slot are never overwritten early.
+
 Framer
 ------
 
@@ -279,7 +289,7 @@ Triplicated state
    * - Packer
      - write phase, staging base and count, fill of the word in the RAM, committed, fetch and emit pointers,
        free space, fetch in flight and the last stub of the word it fetches, crossing slot, passed, admitted,
-       admitted plus one, truncated and dropped counts
+       admitted plus one, truncated and dropped counts, double-error flag, cut bits and cut timer
    * - Framer
      - frame state, slot and body word index, record-arrived bits of every slot
    * - Framer

@@ -424,6 +424,7 @@ module hsl_top
       .rst_tmr_ni     (rst_tmr_n),
       .rst_ni         (rst_n),
       .cfg_back_i     (cfg_back),
+      .slot_i         (front_slot),
       .stub_valid_i   (accepted_valid),
       .stub_i         (accepted_stub),
       .stub_ready_o   (accepted_ready),

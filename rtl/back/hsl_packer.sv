@@ -9,6 +9,7 @@ module hsl_packer
     input  logic        [           2:0]      rst_tmr_ni,
     input  logic                              rst_ni,
     input  cfg_back_t   [  NumSlots-1:0]      cfg_back_i,
+    input  front_slot_t                       slot_i,
     input  logic        [NumRegions-1:0][1:0] stub_valid_i,
     input  stub_t       [NumRegions-1:0][1:0] stub_i,
     output logic        [NumRegions-1:0]      stub_ready_o,
@@ -42,6 +43,7 @@ module hsl_packer
   localparam int unsigned SpaceWidth = $clog2(BufferStubs + 1);
   localparam int unsigned WordQueueDepth = 2;
   localparam int unsigned EndQueueDepth = NumSlots;
+  localparam int unsigned CutTimerWidth = $clog2(FrameCutCycles + 1);
 
   // Write side: staging slots in front of the RAM
   typedef struct packed {
@@ -69,7 +71,14 @@ module hsl_packer
     logic [LimitWidth-1:0] kept_next;
     logic [CountWidth-1:0] truncated;
     logic [CountWidth-1:0] dropped;
+    logic                  dropped_double;
   } crossing_state_t;
+
+  // Crossings whose frame is cut, and the cycles since the latest start
+  typedef struct packed {
+    logic [NumSlots-1:0]      cut;
+    logic [CutTimerWidth-1:0] since_start;
+  } cut_state_t;
 
   typedef struct packed {
     logic [RamWidth-1:0]       word;
@@ -87,7 +96,9 @@ module hsl_packer
   read_state_t                                                        read_d;
   crossing_state_t                                                    crossing_q;
   crossing_state_t                                                    crossing_d;
-  logic            [                         4:0]                     mismatch;
+  cut_state_t                                                         cut_q;
+  cut_state_t                                                         cut_d;
+  logic            [                         5:0]                     mismatch;
 
   // Merge
   logic            [               LaneWidth-1:0]                     next_lane_q;
@@ -157,6 +168,12 @@ module hsl_packer
   end_entry_t                                                         end_head;
   logic                                                               out_end_fire;
 
+  // Frame cut
+  logic                                                               boundary_written;
+  logic                                                               skip;
+  logic            [                PtrWidth-1:0]                     skip_count;
+  logic            [              SpaceWidth-1:0]                     skip_space;
+
   // Add with saturation at the counter range
   function automatic logic [CountWidth-1:0] add_sat(input logic [CountWidth-1:0] a,
                                                     input logic [CountWidth-1:0] b);
@@ -192,7 +209,7 @@ module hsl_packer
   hsl_tmr_reg #(
       .Width($bits(crossing_state_t)),
       .ResetValue({SlotWidth'(0), CountWidth'(0), LimitWidth'(0), LimitWidth'(1), CountWidth'(0),
-                   CountWidth'(0)})
+                   CountWidth'(0), 1'b0})
   ) u_crossing_reg (
       .clk_i     (clk_i),
       .rst_ni    (rst_tmr_ni),
@@ -202,7 +219,36 @@ module hsl_packer
       .mismatch_o(mismatch[2])
   );
 
+  hsl_tmr_reg #(
+      .Width($bits(cut_state_t)),
+      .ResetValue({NumSlots'(0), CutTimerWidth'(FrameCutCycles)})
+  ) u_cut_reg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_tmr_ni),
+      .en_i      (1'b1),
+      .d_i       (cut_d),
+      .q_o       (cut_q),
+      .mismatch_o(mismatch[5])
+  );
+
   assign seu_o = |mismatch;
+
+  // Cut the frame of the crossing two starts back once the timer runs out, and that of the
+  // crossing three starts back at the next start. Either leaves at least 64 cycles before the
+  // crossing four starts later takes its slot, as no three starts fall within 640 cycles.
+  always_comb begin
+    cut_d = cut_q;
+    if (slot_i.first) begin
+      cut_d.cut[slot_i.index-SlotWidth'(3)] = 1'b1;
+      cut_d.cut[slot_i.index] = 1'b0;
+      cut_d.since_start = '0;
+    end else if (cut_q.since_start != CutTimerWidth'(FrameCutCycles)) begin
+      cut_d.since_start = cut_q.since_start + 1'b1;
+      if (cut_q.since_start == CutTimerWidth'(FrameCutCycles - 1)) begin
+        cut_d.cut[slot_i.index-SlotWidth'(2)] = 1'b1;
+      end
+    end
+  end
 
   // Take lanes round-robin, two stubs at most, only with staging room for two. A full word
   // written this cycle always leaves that room, otherwise the staged and merged stubs must
@@ -306,7 +352,7 @@ module hsl_packer
   assign fetch_same_word = read_q.fetch[PtrWidth-1:LaneIndexWidth]
       == write_q.committed[PtrWidth-1:LaneIndexWidth];
   assign fetch_last = fetch_same_word ? write_q.committed[LaneIndexWidth-1:0] - 1'b1 : '1;
-  assign want_read = (read_q.fetch != write_q.committed) && word_room;
+  assign want_read = (read_q.fetch != write_q.committed) && word_room && !skip;
   assign ram_write = (stage_fill != write_q.written) && (!write_q.phase || !want_read);
   assign ram_read = want_read && !ram_write;
   assign ram_req = ram_write || ram_read;
@@ -376,7 +422,7 @@ module hsl_packer
   ) u_word_queue (
       .clk_i     (clk_i),
       .rst_tmr_ni(rst_tmr_ni),
-      .clear_i   (1'b0),
+      .clear_i   (skip),
       .push_i    (word_push),
       .data_i    (word_entry),
       .full_o    (word_full),
@@ -400,7 +446,7 @@ module hsl_packer
   );
 
   assign emit_blocked = !end_empty && (read_q.emit == end_head.boundary);
-  assign emit = !word_empty && !emit_blocked && (!out_valid_q || out_ready_i);
+  assign emit = !word_empty && !emit_blocked && (!out_valid_q || out_ready_i) && !skip;
   assign word_pop = emit && (read_q.emit[LaneIndexWidth-1:0] == word_head.last);
   assign release_word = emit && (read_q.emit[LaneIndexWidth-1:0] == '1);
 
@@ -418,6 +464,19 @@ module hsl_packer
     endcase
   end
 
+  // Only starts matter in the slot view
+  logic unused_slot;
+  assign unused_slot = ^{slot_i.open, slot_i.last};
+
+  // Skip the unsent stubs of a cut crossing in one step, once no read is in flight and its last
+  // stub is in the RAM. The words passed return their space.
+  assign boundary_written = (write_q.committed - end_head.boundary) <= PtrWidth'(BufferStubs);
+  assign skip = !end_empty && cut_q.cut[end_head.stats.slot] && (read_q.emit != end_head.boundary)
+      && !read_q.in_flight && boundary_written;
+  assign skip_count = end_head.boundary - read_q.emit;
+  assign skip_space = SpaceWidth'({end_head.boundary[PtrWidth-1:LaneIndexWidth]
+      - read_q.emit[PtrWidth-1:LaneIndexWidth], LaneIndexWidth'(0)});
+
   always_comb begin
     read_d = read_q;
     read_d.in_flight = ram_read;
@@ -430,6 +489,11 @@ module hsl_packer
       read_d.emit = read_q.emit + 1'b1;
     end
     read_d.space = read_q.space + space_step;
+    if (skip) begin
+      read_d.emit  = end_head.boundary;
+      read_d.fetch = end_head.boundary;
+      read_d.space = read_q.space + space_step + skip_space;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -488,14 +552,14 @@ module hsl_packer
       .seu_o     (mismatch[4])
   );
 
-  // Stubs lost to a double error count as truncated, so the trailer still balances
+  // Stubs lost to a double error or a cut count as truncated, so the trailer still balances
   assign out_end_valid_o = emit_blocked && !out_valid_q;
   assign out_end_fire = out_end_valid_o && out_end_ready_i;
 
   always_comb begin
     out_end_o = end_head.stats;
     out_end_o.stubs_truncated = add_sat(end_head.stats.stubs_truncated, crossing_q.dropped);
-    out_end_o.stub_buffer_double = crossing_q.dropped != '0;
+    out_end_o.stub_buffer_double = crossing_q.dropped_double;
   end
 
   // Step the per-crossing counts
@@ -515,8 +579,12 @@ module hsl_packer
     end
     if (out_end_fire) begin
       crossing_d.dropped = '0;
+      crossing_d.dropped_double = 1'b0;
+    end else if (skip) begin
+      crossing_d.dropped = add_sat(crossing_q.dropped, CountWidth'(skip_count));
     end else if (emit && emit_double) begin
       crossing_d.dropped = add_sat(crossing_q.dropped, CountWidth'(1));
+      crossing_d.dropped_double = 1'b1;
     end
   end
 
@@ -542,6 +610,10 @@ module hsl_packer
               clk_i, rst_ni)
   `HSL_ASSERT(EndQueueBound, end_count <= $bits(end_count)'(EndQueueDepth), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StubAndEnd, out_valid_o && out_end_valid_o, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(FrameLeftBeforeReuse,
+                    slot_i.first && !end_empty && end_head.stats.slot == slot_i.index, clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(AdmittingAtReuse, slot_i.first && crossing_q.slot == slot_i.index
+                    && crossing_q.passed != '0, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(OutValidKnown, {out_valid_o, out_end_valid_o}, clk_i, rst_ni)
   `HSL_ASSERT_KNOWN(ReadyKnown, {stub_ready_o, end_ready_o}, clk_i, rst_ni)
   `HSL_COVER(TruncatedByLimit, (merge_count_q != '0) && !keep_first && read_q.space != '0, clk_i,

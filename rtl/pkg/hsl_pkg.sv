@@ -48,6 +48,9 @@ package hsl_pkg;
   localparam int unsigned OpenClusterEntries = 64;
   localparam int unsigned StoreEntriesPerRegion = 256;
   localparam int unsigned StubBufferStubs = 1024;
+  // A frame still in the stub buffer is cut this many cycles after the start two crossings
+  // later, or at the start three crossings later if that comes first
+  localparam int unsigned FrameCutCycles = 576;
   localparam int unsigned CorrelatorWindow = 32;
 
   // Memories
