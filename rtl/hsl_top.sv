@@ -498,7 +498,6 @@ module hsl_top
     hsl_trigger u_trigger (
         .clk_i     (clk_i),
         .rst_tmr_ni(rst_tmr_n),
-        .rst_ni    (rst_n),
         .slot_i    (front_slot),
         .tags_i    (crossing_tags),
         .received_i(spy_received),

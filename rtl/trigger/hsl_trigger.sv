@@ -5,7 +5,6 @@ module hsl_trigger
 (
     input  logic                                                      clk_i,
     input  logic            [             2:0]                        rst_tmr_ni,
-    input  logic                                                      rst_ni,
     input  front_slot_t                                               slot_i,
     input  crossing_tag_t   [    NumSlots-1:0]                        tags_i,
     input  logic            [   NumLayers-1:0][    BusesPerLayer-1:0] received_i,
@@ -31,6 +30,18 @@ module hsl_trigger
 
   localparam int unsigned LaneIndexWidth = $clog2(TriggerLanes);
 
+  // Release the unit's resets one edge late from flops of its own. The reset ports arrive late in
+  // the cycle and cannot reach every flop of this large die before the next edge.
+  logic [2:0] rst_tmr_n;
+  logic       rst_n;
+
+  hsl_reset_stage u_reset_stage (
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .rst_tmr_no(rst_tmr_n),
+      .rst_no    (rst_n)
+  );
+
   logic                                                          first;
   logic            [TriggerSlotWidth-1:0]                        write_slot;
   logic                                                          load;
@@ -50,8 +61,8 @@ module hsl_trigger
 
   hsl_trigger_ctrl u_ctrl (
       .clk_i           (clk_i),
-      .rst_tmr_ni      (rst_tmr_ni),
-      .rst_ni          (rst_ni),
+      .rst_tmr_ni      (rst_tmr_n),
+      .rst_ni          (rst_n),
       .slot_i          (slot_i),
       .tags_i          (tags_i),
       .trigger_i       (trigger_i),
@@ -86,8 +97,8 @@ module hsl_trigger
 
     hsl_trigger_lane u_lane (
         .clk_i       (clk_i),
-        .rst_tmr_ni  (rst_tmr_ni),
-        .rst_ni      (rst_ni),
+        .rst_tmr_ni  (rst_tmr_n),
+        .rst_ni      (rst_n),
         .first_i     (first),
         .write_slot_i(write_slot),
         .received_i  (received_i[Layer][Bus]),
@@ -127,8 +138,8 @@ module hsl_trigger
       .double_o(double)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       read_q   <= 1'b0;
       code_q   <= '0;
       word_q   <= '0;
@@ -158,8 +169,8 @@ module hsl_trigger
   // Register the voter mismatch flag of every triplicated register
   logic seu_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       seu_q <= 1'b0;
     end else begin
       seu_q <= ctrl_seu || (|lane_seu);
@@ -172,8 +183,8 @@ module hsl_trigger
   // Count the reads left in the taken segment
   logic [RawWordCountWidth-1:0] reads_left_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       reads_left_q <= '0;
     end else if (start_i) begin
       reads_left_q <= segment_o.count - RawWordCountWidth'(read_i);
@@ -182,13 +193,13 @@ module hsl_trigger
     end
   end
 
-  `HSL_ASSERT_NEVER(ReadPastSegment, read_i && !start_i && (reads_left_q == '0), clk_i, rst_ni)
-  `HSL_ASSERT(SegmentReadInFull, sent_i |-> (reads_left_q == '0), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(ReadPastSegment, read_i && !start_i && (reads_left_q == '0), clk_i, rst_n)
+  `HSL_ASSERT(SegmentReadInFull, sent_i |-> (reads_left_q == '0), clk_i, rst_n)
 `endif
 
-  `HSL_ASSERT(ReadWhileTaken, read_i |-> taken || start_i, clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(HandshakeKnown, {start_i, read_i, sent_i, ready_o}, clk_i, rst_ni)
-  `HSL_ASSERT(WordKnown, read_q |=> !$isunknown(word_o), clk_i, rst_ni)
-  `HSL_ASSERT_KNOWN(EventsKnown, {events_o, seu_o}, clk_i, rst_ni)
+  `HSL_ASSERT(ReadWhileTaken, read_i |-> taken || start_i, clk_i, rst_n)
+  `HSL_ASSERT_KNOWN(HandshakeKnown, {start_i, read_i, sent_i, ready_o}, clk_i, rst_n)
+  `HSL_ASSERT(WordKnown, read_q |=> !$isunknown(word_o), clk_i, rst_n)
+  `HSL_ASSERT_KNOWN(EventsKnown, {events_o, seu_o}, clk_i, rst_n)
 
 endmodule

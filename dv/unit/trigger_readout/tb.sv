@@ -50,7 +50,6 @@ module tb;
   hsl_trigger u_dut (
       .clk_i     (clk),
       .rst_tmr_ni({3{rst_n}}),
-      .rst_ni    (rst_n),
       .slot_i    (slot),
       .tags_i    (tags),
       .received_i(received_q),
