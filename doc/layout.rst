@@ -67,7 +67,7 @@ only in the constant of their boundary.
    * - ``hsl_raw_sender``
      - ``hsl_raw_sender``, ``hsl_tmr_reg``
    * - ``hsl_trigger``
-     - ``hsl_trigger``, ``hsl_trigger_lane``, ``hsl_trigger_ctrl``, RAM wrappers, SECDED, ``hsl_tmr_reg``
+     - ``hsl_trigger``, ``hsl_trigger_lane``, ``hsl_trigger_ctrl``, ``hsl_reset_stage``, RAM wrappers, SECDED, ``hsl_tmr_reg``
    * - ``hsl_front_layer:Layer=0``, ``hsl_front_layer:Layer=1``
      - ``hsl_front_layer``, ``hsl_intake``, ``hsl_mask``, ``hsl_automask``, ``hsl_time_corr``,
        ``hsl_hit_stats``, ``hsl_histogram``, RAM wrappers, SECDED, ``hsl_tmr_reg``
@@ -118,17 +118,12 @@ Every row was made by ``make pnr-unit`` or ``make pnr`` with ``PNR_CORES=2``, wi
 simulations running on the machine beside it. A unit is laid out again whenever a change touches its RTL or its
 parameters.
 
-Every unit but ``hsl_trigger`` and the inner clusterer meets both corners. ``hsl_trigger`` holds 16 ring macros
-on a die of 20.4 mm², and its triplicated reset reaches the read state of one lane 0.227 ns late for recovery at
-the slow corner, while one ring SRAM input misses hold at the fast corner by 0.005 ns. Laying out its lanes and
-its control as units of their own, with the read path moved into the control, is the change left to make.
-
-The inner clusterer (``hsl_clusterer:Bus=3``) misses the slow corner by 0.322 ns on the path from its label
-stage to ``overflow_o``. That output is formed from the hit, its neighbours and the table-full count over the 66
-open-table entries, and the count runs straight to the port, whose budget leaves about 2.9 ns after the clock
-tree, on a die of 7.97 mm² that the crossing banks of one bank per slot make long. The change left to make is
-a table-full flag for each column step registered from the next state of the table, so that ``overflow_o``
-leaves a gate or two after flops.
+Every unit meets setup and hold at both corners. Two units release or report from flops so that a signal
+that reaches many endpoints or a port has a whole cycle. ``hsl_trigger`` holds 16 ring macros on a die of
+20.4 mm², and its triplicated reset is released one edge late from flops of its own (``hsl_reset_stage``),
+so the reset tree has the cycle instead of what is left after the port's input budget. The clusterer sends
+its table-full report (``overflow_o``) from a flop one cycle after the hit, so the free count over the 66
+open-table entries stays inside the unit.
 
 .. list-table::
    :header-rows: 1
@@ -226,18 +221,18 @@ leaves a gate or two after flops.
      - yes
      - 314
    * - ``hsl_trigger``
-     - 96,376
-     - 15,107
+     - 97,501
+     - 15,110
      - 16
-     - 20.4073
+     - 20.4035
      - 47.1
-     - -0.227 / -5.705
-     - +2.787 / 0
-     - +0.262 / 0
-     - -0.005 / -0.005
+     - +0.174 / 0
+     - +2.688 / 0
+     - +0.064 / 0
+     - +0.081 / 0
      - 0, 0
      - yes
-     - 315
+     - 323
    * - ``hsl_raw_sender``
      - 2,310
      - 296
@@ -278,44 +273,44 @@ leaves a gate or two after flops.
      - yes
      - 764
    * - ``hsl_clusterer:Bus=0``
-     - 246,465
-     - 26,657
+     - 247,751
+     - 26,660
      - 2
-     - 6.7278
-     - 55.7
-     - +0.195 / 0
-     - +2.720 / 0
-     - +0.512 / 0
-     - +0.156 / 0
+     - 6.7829
+     - 53.9
+     - +0.126 / 0
+     - +2.819 / 0
+     - +0.507 / 0
+     - +0.129 / 0
      - 0, 0
      - yes
-     - 3708
+     - 546
    * - ``hsl_clusterer:Bus=3``
-     - 283,629
-     - 31,309
+     - 287,430
+     - 31,312
      - 3
-     - 7.9740
-     - 54.1
-     - -0.322 / -0.381
-     - +2.488 / 0
-     - +0.647 / 0
-     - +0.152 / 0
+     - 7.9336
+     - 54.5
+     - +0.074 / 0
+     - +2.716 / 0
+     - +0.364 / 0
+     - +0.131 / 0
      - 0, 0
      - yes
-     - 4264
+     - 608
    * - ``hsl_clusterer:Bus=7``
-     - 162,652
-     - 17,749
+     - 164,458
+     - 17,753
      - 1
-     - 4.6798
-     - 52.9
-     - +0.151 / 0
-     - +2.712 / 0
-     - +0.442 / 0
-     - +0.125 / 0
+     - 4.6530
+     - 53.5
+     - +0.558 / 0
+     - +2.948 / 0
+     - +0.166 / 0
+     - +0.126 / 0
      - 0, 0
      - yes
-     - 3001
+     - 380
    * - ``hsl_boundary_merger``
      - 25,676
      - 3,701
@@ -473,18 +468,18 @@ leaves a gate or two after flops.
      - yes
      - 75
    * - ``hsl_packer_stage``
-     - 21,926
-     - 2,885
+     - 22,003
+     - 2,930
      - 3
-     - 1.1374
-     - 54.0
-     - +0.438 / 0
-     - +2.869 / 0
-     - +0.402 / 0
-     - +0.069 / 0
+     - 1.1549
+     - 52.6
+     - +0.551 / 0
+     - +2.931 / 0
+     - +0.210 / 0
+     - +0.162 / 0
      - 0, 0
      - yes
-     - 102
+     - 75
    * - ``hsl_framer``
      - 16,375
      - 2,602
@@ -503,9 +498,9 @@ leaves a gate or two after flops.
 Margins
 -------
 
-Every unit but ``hsl_trigger`` and the inner clusterer, whose misses are given under Results, meets setup and
-hold at both corners. Of these units, the spy readout (+0.059 ns), the table control (+0.102 ns) and the slow
-control (+0.133 ns) have the thinnest setup margins at the slow corner. The lanes and the
+Every unit meets setup and hold at both corners. The spy readout (+0.059 ns), the inner clusterer (+0.074 ns)
+and the table control (+0.102 ns) have the thinnest setup margins at the slow corner, and the table lane
+(+0.051 ns) and the trigger buffer (+0.064 ns) the thinnest hold margins. The lanes and the
 correlation control exchange requests, marks, start, abort and read results only from flops, as Cluster stores
 and stub correlator describes under Lane reads, so no path crosses between the two units within a cycle.
 
