@@ -14,6 +14,7 @@ module tb;
   logic                                          rst_n;
 
   cfg_back_t   [              NumSlots-1:0]      cfg_back;
+  front_slot_t                                   slot;
   logic        [            NumRegions-1:0][1:0] stub_valid;
   stub_t       [            NumRegions-1:0][1:0] stub;
   logic        [            NumRegions-1:0]      stub_ready;
@@ -67,6 +68,7 @@ module tb;
       .rst_tmr_ni     ({3{rst_n}}),
       .rst_ni         (rst_n),
       .cfg_back_i     (cfg_back),
+      .slot_i         (slot),
       .stub_valid_i   (stub_valid),
       .stub_i         (stub),
       .stub_ready_o   (stub_ready),
@@ -212,6 +214,7 @@ module tb;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     cfg_back = '0;
+    slot = '0;
     for (int lane = 0; lane < NumRegions; lane++) begin
       stub_valid_lane[lane] = '0;
       stub_lane[lane] = '0;
