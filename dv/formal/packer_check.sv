@@ -15,6 +15,7 @@ module packer_check
     input stub_t       [           1:0]      merge_stub_q,
     input logic                              emit,
     input logic                              emit_double,
+    input logic                              skip,
     input logic                              out_valid_o,
     input stub_t                             out_stub_o,
     input logic                              out_ready_i,
@@ -77,11 +78,23 @@ module packer_check
       taken         <= 0;
       emitted       <= 0;
     end else begin
+      int unsigned skipped;
+      int unsigned held;
       if (out_fire) begin
         void'(admitted.pop_front());
       end
       if (emit && emit_double) begin
         void'(admitted.pop_front());
+      end
+
+      // Drop the unsent stubs of the oldest crossing on a cut, behind the one held at the output
+      skipped = 0;
+      if (skip) begin
+        held = (out_valid_o && !out_ready_i) ? 1 : 0;
+        while (admitted.size() > held && admitted[held].crossing == out_crossing) begin
+          admitted.delete(held);
+          skipped++;
+        end
       end
       if (keep_first) begin
         admitted.push_back('{stub: merge_stub_q[0], crossing: in_crossing});
@@ -109,7 +122,7 @@ module packer_check
         out_crossing <= out_crossing + 1;
       end else begin
         emitted <= emitted + int'(out_fire);
-        dropped <= dropped + int'(emit && emit_double);
+        dropped <= dropped + int'(emit && emit_double) + skipped;
       end
     end
   end
@@ -125,6 +138,7 @@ module packer_check
   end
 
   `HSL_ASSERT_NEVER(TakeOrEnd, end_fire && taken_now != 0, clk_i, rst_ni)
+  `HSL_ASSERT(SkipWithEnd, skip |-> passed_valid, clk_i, rst_ni)
   `HSL_ASSERT(OutAdmitted, out_fire |-> head_valid && out_stub_o == head_stub, clk_i, rst_ni)
   `HSL_ASSERT(OutInCrossing, out_fire |-> head_crossing == out_crossing, clk_i, rst_ni)
   `HSL_ASSERT(EndAfterTaken, out_end_valid_o |-> passed_valid, clk_i, rst_ni)
@@ -160,6 +174,7 @@ bind hsl_packer packer_check u_packer_check (
     .merge_stub_q   (merge_stub_q),
     .emit           (emit),
     .emit_double    (emit_double),
+    .skip           (skip),
     .out_valid_o    (out_valid_o),
     .out_stub_o     (out_stub_o),
     .out_ready_i    (out_ready_i),
