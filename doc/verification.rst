@@ -1317,6 +1317,10 @@ against the same C model where it covers the unit, or against a model of their o
      - A swap while stopped in the last cycles of a readback pass
    * - ``packer_flow``, ``packer_flow_check``, ``framer_frames``, ``frame_checker``
      - Stub packer under backpressure, framer, and the testbench's own frame checker
+   * - ``packer_cut``
+     - Frame cut of the stub packer, with crossings queued behind an output held for long stretches and
+       starts 680 to 720 cycles apart (cut by the timer) or in short and long gaps (cut at the start three
+       later)
    * - ``spy_readout``, ``histogram``
      - Spy capture and segments, histogram bins
    * - ``trigger_readout``
