@@ -8,6 +8,10 @@
 # pattern of single and double errors read from the buffer is covered.
 # Assumption: at most 15 stubs are taken per crossing, which keeps the
 # trailer counts far from saturation.
+#
+# The slot view is a free input, so crossing starts come in any cycle with any
+# index and any frame can be cut, also ahead of the times that the specified
+# start spacing allows.
 
 [options]
 mode bmc

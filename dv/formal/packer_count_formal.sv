@@ -16,6 +16,7 @@ module packer_count_formal
     input stub_t [NumRegions-1:0][ 1:0] stub,
     input logic                         end_valid,
     input logic  [  NumSlots-1:0][10:0] stub_limit,
+    input front_slot_t                  slot,
     input logic                         out_ready,
     input logic                         out_end_ready
 );
@@ -60,6 +61,8 @@ module packer_count_formal
   logic        [    NumSeq-1:0][CountWidth-1:0] truncated_at_q;
   logic                                         drop;
   logic        [TallyWidth-1:0]                 drop_tally_q;
+  logic                                         skip;
+  logic        [  PosWidth-1:0]                 skip_count;
 
   // Stream positions of admitted and emitted stubs, and the position where each crossing ends
   logic        [  PosWidth-1:0]                 admit_pos_q;
@@ -93,6 +96,7 @@ module packer_count_formal
       .rst_tmr_ni     ({3{rst_n}}),
       .rst_ni         (rst_n),
       .cfg_back_i     (cfg_back),
+      .slot_i         (slot),
       .stub_valid_i   (stub_valid_in),
       .stub_i         (stub),
       .stub_ready_o   (stub_ready),
@@ -127,6 +131,13 @@ module packer_count_formal
   // Admissions and buffer double errors seen inside the packer
   assign drop = u_dut.emit && u_dut.emit_double;
 
+  // A cut drops what is left of the oldest queued crossing. The count checks take the packer's
+  // own skip count, because their proof holds no stream positions, and the drain checks, which
+  // prove the positions, count from the crossing boundary.
+  assign skip = u_dut.skip;
+  assign skip_count = !skip ? '0 : (Checks == 0) ? PosWidth'(u_dut.skip_count)
+      : boundary_at_q[out_seq_q] - emit_pos_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_seq_q <= '0;
@@ -145,7 +156,7 @@ module packer_count_formal
       drop_tally_q <= '0;
     end else begin
       admit_pos_q <= admit_pos_q + PosWidth'(u_dut.keep_count);
-      emit_pos_q  <= emit_pos_q + PosWidth'(u_dut.emit);
+      emit_pos_q  <= emit_pos_q + PosWidth'(u_dut.emit) + skip_count;
       if (end_fire) begin
         passed_q[in_seq_q] <= taken_q + taken_now;
         admitted_at_q[in_seq_q] <= admitted_q;
@@ -166,8 +177,8 @@ module packer_count_formal
         drop_tally_q <= '0;
       end else begin
         emitted_q <= emitted_q + TallyWidth'(out_fire);
-        dropped_q <= add_sat(dropped_q, CountWidth'(drop));
-        drop_tally_q <= drop_tally_q + TallyWidth'(drop);
+        dropped_q <= add_sat(dropped_q, CountWidth'(drop) + CountWidth'(skip_count));
+        drop_tally_q <= drop_tally_q + TallyWidth'(drop) + TallyWidth'(skip_count);
       end
     end
   end

@@ -12,6 +12,10 @@
 # otherwise returns the stored data, which the SECDED proofs cover. Undefined
 # bits, such as the fill of a part-select that never leaves its range, are
 # left free. Assumption: the watched stub is taken in at most once.
+#
+# The slot view is a free input, so crossing starts come in any cycle with any
+# index and any frame can be cut, also ahead of the times that the specified
+# start spacing allows.
 
 [options]
 mode bmc

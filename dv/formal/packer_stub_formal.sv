@@ -13,6 +13,7 @@ module packer_stub_formal
     input stub_t [NumRegions-1:0][ 1:0] stub,
     input logic                         end_valid,
     input logic  [  NumSlots-1:0][10:0] stub_limit,
+    input front_slot_t                  slot,
     input logic                         out_ready,
     input logic                         out_end_ready,
     // Low bits of the watched stub, held from the first cycle
@@ -20,6 +21,7 @@ module packer_stub_formal
 );
 
   localparam int unsigned SeqWidth = 3;
+  localparam int unsigned PosWidth = $clog2(BufferStubs) + 1;
 
   typedef logic [TagBits-1:0] tag_t;
 
@@ -49,11 +51,19 @@ module packer_stub_formal
   logic                         watch_admitted_q;
   logic                         watch_out_q;
   logic                         watch_dropped_q;
+  logic                         watch_emitted_q;
+  logic                         watch_skipped_q;
+  logic        [  PosWidth-1:0] watch_pos_q;
   logic                         end_fire;
   logic                         out_end_fire;
   logic                         watch_out;
   logic                         watch_admit;
   logic                         watch_drop;
+  logic                         watch_emit;
+  logic                         watch_pending;
+  logic                         watch_covered;
+  logic                         watch_skip;
+  logic        [  PosWidth-1:0] admit_pos;
 
   always_comb begin
     for (int slot = 0; slot < NumSlots; slot++) begin
@@ -71,6 +81,7 @@ module packer_stub_formal
       .rst_tmr_ni     ({3{rst_n}}),
       .rst_ni         (rst_n),
       .cfg_back_i     (cfg_back),
+      .slot_i         (slot),
       .stub_valid_i   (stub_valid),
       .stub_i         (stub),
       .stub_ready_o   (stub_ready),
@@ -130,6 +141,14 @@ module packer_stub_formal
       u_dut.merge_stub_q[1]
   ) == watch));
   assign watch_drop = u_dut.emit && u_dut.emit_double && (u_dut.emit_code[TagBits-1:0] == watch);
+  assign watch_emit = u_dut.emit && !u_dut.emit_double && (u_dut.emit_code[TagBits-1:0] == watch);
+
+  // Stream position of the stubs admitted this cycle, and whether a cut skips the watched stub
+  assign admit_pos = PosWidth'(u_dut.write_q.base + u_dut.write_q.count);
+  assign watch_pending = watch_admitted_q && !watch_emitted_q && !watch_dropped_q
+      && !watch_skipped_q;
+  assign watch_covered = PosWidth'(watch_pos_q - u_dut.read_q.emit) < PosWidth'(u_dut.skip_count);
+  assign watch_skip = u_dut.skip && watch_pending && watch_covered;
 
   // The watched stub is taken in at most once
   always_comb begin
@@ -145,6 +164,9 @@ module packer_stub_formal
       watch_admitted_q <= 1'b0;
       watch_out_q      <= 1'b0;
       watch_dropped_q  <= 1'b0;
+      watch_emitted_q  <= 1'b0;
+      watch_skipped_q  <= 1'b0;
+      watch_pos_q      <= '0;
     end else begin
       if (end_fire) begin
         in_seq_q <= in_seq_q + 1'b1;
@@ -158,6 +180,14 @@ module packer_stub_formal
       end
       if (watch_admit) begin
         watch_admitted_q <= 1'b1;
+        watch_pos_q <= (u_dut.keep_first && (tag_of(u_dut.merge_stub_q[0]) == watch)) ? admit_pos
+            : admit_pos + 1'b1;
+      end
+      if (watch_emit) begin
+        watch_emitted_q <= 1'b1;
+      end
+      if (watch_skip) begin
+        watch_skipped_q <= 1'b1;
       end
       if (watch_out) begin
         watch_out_q <= 1'b1;
@@ -177,7 +207,12 @@ module packer_stub_formal
       // An admitted stub has left, or was dropped as a double error, before its end record
       OutBeforeEnd :
       assert (!out_end_valid || !watch_admitted_q || (out_seq_q != watch_seq_q)
-          || watch_out_q || watch_dropped_q);
+          || watch_out_q || watch_dropped_q || watch_skipped_q);
+      // A cut skips the unsent stubs of the oldest queued crossing and no other
+      SkipInCrossing :
+      assert (!u_dut.skip || !watch_pending || (watch_covered == (out_seq_q == watch_seq_q)));
+      // A skipped stub never leaves
+      SkippedStaysOut : assert (!watch_out || !watch_skipped_q);
     end
   end
 
