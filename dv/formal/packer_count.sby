@@ -11,8 +11,8 @@
 # The slot view is a free input, so crossing starts come in any cycle with any
 # index and any frame can be cut, also ahead of the times that the specified
 # start spacing allows.
-# The count checks take the packer's own skip count for a cut, which
-# packer_drain and packer_conserve check against the crossing boundary.
+# The count checks also hold the write, emit and queued boundary positions, so
+# that the stubs a cut skips are counted from the crossing boundary.
 
 [options]
 mode prove

@@ -131,12 +131,9 @@ module packer_count_formal
   // Admissions and buffer double errors seen inside the packer
   assign drop = u_dut.emit && u_dut.emit_double;
 
-  // A cut drops what is left of the oldest queued crossing. The count checks take the packer's
-  // own skip count, because their proof holds no stream positions, and the drain checks, which
-  // prove the positions, count from the crossing boundary.
+  // A cut drops what is left of the oldest queued crossing
   assign skip = u_dut.skip;
-  assign skip_count = !skip ? '0 : (Checks == 0) ? PosWidth'(u_dut.skip_count)
-      : boundary_at_q[out_seq_q] - emit_pos_q;
+  assign skip_count = skip ? boundary_at_q[out_seq_q] - emit_pos_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,6 +262,10 @@ module packer_count_formal
       assert (u_dut.crossing_q.passed + CountWidth'(u_dut.merge_count_q) == CountWidth'(taken_q));
       OpenSlot : assert (u_dut.crossing_q.slot == in_seq_q[SlotWidth-1:0]);
       DroppedTally : assert (u_dut.crossing_q.dropped == dropped_q);
+      WritePositionCounts :
+      assert (PosWidth'(u_dut.write_q.base + u_dut.write_q.count) == admit_pos_q);
+      EmitPositionCounts : assert (u_dut.read_q.emit == emit_pos_q);
+      QueueBoundariesCounts : assert (queue_boundaries_agree);
       // The trailer count of truncated stubs adds the double errors read from the buffer
       TruncatedCarried :
       assert (!out_end_valid || (out_end.stubs_truncated == add_sat(
