@@ -1295,7 +1295,8 @@ against the same C model where it covers the unit, or against a model of their o
    * - ``automask``
      - Auto-mask rule against the model, back-to-back crossings
    * - ``clusterer_smoke``, ``cluster_layer``, ``cluster_layer_inserted``, ``cluster_storage``,
-       ``cluster_merges``, ``cluster_body_queue``, ``edge_store_errors``, ``edge_store_stream``
+       ``cluster_merges``, ``cluster_table_full_end``, ``cluster_body_queue``, ``edge_store_errors``,
+       ``edge_store_stream``
      - Clusterer and cluster layer (described below)
    * - ``cluster_crossing_end``
      - Back-to-back crossings in the cluster layer: each crossing's hits touch the rows that the one before
@@ -1456,6 +1457,27 @@ and three times within ``TOA_WINDOW`` of the hit cannot all be more than ``TOA_W
        fragments open and merge with the next bus's first column.
    * - ``boundary_runs_random_0`` to ``_7``
      - Random boundary runs as above, with the fill, ToA window, empty bus cycles and start drawn from the seed.
+
+The table-full crossing end unit test (``dv/unit/cluster_table_full_end``) runs the same testbench on
+crossings whose last hit meets a full open-cluster table, checked against the model in the same way, at seed 1.
+Each of them has 128 one-pixel clusters of one time in rows 0 to 254 of one column, of which the last 64
+overflow, and then a hit at row 0 of the next column, 175 time units later, which is the crossing's last hit
+and overflows too. The model must give 65 table-full clusters for each. The second crossing of each pair starts
+in the cycle after the first one's ``last_i``, and its first hit is driven in that cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Crossing
+     - What it checks
+   * - ``table_full_last_hit_bus_1_last_column``, ``next_crossing_across_the_boundary``
+     - The last hit in column 63 of bus 1 with ``last_i`` in its cycle, then the next crossing in columns 0
+       and 1 of bus 2, on the other side of the boundary.
+   * - ``table_full_last_hit_bus_0_last_column``, ``next_crossing_on_the_same_bus``
+     - The same in bus 0, followed by a crossing in columns 0 and 1 of the same bus.
+   * - ``table_full_last_hit_end_a_cycle_later``, ``next_crossing_after_the_end_cycle``
+     - The last hit in column 63 of bus 3 with ``last_i`` one cycle later, then a crossing in bus 4.
 
 The body queue unit testbench (``dv/unit/cluster_body_queue``) runs a queue of 16 SRAM words against a queue
 model for 40,000 cycles of random pushes and pops. Some phases block the output so that the SRAM fills and

@@ -108,6 +108,7 @@ module tb;
   localparam int KindEdgeColumnsSplit = 28;
   localparam int KindTableFlush = 29;
   localparam int KindFragmentLinks = 30;
+  localparam int KindTableFullLastHit = 31;
 
   typedef struct {
     string name;
@@ -120,6 +121,7 @@ module tb;
     int    extra_spacing;
     int    reset_after;
     bit    after_inserted;
+    bit    follow;
   } job_t;
 
   typedef struct {
@@ -210,6 +212,9 @@ module tb;
   `define CLUSTER_DIRECTED_ONLY
 `endif
 `ifdef CLUSTER_MERGE_CASES
+  `define CLUSTER_DIRECTED_ONLY
+`endif
+`ifdef CLUSTER_TABLE_FULL_END_CASES
   `define CLUSTER_DIRECTED_ONLY
 `endif
 
@@ -498,8 +503,10 @@ module tb;
     longint finish;
 
     name = $sformatf("%0d:%s", index, job.name);
-    // A real start may follow an inserted one in the next cycle
+    // A real start may follow an inserted one in the next cycle, and a following crossing starts
+    // in the cycle after the crossing end before it
     if (job.after_inserted) next_start = previous_start + 1;
+    if (job.follow) next_start = cycle;
     while (cycle < next_start || crossings_started - crossings_done >= MaxInFlight) @(posedge clk);
 
     // Space the crossing starts
@@ -508,7 +515,11 @@ module tb;
       fail($sformatf("%s starts %0d cycles after the inserted crossing, expected 1", name,
                      start - previous_start));
     end
-    if (previous_start >= 0 && !job.after_inserted) begin
+    if (job.follow && start != previous_end) begin
+      fail($sformatf("%s starts %0d cycles after the crossing end before it, expected 0", name,
+                     start - previous_end));
+    end
+    if (previous_start >= 0 && !job.after_inserted && !job.follow) begin
       if (start - previous_start < CrossingSpacing) begin
         fail($sformatf(
              "%s starts %0d cycles after the previous crossing", name, start - previous_start));
@@ -536,6 +547,9 @@ module tb;
     end
     if (job.kind == KindLastColumnSplit && clusters != 1) begin
       fail($sformatf("%s: model gives %0d clusters, expected 1", name, clusters));
+    end
+    if (job.kind == KindTableFullLastHit && table_full_count != 65) begin
+      fail($sformatf("%s: model gives %0d table-full clusters, expected 65", name, table_full_count));
     end
     entry = '{
         name,
@@ -693,10 +707,12 @@ module tb;
 
   function automatic job_t make_job(string name, int kind, int param, int toa_window,
                                     int gap_percent, int tail, int lead = 0, int extra_spacing = 0,
-                                    int reset_after = -1, bit after_inserted = 1'b0);
+                                    int reset_after = -1, bit after_inserted = 1'b0,
+                                    bit follow = 1'b0);
     job_t job;
     job.reset_after = reset_after;
     job.after_inserted = after_inserted;
+    job.follow = follow;
     job.name = name;
     job.kind = kind;
     job.param = param;
@@ -772,6 +788,23 @@ module tb;
     jobs.push_back(make_job("absorbed_entries_bubbles", KindAbsorbedFull, 10, 4, 50, 2));
     jobs.push_back(make_job("fragment_links", KindFragmentLinks, 0, 6, 0, 0));
     jobs.push_back(make_job("fragment_links_bubbles", KindFragmentLinks, 0, 6, 40, 2));
+    foreach (jobs[index]) drive(jobs[index]);
+    drain();
+`elsif CLUSTER_TABLE_FULL_END_CASES
+    // Table-full hits that end a crossing, in a last column, with the next crossing's first hit in
+    // the cycle after
+    jobs.push_back(make_job("table_full_last_hit_bus_1_last_column", KindTableFullLastHit, 126, 4, 0,
+                            0));
+    jobs.push_back(make_job("next_crossing_across_the_boundary", KindTableFullLastHit, 128, 4, 0, 0,
+                            0, 0, -1, 1'b0, 1'b1));
+    jobs.push_back(make_job("table_full_last_hit_bus_0_last_column", KindTableFullLastHit, 62, 4, 0,
+                            0));
+    jobs.push_back(make_job("next_crossing_on_the_same_bus", KindTableFullLastHit, 0, 4, 0, 0, 0, 0,
+                            -1, 1'b0, 1'b1));
+    jobs.push_back(make_job("table_full_last_hit_end_a_cycle_later", KindTableFullLastHit, 254, 4, 0,
+                            1));
+    jobs.push_back(make_job("next_crossing_after_the_end_cycle", KindTableFullLastHit, 256, 4, 0, 0, 0,
+                            0, -1, 1'b0, 1'b1));
     foreach (jobs[index]) drive(jobs[index]);
     drain();
 `elsif CLUSTER_MERGE_CASES

@@ -45,7 +45,8 @@ enum {
   KIND_BOUNDARY_RUNS_RANDOM,
   KIND_EDGE_COLUMNS_SPLIT,
   KIND_TABLE_FLUSH,
-  KIND_FRAGMENT_LINKS
+  KIND_FRAGMENT_LINKS,
+  KIND_TABLE_FULL_LAST_HIT
 };
 
 typedef struct {
@@ -849,6 +850,14 @@ int tbc_generate(int slot, int kind, int seed, int param) {
     case KIND_FRAGMENT_LINKS:
       make_fragment_links();
       break;
+    case KIND_TABLE_FULL_LAST_HIT: {
+      /* 128 isolated hits down one column fill the table, and the last 64 overflow. The crossing's
+         last hit, at the top of the next column, is out of time with its neighbours and overflows. */
+      int r;
+      for (r = 0; r < 256; r += 2) grid_put(param, r, 25, 2);
+      grid_put(param + 1, 0, 200, 3);
+      break;
+    }
     default:
       fprintf(stderr, "tbc_generate: unknown kind %d\n", kind);
       return -1;

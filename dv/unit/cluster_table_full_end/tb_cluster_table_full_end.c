@@ -1,0 +1,2 @@
+/* Cluster layer stimulus for the table-full crossing ends */
+#include "../cluster_layer/tb_cluster.c"
