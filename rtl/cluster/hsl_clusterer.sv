@@ -547,15 +547,21 @@ module hsl_clusterer
 
   // Report table-full hits one cycle late from flops. The free count over the open table is too
   // deep to reach the port within its budget, and the layer's count settles long after.
+  logic                 overflow_q;
+  logic [SlotWidth-1:0] overflow_tag_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      overflow_o <= 1'b0;
-      overflow_tag_o <= '0;
+      overflow_q <= 1'b0;
+      overflow_tag_q <= '0;
     end else begin
-      overflow_o <= overflow;
-      overflow_tag_o <= ctrl_q.in_tag;
+      overflow_q <= overflow;
+      overflow_tag_q <= ctrl_q.in_tag;
     end
   end
+
+  assign overflow_o = overflow_q;
+  assign overflow_tag_o = overflow_tag_q;
 
   // Edge columns
   logic edges_seu;
