@@ -43,6 +43,6 @@ module hsl_reset_stage (
   // Reset the untriplicated logic from the majority, so one upset in a stage resets nothing
   assign rst_no = (stage0_q & stage1_q) | (stage1_q & stage2_q) | (stage0_q & stage2_q);
 
-  `HSL_ASSERT(ReleaseFollows, !rst_no |=> rst_no, clk_i, &rst_tmr_ni)
+  `HSL_ASSERT(ReleaseFollows, $past(rst_tmr_ni) == 3'b111 |-> rst_tmr_no == 3'b111, clk_i, &rst_tmr_ni)
 
 endmodule
