@@ -688,8 +688,10 @@ Bringing the last trailer of ``top/edge_columns_latency`` within 700 cycles need
 
 The clusterers are timed and sized after route by ``make pnr``, and Layout by units gives their rows under
 Results. A clusterer of buses 1 to 6, which has both edge columns, is well over the specification's budget of
-80,000 cells and 12,000 flops. The worst path of the one laid out (bus 3) runs from the label stage through
-the table-full count to ``overflow_o`` and misses the slow corner.
+80,000 cells and 12,000 flops. The table-full decision comes from a count over the 66 open-table entries
+late in the label stage, so the clusterer sends it to the layer from a flop (``overflow_o`` and
+``overflow_tag_o``, one cycle after the hit), which keeps the count out of the port's budget on the long die
+of an inner clusterer.
 
 The link arrays and their linked and leave masks hold 12,288 flops of a clusterer with both edge columns, the
 present and pending masks of the edge stores 2,560 and the numbers of the table entries 1,056, and the rows
@@ -705,8 +707,10 @@ The layer counts, per crossing slot, the fragments merged and the clusters that 
 counts the clusters and wide clusters that leave. Each event source is matched to its slot in one stage, the
 flags of a cycle are counted in a tree in the next, and the count is added to the saturating 16-bit total in
 the third. The totals are final two cycles before the report at the end of the settle time, and an assertion
-checks that no count is still in flight for the reported slot. ``table_full_o`` gives the number of
-clusterers that overflowed in the cycle before, counted the same way.
+checks that no count is still in flight for the reported slot. A table-full event reaches the layer one
+cycle after its hit, and the report of its crossing comes at least eight cycles after its total is final,
+because the cluster of that hit must first leave through the emitter and the body stage. ``table_full_o``
+gives the number of clusterers that reported a table-full hit in the cycle before, counted the same way.
 
 Limits
 ------
