@@ -965,6 +965,7 @@
   `include "tb_tests_timing.svh"
   `include "tb_tests_trigger.svh"
   `include "tb_tests_slots.svh"
+  `include "tb_tests_slot_cut.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -1008,6 +1009,7 @@
         if (!found) run_timing_test(name, found);
         if (!found) run_trigger_test(name, found);
         if (!found) run_slot_test(name, found);
+        if (!found) run_slot_cut_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end
