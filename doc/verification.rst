@@ -582,8 +582,20 @@ Throughput and latency
        carry heavy crossings of five kinds in turn: 504 pairs, full bus rate, full edge columns, overflowing edge
        columns, and 1,016 pairs at a ``STUB_LIMIT`` of 1,024, the first two of them 641 cycles apart to put the
        output behind. Every frame must match the model, with one frame per crossing in crossing order and the
-       ``inserted`` flag on the inserted crossings only. It is a known failure.
+       ``inserted`` flag on the inserted crossings only. A frame whose stubs a full buffer or a frame cut
+       truncates is held only to emitting no more stubs than the model and to balancing its counts.
      - D6, crossing slots, watchdog
+   * - ``paired_starts_whole_frames``
+     - At ``WD_PERIOD`` 640 with ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, four real starts 642 cycles apart are
+       each followed 641 cycles later by an inserted start, and the watchdog is turned off after the last
+       insertion. Each real crossing has one-pixel hits on both layers in columns ``64b + 1`` to ``64b + 32``
+       of buses 0 to 3, at rows ``g`` and ``g + 4`` with ``g`` at 0 and 128 in even columns and 64 and 192 in
+       odd ones, all at ToA 100. With ``WINDOW_LENGTH`` 128, ``BEND_WINDOW`` 0, ``ROW_TOLERANCE`` 8 and
+       ``STUB_LIMIT`` 1,024, every bottom passes two stubs, 1,024 in all. Every crossing must give one frame
+       with its own header and trailer, in crossing order and before its slot is taken again, with
+       ``stubs_emitted + stubs_truncated = stubs_passed``, ``stub_truncated`` set exactly when a stub is
+       truncated, and every frame otherwise equal to the model's.
+     - D6, crossing slots, frame cut
 
 Clustering and boundary merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
