@@ -11,7 +11,7 @@ The RTL of the output path (crossing control, stub packer, framer and spy readou
 top level) was read against the specification on the release RTL. No fault was found. The reading found one rule
 missing from the specification, how the watchdog counts while it is disabled, which Watchdog in the interface
 specification gives. ``stop_during_output`` and ``spy_hold_edge`` were added for cases that no test checked.
-The framer, spy readout and crossing control of the current RTL differ from the release, and the raw segment
+The framer, spy readout, crossing control and stub packer of the current RTL differ from the release, and the raw segment
 sender is new. The reading has not been repeated on them.
 
 Tests are named by their folder under ``dv/unit/`` or their case file under ``dv/tests/cases/`` and run in
@@ -362,12 +362,14 @@ Tests are named by their folder under ``dv/unit/`` or their case file under ``dv
    * - D6
      - Nothing stops crossing N + 4 from taking the slot of crossing N before N's trailer is sent.
      - Low
-     - None in the logic. At the 640-cycle spacing the stub buffer truncates and the spy skips, so the output
-       stays within four crossings. Real starts that each follow an inserted start take a slot again sooner
-       (Readout window in the interface specification), and with ``STUB_LIMIT`` at 1,024 frames can then be
-       lost or carry another crossing's counts, a known issue of the README. The framer asserts that the tag
-       of the slot it frames is unchanged until the trailer header.
-     - ``slot_reuse_overload``, ``stub_buffer_full``, ``spy_full_load``, ``late_starts_slot_reuse``
+     - The stub packer cuts a crossing's frame 576 cycles after the start two crossings later, or at the start
+       three crossings later if that comes first. The unsent stubs of a cut crossing count as truncated and
+       its frame ends with its own trailer, at least 64 cycles before the slot is taken again, because no three
+       starts fall within 640 cycles (Readout window in the interface specification). The packer asserts that
+       no end record of a slot is still queued when the slot is taken, and the framer that the tag of the slot
+       it frames is unchanged until the trailer header.
+     - ``slot_reuse_overload``, ``stub_buffer_full``, ``spy_full_load``, ``late_starts_slot_reuse``,
+       ``paired_starts_whole_frames``, ``packer_cut``
    * - D7
      - An upset in the correlation unit's settings copies or the stores' keep bounds changes stubs for up to
        three cycles.

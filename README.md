@@ -47,15 +47,14 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 
 The main branch holds release 1.0 of the block with the triggered readout buffer added after it, one
 crossing bank per slot in the boundary stores, auto-mask decisions of held hits taken with their own
-crossing's settings and a corrected end of edge-column runs. The `VERSION` register reads `0x0100` until the
-next release. `rtl/hsl_default.f` builds it with the spy readout, the time-walk correction, the histograms and
-the triggered readout buffer, and `rtl/hsl_reduced.f` without them. Every figure under Measured results was
-measured on this RTL unless its row says otherwise. One test shows frames that differ from the model's with no error flag:
-`top/late_starts_slot_reuse`, in which real starts each follow a watchdog insertion and `STUB_LIMIT` is raised
-to 1,024, so that a crossing slot is taken again before its frame has left. No test shows a hang. The block
-misses three of the specification's targets, the trailer latency with dense boundary columns or unevenly spread
-clusters, the slow corner of the inner clusterer and of the trigger buffer, and the area budget. Known issues lists them with every check
-that was skipped, waived or missed.
+crossing's settings, a corrected end of edge-column runs, and frames cut before their crossing slot is taken
+again. The `VERSION` register reads `0x0100` until the next release. `rtl/hsl_default.f` builds it with the
+spy readout, the time-walk correction, the histograms and the triggered readout buffer, and
+`rtl/hsl_reduced.f` without them. Every figure under Measured results was measured on this RTL unless its row
+says otherwise. No test shows a frame that differs from the model's without an error flag, and no test shows a
+hang. The block misses two of the specification's targets, the trailer latency with dense boundary columns or
+unevenly spread clusters, and the area budget. Known issues lists them with every check that was skipped,
+waived or missed.
 
 ## Documents
 
@@ -162,15 +161,6 @@ plan under Results.
   inner clusterer has 283,629 cells and 31,309 flops after route against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
   cycle.
-- The inner clusterer `hsl_clusterer:Bus=3` misses the slow corner by 0.322 ns on the path from its label stage
-  through the table-full count to `overflow_o` (`make pnr-unit PNR_UNIT=hsl_clusterer:Bus=3`), on a die of
-  7.97 mm². The best of two attempts still missed, by 0.124 ns with a denser core (0.139 ns with the line-buffer
-  rows read one stage early and a late table-full select), so neither is in the design. A table-full flag
-  registered from the next state of the open-cluster table is the change left to make.
-- `hsl_trigger`, laid out whole with its 16 ring macros on a die of 20.4 mm², misses the slow corner by
-  0.227 ns on the recovery of its triplicated reset at one lane's read state, and the fast corner's hold by
-  0.005 ns at one ring SRAM input (`make pnr-unit PNR_UNIT=hsl_trigger`). Laying out its lanes and its control
-  as units of their own is not done.
 - The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
   wires between them. Before placement `make synth` shows negative hold at SRAM inputs, output ports and short
   register paths (worst -1.009 ns at the slow corner), which the router's repair of each unit removes.
@@ -206,12 +196,17 @@ plan under Results.
   the design releases the slot, so the testbench cannot know the outcome of a start or trigger within 12 cycles
   of a release. The trigger tests keep them apart, and the model fails a test that comes that close.
   `unit/trigger_readout` checks releases closer to a start, but never in the cycle of a trigger or resync.
-- A crossing slot is not held until its frame has left. When real starts each arrive just after the guard
-  interval of an inserted start, two crossings start every 642 cycles at a `WD_PERIOD` of 640, and a slot is
-  taken again 1,284 cycles after it was last taken. With `STUB_LIMIT` at 1,024 and full crossings the output
-  falls further behind than that. In `top/late_starts_slot_reuse` three frames are lost and others carry another
-  crossing's header or counts, with no flag at the pins, while the framer's assertions `SlotHeldToTrailer`,
-  `RecordOverrun` and `PendingFrameOverrun` fire in simulation. The test is a listed known failure.
+- Frames are cut so that none is still on its way out when its crossing slot is taken again. When real starts
+  each follow the guard interval of an inserted start, two crossings start every 642 cycles at a `WD_PERIOD`
+  of 640, and a crossing whose frame has not left 1,218 cycles after its start loses its unsent stubs, which
+  are counted as truncated and flagged. No frame within the latency budget is cut, but with `STUB_LIMIT`
+  raised above 512 such starts lose stubs: in `top/paired_starts_whole_frames` three 1,024-stub crossings keep
+  1,019, 606 and 606 of their stubs.
+- The back-end settings that the correlator, the table and the stub packer read by crossing slot must hold
+  until a crossing's end record has passed the packer, and the slot's next crossing writes them at its start.
+  Under real starts that follow inserted ones that margin is a few tens of cycles, and it rests on the measured
+  time from a window end to the first stored cluster of the next crossing, not on a bound in the RTL or an
+  assertion.
 - After an inserted start, a real start in any cycle after the guard interval opens a crossing that takes the
   cluster-store buffer of the crossing two starts before it. If that crossing is still being correlated, its
   correlation is aborted, counted in `bottoms_unprocessed` and flagged `correlation_aborted`, as the
