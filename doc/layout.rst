@@ -284,7 +284,7 @@ open-table entries stays inside the unit.
      - +0.129 / 0
      - 0, 0
      - yes
-     - 546
+     - 890
    * - ``hsl_clusterer:Bus=3``
      - 287,430
      - 31,312
@@ -297,7 +297,7 @@ open-table entries stays inside the unit.
      - +0.131 / 0
      - 0, 0
      - yes
-     - 608
+     - 1079
    * - ``hsl_clusterer:Bus=7``
      - 164,458
      - 17,753
@@ -310,7 +310,7 @@ open-table entries stays inside the unit.
      - +0.126 / 0
      - 0, 0
      - yes
-     - 380
+     - 562
    * - ``hsl_boundary_merger``
      - 25,676
      - 3,701
