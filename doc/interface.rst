@@ -1733,8 +1733,9 @@ Each cycle in which a voter sees a mismatch increments ``CNT_SEU``. Crossing con
 front layer, the correlation unit, the spy and the stub packer register their mismatch flags before they leave
 the unit, to meet timing after layout, and a cluster store registers its flag once more inside the correlation
 unit. Their mismatches are therefore counted one or two cycles late, and mismatches of different units that
-lie up to two cycles apart can fall into one counted cycle. The reset synchronizer is triplicated too, so one
-upset in it resets nothing. Data pipelines are not triplicated. Every SRAM word is SECDED protected and every
+lie up to two cycles apart can fall into one counted cycle. The reset synchronizer is triplicated too, and so
+is the stage from which the triggered readout buffer releases its resets, so one upset in either resets
+nothing. Data pipelines are not triplicated. Every SRAM word is SECDED protected and every
 corrected or detected error is counted.
 
 The SRAM words below are laid out so that a testbench can plant errors in them. Instance paths are below

@@ -275,6 +275,13 @@ the lane pointer once that lane's queue is ready. A resync clears every matching
 crossing. The assertions check that the slot being written is never held, that at most two crossings are held
 and that reads stay within the taken segment.
 
+The unit releases its resets one edge after the rest of the block, from a stage of its own
+(``hsl_reset_stage``). Each of the three reset copies sets one flop, asserted with its copy and released at
+the next edge, and the untriplicated logic takes the majority of the three. The reset ports arrive late in
+the cycle, and from a port the reset tree could not reach every flop of the 20.4 mm² die in time for
+recovery. Nothing reaches the unit in the first cycle after reset, because the block runs only after an I2C
+write.
+
 Triplicated state
 -----------------
 
