@@ -1851,18 +1851,15 @@ unit.
      - Result
      - Make target
    * - Unit and top-level tests on the default and reduced builds, in ``make ci``
-     - 211 tests: 206 passed, and the 5 listed known failures (``late_starts_slot_reuse`` and four latency
-       tests) failed for their listed failure lines alone. The known-failure check passed:
-       ``edge_columns_latency_watchdog``, stopped by the cycle watchdog, failed although its latency row is
-       listed. ``three_row_edges_latency``, ``edge_columns_idle_close_latency`` and ``uneven_regions_latency``,
-       also listed known failures, are not part of that run, and their rows under Latency come from
-       ``make test`` runs of each test alone
+     - 219 tests: 212 passed, and the 7 listed known failures, all latency tests, failed for their listed
+       failure lines alone. The known-failure check passed: ``edge_columns_latency_watchdog``, stopped by the
+       cycle watchdog, failed although its latency row is listed
      - ``make test``
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
    * - Mutants
-     - 78 rows: 73 killed and 5 survivors (M13, M50, M61, M78 and M81), none waived. The step checks that
+     - 87 rows: 82 killed and 5 survivors (M13, M50, M61, M78 and M81), none waived. The step checks that
        each survivor has a proof on record in ``dv/mutants/proved.txt``. The proofs are run outside CI by
        ``dv/mutants/eqy/prove.sh``, and on the current RTL those of M13, M50 and M61 passed, that of M78 had not ended after an hour and is
        undecided, and that of M81 was not run

@@ -134,8 +134,8 @@ plan under Results.
 | 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Not met by two units: after route 25 of the 27 layout units meet both corners, at worst +0.059 ns setup and +0.051 ns hold, both at the slow corner, with no DRC or antenna violation. The inner clusterer `hsl_clusterer:Bus=3` misses the slow corner by 0.322 ns at `overflow_o`, and `hsl_trigger` misses the slow corner by 0.227 ns (recovery of its triplicated reset) and fast-corner hold by 0.005 ns (see Known issues). The whole design is timed only before placement, with ideal clocks: worst setup slack +0.718 ns at the slow corner and +4.720 ns at the fast corner | `make pnr`, `make pnr-unit`, `make synth` |
-| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 283,629 cells and 31,309 flops after route. Synthesis of the whole design gives 5,073,064 cells, 792,629 flops and 263 SRAM macros before placement, against 2.5 million cells, of which the 16 clusterers hold 3,326,186 cells and 464,510 flops. The triggered readout buffer has 96,376 cells, 15,107 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
+| Both corners close at 96 MHz | Met by every layout unit: after route all 27 layout units meet both corners, at worst +0.059 ns setup (`hsl_spy`) and +0.051 ns hold (`hsl_table_lane`), both at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +0.718 ns at the slow corner and +4.725 ns at the fast corner (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
+| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 287,430 cells and 31,312 flops after route. Synthesis of the whole design gives 5,074,926 cells, 792,725 flops and 263 SRAM macros before placement, against 2.5 million cells, of which the 16 clusterers hold 3,327,636 cells and 464,558 flops. The triggered readout buffer has 97,501 cells, 15,110 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
 | Triplication survives synthesis | Met in the routed netlists of both front layers, the boundary merger, the crossing and top controls and three correlator lanes, which replace their RTL in nine instances: 34,362 of 34,362 copy bits with a flop of their own. The whole synthesized netlist of the current RTL was not checked | `make gate-tmr` with `GATE_UNITS` |
 | Netlist upset run, no output difference | Met with the same nine routed instances in place of their RTL: 200 upsets in their triplicated flops, every output word equal to the recording. The whole synthesized netlist was not run on the current RTL | `make gate-seu` with `GATE_UNITS` |
 | Netlist from unknown state, every control output known after reset | Met with the same nine routed instances, started from X with the rest of the design. The whole synthesized netlist was not run on the current RTL | `make gate-reset` with `GATE_UNITS` |
@@ -157,8 +157,9 @@ plan under Results.
 - `top/three_row_edges_latency` (three-row fragments in both edge columns of every boundary, every bus ending
   in the window's last cycle) and `top/edge_columns_idle_close_latency` (two full-edge crossings 640 cycles apart
   with `IDLE_CLOSE` 8) also take 749 cycles with 512 stubs and are listed known failures.
-- The design misses the specification's area budget. Synthesis of the whole design gives 5,073,064 cells before placement against 2.5 million, and one
-  inner clusterer has 283,629 cells and 31,309 flops after route against 80,000 and 12,000, because the
+- The design misses the specification's area budget. Synthesis of the whole design gives 5,074,926 cells
+  before placement against 2.5 million, and one inner clusterer has 287,430 cells and 31,312 flops after route
+  against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
   cycle.
 - The whole design is laid out only unit by unit: no top-level floorplan places the routed units and times the
