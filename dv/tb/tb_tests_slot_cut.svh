@@ -16,6 +16,11 @@
   localparam int TrailerFlags = 30;
   localparam int FlagStubTruncated = 13;
 
+  // The watchdog stop runs in a forked process, so the cycles it reads and writes stay at module
+  // scope rather than in the task's automatic frame, which Verilator does not keep for it
+  longint cut_stop_cycle;
+  longint cut_control_cycle;
+
   // Rows g and g + 4 for g of 0 and 128, moved down by 64 in odd columns so that no cluster
   // touches the next column, on both layers: every bottom meets the two tops of its own pair
   function automatic int cut_pairs_crossing();
@@ -47,7 +52,6 @@
     int     first;
     int     write_cycles;
     longint write_begin;
-    longint control_cycle;
     longint last_insertion;
     int     cut_frames;
     int     addrs[$];
@@ -77,7 +81,7 @@
     join_none
     first = hm_counter();
     if (first != 0) fail($sformatf("first crossing number %0d, expected 0", first));
-    control_cycle = -1;
+    cut_control_cycle = -1;
 
     // Run real and inserted starts in pairs
     for (int pair = 0; pair < CutRealStarts; pair++) begin
@@ -97,12 +101,13 @@
 
       // End the insertions with a write that lands between the last insertion and the next one
       if (pair == 0) begin
+        cut_stop_cycle = starts[0] + (CutRealStarts - 1) * CutPair + CutPeriod + 1 + CutWriteMargin -
+            write_cycles;
         fork
           begin
-            wait (cycle >= starts[0] + (CutRealStarts - 1) * CutPair + CutPeriod + 1 + CutWriteMargin -
-                  write_cycles);
+            wait (cycle >= cut_stop_cycle);
             i2c.reg_write(RegControl, 1);
-            control_cycle = cycle;
+            cut_control_cycle = cycle;
           end
         join_none
       end
@@ -119,12 +124,12 @@
     end
 
     // Drain and check that the watchdog stop landed in time
-    wait (control_cycle >= 0);
+    wait (cut_control_cycle >= 0);
     last_insertion = starts[starts.size()-1];
-    $display("tb: watchdog turned off %0d cycles after the last insertion", control_cycle - last_insertion);
-    if (control_cycle - last_insertion >= CutPeriod) begin
+    $display("tb: watchdog turned off %0d cycles after the last insertion", cut_control_cycle - last_insertion);
+    if (cut_control_cycle - last_insertion >= CutPeriod) begin
       fail($sformatf("watchdog turned off %0d cycles after the last insertion, not within %0d",
-                     control_cycle - last_insertion, CutPeriod));
+                     cut_control_cycle - last_insertion, CutPeriod));
     end
     sb.drain(40000);
     @(negedge clk);
