@@ -1650,13 +1650,13 @@ The other 24 unit benches are left out to save their builds.
      - Test time
    * - ``scrub_repair_dropped``
      - ``hsl_table_ctrl.RepairDropped``
-     - 317 s
+     - 199 s
    * - ``time_corr_burst``
      - ``hsl_time_corr.QueueFull``
-     - 225 s
+     - 131 s
    * - ``store_double_uncounted``
      - ``hsl_correlation_reads.NeighbourReadDouble``
-     - 140 s
+     - 64 s
 
 The list also holds ``trigger_inserted_start``, the only test that hits ``hsl_crossing_ctrl.TriggerWithStart``,
 and the unit tests of the trigger buffer and the raw segment sender. ``make coverage-ci`` runs these 40 tests
@@ -1670,14 +1670,14 @@ properties hit.
      - Lines
      - Branches
    * - ``rtl/back/``
-     - 100.0% (284 of 284)
-     - 99.4% (477 of 480)
+     - 99.7% (286 of 287)
+     - 99.2% (482 of 486)
    * - ``rtl/cluster/``
-     - 100.0% (337 of 337)
-     - 99.6% (512 of 514)
+     - 100.0% (338 of 338)
+     - 99.6% (514 of 516)
    * - ``rtl/common/``
-     - 100.0% (23 of 23)
-     - 100.0% (38 of 38)
+     - 100.0% (26 of 26)
+     - 100.0% (44 of 44)
    * - ``rtl/ctrl/``
      - 84.2% (133 of 158)
      - 88.4% (99 of 112)
@@ -1688,16 +1688,15 @@ properties hit.
      - 100.0% (40 of 40)
      - 100.0% (68 of 68)
    * - Total, with ``rtl/hsl_top_ctrl.sv``
-     - 97.2% (934 of 961)
-     - 98.5% (1,342 of 1,362)
+     - 97.1% (940 of 968)
+     - 98.5% (1,355 of 1,376)
 
-Of the 47 points that the selection misses, 36 lie in ``hsl_regbank``, in the writes and reads of the
+Of the 49 points that the selection misses, 36 lie in ``hsl_regbank``, in the writes and reads of the
 auto-mask, histogram and spy registers, whose top-level tests are not in the selection.
 
-In ``make ci`` on eight cores, beside the other steps, the top-level bench took about 3,520 s to verilate, at
-a peak resident size of 10.8 GiB, and 4,808 s to build with its compile. The unit benches were built after
-it, two at a time, the longest (``cluster_layer``) in 612 s. The top-level tests took the times in the table
-above and ``trigger_inserted_start`` 216 s, and the unit tests took 124 s of simulation in all. The top-level
+In ``make ci`` on eight cores, beside the other steps, the top-level bench took 2,941 s to verilate and
+compile. The unit benches were built after it, two at a time, the longest (``cluster_layer``) in 302 s. The
+top-level tests took the times in the table above and ``trigger_inserted_start`` 123 s. The top-level
 build is therefore most of the step, whose time CI run time gives.
 
 Full run
@@ -1752,25 +1751,25 @@ The steps of ``make ci`` on the current RTL, on eight cores with ``JOBS=8``, too
      - Time
    * - ``coverage-ci``
      - Passed
-     - 5,146 s
+     - 3,151 s
    * - ``formal``
      - Passed
-     - 1,851 s, all in ``secded_64``
+     - 822 s, as long as its longest proof (``swap_table``)
    * - ``test``
      - Passed
-     - 2,108 s
+     - 1,078 s
    * - ``lint``
      - Passed
-     - 730 s
+     - 505 s
    * - ``elab``
      - Passed
-     - 13 s
+     - 7 s
    * - ``mutants``
      - Passed
-     - 511 s, after the tests
+     - 371 s, after the tests
 
-The longest tests were ``automask_clear_sweep`` (681 s), ``seu_every_register`` (611 s) and ``hist_bins``
-(554 s). The Formal proofs guide in ``dv/formal/`` gives the time of each proof.
+The longest tests were ``automask_clear_sweep`` (512 s), ``seu_every_register`` (399 s) and ``hist_bins``
+(361 s). The Formal proofs guide in ``dv/formal/`` gives the time of each proof.
 
 Gate-level runs
 ---------------
