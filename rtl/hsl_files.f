@@ -7,6 +7,7 @@ rtl/common/hsl_ram_sp_macro.sv
 rtl/common/hsl_ram_sp_tile.sv
 rtl/common/hsl_reset_stage.sv
 rtl/common/hsl_reset_sync.sv
+rtl/common/hsl_slot_deadline.sv
 rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_sync.sv

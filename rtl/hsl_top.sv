@@ -371,6 +371,7 @@ module hsl_top
       .cluster_done_i     (cluster_done),
       .cluster_done_slot_i(cluster_done_slot),
       .cfg_back_i         (cfg_back),
+      .slot_i             (front_slot),
       .cand_valid_o       (cand_valid),
       .cand_o             (cand),
       .cand_ready_i       (cand_ready),

@@ -21,7 +21,7 @@ depth 12
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -I common hsl_pkg.sv hsl_tmr_reg.sv hsl_secded_enc.sv hsl_secded_dec.sv hsl_fifo.sv hsl_ram_sp.sv hsl_packer.sv packer_count_formal.sv --unroll-limit=200000 --top packer_count_formal -G BufferStubs=8 -G MaxStubs=15 -G Checks=3
+read_slang -DSYNTHESIS -I common hsl_pkg.sv hsl_tmr_reg.sv hsl_slot_deadline.sv hsl_secded_enc.sv hsl_secded_dec.sv hsl_fifo.sv hsl_ram_sp.sv hsl_packer.sv packer_count_formal.sv --unroll-limit=200000 --top packer_count_formal -G BufferStubs=8 -G MaxStubs=15 -G Checks=3
 prep -top packer_count_formal
 cutpoint w:*u_dec.single_o w:*u_dec.double_o
 opt_clean
@@ -30,6 +30,7 @@ opt_clean
 common/hsl_assert.svh rtl/common/hsl_assert.svh
 rtl/pkg/hsl_pkg.sv
 rtl/common/hsl_tmr_reg.sv
+rtl/common/hsl_slot_deadline.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_fifo.sv

@@ -20,7 +20,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I common hsl_pkg.sv hsl_tmr_reg.sv hsl_secded_enc.sv hsl_secded_dec.sv hsl_fifo.sv hsl_ram_sp.sv hsl_packer.sv packer_count_formal.sv --unroll-limit=200000 --top packer_count_formal -G BufferStubs=8 -G MaxStubs=15 -G Checks=2
+read_slang -DSYNTHESIS -I common hsl_pkg.sv hsl_tmr_reg.sv hsl_slot_deadline.sv hsl_secded_enc.sv hsl_secded_dec.sv hsl_fifo.sv hsl_ram_sp.sv hsl_packer.sv packer_count_formal.sv --unroll-limit=200000 --top packer_count_formal -G BufferStubs=8 -G MaxStubs=15 -G Checks=2
 prep -top packer_count_formal
 cutpoint w:*u_dec.single_o w:*u_dec.double_o
 opt_clean
@@ -29,6 +29,7 @@ opt_clean
 common/hsl_assert.svh rtl/common/hsl_assert.svh
 rtl/pkg/hsl_pkg.sv
 rtl/common/hsl_tmr_reg.sv
+rtl/common/hsl_slot_deadline.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_fifo.sv

@@ -8,6 +8,7 @@ module hsl_correlation_ctrl
     input  logic         [           2:0]                                        rst_tmr_ni,
     input  logic                                                                 rst_ni,
     input  cfg_back_t    [  NumSlots-1:0]                                        cfg_back_i,
+    input  front_slot_t                                                          slot_i,
     input  store_marks_t [ NumLayers-1:0][        NumRegions-1:0][          1:0] marks_i,
     input  logic         [ NumLayers-1:0][CrossingCountWidth-1:0]                done_count_i,
     input  logic         [ NumLayers-1:0]                                        claim_i,
@@ -242,6 +243,26 @@ module hsl_correlation_ctrl
       .seu_o            (reads_mismatch)
   );
 
+  // Stop a crossing that is still being compared at its correlation deadline, like a claim of its
+  // buffer, so that its slot is free before the crossing four starts later takes it
+  logic [NumSlots-1:0] expired;
+  logic                deadline_mismatch;
+  logic                deadline_hit;
+
+  hsl_slot_deadline #(
+      .Cycles(CorrelationCutCycles)
+  ) u_deadline (
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .rst_ni    (rst_ni),
+      .slot_i    (slot_i),
+      .expired_o (expired),
+      .seu_o     (deadline_mismatch)
+  );
+
+  assign deadline_hit = expired[seq_q.slot] && !seq_q.aborted[buffer]
+      && ((seq_q.state == SeqLaunch) || (seq_q.state == SeqRun));
+
   // Conflicts between store writes and held buffers. A claim names the crossing that last held
   // the buffer, and it is matched against the sequencer one cycle later, so that a claim in the
   // cycle of an end record handshake applies to the crossing it hit.
@@ -289,7 +310,7 @@ module hsl_correlation_ctrl
     end
   end
 
-  assign reads_closed = claim_hit || seq_q.read_hold;
+  assign reads_closed = claim_hit || deadline_hit || seq_q.read_hold;
 
   always_comb begin
     conflict_current = 1'b0;
@@ -339,7 +360,7 @@ module hsl_correlation_ctrl
         if (conflict_current) begin
           seq_d.aborted[buffer] = 1'b1;
         end else if (both_done) begin
-          if (seq_q.aborted[buffer]) begin
+          if (seq_q.aborted[buffer] || expired[seq_q.slot]) begin
             seq_d.state   = SeqDrain;
             seq_d.timer   = 4'(DrainCycles - 1);
             seq_d.skipped = 1'b1;
@@ -351,14 +372,14 @@ module hsl_correlation_ctrl
       end
       // The lanes take start in this cycle, so their done flags belong to the crossing from the next
       SeqLaunch: begin
-        if (conflict_current) begin
+        if (conflict_current || deadline_hit) begin
           seq_d.aborted[buffer] = 1'b1;
           abort_lanes = 1'b1;
         end
         seq_d.state = SeqRun;
       end
       SeqRun: begin
-        if (conflict_current) begin
+        if (conflict_current || deadline_hit) begin
           seq_d.aborted[buffer] = 1'b1;
           abort_lanes = 1'b1;
         end
@@ -392,7 +413,7 @@ module hsl_correlation_ctrl
     // Start, abort and hold leave from this register
     seq_d.start_lanes = start_lanes;
     seq_d.abort_lanes = abort_lanes;
-    seq_d.read_hold   = claim_hit || (seq_q.read_hold && !start_lanes);
+    seq_d.read_hold   = claim_hit || deadline_hit || (seq_q.read_hold && !start_lanes);
   end
 
   hsl_tmr_reg #(
@@ -548,6 +569,7 @@ module hsl_correlation_ctrl
   logic seu_q;
 
   assign seu_d = seq_mismatch || conflict_mismatch || final_mismatch || marks_mismatch ||
+      deadline_mismatch ||
       reads_mismatch || (|store_mismatch_i) ||
       (|lane_mismatch_i) || (|cfg_mismatch);
 
@@ -622,5 +644,8 @@ module hsl_correlation_ctrl
   end
   `HSL_COVER(AbortRunning, abort_lanes, clk_i, rst_ni)
   `HSL_COVER(AbortWaiting, conflict_next, clk_i, rst_ni)
+  `HSL_COVER(DeadlineRunning, deadline_hit, clk_i, rst_ni)
+  `HSL_COVER(DeadlineWaiting, (seq_q.state == SeqIdle) && both_done && expired[seq_q.slot]
+             && !seq_q.aborted[buffer], clk_i, rst_ni)
 
 endmodule

@@ -43,7 +43,7 @@ module hsl_packer
   localparam int unsigned SpaceWidth = $clog2(BufferStubs + 1);
   localparam int unsigned WordQueueDepth = 2;
   localparam int unsigned EndQueueDepth = NumSlots;
-  localparam int unsigned CutTimerWidth = $clog2(FrameCutCycles + 1);
+  localparam int unsigned FlushCountWidth = $clog2(2 * NumRegions + 1);
 
   // Write side: staging slots in front of the RAM
   typedef struct packed {
@@ -74,12 +74,6 @@ module hsl_packer
     logic                  dropped_double;
   } crossing_state_t;
 
-  // Crossings whose frame is cut, and the cycles since the latest start
-  typedef struct packed {
-    logic [NumSlots-1:0]      cut;
-    logic [CutTimerWidth-1:0] since_start;
-  } cut_state_t;
-
   typedef struct packed {
     logic [RamWidth-1:0]       word;
     logic [LaneIndexWidth-1:0] last;
@@ -96,9 +90,7 @@ module hsl_packer
   read_state_t                                                        read_d;
   crossing_state_t                                                    crossing_q;
   crossing_state_t                                                    crossing_d;
-  cut_state_t                                                         cut_q;
-  cut_state_t                                                         cut_d;
-  logic            [                         5:0]                     mismatch;
+  logic            [                         6:0]                     mismatch;
 
   // Merge
   logic            [               LaneWidth-1:0]                     next_lane_q;
@@ -168,7 +160,11 @@ module hsl_packer
   end_entry_t                                                         end_head;
   logic                                                               out_end_fire;
 
-  // Frame cut
+  // Deadlines, frame cut and flush
+  logic            [                NumSlots-1:0]                     cut;
+  logic            [                NumSlots-1:0]                     late;
+  logic                                                               flush_enable;
+  logic            [         FlushCountWidth-1:0]                     flush_count;
   logic                                                               boundary_written;
   logic                                                               skip;
   logic            [                PtrWidth-1:0]                     skip_count;
@@ -219,36 +215,32 @@ module hsl_packer
       .mismatch_o(mismatch[2])
   );
 
-  hsl_tmr_reg #(
-      .Width($bits(cut_state_t)),
-      .ResetValue({NumSlots'(0), CutTimerWidth'(FrameCutCycles)})
-  ) u_cut_reg (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_tmr_ni),
-      .en_i      (1'b1),
-      .d_i       (cut_d),
-      .q_o       (cut_q),
-      .mismatch_o(mismatch[5])
-  );
-
   assign seu_o = |mismatch;
 
-  // Cut the frame of the crossing two starts back once the timer runs out, and that of the
-  // crossing three starts back at the next start. Either leaves at least 64 cycles before the
-  // crossing four starts later takes its slot, as no three starts fall within 640 cycles.
-  always_comb begin
-    cut_d = cut_q;
-    if (slot_i.first) begin
-      cut_d.cut[slot_i.index-SlotWidth'(3)] = 1'b1;
-      cut_d.cut[slot_i.index] = 1'b0;
-      cut_d.since_start = '0;
-    end else if (cut_q.since_start != CutTimerWidth'(FrameCutCycles)) begin
-      cut_d.since_start = cut_q.since_start + 1'b1;
-      if (cut_q.since_start == CutTimerWidth'(FrameCutCycles - 1)) begin
-        cut_d.cut[slot_i.index-SlotWidth'(2)] = 1'b1;
-      end
-    end
-  end
+  // Slot deadlines. From its correlation deadline on, a crossing's stubs are all taken and
+  // truncated, so that its correlation drains at once. At its frame deadline its unsent stubs are
+  // skipped. The crossing four starts later takes the slot at least 64 cycles after that.
+  hsl_slot_deadline #(
+      .Cycles(CorrelationCutCycles)
+  ) u_late (
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .rst_ni    (rst_ni),
+      .slot_i    (slot_i),
+      .expired_o (late),
+      .seu_o     (mismatch[5])
+  );
+
+  hsl_slot_deadline #(
+      .Cycles(FrameCutCycles)
+  ) u_cut (
+      .clk_i     (clk_i),
+      .rst_tmr_ni(rst_tmr_ni),
+      .rst_ni    (rst_ni),
+      .slot_i    (slot_i),
+      .expired_o (cut),
+      .seu_o     (mismatch[6])
+  );
 
   // Take lanes round-robin, two stubs at most, only with staging room for two. A full word
   // written this cycle always leaves that room, otherwise the staged and merged stubs must
@@ -265,7 +257,8 @@ module hsl_packer
     endcase
   end
 
-  assign take_enable = !end_valid_i && (full_word_write || stage_room);
+  assign flush_enable = !end_valid_i && late[crossing_q.slot];
+  assign take_enable = !end_valid_i && !late[crossing_q.slot] && (full_word_write || stage_room);
 
   always_comb begin
     logic [LaneWidth-1:0] lane;
@@ -293,7 +286,14 @@ module hsl_packer
     stub_ready_o = '0;
     take_count = '0;
     take_stub = '0;
-    if (take_enable && first_found) begin
+    flush_count = '0;
+    if (flush_enable) begin
+      for (int lane = 0; lane < NumRegions; lane++) begin
+        stub_ready_o[lane] = |stub_valid_i[lane];
+        flush_count = flush_count + FlushCountWidth'(stub_valid_i[lane][0])
+            + FlushCountWidth'(stub_valid_i[lane][1]);
+      end
+    end else if (take_enable && first_found) begin
       stub_ready_o[first_lane] = 1'b1;
       if (first_pair) begin
         take_count = 2'd2;
@@ -464,14 +464,10 @@ module hsl_packer
     endcase
   end
 
-  // Only starts matter in the slot view
-  logic unused_slot;
-  assign unused_slot = ^{slot_i.open, slot_i.last};
-
   // Skip the unsent stubs of a cut crossing in one step, once no read is in flight and its last
   // stub is in the RAM. The words passed return their space.
   assign boundary_written = (write_q.committed - end_head.boundary) <= PtrWidth'(BufferStubs);
-  assign skip = !end_empty && cut_q.cut[end_head.stats.slot] && (read_q.emit != end_head.boundary)
+  assign skip = !end_empty && cut[end_head.stats.slot] && (read_q.emit != end_head.boundary)
       && !read_q.in_flight && boundary_written;
   assign skip_count = end_head.boundary - read_q.emit;
   assign skip_space = SpaceWidth'({end_head.boundary[PtrWidth-1:LaneIndexWidth]
@@ -572,10 +568,12 @@ module hsl_packer
       crossing_d.kept_next = LimitWidth'(1);
       crossing_d.truncated = '0;
     end else begin
-      crossing_d.passed = add_sat(crossing_q.passed, CountWidth'(merge_count_q));
+      crossing_d.passed = add_sat(crossing_q.passed,
+                                  CountWidth'(merge_count_q) + CountWidth'(flush_count));
       crossing_d.kept = crossing_q.kept + LimitWidth'(keep_count);
       crossing_d.kept_next = crossing_q.kept_next + LimitWidth'(keep_count);
-      crossing_d.truncated = add_sat(crossing_q.truncated, CountWidth'(truncate_count));
+      crossing_d.truncated = add_sat(crossing_q.truncated,
+                                     CountWidth'(truncate_count) + CountWidth'(flush_count));
     end
     if (out_end_fire) begin
       crossing_d.dropped = '0;
@@ -591,6 +589,7 @@ module hsl_packer
   `HSL_ASSERT_INIT(BufferPowerOfTwo,
                    BufferStubs >= 2 * StubsPerWord && (BufferStubs & (BufferStubs - 1)) == 0)
   `HSL_ASSERT_NEVER(EndWithStubs, end_fire && (merge_count_q != '0), clk_i, rst_ni)
+  `HSL_ASSERT_NEVER(FlushAndTake, (flush_count != '0) && (take_count != '0), clk_i, rst_ni)
   `HSL_ASSERT(EndSlotInOrder, end_fire |-> end_i.slot == crossing_q.slot, clk_i, rst_ni)
   `HSL_ASSERT_NEVER(StageOverflow, write_d.count > StageCountWidth'(StageSlots), clk_i, rst_ni)
   `HSL_ASSERT_NEVER(WordQueueOverflow, word_push && word_full, clk_i, rst_ni)
@@ -619,5 +618,6 @@ module hsl_packer
   `HSL_COVER(TruncatedByLimit, (merge_count_q != '0) && !keep_first && read_q.space != '0, clk_i,
              rst_ni)
   `HSL_COVER(TruncatedBySpace, (merge_count_q != '0) && read_q.space == '0, clk_i, rst_ni)
+  `HSL_COVER(TruncatedLate, flush_count != '0, clk_i, rst_ni)
 
 endmodule

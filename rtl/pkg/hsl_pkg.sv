@@ -48,8 +48,9 @@ package hsl_pkg;
   localparam int unsigned OpenClusterEntries = 64;
   localparam int unsigned StoreEntriesPerRegion = 256;
   localparam int unsigned StubBufferStubs = 1024;
-  // A frame still in the stub buffer is cut this many cycles after the start two crossings
-  // later, or at the start three crossings later if that comes first
+  // Deadlines of a crossing, in cycles after the start two crossings later: its correlation is
+  // stopped and its later stubs truncated at the first, its unsent stubs are skipped at the second
+  localparam int unsigned CorrelationCutCycles = 552;
   localparam int unsigned FrameCutCycles = 576;
   localparam int unsigned CorrelatorWindow = 32;
 

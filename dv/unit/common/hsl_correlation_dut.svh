@@ -9,6 +9,7 @@
   logic         [ NumLayers-1:0]                 cluster_done;
   logic         [ NumLayers-1:0][ SlotWidth-1:0] cluster_done_slot;
   cfg_back_t    [  NumSlots-1:0]                 cfg_back;
+  front_slot_t                                   corr_slot = '0;
 
   logic         [NumRegions-1:0][           1:0] cand_valid;
   candidate_t   [NumRegions-1:0][           1:0] cand;
@@ -33,6 +34,7 @@
       .cluster_done_i     (cluster_done),
       .cluster_done_slot_i(cluster_done_slot),
       .cfg_back_i         (cfg_back),
+      .slot_i             (corr_slot),
       .cand_valid_o       (cand_valid),
       .cand_o             (cand),
       .cand_ready_i       (cand_ready),

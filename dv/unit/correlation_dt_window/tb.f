@@ -3,6 +3,7 @@
 rtl/pkg/hsl_pkg.sv
 rtl/back/hsl_correlator_pkg.sv
 rtl/common/hsl_tmr_reg.sv
+rtl/common/hsl_slot_deadline.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_fifo.sv

@@ -2,6 +2,7 @@
 +incdir+rtl/common
 rtl/pkg/hsl_pkg.sv
 rtl/common/hsl_tmr_reg.sv
+rtl/common/hsl_slot_deadline.sv
 rtl/common/hsl_secded_enc.sv
 rtl/common/hsl_secded_dec.sv
 rtl/common/hsl_fifo.sv
