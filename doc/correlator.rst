@@ -100,6 +100,14 @@ A crossing whose end record reports ``bottoms_unprocessed`` above zero has lost 
 downstream ``correlation_aborted`` flag should follow from that count. The write takes the SRAM port from a
 read in the cycle of the claim, and no read reaches the buffer after that cycle (see Abort under Lane reads).
 
+A crossing is stopped in the same way at its correlation deadline (Readout window in the specification), so that
+it has finished with its slot's settings and tags before the crossing four starts later takes the slot. The
+control keeps the deadlines of the four slots from the crossing starts in the slot view
+(``hsl_slot_deadline``). When the crossing being correlated expires, it is stopped as if a claim had named it,
+and a crossing that has expired by the time both layers have finished it is never started. The stub packer
+truncates every stub that an expired crossing passes, so the candidates left in the lanes drain at the table's
+lookup rate and the end record follows a few tens of cycles later.
+
 Correlator lanes
 ----------------
 
@@ -243,6 +251,10 @@ dropped. A read that a write displaces returns nothing and counts no error. The 
 ``C + 4``, while the next ``start`` follows cycle ``C + 12`` at the earliest, after the drain, the end record and
 the setup cycles. ``read_hold`` is cleared when the control starts the next crossing.
 
+At a correlation deadline in cycle ``E`` the control sends no top read from ``E`` on, and ``read_hold`` and
+``abort`` both reach the lanes in ``E + 1``. No store write waits for the buffer, so the reads in flight only
+return to lanes that drop them.
+
 The crossing being correlated is the one after the last end record that was taken, from that handshake to its
 own. A claim in the cycle in which the control decides ``start`` does not stop the start: the lanes start in
 ``C + 1`` with ``read_hold`` already set, so none of their reads reaches the store, and ``abort`` follows in
@@ -384,9 +396,9 @@ The lanes take their settings from the sequencer's slot, which changes only when
 is then held through three setup cycles. The lanes start no earlier than the cycle in which both layers have
 finished the crossing, which is at least the flush and the merge after the crossing start. A slot's set is
 rewritten only when the crossing four starts later takes the slot, at least 1,284 cycles on (2,560 at the
-640-cycle spacing). The block does not hold a slot for a crossing whose frame has not left (Readout window in
-the specification), so only a crossing that is still being compared that late can meet another crossing's
-settings.
+640-cycle spacing), and at least 640 cycles after the start two crossings later. By then the crossing has passed
+its correlation deadline, 555 cycles after that start, and its lanes and lookups have drained, so no crossing
+meets another crossing's settings.
 
 Assertions check both ends of this argument in every simulation. ``SettingsSettled`` in each store requires
 that the set of the slot being written has not changed in the three cycles before a cluster is registered, and

@@ -362,12 +362,14 @@ Tests are named by their folder under ``dv/unit/`` or their case file under ``dv
    * - D6
      - Nothing stops crossing N + 4 from taking the slot of crossing N before N's trailer is sent.
      - Low
-     - The stub packer cuts a crossing's frame 576 cycles after the start two crossings later, or at the start
-       three crossings later if that comes first. The unsent stubs of a cut crossing count as truncated and
-       its frame ends with its own trailer, at least 64 cycles before the slot is taken again, because no three
-       starts fall within 640 cycles (Readout window in the interface specification). The packer asserts that
-       no end record of a slot is still queued when the slot is taken, and the framer that the tag of the slot
-       it frames is unchanged until the trailer header.
+     - Every crossing has two deadlines, counted from the start two crossings later, which is at least 640
+       cycles before the slot is taken again because no three starts fall within 640 cycles (Readout window
+       in the interface specification). At the correlation deadline a crossing still being correlated is
+       stopped as at an abort, and the packer truncates every stub it passes from then on. At the frame
+       deadline its unsent stubs count as truncated and its frame ends with its own trailer. The packer
+       asserts that no end record of a slot is still queued when the slot is taken, the correlation control
+       that a slot's settings hold while its crossing is compared, and the framer that the tag of the slot it
+       frames is unchanged until the trailer header.
      - ``slot_reuse_overload``, ``stub_buffer_full``, ``spy_full_load``, ``late_starts_slot_reuse``,
        ``paired_starts_whole_frames``, ``packer_cut``
    * - D7

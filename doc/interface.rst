@@ -182,18 +182,29 @@ Crossing starts must be at least 640 cycles apart, and ``WD_PERIOD`` must be at 
 real start in any cycle after the guard interval of an inserted start (see `Watchdog`_), while real starts stay at
 least 640 cycles apart. No more than two crossing starts therefore ever fall within 640 cycles. Inside the block
 each crossing occupies one of four crossing slots, used in turn from slot 0 after reset. A slot holds its
-crossing's number, flags and trailer counts until the trailer has been sent, and the crossing four starts later
-takes the slot again. With starts 640 cycles apart that is at least 2,560 cycles after the first one started,
-and the output cannot fall that far behind, because the stub buffer truncates a crossing rather than hold it back
-and the spy skips a sampled crossing while its buffer is busy. Real starts that each arrive just after the guard
-interval of an inserted start give two starts every ``WD_PERIOD + WD_TOLERANCE + WD_GUARD + 2`` cycles, so a slot
-can be taken again after twice that (1,284 cycles at a ``WD_PERIOD`` of 640 with ``WD_TOLERANCE`` and
-``WD_GUARD`` at 0). So that every frame leaves before its slot is needed again, a crossing whose frame has not
-left is cut at the earlier of two starts: 576 cycles after the crossing two starts later opens, or when the
-crossing three starts later opens (see `Stub packing`_). A cut frame has at least 64 cycles to leave, because
-no three starts fall within 640 cycles. At the specified load no frame is cut: with starts 640 cycles apart a
-crossing is cut 1,856 cycles after its own start, and with real starts just after inserted ones 1,218 cycles
-after it, while a frame within the latency budget has left 1,211 cycles after its start. A hit word that arrives while no window is open is rejected as out of window (see
+crossing's number, flags, settings and trailer counts until the trailer has been sent, and the crossing four starts
+later takes the slot again. With starts 640 cycles apart that is at least 2,560 cycles after the first one started.
+Real starts that each arrive just after the guard interval of an inserted start give two starts every
+``WD_PERIOD + WD_TOLERANCE + WD_GUARD + 2`` cycles, so a slot can be taken again after twice that (1,284 cycles at
+a ``WD_PERIOD`` of 640 with ``WD_TOLERANCE`` and ``WD_GUARD`` at 0).
+
+So that every crossing has left before its slot is taken again, each crossing has two deadlines, counted from the
+start cycle ``D`` of the crossing two starts later. The slot is taken again 640 cycles after ``D`` at the
+earliest, because no three starts fall within 640 cycles.
+
+* Correlation deadline, cycle ``D + 555``. A crossing that is still being correlated then is stopped as at an
+  abort (see `Cluster stores`_), and one whose correlation has not started never starts. Every stub that the
+  crossing passes from this cycle on is truncated (see `Stub packing`_).
+* Frame deadline, cycle ``D + 579``. If the crossing's frame has not left, the stubs of the crossing still in the
+  stub buffer are dropped and counted as truncated, and the frame ends with its trailer.
+
+A crossing whose trailer leaves within the latency budget (see `Latency`_) is never stopped or cut. Its window
+closes at least 129 cycles before the next start, so its trailer leaves by ``D + 571``, and its last stub reaches
+the stub buffer at least 25 cycles before its last trailer word. A crossing that passes more stubs than its frame
+can carry in time loses the rest, counted and flagged. With real starts just after inserted ones and
+``STUB_LIMIT`` above 512 that can happen at the specified hit rate.
+
+A hit word that arrives while no window is open is rejected as out of window (see
 `Hit intake`_). It belongs to no crossing and is counted only in the layer's ``CNT_REJ_WINDOW`` counter.
 
 Crossing number and id check
@@ -544,7 +555,8 @@ The store is double-buffered by crossing. If a crossing's first cluster needs th
 still being correlated, the correlation of the older crossing stops at once. A crossing in which a layer stores
 no cluster takes the buffer when that layer has finished clustering it, with the same effect. Its bottom clusters not yet
 processed are counted in ``bottoms_unprocessed`` and its trailer flag ``correlation_aborted`` is set exactly when
-that count is not zero. A bottom cluster counts as processed once it has been compared, or once its word was
+that count is not zero. A crossing that reaches its correlation deadline (see `Readout window`_) is stopped in the
+same way, whether its correlation is running or has not started. A bottom cluster counts as processed once it has been compared, or once its word was
 read back with a double error and dropped, so the stored bottom clusters of an aborted crossing equal the
 processed ones plus ``bottoms_unprocessed``. A bottom cluster whose read was still in flight at the abort is not
 processed. Bottom clusters already
@@ -663,9 +675,10 @@ four stubs, so it counts as full with 1,021 to 1,024 stubs in it. Each stub in t
 SECDED code and is checked once, when it is read for sending. A single error is corrected and counted in
 ``CNT_STUB_BUFFER_SINGLE``, so both stub-buffer counters count stubs, not buffer words. A stub read from the
 buffer with a double error is dropped, counted in ``CNT_STUB_BUFFER_DOUBLE``, counted as truncated and flagged
-(``stub_buffer_double``). When a crossing's frame is cut (see `Readout window`_), the stubs of that crossing
-still in the buffer are dropped at once and counted as truncated, and its frame ends with its trailer. The
-stub already on its way to the output is still sent. The trailer counts passed, emitted and truncated stubs,
+(``stub_buffer_double``). A stub that its crossing passes from the crossing's correlation deadline on is
+truncated (see `Readout window`_). When a crossing's frame is cut at its frame deadline, the stubs of that
+crossing still in the buffer are dropped at once and counted as truncated, and its frame ends with its trailer.
+The stub already on its way to the output is still sent. The trailer counts passed, emitted and truncated stubs,
 and ``stubs_emitted + stubs_truncated = stubs_passed`` always holds. Which stubs of a crossing are truncated
 is not specified.
 

@@ -161,15 +161,26 @@ stubs end, and it is passed to the framer only after the last stub of the crossi
 framer sees the stubs of one crossing followed by its end record. Crossing slots are taken in turn from 0
 after reset, and the packer checks that each end record carries the slot it expects.
 
-The packer also cuts frames that would still be in the buffer when their slot is taken again. It watches the
-crossing starts in the slot view and keeps a cut bit per slot and a timer of the cycles since the latest start.
-A start sets the cut bit of the slot three starts back and clears its own, and the timer sets the bit of the
-slot two starts back after 576 cycles. While the end record at the head of the queue belongs to a cut slot, the
-reader waits for its read in flight and for the crossing's last stub to reach the RAM, then moves the fetch and
-emit pointers to the record's stream position in one cycle, clears the word queue and returns the space of the
-words passed. The stubs skipped count as truncated, without ``stub_buffer_double``. The end record then leaves
-as usual, so the framer closes the frame with its own trailer before the slot holds another crossing, and the
-records that the framer and the other units keep per slot are never overwritten early.
+The packer also enforces the two deadlines of every crossing (Readout window in the specification), so that no
+crossing is still in the buffer when its slot is taken again. Two ``hsl_slot_deadline`` instances watch the
+crossing starts in the slot view. Each keeps timers from the latest start and from the one before it and sets a
+slot's expiry bit a fixed time after the start two crossings later, 552 cycles for the correlation deadline and
+576 for the frame deadline, counted from the start's pulse in the slot view. The start that takes the slot
+again clears the bit. Two timers are needed because a real start can follow an inserted one by a single cycle.
+
+While the crossing being taken in has passed its correlation deadline, the packer takes every stub offered, up to
+two from each of the eight lanes in one cycle, and counts them all as passed and truncated. The correlation
+stops such a crossing at the same time, so its lanes and lookups drain at once instead of waiting for the
+normal intake of two stubs per cycle.
+
+While the end record at the head of the queue belongs to a crossing past its frame deadline, the reader waits for
+its read in flight and for the crossing's last stub to reach the RAM, then moves the fetch and emit pointers to
+the record's stream position in one cycle, clears the word queue and returns the space of the words passed. The
+stubs skipped count as truncated, without ``stub_buffer_double``. The end record then leaves as usual, so the
+framer closes the frame with its own trailer before the slot holds another crossing. With the correlation
+stopped at its own deadline, the settings, tags and records that the correlator, the table, the packer and the
+framer keep per slot are never overwritten early, provided both layers have finished clustering the crossing by
+its correlation deadline, which the deadlines do not enforce (Known issues in the README).
 
 Framer
 ------
@@ -296,7 +307,8 @@ Triplicated state
    * - Packer
      - write phase, staging base and count, fill of the word in the RAM, committed, fetch and emit pointers,
        free space, fetch in flight and the last stub of the word it fetches, crossing slot, passed, admitted,
-       admitted plus one, truncated and dropped counts, double-error flag, cut bits and cut timer
+       admitted plus one, truncated and dropped counts, double-error flag, and for each deadline the
+       latest slot, the starts seen, both timers and the expiry bits
    * - Framer
      - frame state, slot and body word index, record-arrived bits of every slot
    * - Framer

@@ -47,8 +47,8 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 
 The main branch holds release 1.0 of the block with the triggered readout buffer added after it, one
 crossing bank per slot in the boundary stores, auto-mask decisions of held hits taken with their own
-crossing's settings, a corrected end of edge-column runs, and frames cut before their crossing slot is taken
-again. The `VERSION` register reads `0x0100` until the next release. `rtl/hsl_default.f` builds it with the
+crossing's settings, a corrected end of edge-column runs, and two deadlines per crossing that free its slot
+before the crossing four starts later takes it. The `VERSION` register reads `0x0100` until the next release. `rtl/hsl_default.f` builds it with the
 spy readout, the time-walk correction, the histograms and the triggered readout buffer, and
 `rtl/hsl_reduced.f` without them. Every figure under Measured results was measured on this RTL unless its row
 says otherwise. No test shows a frame that differs from the model's without an error flag, and no test shows a
@@ -195,17 +195,16 @@ plan under Results.
   the design releases the slot, so the testbench cannot know the outcome of a start or trigger within 12 cycles
   of a release. The trigger tests keep them apart, and the model fails a test that comes that close.
   `unit/trigger_readout` checks releases closer to a start, but never in the cycle of a trigger or resync.
-- Frames are cut so that none is still on its way out when its crossing slot is taken again. When real starts
-  each follow the guard interval of an inserted start, two crossings start every 642 cycles at a `WD_PERIOD`
-  of 640, and a crossing whose frame has not left 1,218 cycles after its start loses its unsent stubs, which
-  are counted as truncated and flagged. No frame within the latency budget is cut, but with `STUB_LIMIT`
-  raised above 512 such starts lose stubs: in `top/paired_starts_whole_frames` three 1,024-stub crossings keep
-  1,019, 606 and 606 of their stubs.
-- The back-end settings that the correlator, the table and the stub packer read by crossing slot must hold
-  until a crossing's end record has passed the packer, and the slot's next crossing writes them at its start.
-  Under real starts that follow inserted ones that margin is a few tens of cycles, and it rests on the measured
-  time from a window end to the first stored cluster of the next crossing, not on a bound in the RTL or an
-  assertion.
+- A crossing is stopped 555 cycles after the start two crossings later, and its frame is cut 579 cycles after
+  it, so that no crossing still uses its slot when the crossing four starts later takes it (Readout window in
+  the specification). No crossing within the latency budget is stopped or cut, but when real starts each
+  follow the guard interval of an inserted start and `STUB_LIMIT` is above 512, crossings lose stubs, counted
+  as truncated and flagged: in `top/paired_starts_whole_frames` three 1,024-stub crossings keep 1,019, 606 and
+  606 of their stubs.
+- The deadlines do not bound the clusterers. A crossing stopped at its correlation deadline still waits for both
+  layers to finish clustering it before its end record leaves. The layers finish every crossing of the tests
+  long before its deadline, but the RTL does not enforce it, so a crossing whose boundary merge ran past its
+  correlation deadline would hold its slot late.
 - After an inserted start, a real start in any cycle after the guard interval opens a crossing that takes the
   cluster-store buffer of the crossing two starts before it. If that crossing is still being correlated, its
   correlation is aborted, counted in `bottoms_unprocessed` and flagged `correlation_aborted`, as the
