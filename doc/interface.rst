@@ -199,8 +199,8 @@ earliest, because no three starts fall within 640 cycles.
   stub buffer are dropped and counted as truncated, and the frame ends with its trailer.
 
 A crossing whose trailer leaves within the latency budget (see `Latency`_) is never stopped or cut. Its window
-closes at least 129 cycles before the next start, so its trailer leaves by ``D + 571``, and its last stub reaches
-the stub buffer at least 25 cycles before its last trailer word. A crossing that passes more stubs than its frame
+closes at least 129 cycles before ``D``, also when it is an inserted crossing, so its trailer leaves by
+``D + 571``, and its last stub reaches the stub buffer at least 25 cycles before its last trailer word. A crossing that passes more stubs than its frame
 can carry in time loses the rest, counted and flagged. With real starts just after inserted ones and
 ``STUB_LIMIT`` above 512 that can happen at the specified hit rate.
 
