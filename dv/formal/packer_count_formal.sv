@@ -8,7 +8,10 @@ module packer_count_formal
     parameter int unsigned MaxStubs = 4 * BufferStubs - 1,
     // Selects the count checks (0), the admission check (1), the drain check modulo 16 with
     // its inductive invariants (2), or the exact drain check and trailer balance (3)
-    parameter int unsigned Checks = 0
+    parameter int unsigned Checks = 0,
+    // Deadlines short enough for the bounded proofs to reach the flush and the cut
+    parameter int unsigned LateCycles = 2,
+    parameter int unsigned CutCycles = 3
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -73,10 +76,20 @@ module packer_count_formal
   logic                                         out_fire;
   logic                                         out_end_fire;
 
-  // Offer stubs only while the crossing stays within its stub count
+  // Offer stubs only while the crossing stays within its stub count. A crossing past its
+  // correlation deadline takes every lane at once, so then only the lanes that fit are offered.
   always_comb begin
+    int unsigned budget;
+    int unsigned offered;
+    budget  = MaxStubs - int'(taken_q);
+    offered = 0;
     for (int lane = 0; lane < NumRegions; lane++) begin
-      stub_valid_in[lane] = (taken_q <= TallyWidth'(MaxStubs - 2)) ? stub_valid[lane] : '0;
+      if (u_dut.flush_enable) begin
+        stub_valid_in[lane] = (offered + 2 <= budget) ? stub_valid[lane] : '0;
+        offered += 2;
+      end else begin
+        stub_valid_in[lane] = (taken_q <= TallyWidth'(MaxStubs - 2)) ? stub_valid[lane] : '0;
+      end
     end
   end
 
@@ -90,7 +103,9 @@ module packer_count_formal
   end
 
   hsl_packer #(
-      .BufferStubs(BufferStubs)
+      .BufferStubs(BufferStubs),
+      .LateCycles (LateCycles),
+      .CutCycles  (CutCycles)
   ) u_dut (
       .clk_i          (clk),
       .rst_tmr_ni     ({3{rst_n}}),

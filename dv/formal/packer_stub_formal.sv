@@ -5,7 +5,10 @@ module packer_stub_formal
 #(
     parameter int unsigned BufferStubs = 8,
     // Low stub bits that identify a stub
-    parameter int unsigned TagBits = 1
+    parameter int unsigned TagBits = 1,
+    // Deadlines short enough for the bounded proofs to reach the flush and the cut
+    parameter int unsigned LateCycles = 2,
+    parameter int unsigned CutCycles = 3
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -75,7 +78,9 @@ module packer_stub_formal
   end
 
   hsl_packer #(
-      .BufferStubs(BufferStubs)
+      .BufferStubs(BufferStubs),
+      .LateCycles (LateCycles),
+      .CutCycles  (CutCycles)
   ) u_dut (
       .clk_i          (clk),
       .rst_tmr_ni     ({3{rst_n}}),

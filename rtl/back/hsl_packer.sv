@@ -3,7 +3,9 @@
 module hsl_packer
   import hsl_pkg::*;
 #(
-    parameter int unsigned BufferStubs = StubBufferStubs
+    parameter int unsigned BufferStubs = StubBufferStubs,
+    parameter int unsigned LateCycles = CorrelationCutCycles,
+    parameter int unsigned CutCycles = FrameCutCycles
 ) (
     input  logic                              clk_i,
     input  logic        [           2:0]      rst_tmr_ni,
@@ -221,7 +223,7 @@ module hsl_packer
   // truncated, so that its correlation drains at once. At its frame deadline its unsent stubs are
   // skipped. The crossing four starts later takes the slot at least 64 cycles after that.
   hsl_slot_deadline #(
-      .Cycles(CorrelationCutCycles)
+      .Cycles(LateCycles)
   ) u_late (
       .clk_i     (clk_i),
       .rst_tmr_ni(rst_tmr_ni),
@@ -232,7 +234,7 @@ module hsl_packer
   );
 
   hsl_slot_deadline #(
-      .Cycles(FrameCutCycles)
+      .Cycles(CutCycles)
   ) u_cut (
       .clk_i     (clk_i),
       .rst_tmr_ni(rst_tmr_ni),
