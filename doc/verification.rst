@@ -1331,9 +1331,22 @@ against the same C model where it covers the unit, or against a model of their o
    * - ``packer_flow``, ``packer_flow_check``, ``framer_frames``, ``frame_checker``
      - Stub packer under backpressure, framer, and the testbench's own frame checker
    * - ``packer_cut``
-     - Frame cut of the stub packer, with crossings queued behind an output held for long stretches and
-       starts 680 to 720 cycles apart (cut by the timer) or in short and long gaps (cut at the start three
-       later)
+     - Slot deadlines of the stub packer, with crossings queued behind an output held for long stretches.
+       Starts come 680 to 720 cycles apart or in pairs one to 120 cycles apart, and some crossings offer the
+       tail of their stubs on every lane from 6 cycles before their correlation deadline. No stub taken
+       before that deadline goes unsent unless the frame deadline has passed, every stub offered after it
+       is taken in the cycle it is offered and counted truncated, a cut frame's end record leaves within 8
+       output cycles and before the start that takes its slot again, and crossings that a fast output
+       drains are never cut.
+   * - ``correlation_deadline``
+     - Correlation deadline, with the crossing starts driven on the slot view. A crossing compared at its
+       deadline with held or slow lanes sends no store read later than one cycle after it, ends within 40
+       cycles of the deadline or of the release of its lanes, and keeps the candidates of the bottoms it
+       compared. With paired starts its follower expires before it can start. A crossing whose last done
+       comes from 8 cycles before to 6 after its deadline is skipped from the deadline on, with no store
+       read and every stored bottom counted, also when its clusters arrive after the deadline. Crossings
+       that finish or wait on ``end_ready`` across the deadline are untouched, and a crossing held for
+       1,400 cycles after reset, or after a reset in mid-traffic, is never stopped.
    * - ``spy_readout``, ``histogram``
      - Spy capture and segments, histogram bins
    * - ``trigger_readout``
@@ -1598,6 +1611,8 @@ The table names the test aimed at each.
      - ``store_double_uncounted``
    * - ``hsl_correlation_ctrl.AbortRunning``, ``AbortWaiting``
      - ``aborted_correlation``, ``correlation_abort``, ``correlation_abort_timing``
+   * - ``hsl_correlation_ctrl.DeadlineRunning``, ``DeadlineWaiting``
+     - ``correlation_deadline``
    * - ``hsl_table_ctrl.RepairWritten``
      - ``table_scrub``
    * - ``hsl_table_ctrl.RepairDropped``
@@ -1608,6 +1623,8 @@ The table names the test aimed at each.
      - ``aborted_correlation``, ``packer_flow``
    * - ``hsl_packer.TruncatedBySpace``
      - ``stub_buffer_full``, ``slot_reuse_overload``
+   * - ``hsl_packer.TruncatedLate``
+     - ``packer_cut``
 
 Proofs and mutants
 ------------------
