@@ -966,6 +966,8 @@
   `include "tb_tests_trigger.svh"
   `include "tb_tests_slots.svh"
   `include "tb_tests_slot_cut.svh"
+  `include "tb_tests_slot_deadline.svh"
+  `include "tb_tests_row_tolerance.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -1010,6 +1012,8 @@
         if (!found) run_trigger_test(name, found);
         if (!found) run_slot_test(name, found);
         if (!found) run_slot_cut_test(name, found);
+        if (!found) run_slot_deadline_test(name, found);
+        if (!found) run_row_tolerance_test(name, found);
         // The last group fails on a name that no group knows
         if (!found) run_automask_test(name);
       end
