@@ -596,6 +596,42 @@ Throughput and latency
        ``stubs_emitted + stubs_truncated = stubs_passed``, ``stub_truncated`` set exactly when a stub is
        truncated, and every frame otherwise equal to the model's.
      - D6, crossing slots, frame cut
+   * - ``slot_deadline_whole_frames``
+     - At ``WD_PERIOD`` 640 with ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, ``BEND_WINDOW`` 0, ``ROW_TOLERANCE`` 8
+       and a table of bend 0 in every region, crossing 0 carries 512 hits on every bus at full rate, in two-row
+       clusters at rows ``64k`` of even columns and ``64k + 32`` of odd ones, so 2,048 stubs pass against a
+       ``STUB_LIMIT`` of 600. The watchdog inserts crossing 1, and crossing 2 starts one cycle later with
+       one-pixel hits at ToA 200 in both columns of every boundary, which end in the last cycle of its window
+       and are all discarded. Crossing 3 is inserted, crossing 4 starts one cycle later and takes crossing 0's
+       slot, and a resync outside any window ends the insertions. Every crossing must give one frame with its
+       own header and trailer header numbers, in crossing order and before its slot is taken again, with
+       balanced stub counts and ``stub_truncated`` and ``correlation_aborted`` following their counts.
+       Crossing 0 may pass and emit no more stubs than the model, and the other frames must equal the model's.
+       It fails on the current RTL.
+     - D6, crossing slots, frame cut
+   * - ``slot_deadline_latency``
+     - At ``WD_PERIOD`` 640 with ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, ``BEND_WINDOW`` 15,
+       ``ROW_TOLERANCE`` 0, every ``REGION_OFFSET`` at -16 and a table of bends 0 and -4 in region 3, crossing
+       0 and the inserted crossing 1 each carry the full-rate grid of ``slot_deadline_whole_frames`` through a
+       whole window and pass 512 stubs. A real start closes crossing 1's window, and an inserted start and a
+       real start one cycle later follow. Both 512-stub frames must equal the model's with no stub truncated
+       and end within 700 cycles of their last hit. ``slot_deadline_latency_wide`` runs the same with the
+       table in region 4 at a row tolerance of 511. Both fail on the current RTL.
+     - Latency target, crossing slots, frame cut
+   * - ``row_tolerance_latency``
+     - Two crossings of the full-rate grid 640 cycles apart at ``BEND_WINDOW`` 15, ``ROW_TOLERANCE`` 2 and
+       every ``REGION_OFFSET`` at -16, with a table of bends 0 and -4 in region 3, so each passes 512 stubs.
+       The tops one row above a band edge also enter the band below, so a band can hold 36 tops in a bottom's
+       reach and the crossings are window limited. Each frame must match the model, end within 700 cycles of
+       its last hit and hold no idle word. It fails on the current RTL.
+     - Latency target at a small row tolerance
+   * - ``row_tolerance_sweep``
+     - One crossing of the full-rate grid, on its own, for every ``ROW_TOLERANCE`` from 1 to 8 at each common
+       ``REGION_OFFSET`` of -16, -15, -8, 0, 8 and 15, with a table of the best two bends at each offset in
+       region 3. Each frame must match the model, end within 700 cycles of its last hit and hold no idle word,
+       and the test prints one line per setting. ``row_tolerance_sweep_region7`` runs the same in region 7.
+       Both fail on the current RTL.
+     - Latency target at every small row tolerance
 
 Clustering and boundary merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1942,6 +1978,14 @@ word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make tes
      - 749 cycles, 512 stubs (known failure)
    * - ``uneven_regions_latency``
      - 749 cycles, 512 stubs (known failure)
+   * - ``slot_deadline_latency``, ``slot_deadline_latency_wide``
+     - 679 cycles, 512 stubs, and 664 cycles for the inserted crossing, cut with 498 of its 512 stubs (fails)
+   * - ``row_tolerance_latency``
+     - 709 cycles, 512 stubs, 31 idle words inside the frame (fails)
+   * - ``row_tolerance_sweep``
+     - 741 cycles, 512 stubs, 63 idle words inside the frame, at offset -15 (fails)
+   * - ``row_tolerance_sweep_region7``
+     - 737 cycles, 512 stubs, 59 idle words inside the frame, at offset -15 (fails)
 
 Layout
 ~~~~~~
