@@ -124,19 +124,12 @@ module hsl_correlation_ctrl
     logic [NumRegions-1:0][BendWidth-1:0] region_offset;
   } lane_set_t;
 
-  typedef struct packed {
-    logic                    scan;
-    logic [RowHalfWidth-1:0] entry_tolerance;
-  } band_cfg_t;
-
   lane_set_t [  NumSlots-1:0] set_d;
   lane_set_t [  NumSlots-1:0] set_q;
   lane_set_t                  cfg;
-  band_cfg_t                  band_cfg_d;
-  band_cfg_t                  band_cfg_q;
   lane_cfg_t [NumRegions-1:0] lane_cfg_d;
   lane_cfg_t [NumRegions-1:0] lane_cfg_q;
-  logic      [NumRegions+1:0] cfg_mismatch;
+  logic      [  NumRegions:0] cfg_mismatch;
 
   // Register the sets at the port
   // The sets change only at a crossing start, long before the crossing is correlated, so the
@@ -166,37 +159,12 @@ module hsl_correlation_ctrl
 
   assign cfg = set_q[seq_q.slot];
 
-  // Tops enter every band within the row tolerance up to ReplicateTolerance, and only their own
-  // band above it
-  assign band_cfg_d.scan = (cfg.row_tolerance > RowHalfWidth'(ReplicateTolerance));
-  assign band_cfg_d.entry_tolerance = band_cfg_d.scan ? '0 : cfg.row_tolerance;
-
-  hsl_tmr_reg #(
-      .Width($bits(band_cfg_t)),
-      .HasReset(1'b0)
-  ) u_band_cfg (
-      .clk_i     (clk_i),
-      .rst_ni    ('1),
-      .en_i      (1'b1),
-      .d_i       (band_cfg_d),
-      .q_o       (band_cfg_q),
-      .mismatch_o(cfg_mismatch[1])
-  );
-
   for (genvar region = 0; region < NumRegions; region++) begin : g_lane_cfg
     always_comb begin
       lane_cfg_d[region].offset = $signed(cfg.region_offset[region]);
       lane_cfg_d[region].bend_window = cfg.bend_window;
       lane_cfg_d[region].bend_reach = 5'(cfg.bend_window) + 5'(OrderSlack);
       lane_cfg_d[region].row_tolerance = cfg.row_tolerance;
-      lane_cfg_d[region].scan = band_cfg_q.scan;
-      for (int band = 0; band < NumBands; band++) begin
-        lane_cfg_d[region].band_low[band] = (band == 0) ? '0 :
-            RowBoundWidth'(band * BandRows) - RowBoundWidth'(band_cfg_q.entry_tolerance);
-        lane_cfg_d[region].band_high[band] = (band == NumBands - 1) ? '1 :
-            RowBoundWidth'(band * BandRows + BandRows - 1) +
-            RowBoundWidth'(band_cfg_q.entry_tolerance);
-      end
       lane_cfg_d[region].dt_min = cfg.dt_min;
       lane_cfg_d[region].dt_max = (TimeWidth + 2)'(cfg.dt_min) +
           $signed((TimeWidth + 2)'((8 << cfg.dt_shift) - 1));
@@ -213,7 +181,7 @@ module hsl_correlation_ctrl
         .en_i      (1'b1),
         .d_i       (lane_cfg_d[region]),
         .q_o       (lane_cfg_q[region]),
-        .mismatch_o(cfg_mismatch[2+region])
+        .mismatch_o(cfg_mismatch[1+region])
     );
   end
 

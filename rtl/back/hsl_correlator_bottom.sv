@@ -66,13 +66,11 @@ module hsl_correlator_bottom
     prepare_d.time_high = $signed({3'b000, bottom_data_i.time_min}) + TimeBoundWidth'(cfg_i.dt_max);
   end
 
-  // In scan mode the bands run from the lowest to the highest row in reach, clipped to the sensor
+  // Compare every band from the lowest to the highest row in reach, clipped to the sensor
   always_comb begin
-    logic [BandWidth-1:0] own_band;
     logic [BandWidth-1:0] low_band;
     logic [BandWidth-1:0] high_band;
 
-    own_band = prepare_q.row_half[RowHalfWidth-1-:BandWidth];
     low_band = prepare_q.row_low[RowBoundWidth-1] ? '0 :
                                                     prepare_q.row_low[RowHalfWidth-1-:BandWidth];
     high_band = (prepare_q.row_high[RowBoundWidth-1:RowHalfWidth] != '0) ? '1 :
@@ -80,9 +78,7 @@ module hsl_correlator_bottom
 
     bounds_d = prepare_q;
     for (int band = 0; band < NumBands; band++) begin
-      bounds_d.bands[band] = cfg_i.scan ?
-          (BandWidth'(band) >= low_band) && (BandWidth'(band) <= high_band) :
-          (BandWidth'(band) == own_band);
+      bounds_d.bands[band] = (BandWidth'(band) >= low_band) && (BandWidth'(band) <= high_band);
     end
     bounds_d.col_low = prepare_q.col_key - $signed({8'd0, cfg_i.bend_window});
     bounds_d.col_high = prepare_q.col_key + $signed({8'd0, cfg_i.bend_window});
@@ -165,8 +161,7 @@ module hsl_correlator_bottom
 
   // Sink fields that this path does not use
   logic unused_inputs;
-  assign unused_inputs = ^{bottom_data_i.tot_sum, bottom_data_i.spare, cfg_i.band_low,
-                           cfg_i.band_high, cfg_i.dt_shift};
+  assign unused_inputs = ^{bottom_data_i.tot_sum, bottom_data_i.spare, cfg_i.dt_shift};
 
   // Assertions
   `HSL_ASSERT_NEVER(BottomQueueOverflow, bounds_valid_q && queue_full && !pop_i, clk_i, rst_ni)

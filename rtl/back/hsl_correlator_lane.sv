@@ -154,15 +154,9 @@ module hsl_correlator_lane
   top_entry_t top_in;
   top_entry_t top_head;
 
-  function automatic logic [NumBands-1:0] top_bands(
-      input logic [RowHalfWidth-1:0] row_half, input logic [NumBands-1:0][RowBoundWidth-1:0] low,
-      input logic [NumBands-1:0][RowBoundWidth-1:0] high);
-    logic [NumBands-1:0] bands;
-    for (int band = 0; band < NumBands; band++) begin
-      bands[band] = (RowBoundWidth'(row_half) >= low[band]) &&
-                    (RowBoundWidth'(row_half) <= high[band]);
-    end
-    return bands;
+  // A top enters its own band only
+  function automatic logic [NumBands-1:0] top_bands(input logic [BandWidth-1:0] band);
+    return NumBands'(1) << band;
   endfunction
 
   always_comb begin
@@ -171,7 +165,7 @@ module hsl_correlator_lane
         row_half: top_data_i.row_half,
         time_min: top_data_i.time_min
     };
-    top_in.bands = top_bands(top_data_i.row_half, cfg_i.band_low, cfg_i.band_high);
+    top_in.bands = top_bands(top_data_i.row_half[RowHalfWidth-1-:BandWidth]);
   end
 
   hsl_fifo #(
@@ -203,7 +197,7 @@ module hsl_correlator_lane
         row_half: copy_data_i.row_half,
         time_min: copy_data_i.time_min
     };
-    copy_in.bands = top_bands(copy_data_i.row_half, cfg_i.band_low, cfg_i.band_high);
+    copy_in.bands = top_bands(copy_data_i.row_half[RowHalfWidth-1-:BandWidth]);
   end
 
   hsl_fifo #(

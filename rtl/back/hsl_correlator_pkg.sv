@@ -18,9 +18,6 @@ package hsl_correlator_pkg;
   localparam int unsigned BandShift = RowHalfWidth - BandWidth;
   localparam int unsigned BandRows = 1 << BandShift;
   localparam int unsigned WindowEntries = NumBands * CorrelatorWindow;
-  // Up to this row tolerance a top enters every band it reaches; above it, a bottom reads
-  // every band it reaches instead
-  localparam int unsigned ReplicateTolerance = 8;
 
   // First body clusters of each top region that the store reads back into flops, so that the
   // own lane takes them in beside its SRAM reads while the window fills
@@ -82,9 +79,6 @@ package hsl_correlator_pkg;
     logic [3:0]                             bend_window;
     logic [4:0]                             bend_reach;
     logic [RowHalfWidth-1:0]                row_tolerance;
-    logic                                   scan;
-    logic [NumBands-1:0][RowBoundWidth-1:0] band_low;
-    logic [NumBands-1:0][RowBoundWidth-1:0] band_high;
     logic signed [TimeWidth:0]              dt_min;
     logic signed [TimeWidth+1:0]            dt_max;
     logic [1:0]                             dt_shift;
