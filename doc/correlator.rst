@@ -274,13 +274,17 @@ bend range ``[c - BEND_WINDOW, c + BEND_WINDOW]``, the row and time ranges of th
 reach ``[c - BEND_WINDOW - 6, c + BEND_WINDOW + 6]`` and a mask of the row bands it is compared with.
 
 The window holds the top clusters in flops, in four row bands of 32 entries (``hsl_correlator_window``). Band
-``b`` holds the tops with ``row_half >> 7 = b``, and with a row tolerance ``t`` of 8 or less also the tops
-within ``t`` of its rows, so a top near a band edge is held twice. A bottom is then compared with its own band
-only. Above 8 a top is held in its own band only, and a bottom is compared with every band from that of
-``row_half - t`` to that of ``row_half + t``. All four bands are compared in the same cycle, so a lane takes one
-bottom per cycle at any row tolerance. The two rules never apply together, so no top is seen twice by one
-bottom. The bands of each top are found when it enters the top queue, by comparing its ``row_half`` with
-per-crossing band limits.
+``b`` holds the tops with ``row_half >> 7 = b``, and a bottom is compared with every band from that of
+``row_half - t`` to that of ``row_half + t`` for a row tolerance ``t``. All four bands are compared in the same
+cycle, so a lane takes one bottom per cycle at any row tolerance, and no top is seen twice by one bottom. The band
+of each top is the top two bits of its ``row_half``, taken when it enters the top queue.
+
+The architecture's example lets a top enter every band that its row tolerance reaches and compares a bottom with
+its own band only. That holds a top near a band edge in two bands. With the clusters spread evenly (four per
+column, rows 64 apart, alternating by 32 rows between columns) every band then holds half as many tops again at
+a row tolerance of 2 to 8, about 37 over the widened reach, so a band fills and the lane stalls or drops tops under
+a load that the architecture requires to pass whole. Holding each top once and widening the bottom's band mask
+instead keeps every band at about 25 such tops at every row tolerance.
 
 * A top enters once some bottom already read reaches it (its ``col_half`` is at most the largest widened upper
   bound so far) and every band it belongs to has a free entry. The window takes one top from each stream per

@@ -152,15 +152,15 @@ Tests are named by their folder under ``dv/unit/`` or their case file under ``dv
      - 256 clusters per region, bend window 15, ``ROW_TOLERANCE`` 511: a top that enters every band its row
        tolerance reaches needs about 86 entries per band.
      - High
-     - Above a row tolerance of 8 a top enters its own band only, and a bottom is compared with every band its
-       row range reaches.
-     - ``even_regions``, ``correlation``
+     - A top enters its own band only, and a bottom is compared with every band its row range reaches, at
+       every row tolerance.
+     - ``even_regions``, ``row_tolerance_sweep``, ``correlation``
    * - W3
      - A top at ``row_half`` 127 within row tolerance of bottoms at 125 and 130 could fill both candidate
        slots of one bottom if it both entered two bands and was compared with both.
      - High
-     - At a row tolerance of 8 or less a top enters both bands and a bottom reads its own band. Above 8 the
-       top is held in one band and the bottom reads several. The two rules never apply together.
+     - A top is held in one band only, and the bottom reads every band its row range reaches, so no top is
+       compared twice with one bottom.
      - ``correlation``
    * - W4
      - Bottoms at rows 0 and 255 with a row tolerance of 20 reach below band 0 and above band 3.
@@ -171,7 +171,8 @@ Tests are named by their folder under ``dv/unit/`` or their case file under ``dv
      - A top near a band edge targets two bands, one of them full with tops that only a later bottom needs,
        while the head needs the top. Waiting for both bands hangs the lane.
      - High
-     - When the head needs a top, it enters every band with room and is counted in ``window_dropped``.
+     - A top enters its own band only. When the head needs a top whose band is full, it is counted in
+       ``window_dropped``.
        Otherwise it waits. The specification defines a window-limited crossing from the data alone.
      - ``window_overflow``, ``correlation``
    * - W6

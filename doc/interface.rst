@@ -600,12 +600,11 @@ neighbour, and the search never wraps. Each bottom cluster keeps its best two ca
 four give identical stubs, so which one is kept does not matter.
 
 Each lane compares a bottom cluster with a window of top clusters held in four row bands of 32 entries. Band
-``b`` (0 to 3) is the band of the clusters with ``row_half >> 7 = b``. When ``ROW_TOLERANCE`` is 8 or less, a top
-cluster enters every band ``b`` with ``128b - ROW_TOLERANCE <= T.row_half <= 128b + 127 + ROW_TOLERANCE``, and
-each bottom cluster is compared with its own band only. When ``ROW_TOLERANCE`` is above 8, a top cluster enters
-its own band only, and each bottom cluster is compared with every band that the rows ``B.row_half -
-ROW_TOLERANCE`` to ``B.row_half + ROW_TOLERANCE`` reach. Either way every top cluster that can pair with ``B`` is
-compared with it exactly once, and all its bands are compared in the same cycle.
+``b`` (0 to 3) is the band of the clusters with ``row_half >> 7 = b``. A top cluster enters its own band only, and
+each bottom cluster is compared with every band that the rows ``B.row_half - ROW_TOLERANCE`` to ``B.row_half +
+ROW_TOLERANCE`` reach, all in the same cycle, so every top cluster that can pair with ``B`` is compared with it
+exactly once. A top cluster is never held in two bands, because a top near a band edge held twice would fill a
+band beyond its 32 entries under an evenly spread load at a row tolerance of 2 to 8.
 
 The clusters of a region arrive in closing order, which can trail center order by up to six half-pixels, so a
 band also holds top clusters a little outside the bend window. A crossing is window limited when, for some stored
@@ -613,8 +612,7 @@ bottom cluster ``B`` of region ``r`` and some band ``b``, more than 32 stored to
 ``r + 1`` enter band ``b`` and have ``T.col_half - B.col_half - REGION_OFFSET[r]`` from ``-BEND_WINDOW - 6`` to
 ``BEND_WINDOW + 12``. The window capacity is therefore 32 such top clusters per band. When no region holds more
 than 256 clusters and they are spread evenly over the region's columns and rows (four per column, 64 rows apart),
-a band holds about 25 of them, so no crossing is window limited at any bend window with ``ROW_TOLERANCE`` above
-8. At 8 or less, a top cluster within ``ROW_TOLERANCE`` of a band edge counts in both bands.
+a band holds about 25 of them, so no such crossing is window limited at any bend window and row tolerance.
 
 A top cluster is dropped from the window only in a window-limited crossing. Every dropped top cluster is counted
 once in ``window_dropped``, even when it misses several bands, and the crossing is flagged (``window_overflow``).
