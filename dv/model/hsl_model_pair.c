@@ -33,13 +33,8 @@ static int rt_bin(int time, const hm_back_cfg_t *cfg) {
   return -1;
 }
 
-/* A top enters band b: every band its row tolerance reaches while the tolerance is at most
-   HM_BAND_SPREAD_LIMIT, only its own band above that */
-static int enters_band(const hm_cluster_t *top, int band, const hm_back_cfg_t *cfg) {
-  if (cfg->row_tolerance <= HM_BAND_SPREAD_LIMIT) {
-    return top->row_half >= band * HM_BAND_ROW_HALF - cfg->row_tolerance &&
-           top->row_half <= band * HM_BAND_ROW_HALF + HM_BAND_ROW_HALF - 1 + cfg->row_tolerance;
-  }
+/* A top enters its own band only */
+static int enters_band(const hm_cluster_t *top, int band) {
   return top->row_half / HM_BAND_ROW_HALF == band;
 }
 
@@ -55,7 +50,7 @@ static int band_load(const hm_cluster_t *bc, const hm_cluster_t *top, const unsi
       if (!top_ok[t] || pair_abs(tc->region - bc->region) > 1) continue;
       reach = tc->col_half - bc->col_half - cfg->region_offset[bc->region];
       if (reach < -cfg->bend_window - HM_REACH_LOW || reach > cfg->bend_window + HM_REACH_HIGH) continue;
-      if (enters_band(tc, band, cfg)) count++;
+      if (enters_band(tc, band)) count++;
     }
     if (count > most) most = count;
   }

@@ -14,7 +14,6 @@ extern "C" {
 #define HM_WINDOW_BANDS 4
 #define HM_BAND_ROW_HALF 128
 #define HM_BAND_ENTRIES 32
-#define HM_BAND_SPREAD_LIMIT 8   /* row tolerance up to which a top enters every band it reaches */
 #define HM_REACH_LOW 6           /* widened reach of a band: -BEND_WINDOW - 6 to BEND_WINDOW + 12 */
 #define HM_REACH_HIGH 12
 #define HM_TABLE_WORDS 2048
