@@ -18,14 +18,13 @@ module hsl_slot_deadline
   localparam int unsigned TimerWidth = $clog2(Cycles + 1);
   localparam int unsigned LatestBack = 2;
   localparam int unsigned PreviousBack = 3;
-  localparam int unsigned SeenWidth = $clog2(PreviousBack + 2);
 
   // A slot's crossing expires Cycles cycles after the start two crossings later. Two timers are
   // kept, from the latest start and from the one before it, because a start can follow the
-  // previous one by a single cycle. The starts seen since reset tell whether the crossing that a
-  // timer serves exists.
+  // previous one by a single cycle. The first two starts after reset expire slots 2 and 3, which
+  // hold no crossing yet, and the starts that take those slots clear the bits before any crossing of
+  // theirs can be correlated or pass a stub.
   typedef struct packed {
-    logic [SeenWidth-1:0]  seen;
     logic [SlotWidth-1:0]  latest;
     logic [TimerWidth-1:0] since_latest;
     logic [TimerWidth-1:0] since_previous;
@@ -33,7 +32,6 @@ module hsl_slot_deadline
   } deadline_t;
 
   localparam deadline_t StateReset = '{
-      seen: '0,
       latest: SlotWidth'(NumSlots - 1),
       since_latest: TimerWidth'(Cycles),
       since_previous: TimerWidth'(Cycles),
@@ -63,12 +61,10 @@ module hsl_slot_deadline
     state_d = state_q;
 
     // Expire the crossings two and three starts back
-    if ((state_q.since_latest == TimerWidth'(Cycles - 1))
-        && (state_q.seen > SeenWidth'(LatestBack))) begin
+    if (state_q.since_latest == TimerWidth'(Cycles - 1)) begin
       state_d.expired[state_q.latest-SlotWidth'(LatestBack)] = 1'b1;
     end
-    if ((state_q.since_previous == TimerWidth'(Cycles - 1))
-        && (state_q.seen > SeenWidth'(PreviousBack))) begin
+    if (state_q.since_previous == TimerWidth'(Cycles - 1)) begin
       state_d.expired[state_q.latest-SlotWidth'(PreviousBack)] = 1'b1;
     end
 
@@ -78,9 +74,6 @@ module hsl_slot_deadline
       state_d.since_latest = '0;
       state_d.since_previous = step(state_q.since_latest);
       state_d.expired[slot_i.index] = 1'b0;
-      if (state_q.seen <= SeenWidth'(PreviousBack)) begin
-        state_d.seen = state_q.seen + 1'b1;
-      end
     end else begin
       state_d.since_latest = step(state_q.since_latest);
       state_d.since_previous = step(state_q.since_previous);
