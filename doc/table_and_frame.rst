@@ -142,9 +142,8 @@ Stub packer
 The packer takes at most two stubs per cycle from the lanes, round robin. The first lane from the pointer with
 any stub is taken. When it offers a single stub, the next lane that also offers a single stub is taken with
 it. Each admitted stub is SECDED encoded (32 + 7 bits) into a staging area of eight stubs. The buffer is one
-single-port RAM of 256 words of four stubs. Even cycles give the port to writes and odd cycles to reads, and
-either side may use a cycle the other leaves idle. A partly filled word is written as soon as a write cycle
-is free and rewritten as it fills, so stubs flow out before the crossing ends.
+single-port RAM of 256 words of four stubs. A partly filled word is written whenever the reader leaves the
+port idle and is rewritten as it fills, so stubs flow out before the crossing ends.
 
 A stub is admitted when its crossing has fewer than ``min(STUB_LIMIT, 1024)`` admitted stubs and the buffer
 has room. Otherwise it is truncated. Room is kept per word, so a stub can only be written into a word whose
@@ -153,7 +152,13 @@ previous contents have all been read. When the output is blocked the buffer ther
 
 The reader fetches up to two words ahead into a small queue and sends one stub per cycle. A fetch may start
 while the queue count and the read in flight leave a free place, and each fetched word carries the index of
-its last stub, so neither decision needs more than a 2-bit compare. A stub whose word
+its last stub, so neither decision needs more than a 2-bit compare. The reader is short when the queue is
+empty or its head word has at most two stubs left to send. A read started then returns before the output
+runs dry. A partly written word is fetched only while the reader is short, because each such fetch fills a
+queue place with fewer than four stubs and the rest of the word must be fetched again. When both sides want
+the port, the read wins while the reader is short or staging holds at most one word, and the write wins
+otherwise. With stubs arriving at about two per cycle, the stubs of a frame therefore leave without an idle
+word between them, and the intake is not held back. A stub whose word
 shows a double error is dropped and counted as truncated, and the crossing's end record gets
 ``stub_buffer_double``. Counting it as truncated keeps ``stubs_emitted + stubs_truncated = stubs_passed`` true
 in every trailer. The end record of a crossing is queued (up to four) with the stream position where its
@@ -305,7 +310,7 @@ Triplicated state
      - active bank, seen bank select and run state, pending bank changes, open crossing and its slot, start-up
        writer, scrub phase and cursor, readback busy, cursor and shadow-bank safety, end record held
    * - Packer
-     - write phase, staging base and count, fill of the word in the RAM, committed, fetch and emit pointers,
+     - staging base and count, fill of the word in the RAM, committed, fetch and emit pointers,
        free space, fetch in flight and the last stub of the word it fetches, crossing slot, passed, admitted,
        admitted plus one, truncated and dropped counts, double-error flag, and for each deadline the
        latest slot, the starts seen, both timers and the expiry bits

@@ -49,7 +49,6 @@ module hsl_packer
 
   // Write side: staging slots in front of the RAM
   typedef struct packed {
-    logic                       phase;
     logic [PtrWidth-1:0]        base;
     logic [StageCountWidth-1:0] count;
     logic [FillWidth-1:0]       written;
@@ -128,6 +127,7 @@ module hsl_packer
 
   // Read side
   logic                                                               want_read;
+  logic                                                               reader_short;
   logic                                                               fetch_same_word;
   logic            [          LaneIndexWidth-1:0]                     fetch_last;
   logic            [              SpaceWidth-1:0]                     space_step;
@@ -348,14 +348,24 @@ module hsl_packer
     );
   end
 
-  // Write the first staging word on even cycles, read on odd ones, either when the other is idle
+  // Share the RAM port between the staging word and the reader
   assign stage_fill = (write_q.count > StageCountWidth'(StubsPerWord)) ? FillWidth'(StubsPerWord)
                                                                        : FillWidth'(write_q.count);
   assign fetch_same_word = read_q.fetch[PtrWidth-1:LaneIndexWidth]
       == write_q.committed[PtrWidth-1:LaneIndexWidth];
   assign fetch_last = fetch_same_word ? write_q.committed[LaneIndexWidth-1:0] - 1'b1 : '1;
-  assign want_read = (read_q.fetch != write_q.committed) && word_room && !skip;
-  assign ram_write = (stage_fill != write_q.written) && (!write_q.phase || !want_read);
+
+  // The reader runs short when at most two stubs are left ahead of the emit pointer, so a read
+  // granted now still returns before the emitter waits. A partly written word is fetched only
+  // then, because every such entry holds a word queue place for fewer than four stubs and forces
+  // another read of the same word. The reader also wins the port over a write, except when it is
+  // not short and staging holds more than a word, so the intake keeps two stubs per cycle.
+  assign reader_short = (word_count == '0)
+      || (word_head.last - read_q.emit[LaneIndexWidth-1:0] < LaneIndexWidth'(2));
+  assign want_read = (read_q.fetch != write_q.committed) && word_room && !skip
+      && (!fetch_same_word || reader_short);
+  assign ram_write = (stage_fill != write_q.written)
+      && (!want_read || (!reader_short && write_q.count > StageCountWidth'(StubsPerWord)));
   assign ram_read = want_read && !ram_write;
   assign ram_req = ram_write || ram_read;
   assign ram_addr = ram_write ? write_q.base[PtrWidth-2:LaneIndexWidth]
@@ -382,7 +392,6 @@ module hsl_packer
   // Step the write side
   always_comb begin
     write_d = write_q;
-    write_d.phase = !write_q.phase;
     if (ram_write) begin
       write_d.committed = {write_q.base[PtrWidth-1:LaneIndexWidth], LaneIndexWidth'(0)}
           + PtrWidth'(stage_fill);
