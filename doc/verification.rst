@@ -1383,6 +1383,11 @@ against the same C model where it covers the unit, or against a model of their o
        read and every stored bottom counted, also when its clusters arrive after the deadline. Crossings
        that finish or wait on ``end_ready`` across the deadline are untouched, and a crossing held for
        1,400 cycles after reset, or after a reset in mid-traffic, is never stopped.
+   * - ``corr_window_rate``
+     - Lane rate on an even grid of 256 clusters per region and layer, rows alternating by 32 between columns
+       so that half the tops lie on a band edge, at every region offset from -16 to 15 and row tolerances 1,
+       2, 5 and 8, with a bend window of 15 and the table always ready. Every bottom gets its best two bends,
+       no top is dropped, and the slowest lane sends its 256 candidate pairs within 264 cycles of its first.
    * - ``spy_readout``, ``histogram``
      - Spy capture and segments, histogram bins
    * - ``trigger_readout``
