@@ -88,7 +88,7 @@ only in the constant of their boundary.
    * - ``hsl_cluster_store:Layer=0``, ``hsl_cluster_store:Layer=1``
      - ``hsl_cluster_store``, ``hsl_cluster_store_region``, RAM wrappers, SECDED, ``hsl_tmr_reg``
    * - ``hsl_correlation_ctrl``
-     - ``hsl_correlation_ctrl``, ``hsl_correlation_reads``, ``hsl_fifo``, ``hsl_tmr_reg``
+     - ``hsl_correlation_ctrl``, ``hsl_correlation_reads``, ``hsl_slot_deadline``, ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_correlator_lane:Region=0``, ``hsl_correlator_lane:Region=3``,
        ``hsl_correlator_lane:Region=7``
      - ``hsl_correlator_lane``, ``hsl_correlator_issue``, ``hsl_correlator_bottom``,
@@ -99,8 +99,8 @@ only in the constant of their boundary.
    * - ``hsl_table_ctrl``
      - ``hsl_table_ctrl``, SECDED, ``hsl_tmr_reg``
    * - ``hsl_packer_stage``
-     - ``hsl_packer_stage``, ``hsl_stub_slice``, ``hsl_packer``, RAM wrappers, SECDED, ``hsl_fifo``,
-       ``hsl_tmr_reg``
+     - ``hsl_packer_stage``, ``hsl_stub_slice``, ``hsl_packer``, ``hsl_slot_deadline``, RAM wrappers, SECDED,
+       ``hsl_fifo``, ``hsl_tmr_reg``
    * - ``hsl_framer``
      - ``hsl_framer``, ``hsl_tmr_reg``
 
@@ -390,57 +390,57 @@ open-table entries stays inside the unit.
      - yes
      - 329
    * - ``hsl_correlation_ctrl``
-     - 56,165
-     - 10,202
+     - 47,566
+     - 8,114
      - 0
      - 2.8900
-     - 34.9
-     - +0.340 / 0
-     - +2.928 / 0
-     - +0.233 / 0
-     - +0.092 / 0
+     - 29.0
+     - +0.350 / 0
+     - +2.958 / 0
+     - +0.333 / 0
+     - +0.056 / 0
      - 0, 0
      - yes
-     - 165
+     - 157
    * - ``hsl_correlator_lane:Region=0``
-     - 124,603
+     - 125,166
      - 16,430
      - 0
-     - 3.6753
-     - 53.1
-     - +0.327 / 0
-     - +2.841 / 0
-     - +0.475 / 0
-     - +0.141 / 0
-     - 0, 0
-     - yes
-     - 637
-   * - ``hsl_correlator_lane:Region=3``
-     - 124,608
-     - 16,430
-     - 0
-     - 3.6784
+     - 3.6712
      - 53.3
-     - +0.146 / 0
-     - +2.715 / 0
-     - +0.491 / 0
-     - +0.112 / 0
+     - +0.577 / 0
+     - +2.913 / 0
+     - +0.403 / 0
+     - +0.136 / 0
      - 0, 0
      - yes
-     - 710
-   * - ``hsl_correlator_lane:Region=7``
-     - 124,491
+     - 519
+   * - ``hsl_correlator_lane:Region=3``
+     - 126,154
      - 16,430
      - 0
-     - 3.6777
-     - 53.2
-     - +0.432 / 0
-     - +2.942 / 0
-     - +0.477 / 0
-     - +0.127 / 0
+     - 3.6711
+     - 53.4
+     - +0.416 / 0
+     - +2.880 / 0
+     - +0.452 / 0
+     - +0.146 / 0
      - 0, 0
      - yes
-     - 755
+     - 517
+   * - ``hsl_correlator_lane:Region=7``
+     - 124,593
+     - 16,430
+     - 0
+     - 3.6637
+     - 53.4
+     - +0.318 / 0
+     - +2.817 / 0
+     - +0.560 / 0
+     - +0.158 / 0
+     - 0, 0
+     - yes
+     - 500
    * - ``hsl_table_lane``
      - 10,618
      - 874
@@ -468,18 +468,18 @@ open-table entries stays inside the unit.
      - yes
      - 75
    * - ``hsl_packer_stage``
-     - 22,003
-     - 2,930
+     - 22,517
+     - 3,041
      - 3
-     - 1.1549
-     - 52.6
-     - +0.551 / 0
-     - +2.931 / 0
-     - +0.210 / 0
-     - +0.162 / 0
+     - 1.1775
+     - 52.4
+     - +0.306 / 0
+     - +2.859 / 0
+     - +0.275 / 0
+     - +0.087 / 0
      - 0, 0
      - yes
-     - 75
+     - 84
    * - ``hsl_framer``
      - 16,375
      - 2,602
