@@ -114,13 +114,23 @@
     row_tolerance_run("row_tolerance_latency", 3, '{-16}, '{2, 2}, DeadlinePeriod, 1'b0);
   endtask
 
-  // Every row tolerance from 1 to 8 at common region offsets, one crossing at a time
+  // Every row tolerance from 1 to 8 at common region offsets, one crossing at a time. The offsets
+  // are six spread over the range, or the run from +offset_first to +offset_last.
   task automatic test_row_tolerance_sweep();
     int region;
+    int first_offset;
+    int last_offset;
+    int offsets[$];
     int tolerances[$];
     if (!$value$plusargs("region=%d", region)) region = 3;
+    if ($value$plusargs("offset_first=%d", first_offset)
+        && $value$plusargs("offset_last=%d", last_offset)) begin
+      for (int offset = first_offset; offset <= last_offset; offset++) offsets.push_back(offset);
+    end else begin
+      offsets = '{-16, -15, -8, 0, 8, 15};
+    end
     for (int tolerance = ToleranceFirst; tolerance <= ToleranceLast; tolerance++) tolerances.push_back(tolerance);
-    row_tolerance_run("row_tolerance_sweep", region, '{-16, -15, -8, 0, 8, 15}, tolerances, DeadlinePeriod, 1'b1);
+    row_tolerance_run("row_tolerance_sweep", region, offsets, tolerances, DeadlinePeriod, 1'b1);
   endtask
 
   task automatic run_row_tolerance_test(input string name, output bit found);
