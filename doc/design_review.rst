@@ -154,7 +154,7 @@ Tests are named by their folder under ``dv/unit/`` or their case file under ``dv
      - High
      - A top enters its own band only, and a bottom is compared with every band its row range reaches, at
        every row tolerance.
-     - ``even_regions``, ``row_tolerance_sweep``, ``correlation``
+     - ``even_regions``, ``row_tolerance_sweep``, ``corr_window_rate``, ``correlation``
    * - W3
      - A top at ``row_half`` 127 within row tolerance of bottoms at 125 and 130 could fill both candidate
        slots of one bottom if it both entered two bands and was compared with both.
@@ -372,7 +372,8 @@ Tests are named by their folder under ``dv/unit/`` or their case file under ``dv
        that a slot's settings hold while its crossing is compared, and the framer that the tag of the slot it
        frames is unchanged until the trailer header.
      - ``slot_reuse_overload``, ``stub_buffer_full``, ``spy_full_load``, ``late_starts_slot_reuse``,
-       ``paired_starts_whole_frames``, ``packer_cut``
+       ``paired_starts_whole_frames``, ``slot_deadline_whole_frames``, ``slot_deadline_latency``,
+       ``packer_cut``, ``correlation_deadline``
    * - D7
      - An upset in the correlation unit's settings copies or the stores' keep bounds changes stubs for up to
        three cycles.

@@ -607,7 +607,7 @@ Throughput and latency
        own header and trailer header numbers, in crossing order and before its slot is taken again, with
        balanced stub counts and ``stub_truncated`` and ``correlation_aborted`` following their counts.
        Crossing 0 may pass and emit no more stubs than the model, and the other frames must equal the model's.
-       It fails on the current RTL.
+       Crossing 0 is stopped at its correlation deadline and its frame leaves before crossing 4 starts.
      - D6, crossing slots, frame cut
    * - ``slot_deadline_latency``
      - At ``WD_PERIOD`` 640 with ``WD_TOLERANCE`` and ``WD_GUARD`` at 0, ``BEND_WINDOW`` 15,
@@ -616,21 +616,21 @@ Throughput and latency
        whole window and pass 512 stubs. A real start closes crossing 1's window, and an inserted start and a
        real start one cycle later follow. Both 512-stub frames must equal the model's with no stub truncated
        and end within 700 cycles of their last hit. ``slot_deadline_latency_wide`` runs the same with the
-       table in region 4 at a row tolerance of 511. Both fail on the current RTL.
+       table in region 4 at a row tolerance of 511.
      - Latency target, crossing slots, frame cut
    * - ``row_tolerance_latency``
      - Two crossings of the full-rate grid 640 cycles apart at ``BEND_WINDOW`` 15, ``ROW_TOLERANCE`` 2 and
        every ``REGION_OFFSET`` at -16, with a table of bends 0 and -4 in region 3, so each passes 512 stubs.
-       The tops one row above a band edge also enter the band below, so a band can hold 36 tops in a bottom's
-       reach and the crossings are window limited. Each frame must match the model, end within 700 cycles of
-       its last hit and hold no idle word. It fails on the current RTL.
+       Half the tops lie one row above a band edge. Each frame must match the model, end within 700 cycles of
+       its last hit and hold no idle word.
      - Latency target at a small row tolerance
    * - ``row_tolerance_sweep``
      - One crossing of the full-rate grid, on its own, for every ``ROW_TOLERANCE`` from 1 to 8 at each common
        ``REGION_OFFSET`` of -16, -15, -8, 0, 8 and 15, with a table of the best two bends at each offset in
        region 3. Each frame must match the model, end within 700 cycles of its last hit and hold no idle word,
-       and the test prints one line per setting. ``row_tolerance_sweep_region7`` runs the same in region 7.
-       Both fail on the current RTL.
+       and the test prints one line per setting. ``row_tolerance_sweep_region7`` runs the same in region 7, and
+       ``row_tolerance_sweep_offsets_m16``, ``_m9``, ``_m2``, ``_p5`` and ``_p12`` run region 3 at every offset
+       from -16 to -10, -9 to -3, -2 to 4, 5 to 11 and 12 to 15.
      - Latency target at every small row tolerance
 
 Clustering and boundary merge
