@@ -478,3 +478,6 @@ stubs across region edges in both directions, the two sensor edges with region o
 overflows, discarded clusters and the worst lane above. It then resets the block while a crossing is being
 written and sends the directed crossing again from the first cycle after reset. The unit testbench in
 ``dv/unit/correlation`` checks the block against the reference model.
+``dv/unit/correlation_deadline`` stops crossings at their correlation deadline while they run or wait, and
+``dv/unit/corr_window_rate`` checks that a lane compares one bottom per cycle on an even grid whose tops lie on
+the band edges, at every region offset.
