@@ -349,11 +349,11 @@ Tests
        full buffer, a double and a single error in a buffered word, and an intake of at least 1.9 stubs per
        cycle (480 stubs in 241 or 242 cycles, depending on the seed, in ``make test``)
    * - ``unit/packer_cut``
-     - Frame cuts by the timer and by the start three crossings later, with stubs from one lane per
-       crossing. Each crossing's stubs leave in the order offered up to its cut, its trailer counts balance
-       without ``stub_buffer_double``, no frame that lost stubs closes before its cut edge plus two cycles,
-       a cut frame leaves within 8 cycles in which the output takes both a stub and an end record, and
-       crossings drained at full rate lose nothing
+     - Both slot deadlines, with starts 680 to 720 cycles apart or in pairs. Each crossing's stubs leave in
+       the order offered up to its frame deadline, every stub offered from its correlation deadline on is
+       taken at once and counted truncated, its trailer counts balance without ``stub_buffer_double``, a cut
+       frame leaves within 8 cycles in which the output takes both a stub and an end record and before its
+       slot is taken again, and crossings drained at full rate lose nothing
    * - ``unit/framer_frames``
      - Frame layout, header and trailer fields, and the CRC against a bit-serial CRC written from the
        specification, over 40 crossings with records arriving before and after the stubs, empty crossings
