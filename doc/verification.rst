@@ -1374,6 +1374,15 @@ against the same C model where it covers the unit, or against a model of their o
        is taken in the cycle it is offered and counted truncated, a cut frame's end record leaves within 8
        output cycles and before the start that takes its slot again, and crossings that a fast output
        drains are never cut.
+   * - ``packer_rate``
+     - Output rate of the stub packer alone, one crossing at a time from one lane, with an output that is
+       always ready. Stubs arrive two per cycle in bursts of one to eight cycles separated by single empty
+       cycles, or with one empty cycle after the first 2, 3, 4 or 6 cycles. The idle cycles from the first
+       stub offered to the end record must equal those of an ideal packer, which sends each stub 6 cycles
+       after its take or one cycle after the stub before it. Every stub leaves in the order offered, and the
+       end record counts as passed exactly the stubs emitted, with none truncated. The current RTL fails this
+       test. A crossing whose first stub falls at an odd place in a RAM word has one to three idle cycles more
+       than the ideal (a crossing of one pair at word offset 3 has 7 where the ideal has 6).
    * - ``correlation_deadline``
      - Correlation deadline, with the crossing starts driven on the slot view. A crossing compared at its
        deadline with held or slow lanes sends no store read later than one cycle after it, ends within 40
