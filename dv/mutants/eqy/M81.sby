@@ -15,7 +15,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS --unroll-limit 100000 -I common hsl_pkg.sv hsl_correlator_pkg.sv hsl_tmr_reg.sv hsl_fifo.sv hsl_correlation_reads.sv hsl_correlation_ctrl.sv hsl_correlation_ctrl_gate.sv hsl_end_record_check.sv M81_formal.sv --top m81_formal
+read_slang -DSYNTHESIS --unroll-limit 100000 -I common hsl_pkg.sv hsl_correlator_pkg.sv hsl_tmr_reg.sv hsl_slot_deadline.sv hsl_fifo.sv hsl_correlation_reads.sv hsl_correlation_ctrl.sv hsl_correlation_ctrl_gate.sv hsl_end_record_check.sv M81_formal.sv --top m81_formal
 prep -top m81_formal
 
 [files]
@@ -23,6 +23,7 @@ common/hsl_assert.svh gold/rtl/common/hsl_assert.svh
 gold/rtl/pkg/hsl_pkg.sv
 gold/rtl/back/hsl_correlator_pkg.sv
 gold/rtl/common/hsl_tmr_reg.sv
+gold/rtl/common/hsl_slot_deadline.sv
 gold/rtl/common/hsl_fifo.sv
 gold/rtl/back/hsl_correlation_reads.sv
 gold/rtl/back/hsl_correlation_ctrl.sv
