@@ -47,8 +47,9 @@ sends one framed 32-bit stub stream. It is written in SystemVerilog for the IHP 
 
 The main branch holds release 1.0 of the block with the triggered readout buffer added after it, one
 crossing bank per slot in the boundary stores, auto-mask decisions of held hits taken with their own
-crossing's settings, a corrected end of edge-column runs, and two deadlines per crossing that free its slot
-before the crossing four starts later takes it. The `VERSION` register reads `0x0100` until the next release. `rtl/hsl_default.f` builds it with the
+crossing's settings, a corrected end of edge-column runs, two deadlines per crossing that free its slot
+before the crossing four starts later takes it, one correlator window band per top at every row tolerance, and
+a stub packer reader that takes the buffer port when its output would run short. The `VERSION` register reads `0x0100` until the next release. `rtl/hsl_default.f` builds it with the
 spy readout, the time-walk correction, the histograms and the triggered readout buffer, and
 `rtl/hsl_reduced.f` without them. Every figure under Measured results was measured on this RTL unless its row
 says otherwise. No test shows a frame that differs from the model's without an error flag, and no test shows a
@@ -201,6 +202,13 @@ plan under Results.
   follow the guard interval of an inserted start and `STUB_LIMIT` is above 512, crossings lose stubs, counted
   as truncated and flagged: in `top/paired_starts_whole_frames` three 1,024-stub crossings keep 1,019, 606 and
   606 of their stubs.
+- A crossing whose first stub lands at place 1 or 3 of a stub buffer word sends 1 to 3 idle words more than a
+  packer of fixed latency near the start of its frame (`unit/packer_rate`, a listed known failure). Every
+  crossing after a 512-stub frame starts at place 0, so the latency tests are not affected, but a frame that
+  follows a crossing whose stub count is not a multiple of four can spend up to three cycles more than the
+  framer stage of the latency budget.
+- Mutant M124, on the stub packer's buffer port rule, survives `unit/packer_rate` and is waived: it moves the
+  cycle of a buffer fetch but changes no output cycle of that test.
 - The deadlines do not bound the clusterers. A crossing stopped at its correlation deadline still waits for both
   layers to finish clustering it before its end record leaves. The layers finish every crossing of the tests
   long before its deadline, but the RTL does not enforce it, so a crossing whose boundary merge ran past its
