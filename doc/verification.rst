@@ -2041,9 +2041,9 @@ their own, the result of the upset replay and the result of the replay from unkn
      - Not run on the current RTL
    * - ``GATE_UNITS="hsl_front_layer:Layer=0 hsl_front_layer:Layer=1 hsl_boundary_merger
        hsl_crossing_ctrl:TriggerEnable=1 hsl_top_ctrl:NumSeuSources=14 hsl_correlator_lane:Region=0
-       hsl_correlator_lane:Region=3 hsl_correlator_lane:Region=7 hsl_trigger hsl_packer_stage"``, eleven
-       instances (``make gate-tmr``, ``make gate-seu``, ``make gate-reset``)
-     - 421 registers and 36,984 of 36,984 copy bits with a flop of their own, 200 upsets with every output
+       hsl_correlator_lane:Region=3 hsl_correlator_lane:Region=7 hsl_trigger hsl_packer_stage
+       hsl_correlation_ctrl"``, twelve instances (``make gate-tmr``, ``make gate-seu``, ``make gate-reset``)
+     - 446 registers and 43,281 of 43,281 copy bits with a flop of their own, 200 upsets with every output
        word equal to the recording (106 frame words and 3 trailers over 48,757 cycles), and every control
        output known from the release of reset
    * - ``GATE_UNITS`` with the other layout units

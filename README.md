@@ -133,11 +133,11 @@ plan under Results.
 | 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
-| Both corners close at 96 MHz | Met by every layout unit: after route all 27 layout units meet both corners, at worst +0.059 ns setup (`hsl_spy`) and +0.051 ns hold (`hsl_table_lane`), both at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +0.718 ns at the slow corner and +4.725 ns at the fast corner (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
-| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 287,430 cells and 31,312 flops after route. Synthesis of the whole design gives 5,074,926 cells, 792,725 flops and 263 SRAM macros before placement, against 2.5 million cells, of which the 16 clusterers hold 3,327,636 cells and 464,558 flops. The triggered readout buffer has 97,501 cells, 15,110 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
-| Triplication survives synthesis | Met in the routed netlists of both front layers, the boundary merger, the crossing and top controls, three correlator lanes, the triggered readout buffer and the stub packer, which replace their RTL in eleven instances: 36,984 of 36,984 copy bits of 421 registers with a flop of their own. The whole synthesized netlist of the current RTL was not checked | `make gate-tmr` with `GATE_UNITS` |
-| Netlist upset run, no output difference | Met with the same eleven routed instances in place of their RTL: 200 upsets in their triplicated flops, every output word equal to the recording. The whole synthesized netlist was not run on the current RTL | `make gate-seu` with `GATE_UNITS` |
-| Netlist from unknown state, every control output known after reset | Met with the same eleven routed instances, started from X with the rest of the design. The whole synthesized netlist was not run on the current RTL | `make gate-reset` with `GATE_UNITS` |
+| Both corners close at 96 MHz | Met by every layout unit: after route all 27 layout units meet both corners, at worst +0.059 ns setup (`hsl_spy`) and +0.051 ns hold (`hsl_table_lane`), both at the slow corner, with no DRC or antenna violation. The whole design is timed only before placement, with ideal clocks: worst setup slack +0.704 ns at the slow corner and +4.667 ns at the fast corner (see Known issues) | `make pnr`, `make pnr-unit`, `make synth` |
+| Area within the specification's budget (2.5 million cells, 80,000 cells and 12,000 flops per clusterer) | Not met: one inner clusterer has 287,430 cells and 31,312 flops after route. Synthesis of the whole design gives 5,064,292 cells, 790,748 flops and 263 SRAM macros before placement, against 2.5 million cells, of which the 16 clusterers hold 3,324,944 cells and 464,558 flops. The triggered readout buffer has 97,501 cells, 15,110 flops and 16 macros after route, and the raw segment sender 2,310 cells | `make pnr`, `make pnr-unit`, `make synth` |
+| Triplication survives synthesis | Met in the routed netlists of both front layers, the boundary merger, the crossing and top controls, the correlation control, three correlator lanes, the triggered readout buffer and the stub packer, which replace their RTL in twelve instances: 43,281 of 43,281 copy bits of 446 registers with a flop of their own. The whole synthesized netlist of the current RTL was not checked | `make gate-tmr` with `GATE_UNITS` |
+| Netlist upset run, no output difference | Met with the same twelve routed instances in place of their RTL: 200 upsets in their triplicated flops, every output word equal to the recording. The whole synthesized netlist was not run on the current RTL | `make gate-seu` with `GATE_UNITS` |
+| Netlist from unknown state, every control output known after reset | Met with the same twelve routed instances, started from X with the rest of the design. The whole synthesized netlist was not run on the current RTL | `make gate-reset` with `GATE_UNITS` |
 | Routed netlists equal to the RTL | Met: all 27 layout units proved equal, with every X of the RTL matched by any value. `make equiv-units` was not rerun on the current RTL | `make pnr`, `make pnr-unit` |
 | 90% of lines and branches, every cover property hit | Met by the CI selection: 97.1% of lines (940 of 968) and 98.5% of branches (1,355 of 1,376), 28 of 28 cover properties hit. `make coverage` over every test was not run on the current RTL | `make coverage-ci` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
@@ -156,7 +156,7 @@ plan under Results.
 - `top/three_row_edges_latency` (three-row fragments in both edge columns of every boundary, every bus ending
   in the window's last cycle) and `top/edge_columns_idle_close_latency` (two full-edge crossings 640 cycles apart
   with `IDLE_CLOSE` 8) also take 749 cycles with 512 stubs and are listed known failures.
-- The design misses the specification's area budget. Synthesis of the whole design gives 5,074,926 cells
+- The design misses the specification's area budget. Synthesis of the whole design gives 5,064,292 cells
   before placement against 2.5 million, and one inner clusterer has 287,430 cells and 31,312 flops after route
   against 80,000 and 12,000, because the
   clusterer's records, line buffer and edge link arrays stay in flops for their several reads and writes per
