@@ -221,7 +221,7 @@ module hsl_packer
 
   // Slot deadlines. From its correlation deadline on, a crossing's stubs are all taken and
   // truncated, so that its correlation drains at once. At its frame deadline its unsent stubs are
-  // skipped. The crossing four starts later takes the slot at least 64 cycles after that.
+  // skipped. The crossing four starts later takes the slot at least 61 cycles after that.
   hsl_slot_deadline #(
       .Cycles(LateCycles)
   ) u_late (
