@@ -1998,17 +1998,17 @@ word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make tes
    * - ``edge_columns_latency``
      - 749 cycles, 512 stubs (known failure)
    * - ``edge_columns_overflow_latency``
-     - 904 cycles, 472 stubs (known failure)
+     - 902 cycles, 472 stubs (known failure)
    * - ``edge_columns_back_to_back``
      - 902 cycles, 472 stubs, and 792 cycles with 512 stubs (known failure)
    * - ``edge_density_random_latency``
-     - 889 cycles, 254 stubs (known failure)
+     - 887 cycles, 254 stubs (known failure)
    * - ``three_row_edges_latency``
      - 749 cycles, 512 stubs (known failure)
    * - ``edge_columns_idle_close_latency``
      - 749 cycles, 512 stubs (known failure)
    * - ``uneven_regions_latency``
-     - 749 cycles, 512 stubs (known failure)
+     - 748 cycles, 512 stubs (known failure)
    * - ``slot_deadline_latency``, ``slot_deadline_latency_wide``
      - 679 cycles, 512 stubs, and 664 cycles for the inserted crossing, cut with 498 of its 512 stubs (fails)
    * - ``row_tolerance_latency``

@@ -129,7 +129,7 @@ plan under Results.
 | Target | Figure | Make target |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns or unevenly spread clusters: 749 cycles in `top/edge_columns_latency` (a full column of fragments on both sides of every boundary, 512 stubs), 904 in `top/edge_columns_overflow_latency` (overflowing one-row edge fragments, 472 stubs), 902 in `top/edge_columns_back_to_back` (472 stubs in back-to-back crossings of that kind) and 889 in `top/edge_density_random_latency` (random edge density, 254 stubs). 749 cycles with 512 stubs also in `top/three_row_edges_latency`, `top/edge_columns_idle_close_latency` and `top/uneven_regions_latency` (clusters spread unevenly over the regions). `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles. Met in every other latency test, at worst 694 cycles in `top/even_regions_offset_low_latency` (512 stubs, `REGION_OFFSET` -16 in every region), 686 in `top/even_regions_wide_latency` (512 stubs, row tolerance 511), 621 in `top/latency` (504 stubs), 620 in `top/spy_latency` (the spy sampling every crossing), 614 in `top/trigger_full_load_640` (504 stubs while a triggered crossing is sent), 576 in `top/cluster_rate` (480 stubs at full rate) and 445 in `top/full_load` | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/three_row_edges_latency`, `top/edge_columns_idle_close_latency`, `top/uneven_regions_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
+| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns or unevenly spread clusters: 749 cycles in `top/edge_columns_latency` (a full column of fragments on both sides of every boundary, 512 stubs), 902 in `top/edge_columns_overflow_latency` (overflowing one-row edge fragments, 472 stubs), 902 in `top/edge_columns_back_to_back` (472 stubs in back-to-back crossings of that kind) and 887 in `top/edge_density_random_latency` (random edge density, 254 stubs). 749 cycles with 512 stubs also in `top/three_row_edges_latency` and `top/edge_columns_idle_close_latency`, and 748 in `top/uneven_regions_latency` (clusters spread unevenly over the regions). `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles. Met in every other latency test, at worst 694 cycles in `top/even_regions_offset_low_latency` (512 stubs, `REGION_OFFSET` -16 in every region), 686 in `top/even_regions_wide_latency` (512 stubs, row tolerance 511), 621 in `top/latency` (504 stubs), 620 in `top/spy_latency` (the spy sampling every crossing), 614 in `top/trigger_full_load_640` (504 stubs while a triggered crossing is sent), 576 in `top/cluster_rate` (480 stubs at full rate) and 445 in `top/full_load` | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/three_row_edges_latency`, `top/edge_columns_idle_close_latency`, `top/uneven_regions_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
@@ -150,8 +150,8 @@ plan under Results.
 - The trailer misses 700 cycles when boundary columns are dense. `top/edge_columns_latency` takes 749 cycles
   with a full column of four-row fragments on both sides of every boundary and 512 stubs passed, because the
   last bus's 64 first-column fragments close only at the crossing end and pass the flush, the merge and one
-  store region one per cycle. `top/edge_columns_overflow_latency` (904 cycles), `top/edge_columns_back_to_back`
-  (902) and `top/edge_density_random_latency` (889) fail for the same reason and are listed known failures.
+  store region one per cycle. `top/edge_columns_overflow_latency` (902 cycles), `top/edge_columns_back_to_back`
+  (902) and `top/edge_density_random_latency` (887) fail for the same reason and are listed known failures.
   Meeting 700 needs about four clusters per cycle from the flush into the store, which is not built.
 - `top/three_row_edges_latency` (three-row fragments in both edge columns of every boundary, every bus ending
   in the window's last cycle) and `top/edge_columns_idle_close_latency` (two full-edge crossings 640 cycles apart
@@ -174,7 +174,7 @@ plan under Results.
 - Crossings with every cluster at one region edge (`top/dense_edge`) drop tops as window overflow and miss
   700 cycles: the latency budget holds for the generator's full-load mix, and each drop is counted and flagged.
 - The latency budget holds only when clusters are spread evenly over the regions. `top/uneven_regions_latency`
-  takes 749 cycles with 512 stubs although no store region fills and no window drops a top: region 2 holds 201
+  takes 748 cycles with 512 stubs although no store region fills and no window drops a top: region 2 holds 201
   isolated top clusters in three columns and region 3 a bottom and a top in each of its 64 columns, and every
   bottom passes two stubs. It is a listed known failure.
 - In these three tests a 512-stub frame takes 529 cycles from its header to its last trailer word, at one word
