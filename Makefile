@@ -47,7 +47,7 @@ endif
 
 # The longest proofs start first, so that none of them starts late and runs
 # alone at the end
-FORMAL_FIRST := secded_70 secded_64 swap_table secded_71
+FORMAL_FIRST := packer_conserve secded_64 swap_table secded_70 secded_71
 FORMAL_ALL := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_JOBS := $(filter $(FORMAL_ALL),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_STAMPS := $(addprefix $(BUILD)/formal/,$(FORMAL_JOBS))

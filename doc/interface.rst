@@ -1083,8 +1083,8 @@ stored clusters are spread evenly over the regions (at most 256 per region, as i
      - 694
 
 Crossing 1 of ``even_regions_wide_latency`` (256 clusters per region and layer, ``BEND_WINDOW`` 15,
-``ROW_TOLERANCE`` 511, 512 stubs passed) ends 686 cycles after its last hit, and the same load with
-``REGION_OFFSET`` -16 in every region 694 cycles (``make test``, ``even_regions_offset_low_latency``).
+``ROW_TOLERANCE`` 511, 512 stubs passed) ends 685 cycles after its last hit, and the same load with
+``REGION_OFFSET`` -16 in every region 693 cycles (``make test``, ``even_regions_offset_low_latency``).
 
 The window fill is the time a lane needs to take in every top cluster that its first bottom cluster can reach:
 the left neighbour's tail band, read from the SRAM, and about ten columns of its own region, most of them from

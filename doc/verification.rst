@@ -1821,22 +1821,22 @@ The steps of ``make ci`` on the current RTL, on eight cores with ``JOBS=8``, too
      - 3,151 s
    * - ``formal``
      - Passed
-     - 822 s, as long as its longest proof (``swap_table``)
+     - 1,251 s, as long as its longest proof (``packer_conserve``)
    * - ``test``
      - Passed
-     - 1,078 s
+     - 925 s
    * - ``lint``
      - Passed
-     - 505 s
+     - 383 s
    * - ``elab``
      - Passed
      - 7 s
    * - ``mutants``
      - Passed
-     - 371 s, after the tests
+     - 282 s, after the tests
 
-The longest tests were ``automask_clear_sweep`` (512 s), ``seu_every_register`` (399 s) and ``hist_bins``
-(361 s). The Formal proofs guide in ``dv/formal/`` gives the time of each proof.
+The longest tests were ``automask_clear_sweep`` (336 s), ``seu_every_register`` (279 s) and ``hist_bins``
+(241 s). The Formal proofs guide in ``dv/formal/`` gives the time of each proof.
 
 Gate-level runs
 ---------------
@@ -1917,16 +1917,17 @@ unit.
      - Result
      - Make target
    * - Unit and top-level tests on the default and reduced builds, in ``make ci``
-     - 219 tests: 212 passed, and the 7 listed known failures, all latency tests, failed for their listed
-       failure lines alone. The known-failure check passed: ``edge_columns_latency_watchdog``, stopped by the
+     - 236 tests: 226 passed, and the 10 listed known failures, seven latency tests and the three seeds of
+       ``packer_rate``, failed for their listed failure lines alone. The known-failure check passed: ``edge_columns_latency_watchdog``, stopped by the
        cycle watchdog, failed although its latency row is listed
      - ``make test``
    * - Proofs
      - 14 of 14 passed
      - ``make formal``
    * - Mutants
-     - 87 rows: 82 killed and 5 survivors (M13, M50, M61, M78 and M81), none waived. The step checks that
-       each survivor has a proof on record in ``dv/mutants/proved.txt``. The proofs are run outside CI by
+     - 96 rows: 90 killed and 6 survivors, M13, M50, M61, M78 and M81 with proofs on record in
+       ``dv/mutants/proved.txt`` and M124 waived in ``dv/mutants/waivers.txt``. The step checks that each
+       survivor has a proof or a waiver on record. The proofs are run outside CI by
        ``dv/mutants/eqy/prove.sh``, and on the current RTL those of M13, M50 and M61 passed, that of M78 had not ended after an hour and is
        undecided, and that of M81 was not run
      - ``make mutants``
@@ -1970,31 +1971,31 @@ word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make tes
    * - Test
      - Worst latency and stubs passed
    * - ``latency``
-     - 621 cycles, 504 stubs
+     - 620 cycles, 504 stubs
    * - ``full_load``
      - 445 cycles, 21 stubs
    * - ``cluster_rate``
-     - 576 cycles, 480 stubs
+     - 575 cycles, 480 stubs
    * - ``even_regions`` (row tolerance 8)
-     - 671 cycles, 505 stubs
+     - 670 cycles, 505 stubs
    * - ``even_regions_wide_latency`` (row tolerance 511)
-     - 686 cycles, 512 stubs
+     - 685 cycles, 512 stubs
    * - ``even_regions_offset_low_latency`` (row tolerance 8)
-     - 683 cycles, 504 stubs
+     - 682 cycles, 504 stubs
    * - ``even_regions_offset_low_latency`` (row tolerance 511)
-     - 694 cycles, 512 stubs
+     - 693 cycles, 512 stubs
    * - ``even_regions_offset_high_latency`` (row tolerance 8)
      - 663 cycles, 505 stubs
    * - ``even_regions_offset_high_latency`` (row tolerance 511)
-     - 673 cycles, 512 stubs
+     - 672 cycles, 512 stubs
    * - ``spy_latency``
-     - 620 cycles, 504 stubs
+     - 619 cycles, 504 stubs
    * - ``trigger_full_load_640``, ``trigger_full_load_960``
-     - 614 cycles, 504 stubs, while a triggered crossing is sent
+     - 613 cycles, 504 stubs, while a triggered crossing is sent
    * - ``spy_full_load``
      - 460 cycles, 25 stubs
    * - ``hot_right_column_latency``
-     - 420 cycles, 189 stubs
+     - 417 cycles, 189 stubs
    * - ``edge_columns_latency``
      - 749 cycles, 512 stubs (known failure)
    * - ``edge_columns_overflow_latency``
@@ -2010,13 +2011,15 @@ word, with ``IDLE_CLOSE`` set to 8. Every figure below is measured by ``make tes
    * - ``uneven_regions_latency``
      - 748 cycles, 512 stubs (known failure)
    * - ``slot_deadline_latency``, ``slot_deadline_latency_wide``
-     - 679 cycles, 512 stubs, and 664 cycles for the inserted crossing, cut with 498 of its 512 stubs (fails)
+     - 677 cycles, 512 stubs, for the real and for the inserted crossing, no stub truncated
    * - ``row_tolerance_latency``
-     - 709 cycles, 512 stubs, 31 idle words inside the frame (fails)
-   * - ``row_tolerance_sweep``
-     - 741 cycles, 512 stubs, 63 idle words inside the frame, at offset -15 (fails)
-   * - ``row_tolerance_sweep_region7``
-     - 737 cycles, 512 stubs, 59 idle words inside the frame, at offset -15 (fails)
+     - 677 cycles, 512 stubs, no idle word inside a frame
+   * - ``row_tolerance_sweep``, ``row_tolerance_sweep_region7``, ``row_tolerance_sweep_offsets_m16``
+     - 677 cycles, 512 stubs, no idle word inside a frame
+   * - ``row_tolerance_sweep_offsets_m9``
+     - 667 cycles, 512 stubs, no idle word inside a frame
+   * - ``row_tolerance_sweep_offsets_m2``, ``_p5``, ``_p12``
+     - 659 cycles, 512 stubs, no idle word inside a frame
 
 Layout
 ~~~~~~

@@ -129,7 +129,7 @@ plan under Results.
 | Target | Figure | Make target |
 |---|---|---|
 | 4,096 hits per layer per crossing at full bus rate, no hit dropped | Met: in full-rate crossings at 640-cycle spacing every frame equals the model's, so every hit is accounted for in the trailer | `make test` (`top/full_load`, `top/cluster_rate`) |
-| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns or unevenly spread clusters: 749 cycles in `top/edge_columns_latency` (a full column of fragments on both sides of every boundary, 512 stubs), 902 in `top/edge_columns_overflow_latency` (overflowing one-row edge fragments, 472 stubs), 902 in `top/edge_columns_back_to_back` (472 stubs in back-to-back crossings of that kind) and 887 in `top/edge_density_random_latency` (random edge density, 254 stubs). 749 cycles with 512 stubs also in `top/three_row_edges_latency` and `top/edge_columns_idle_close_latency`, and 748 in `top/uneven_regions_latency` (clusters spread unevenly over the regions). `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles. Met in every other latency test, at worst 694 cycles in `top/even_regions_offset_low_latency` (512 stubs, `REGION_OFFSET` -16 in every region), 686 in `top/even_regions_wide_latency` (512 stubs, row tolerance 511), 621 in `top/latency` (504 stubs), 620 in `top/spy_latency` (the spy sampling every crossing), 614 in `top/trigger_full_load_640` (504 stubs while a triggered crossing is sent), 576 in `top/cluster_rate` (480 stubs at full rate) and 445 in `top/full_load` | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/three_row_edges_latency`, `top/edge_columns_idle_close_latency`, `top/uneven_regions_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`) |
+| Trailer within 700 cycles of the last hit with at most 512 stubs passed | Not met with dense boundary columns or unevenly spread clusters: 749 cycles in `top/edge_columns_latency` (a full column of fragments on both sides of every boundary, 512 stubs), 902 in `top/edge_columns_overflow_latency` (overflowing one-row edge fragments, 472 stubs), 902 in `top/edge_columns_back_to_back` (472 stubs in back-to-back crossings of that kind) and 887 in `top/edge_density_random_latency` (random edge density, 254 stubs). 749 cycles with 512 stubs also in `top/three_row_edges_latency` and `top/edge_columns_idle_close_latency`, and 748 in `top/uneven_regions_latency` (clusters spread unevenly over the regions). `top/dense_edge`, with every cluster at one region edge, also misses 700 cycles. Met in every other latency test, at worst 693 cycles in `top/even_regions_offset_low_latency` (512 stubs, `REGION_OFFSET` -16 in every region), 685 in `top/even_regions_wide_latency` (512 stubs, row tolerance 511), 677 in the row tolerance sweeps (512 stubs of an even grid with half its tops on band edges, every row tolerance from 1 to 8 at every common region offset from -16 to 15, no idle word inside any frame) and in `top/slot_deadline_latency` (two 512-stub crossings, the second an inserted one followed by paired starts), 620 in `top/latency` (504 stubs), 619 in `top/spy_latency` (the spy sampling every crossing), 613 in `top/trigger_full_load_640` (504 stubs while a triggered crossing is sent), 575 in `top/cluster_rate` (480 stubs at full rate) and 445 in `top/full_load` | `make test` (`top/edge_columns_latency`, `top/edge_columns_overflow_latency`, `top/edge_columns_back_to_back`, `top/edge_density_random_latency`, `top/three_row_edges_latency`, `top/edge_columns_idle_close_latency`, `top/uneven_regions_latency`, `top/even_regions_offset_low_latency`, `top/even_regions_wide_latency`, `top/spy_latency`, `top/trigger_full_load_640`, `top/latency`, `top/cluster_rate`, `top/full_load`, `top/dense_edge`, `top/row_tolerance_sweep*`, `top/row_tolerance_latency`, `top/slot_deadline_latency`) |
 | 20,000 upsets in triplicated flops under traffic, no output difference | Not run on the current RTL. In CI, `top/seu`, `top/seu_every_register` and `top/automask_seu` flip copies of triplicated registers drawn from all of them, the trigger buffer's among them, with every frame equal to the model's | `make seu-full`, `make test` |
 | No silent corruption from single or double flips in SRAM words | Met in the runs made: `top/sram_single_flips` corrects every single flip with every frame exact, `top/sram_double_flips` finds no silent corruption from the double flips of ten crossings, and `top/trigger_ring_errors` and `unit/trigger_readout` correct, count and flag the errors planted in trigger ring words. The 200-crossing run was not made on the current RTL | `make test`, `make sram-flips-full` |
 | Every active table word scrubbed within 32,768 cycles at full lookup load | Met: one slot in 16 of each 256-word macro gives a sweep of 4,096 cycles by construction, and four single errors planted under lookup load were repaired within 4,200 cycles | `make test` (`unit/table_lookup`, `top/table_scrub`) |
@@ -143,7 +143,7 @@ plan under Results.
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
 | Trigger rate beside 504-stub frames at full load | 2 trigger segments in every 640-cycle spacing and 14 in every 960-cycle spacing, as the specification gives, with every stub frame within 614 cycles, so a full-load crossing takes 256 spacings at 640 cycles | `make test` (`top/trigger_full_load_640`, `top/trigger_full_load_960`) |
-| Correlator window occupancy with 256 clusters in every region | At most 28 tops of one band in a bottom's reach, against 32 entries, so nothing is dropped | `make test` (`top/even_regions`) |
+| Correlator window occupancy with 256 clusters in every region | At most 25 tops of one band in a bottom's reach, against 32 entries, so nothing is dropped | `make test` (`top/even_regions`) |
 
 ## Known issues
 
