@@ -1707,7 +1707,7 @@ The unit tests reach every cover property but three, and the list adds one top-l
 build for each of those three. It holds no test of the reduced build, because ``unit/front_layer_reduced``
 and ``unit/slow_ctrl`` reach the arms of the disabled options. A unit bench is listed when it reaches a point
 or a cover property that no other listed test reaches, or when it is the only bench that elaborates a file.
-The other 24 unit benches are left out to save their builds.
+The other 27 unit benches are left out to save their builds.
 
 .. list-table::
    :header-rows: 1
@@ -1717,17 +1717,17 @@ The other 24 unit benches are left out to save their builds.
      - Test time
    * - ``scrub_repair_dropped``
      - ``hsl_table_ctrl.RepairDropped``
-     - 199 s
+     - 148 s
    * - ``time_corr_burst``
      - ``hsl_time_corr.QueueFull``
-     - 131 s
+     - 102 s
    * - ``store_double_uncounted``
      - ``hsl_correlation_reads.NeighbourReadDouble``
-     - 64 s
+     - 62 s
 
 The list also holds ``trigger_inserted_start``, the only test that hits ``hsl_crossing_ctrl.TriggerWithStart``,
-and the unit tests of the trigger buffer and the raw segment sender. ``make coverage-ci`` runs these 40 tests
-on the current RTL with every test passing, merges their data into the figures below and finds all 28 cover
+and the unit tests of the trigger buffer and the raw segment sender. ``make coverage-ci`` runs these 45 tests
+on the current RTL with every test passing, merges their data into the figures below and finds all 31 cover
 properties hit.
 
 .. list-table::
@@ -1737,14 +1737,14 @@ properties hit.
      - Lines
      - Branches
    * - ``rtl/back/``
-     - 99.7% (286 of 287)
-     - 99.2% (482 of 486)
+     - 100.0% (285 of 285)
+     - 99.6% (472 of 474)
    * - ``rtl/cluster/``
      - 100.0% (338 of 338)
      - 99.6% (514 of 516)
    * - ``rtl/common/``
-     - 100.0% (26 of 26)
-     - 100.0% (44 of 44)
+     - 100.0% (30 of 30)
+     - 100.0% (52 of 52)
    * - ``rtl/ctrl/``
      - 84.2% (133 of 158)
      - 88.4% (99 of 112)
@@ -1755,15 +1755,15 @@ properties hit.
      - 100.0% (40 of 40)
      - 100.0% (68 of 68)
    * - Total, with ``rtl/hsl_top_ctrl.sv``
-     - 97.1% (940 of 968)
-     - 98.5% (1,355 of 1,376)
+     - 97.2% (943 of 970)
+     - 98.6% (1,353 of 1,372)
 
-Of the 49 points that the selection misses, 36 lie in ``hsl_regbank``, in the writes and reads of the
+Of the 46 points that the selection misses, 36 lie in ``hsl_regbank``, in the writes and reads of the
 auto-mask, histogram and spy registers, whose top-level tests are not in the selection.
 
-In ``make ci`` on eight cores, beside the other steps, the top-level bench took 2,941 s to verilate and
-compile. The unit benches were built after it, two at a time, the longest (``cluster_layer``) in 302 s. The
-top-level tests took the times in the table above and ``trigger_inserted_start`` 123 s. The top-level
+In ``make ci`` on eight cores, beside the other steps, the top-level bench took 2,832 s to verilate and
+compile. The unit benches were built after it, two at a time, the longest (``cluster_layer``) in 257 s. The
+top-level tests took the times in the table above and ``trigger_inserted_start`` 100 s. The top-level
 build is therefore most of the step, whose time CI run time gives.
 
 Full run
@@ -1818,7 +1818,7 @@ The steps of ``make ci`` on the current RTL, on eight cores with ``JOBS=8``, too
      - Time
    * - ``coverage-ci``
      - Passed
-     - 3,151 s
+     - 2,992 s
    * - ``formal``
      - Passed
      - 1,251 s, as long as its longest proof (``packer_conserve``)

@@ -94,8 +94,8 @@ it needs and calls it.
 | `make elab` | Synthesis lint of both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy, against its test |
 
-`.ci/run` in a fresh clone on an eight-core machine took 53 minutes with these step times: coverage 3,151 s,
-tests 1,078 s and mutants 371 s after them, proofs 822 s, lint 505 s and synthesis lint 7 s. The longest
+`.ci/run` in a fresh clone on an eight-core machine took 52 minutes with these step times: coverage 2,992 s,
+tests 925 s and mutants 282 s after them, proofs 1,251 s, lint 383 s and synthesis lint 7 s. The longest
 chain of CI is the coverage step, which misses the requirements' aim of half an hour. The proofs start longest
 first, every step runs its own jobs, and the tests start in the order of their recorded run times.
 
@@ -139,7 +139,7 @@ plan under Results.
 | Netlist upset run, no output difference | Met with the same twelve routed instances in place of their RTL: 200 upsets in their triplicated flops, every output word equal to the recording. The whole synthesized netlist was not run on the current RTL | `make gate-seu` with `GATE_UNITS` |
 | Netlist from unknown state, every control output known after reset | Met with the same twelve routed instances, started from X with the rest of the design. The whole synthesized netlist was not run on the current RTL | `make gate-reset` with `GATE_UNITS` |
 | Routed netlists equal to the RTL | Met: all 27 layout units proved equal, with every X of the RTL matched by any value. `make equiv-units` was not rerun on the current RTL | `make pnr`, `make pnr-unit` |
-| 90% of lines and branches, every cover property hit | Met by the CI selection: 97.1% of lines (940 of 968) and 98.5% of branches (1,355 of 1,376), 28 of 28 cover properties hit. `make coverage` over every test was not run on the current RTL | `make coverage-ci` |
+| 90% of lines and branches, every cover property hit | Met by the CI selection: 97.2% of lines (943 of 970) and 98.6% of branches (1,353 of 1,372), 31 of 31 cover properties hit. `make coverage` over every test was not run on the current RTL | `make coverage-ci` |
 | Hot pixel auto-masked, `N` 16 and `T` 8 | Masked from crossing 8 on a quiet bus and from crossing 58 on a bus with 200 other hits per crossing, counting from crossing 0 | `make test` (`top/automask_hot_busy`) |
 | Clustering throughput | 8.00 hits per cycle per layer under full load (24,576 hits in 3,072 cycles) | `make test` (`unit/cluster_layer`) |
 | Trigger rate beside 504-stub frames at full load | 2 trigger segments in every 640-cycle spacing and 14 in every 960-cycle spacing, as the specification gives, with every stub frame within 614 cycles, so a full-load crossing takes 256 spacings at 640 cycles | `make test` (`top/trigger_full_load_640`, `top/trigger_full_load_960`) |
